@@ -1,0 +1,41 @@
+Error handling
+==============
+
+Every error is a one-cycle event on the source unit's error vector in ``dnb_csr_if`` (bit =
+``dnb_pkg::err_code_e``). The register file sets the code's bit in ``INT_STATUS``, raises
+``irq`` when the bit is enabled in ``INT_ENABLE``, and captures the first error since the last
+clear in ``ERR_FIRST`` (code, LTSM state, LSM state, and the low 16 bits of a free-running
+cycle counter). Counters count in ``CNT_*``.
+
+=====================  ==================  ==================================================
+Error                  Source              Action
+=====================  ==================  ==================================================
+``ERR_CRC``            retry RX            flit dropped, nak, replay (``CNT_CRC_ERR``)
+``ERR_SEQ``            retry RX            as CRC error (``CNT_SEQ_ERR``)
+``ERR_REPLAY_ESC``     retry TX            ``REPLAY_MAX`` replays without ack progress:
+                                           retrain requested; no flit is lost (the buffer
+                                           is kept and replayed after the retrain)
+``ERR_LINK_DOWN``      LSM                 link left ACTIVE for LINKERROR or RESET:
+                                           ``link_up`` falls, the protocol layer completes
+                                           every outstanding request with SLVERR
+``ERR_TRAIN_TIMEOUT``  LTSM                substate timer expired: TRAINERROR, then RESET and
+                                           a new training if ``LINK_EN``
+``ERR_TRAIN_FAIL``     LTSM                no usable lanes or rate left: TRAINERROR
+``ERR_SB_PACKET``      sideband            bad check, class, length or opcode: packet dropped
+                                           (``CNT_SB_ERR``); the sender's substate timer or
+                                           register-access timeout recovers
+``ERR_SB_STALE``       LTSM                training message for an earlier state: dropped
+``ERR_SB_TIMEOUT``     register file       remote register access without completion:
+                                           ``RR_STATUS.ERR``
+``ERR_PARAM_MISMATCH`` LSM                 no common format or different credit pools:
+                                           LINKERROR
+``ERR_PROTO``          unpacker, bridges   reserved slot type, stack or protocol ID (flit
+                                           dropped, ``CNT_PROTO_DROP``), or an unsupported
+                                           TKEEP pattern
+``ERR_PM_NAK``         LSM                 partner refused PM entry: stay ACTIVE
+``ERR_AXI_LINKLOSS``   RX bridge           outstanding requests answered with SLVERR
+=====================  ==================  ==================================================
+
+A flit that fails CRC is never delivered, whatever it carried (data, an ack or credits);
+sequence numbers, acks and credit counts are designed so that dropping it loses nothing
+(formats section). A bad sideband packet is never acted on.

@@ -1,0 +1,300 @@
+Formats
+=======
+
+Conventions: byte ``b`` of a flit, chunk or slot is bits ``[8b+7:8b]`` of the vector that holds
+it; multi-byte fields are little endian; bit ranges are ``[msb:lsb]``. Every constant named here
+has the same name in ``dnb_pkg``.
+
+Flit formats
+------------
+
+Three formats exist. The adapter's link state manager picks the best one both dies support
+(256B, then 68B, then Raw; ``CTRL.FMT_MASK`` removes formats from the local offer).
+
+==========  ==========  ===========================================  =========================
+Format      Flit bytes  Layout                                       CRC and retry
+==========  ==========  ===========================================  =========================
+``FMT_256``  256        12-byte header, 15 slots of 16 bytes,         CRC-32C over bytes 0..251
+                        4-byte CRC                                   in bytes 252..255; retry
+``FMT_68``   68         2-byte header, 4 slots of 16 bytes,           CRC-16 over bytes 0..65
+                        2-byte CRC                                   in bytes 66..67; retry
+``FMT_RAW``  256 or 68  the 256-byte layout when ``FDI_BYTES`` = 256, none: CRC bytes are
+                        else the 68-byte layout                       zero and not checked, no
+                                                                     sequence numbers, no retry
+==========  ==========  ===========================================  =========================
+
+A slot is 16 bytes (``SLOT_BITS`` = 128) and carries either one message header or 16 bytes of a
+message's data. The slot map in the flit header gives each slot's type:
+
+==========  =====  ==========================================================
+Slot type   Code   Meaning
+==========  =====  ==========================================================
+``ST_EMPTY``  0    unused (all-zero bytes)
+``ST_REQ_H``  1    request class header (AW, AR, W strobe)
+``ST_REQ_D``  2    request class data (W data)
+``ST_RSP_H``  3    response class header (B, R)
+``ST_RSP_D``  4    response class data (R data)
+``ST_STR_H``  5    stream class header
+``ST_STR_D``  6    stream class data
+(reserved)    7    the flit is dropped and a protocol error is logged
+==========  =====  ==========================================================
+
+256-byte flit header (``H256``, flit bits ``[95:0]``):
+
+=============  =========  ====================================================================
+Field          Bits       Meaning
+=============  =========  ====================================================================
+``kind``       [1:0]      ``FK_IDLE`` 0, ``FK_DATA`` 1, ``FK_CTRL`` 2, ``FK_PDS`` 3
+``stack_id``   [2]        stack ID; 0 is the AXI protocol stack, 1 is reserved (dropped,
+                          counted in ``CNT_PROTO_DROP``)
+``proto_id``   [3]        protocol ID; 0 is this project's AXI mapping, 1 reserved (dropped)
+``seq``        [11:4]     sequence number of a DATA flit (zero otherwise and in Raw format)
+``ack_kind``   [13:12]    ``ACK_NONE`` 0, ``ACK_ACK`` 1, ``ACK_NAK`` 2 (3 reserved = none)
+``ack_seq``    [21:14]    with ACK: every DATA flit up to and including it was received good;
+                          with NAK: the last good sequence number (replay from ``ack_seq+1``)
+``cred_class`` [23:22]    credit class of ``cred_count``: 0 REQ, 1 RSP, 2 STREAM, 3 none
+``cred_count`` [35:24]    the sender's cumulative count of freed slots of that class, modulo
+                          4096 (see credits)
+``slot_map``   [80:36]    slot ``i`` type at ``[36+3i +: 3]``, ``i`` = 0..14
+(reserved)     [95:81]    zero
+=============  =========  ====================================================================
+
+Slot ``i`` of a 256-byte flit is flit bytes ``12+16i`` to ``27+16i`` (bits ``[96+128i +: 128]``).
+
+68-byte flit header (``H68``, flit bits ``[15:0]``): ``kind`` [1:0], ``stack`` [2], ``proto``
+[3], ``slot_map`` [15:4] (slot ``i`` at ``[4+3i +: 3]``, ``i`` = 0..3). Slot ``i`` is flit bytes
+``2+16i`` to ``17+16i``. The 68-byte header has no room for sequence numbers, acks or credits:
+68-byte DATA flits are numbered implicitly (the receiver counts them), and acks, naks and
+credits travel in CTRL flits.
+
+Flit kinds:
+
+* ``FK_DATA``: carries slots. In the CRC formats it is numbered, stored in the retry buffer and
+  replayed. In 256B format the sequence number is also in the header and the receiver checks it.
+* ``FK_CTRL``: link control, never stored or replayed; its information is cumulative, so a lost
+  CTRL flit is repaired by the next one. Slot 0 carries (bits of the slot):
+  ``[0]`` ack valid, ``[1]`` nak, ``[2]`` replay start, ``[15:8]`` ack or nak sequence number
+  (as ``ack_seq``), ``[23:16]`` replay start sequence number (the sequence number of the next
+  DATA flit sent), ``[24]`` credits valid, ``[36:25]`` REQ cumulative count,
+  ``[48:37]`` RSP cumulative count, ``[60:49]`` STREAM cumulative count; all other bits and
+  slots zero. The slot map of a CTRL flit is all ``ST_EMPTY``.
+* ``FK_IDLE``: no content; sent only when ``CTRL.IDLE_FILL`` is set and nothing else is ready,
+  to keep the mainband valid continuously for front ends that need it. Dropped by the receiver.
+* ``FK_PDS``: pause of data stream (68-byte format only): the header is followed by zero bytes
+  up to the end of the current RDI chunk; the receiver discards the rest of that chunk and
+  expects the next flit at the start of the next chunk.
+
+Sequence numbers are 8 bits and wrap from 255 to 0. The first DATA flit after a link reset has
+sequence number 0, and each receiver's last good sequence number starts at 255. Because the
+retry buffer holds at most 64 flits, half the sequence space, a sequence number is never
+ambiguous.
+
+Flits on the raw boundary
+-------------------------
+
+The adapter sends a stream of flits as a stream of RDI chunks of ``RDI_BYTES`` bytes. The
+256-byte flit at ``RDI_BYTES`` = 256 is one chunk. Otherwise flits are packed back to back
+across chunks with no gap, on 4-byte granules (68 and 256 are multiples of 4, so a flit always
+starts on a granule): the first flit after a pause starts at byte 0 of a chunk, and each next
+flit starts where the previous one ended. At Baseband-DFE in 68-byte format the first flit takes
+chunk bytes 0..67, the second 68..135, the third 136..203, the fourth 204..255 and 0..15 of the
+next chunk, and so on (17 chunks carry 64 flits). At RF-control a 68-byte flit spans 4.25
+chunks of 16 bytes.
+
+When the transmitter has no next flit and the current chunk is partly filled, it writes a PDS
+header (``kind`` = ``FK_PDS``, other bits zero, two bytes; four at 256-byte flits) at the next
+flit position and zero to the end of the chunk, then sends the chunk. The receiver, on a header
+of kind PDS, drops the rest of the chunk; the next chunk starts a new flit at byte 0. A PDS is
+never needed where a flit ends exactly on a chunk boundary, and never in the 256-byte format at
+``RDI_BYTES`` = 256. An RDI chunk is always sent whole: the valid framing on the lanes marks
+whole chunks.
+
+CRC
+---
+
+Two polynomials, both computed MSB-first over the bytes in order (byte 0 first, bit 7 of each
+byte first), initial value all ones, no final inversion, no reflection:
+
+* ``CRC16_POLY`` = ``0x1021`` (x^16 + x^12 + x^5 + 1) for 68-byte flits, over 66 bytes.
+  It detects every error of odd weight (the polynomial has x+1 as a factor), every two-bit error
+  within 32,767 bits (the order of x modulo the polynomial is 32,767; the flit has 528 covered
+  bits) and every burst of up to 16 bits.
+* ``CRC32_POLY`` = ``0x1EDC6F41`` (CRC-32C) for 256-byte flits, over 252 bytes. It detects every
+  error of odd weight (x+1 is a factor), every two-bit error within the 2,016 covered bits (the
+  order of x modulo the polynomial exceeds 70,000) and every burst of up to 32 bits.
+
+The CRC result is stored little endian: bit 0 of the CRC register in bit 0 of the first CRC
+byte. A bit-serial reference: for each covered bit ``d`` in order, ``fb = crc[msb] ^ d;
+crc = crc << 1; if (fb) crc ^= POLY``.
+
+Scrambler
+---------
+
+Each data lane (logical lane after lane mapping, counted across modules as ``m*LANES + l``) has
+a 23-bit Fibonacci LFSR with polynomial x^23 + x^21 + x^16 + x^8 + x^5 + x^2 + 1. Per step
+the output bit is ``s[22]``, and the state shifts left by one with
+``s[22]^s[20]^s[15]^s[7]^s[4]^s[1]`` entering ``s[0]``. The seed of lane ``n`` is
+``SCR_SEED_BASE ^ (n * SCR_SEED_STEP)`` truncated to 23 bits (a constant per lane), with
+``SCR_SEED_BASE`` = ``23'h1DBFBC`` and ``SCR_SEED_STEP`` = ``23'h0A3C15``; a seed of zero is
+replaced by ``23'h000001``. One lane word of ``W`` bits uses ``W`` steps: bit ``j`` of
+the word (sent ``j``-th) is XORed with the ``j``-th output bit. The LFSR advances only for lane
+words that carry RDI data (valid word all ones); words with the valid word low leave it
+unchanged. Both sides reset every lane's LFSR to its seed on entry to LINKINIT, so the first
+data word after training uses the seed state on both sides. Valid and track lanes are not
+scrambled.
+
+Training patterns
+-----------------
+
+All patterns are per lane word, ``W`` = current lane word bits.
+
+===================  =====================================================================
+Pattern              Definition
+===================  =====================================================================
+``PAT_VALID``        valid lane: ``W/2`` ones in the low half of the word, zeros in the high
+                     half (``16'h00FF`` at ``W`` = 16); data lanes zero
+``PAT_LANE_ID``      data and spare lane ``p`` (physical index within the module, TX side)
+                     sends ``{~p[7:0], p[7:0]}`` at ``W`` = 16, ``p[7:0]`` at ``W`` = 8;
+                     valid lane sends ``PAT_VALID``
+``PAT_LFSR``         each physical lane ``p`` of module ``m`` sends its scrambler LFSR output
+                     with zero data (seed of lane ``m*PHY_LANES + p``), valid lane all ones
+``PAT_DESKEW``       all lanes of all modules, including valid: zero words, then one word of
+                     all ones (the marker) on every lane in the same cycle, then zero words
+``PAT_TRACK``        track lane at all times while the mainband is on: ``16'hAAAA``
+                     (``8'hAA`` at ``W`` = 8)
+===================  =====================================================================
+
+Sideband packets
+----------------
+
+The front end's sideband serializer exchanges 32-bit words at ``sbclk`` (``fe_sb_tx_word`` with
+``fe_sb_tx_valid``, ``fe_sb_rx_word`` with ``fe_sb_rx_valid``). A packet is two words (no data)
+or four words (with 64 bits of data), sent on consecutive valid cycles, and followed by at least
+one cycle with valid low; a receiver starts a packet at the first valid word after a cycle with
+valid low. Word 0 is header bits [31:0], word 1 header bits [63:32], words 2 and 3 data bits
+[31:0] and [63:32].
+
+=============  ========  ===================================================================
+Header field   Bits      Meaning
+=============  ========  ===================================================================
+``opcode``     [7:0]     message code (table below)
+``mclass``     [9:8]     ``SBC_TRAIN`` 0, ``SBC_LINK`` 1, ``SBC_REG`` 2 (3 reserved)
+``has_data``   [10]      1: words 2 and 3 follow
+``tag``        [15:11]   register access: request tag echoed in the completion; else 0
+``info``       [47:16]   message information (per message)
+(reserved)     [55:48]   zero
+``check``      [63:56]   CRC-8 (polynomial ``0x07``, initial zero, MSB first) over header bits
+                         [55:0] then, if present, data bits [63:0], bytes in order from byte 0
+=============  ========  ===================================================================
+
+A packet with a wrong check, a reserved class, a wrong length, or an opcode unknown for its
+class is dropped and counted (``CNT_SB_ERR``), and logs ``ERR_SB_PACKET``.
+
+Sideband message set
+~~~~~~~~~~~~~~~~~~~~
+
+Training messages (class ``SBC_TRAIN``) come in request/response pairs, one pair per training
+substate; the opcode is ``{substate index, 1'b0}`` for the request and ``{substate index,
+1'b1}`` for the response, where the substate index is the LTSM's state encoding
+(``ltsm_state_e``, link training section). ``info`` and data per substate:
+
+==================  ===========================================  ==============================
+Substate            Request info / data                          Response info / data
+==================  ===========================================  ==============================
+``SBINIT``          info[3:0] protocol version (1)               info[3:0] version
+``MB_PARAM``        info: [1:0] max rate (after cap), [3:2]      info: [1:0] agreed rate,
+                    modules-1, [4] 64 lanes, [5] half width      [2] half width; the lower of
+                    only (cap), [13:6] spares                    both offers
+``MB_CAL``          --                                           --
+``MB_REPAIRCLK``    --                                           info[3:0] clock lock per module
+``MB_REPAIRVAL``    --                                           info[3:0] valid pattern good
+                                                                 per module
+``MB_REVERSAL``     --                                           info[3:0] reversed per module,
+                                                                 [7:4] lane ID pattern failed
+``MB_REPAIRMB``     --                                           data: failed lane mask of one
+                                                                 module, info[1:0] the module
+                                                                 (one response per module)
+``MT_SPEEDIDLE``    info[1:0] rate                               info[1:0] rate
+``MT_DESKEW``       --                                           info[0] deskew done
+``MT_DATATRAIN``    --                                           data: lanes with errors in one
+                                                                 module, info[1:0] the module
+``MT_LINKSPEED``    info[0] local result good                    info[0] partner result good
+``MT_REPAIR``       info[0] half width                           info[0] half width
+``LINKINIT``        --                                           --
+``RETRAIN``         info[0] requested by the adapter             --
+``L1`` / ``L2``     --                                           info[0] accepted
+``TRAINERROR``      info[7:0] the state that failed (no          (no response)
+                    response expected)
+==================  ===========================================  ==============================
+
+Link management messages (class ``SBC_LINK``, the adapter's LSM):
+
+=========================  ======  ==========================================================
+Message                    Opcode  Info / data
+=========================  ======  ==========================================================
+``LM_PARAM_REQ``           0x01    info[2:0] formats offered (bit 0 Raw, 1 68B, 2 256B),
+                                   info[4:3] trained rate, data[15:0] credit slots per class
+``LM_PARAM_RSP``           0x02    info[1:0] format chosen (``fmt_e``), data as request
+``LM_ACTIVE_REQ``          0x03    --
+``LM_ACTIVE_RSP``          0x04    --
+``LM_PM_REQ``              0x05    info[0]: 0 L1, 1 L2
+``LM_PM_ACK``              0x06    info[0] as request
+``LM_PM_NAK``              0x07    --
+``LM_LINKERROR``           0x08    info[7:0] error code
+=========================  ======  ==========================================================
+
+Register access messages (class ``SBC_REG``): ``RR_RD_REQ`` 0x01 (info: register offset [15:0]),
+``RR_WR_REQ`` 0x02 (info: offset, data[31:0] write data), ``RR_RD_CPL`` 0x03 (info[0] error,
+data[31:0] read data), ``RR_WR_CPL`` 0x04 (info[0] error). The tag field pairs a completion with
+its request.
+
+Protocol messages in slots
+--------------------------
+
+Header slot fields (bits of the 16-byte slot); ``msg`` [3:0] names the message:
+
+===========  ===  ============================================================================
+Message      msg  Fields
+===========  ===  ============================================================================
+``AW``       1    [11:4] tag, [59:12] addr, [67:60] len, [70:68] size, [72:71] burst,
+                  [73] lock, [77:74] cache, [80:78] prot, [84:81] qos, [88:85] region
+``AR``       2    as ``AW``
+``WS``       3    W strobe header: [123:4] strobe bits ``[120p +: 120]`` of the next W beat,
+                  [127:124] part ``p`` (2 parts at 1024-bit data, 1 at 256 or 512 bits)
+``B``        4    [11:4] tag, [13:12] resp
+``R``        5    [11:4] tag, [13:12] resp, [14] last beat included, [18:15] beats (1..8)
+                  that follow as data, ``count`` = beats
+``SH``       6    stream header: [11:4] tdest, [15:12] beats (1..8) that follow as data,
+                  [16] the last of those beats has TLAST, [24:17] valid bytes of the last beat
+                  minus one (``TKEEP`` of other beats is all ones), [88:25] TUSER of beats
+                  0..7 (8 bits each)
+===========  ===  ============================================================================
+
+W strobes: a W beat whose ``WSTRB`` is all ones is sent as data slots alone. A beat with any
+strobe bit clear is preceded by its ``WS`` header slots (part 0 first), then its data slots.
+
+Data: a beat of ``AXI_DATA_BITS`` is ``BEAT_SLOTS`` data slots, slot ``k`` holding beat bits
+``[128k +: 128]``. Messages of one class are sent in order and never interleaved with each other
+inside the class, but slots of different classes may interleave freely within and across flits;
+a message may span flits. The receiver rebuilds each class's slot stream from the slot maps, in
+slot order.
+
+Request class stream: ``AW`` headers, ``AR`` headers and W beats (each optionally preceded by
+``WS`` slots), where the W beats of a burst follow its ``AW`` (not necessarily at once) and W
+beats are in ``AW`` order (AXI4 has no write interleaving). Response class stream: ``B``
+headers and ``R`` headers each followed by its data beats. Stream class stream: ``SH`` headers
+each followed by its beats.
+
+Credits
+-------
+
+Each die has three receive buffers, one per class (REQ, RSP, STREAM), of ``CREDIT_SLOTS`` slots
+each; requests and responses never share a pool, so a full request buffer never blocks the
+response that would drain it. The transmitter's protocol TX bridge holds one credit counter per
+class, reset and cleared to ``CREDIT_SLOTS``, and sends a header or beat only when the class
+has credits for all its slots (1 for a header, ``BEAT_SLOTS`` for a beat). The receiver's
+protocol RX bridge counts the slots it has freed per class, cumulatively modulo 4096, and the
+adapter sends these counts in flit headers (256B format, one class per flit, in rotation) and in
+CTRL flits (all three). The transmitter adds back ``(new - last) mod 4096`` each time a count
+arrives. Because counts are cumulative, a dropped or corrupted flit loses no credit; because a
+pool is at most 2,048 slots, less than half of 4,096, a count is never ambiguous.

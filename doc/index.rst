@@ -1,0 +1,20 @@
+Danube-D2D die-to-die link controller
+=====================================
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   formats
+   interfaces
+   link_training
+   sideband
+   adapter
+   phy
+   protocol
+   errors
+   registers
+   performance
+   common_cells
+   integration
+   test_plan

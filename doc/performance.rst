@@ -1,0 +1,83 @@
+Performance targets and budgets
+===============================
+
+Targets
+-------
+
+The specification's targets, at Baseband-DFE, with two dies back to back over a channel of 6
+link clock cycles (the channel model delays every lane word by 6 cycles from the transmitter's
+front-end outputs to the receiver's front-end inputs):
+
+1. 4 KB AXI writes in both directions with 256-byte flits sustain **0.9 AXI data beats per
+   cycle** (W beats accepted on each subordinate port per link cycle, measured over the middle
+   of a long run after the first response).
+2. With the stream port saturated as well, payload (W and stream data bytes) fills **85% of the
+   raw lane bandwidth** (256 bytes per link cycle at 8 GT/s over 128 lanes).
+3. A stream beat goes from the transmitter's FDI to the receiver's FDI in **14 link cycles**
+   (cycle of ``tx_valid && tx_ready`` of its first slot to the cycle its last slot is on
+   ``rx_slot``), and from AXI to AXI in **32** (``s_axis`` handshake to ``m_axis`` valid, in
+   link cycles; the AXI clock runs at the same frequency in the measurement, offset in phase).
+4. One corrupted flit in 10,000 costs **at most 3% of throughput**.
+5. A retrain that repairs one lane returns to ACTIVE within **4,000 cycles** with test-length
+   timers (``train_timeout`` 20,000, ``relock_time`` 64, ``pattern_words`` 64).
+
+``make perf`` runs the main scenario and prints each measured figure against its target; the
+README quotes the figures with that target's name.
+
+Bandwidth budget (targets 1 and 2)
+----------------------------------
+
+A 256-byte flit has 12 header bytes, 15 slots (240 bytes) and 4 CRC bytes: at most 93.75% of
+the lane bytes are slots. Per direction, with 4 KB writes one way and their responses the other:
+
+* A 4 KB write is one ``AW`` slot + 32 beats x 8 slots = 257 slots; full strobes need no
+  ``WS`` slot. Its ``B`` is one slot in the other direction.
+* Per direction the writes need 0.9 beats x 8 slots = 7.2 slots per cycle plus 7.2/256 slot for
+  AW and B: 7.23 of the 15 slots. The link does not limit target 1; the bridges' beat rate does
+  (one W beat per cycle per class, one ``AW`` slot per 32 beats: at most 32/33 = 0.97 beats per
+  cycle).
+* With the stream saturated (one beat per cycle offered), the packer fills all 15 slots per flit
+  (write and stream slots interleave). The stream header carries up to 8 beats (65 slots per
+  8 beats, 98.5% data) and the write 257 slots per 256 data slots (99.6%). Payload share =
+  0.9375 x (data slots / slots), at worst 0.9375 x 0.985 = 92.3% of the lane bandwidth when the
+  stream groups reach 8 beats (they do once the stream backs up), and 0.9375 x 0.889 = 83.3% if
+  every stream header carried a single beat. Target 2 therefore depends on stream grouping
+  under backpressure, which the measurement shows.
+* Acks ride in every flit header and credit counts rotate in the header, so no CTRL flit is
+  needed in steady state.
+
+Corrupted flits (target 4): a CRC error costs the replay of the flits sent since the bad one:
+the round trip from the bad flit to the nak's arrival (about 2 x 14 cycles plus the nak's own
+flit) plus the replay-start CTRL flit and the PDS gap: about 35 flit times per error. At one
+error in 10,000 flits that is 0.35% of throughput, inside the 3% target.
+
+Latency budget (target 3)
+-------------------------
+
+FDI to FDI, in link cycles: cycle 0 is the FDI handshake of the beat's data item (its ``SH``
+header item precedes it); the figure is the cycle in which the beat's last slot is on
+``rx_slot``. Each line is one register:
+
+=====  ========================================================================================
+Cycle  Register
+=====  ========================================================================================
+ 1     packer flit register (an item that finds its class buffer empty goes straight into the
+       flit being built: the slot buffer is bypassed)
+ 2     retry TX: sequence number and ack fields inserted, CRC stage 1 (partial CRC per slice)
+ 3     CRC stage 2, flit register; the retry buffer is written in the same cycle; at 256-byte
+       flits and 256-byte chunks this register is also the RDI chunk (TX gearbox bypass)
+ 4     PHY TX output register to the front end (stripe, scramble, map)
+ 10    channel of 6 cycles: the word is on the receiver's front-end inputs
+ 11    deskew FIFO head (written in cycle 10, read in cycle 11 at zero skew)
+ 12    PHY RX register: unmap, descramble, destripe (RX gearbox bypass at 256-byte flits)
+ 13    CRC check stage 1, and the unpacker's slot-map decode and per-class prefix counts
+ 14    CRC check stage 2, retry RX decision, and the unpacker's compacted slots on ``rx_slot``,
+       gated by that decision
+=====  ========================================================================================
+
+Total: 14 cycles, the target, with no margin. Skew in the channel adds the skew in words.
+
+AXI to AXI adds, on the transmit side, the AXI input register and grouping (1), the
+asynchronous FIFO (about 3 to 4 cycles with two synchronizer stages) and the credit gate (1);
+on the receive side the pool write and read (2), the asynchronous FIFO (3 to 4) and the output
+register (1): about 11 to 13 cycles, for 25 to 27 in all against the target of 32.

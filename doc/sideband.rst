@@ -1,0 +1,40 @@
+Sideband controller
+===================
+
+The sideband controller (``rtl/sideband``) carries the sideband messages of three classes
+between the link clock units and the front end's sideband words (packet format and message
+set: formats section).
+
+Structure
+---------
+
+* Link clock side: three transmit queues (``dnb_sb_msg_if`` dst: training from the LTSM, link
+  management from the LSM, register access from the register file) and three receive queues
+  (``dnb_sb_msg_if`` src, to the same units). Each receive queue is a ``dnb_sync_fifo`` of depth
+  4; a full receive queue back-pressures the crossing, never drops.
+* Transmit arbitration: fixed priority training > link management > register access, one whole
+  message at a time (the packet is not interleaved).
+* Crossing: one ``dnb_async_fifo`` (depth 4, ``sb_msg_t`` wide) from ``lclk`` to ``sbclk`` for
+  messages to send and one from ``sbclk`` to ``lclk`` for messages received.
+* Packet engine (``sbclk``): serializes a message into 2 or 4 words with the check byte and
+  at least one idle cycle after each packet; deserializes words into packets, checks the check
+  byte, class, length and opcode, and drops a bad packet with a one-cycle error event
+  (``ERR_SB_PACKET``, ``CNT_SB_ERR``) that crosses to ``lclk`` through ``dnb_pulse_sync``.
+  A packet cut short by an idle cycle is a length error.
+* Opcode validity per class: training opcodes with substate index up to ``LT_TRAINERROR``;
+  link management 0x01..0x08; register access 0x01..0x04.
+
+Latency: a message enters the transmit queue, crosses (about 3 ``sbclk`` cycles), is serialized
+(2 or 4 ``sbclk`` cycles), travels through the front end's sideband link (test bench: a
+programmable delay), is deserialized and checked (1 cycle after the last word) and crosses back
+(about 3 ``lclk`` cycles plus one ``sbclk``). With the test bench's sideband delay of 4
+``sbclk`` cycles a request/response exchange takes about 30 ``sbclk`` cycles, 150 link cycles.
+
+Remote register access
+----------------------
+
+The register file's remote agent uses the ``SBC_REG`` class (registers section): a local
+request sends ``RR_RD_REQ`` or ``RR_WR_REQ`` with a tag; the partner's agent performs the
+access on its own register file and sends the completion; a completion that does not arrive in
+``CTRL.SB_TIMEOUT`` cycles ends the access with an error (``ERR_SB_TIMEOUT``) and a late
+completion with an old tag is dropped.

@@ -1,0 +1,50 @@
+// dnb_phy_ctrl_if: control of the logical PHY by the link training state machine (LTSM), and
+// the PHY's training results, in the link clock domain. All controls are levels held by the LTSM
+// except the *_start pulses. Lane masks are per module, indexed by link lane (the receiver's
+// physical lane order, after the transmitter's reversal).
+//  - tx_mode/tx_pat: what the transmitter sends (phy_tx_mode_e, phy_pat_e).
+//  - rx_pat + cmp_start: the receiver clears its per-lane compare counters (and, for PAT_LFSR,
+//    resets its compare LFSRs) and compares every received word against rx_pat until rx_pat
+//    changes; cmp_words counts the compared words, cmp_err_mask marks lanes whose error count
+//    exceeds pattern_err_max, rev_detect/rev_err_mask give the reversal verdict of PAT_LANE_ID.
+//  - deskew_start: the receiver discards words until the deskew marker, then aligns all lanes of
+//    all modules on it; deskew_done or deskew_fail answers.
+//  - reverse, fail_mask, half_width, rate: the lane map and cadence used for data.
+//  - lfsr_reset: one-cycle pulse on entry to LINKINIT that resets every scrambler to its seed.
+interface dnb_phy_ctrl_if #(
+  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+);
+  localparam int unsigned M = CFG.NUM_MODULES;
+  localparam int unsigned PL = dnb_cfg_pkg::phy_lanes(CFG);
+
+  // LTSM to PHY.
+  dnb_pkg::phy_tx_mode_e      tx_mode;
+  dnb_pkg::phy_pat_e          tx_pat;
+  dnb_pkg::phy_pat_e          rx_pat;
+  logic                       cmp_start;
+  logic                       deskew_start;
+  logic [M-1:0]               reverse;
+  logic [M-1:0][PL-1:0]       fail_mask;
+  logic                       half_width;
+  logic [1:0]                 rate;
+  logic                       lfsr_reset;
+  // PHY to LTSM.
+  logic [15:0]                cmp_words;
+  logic [M-1:0][PL-1:0]       cmp_err_mask;
+  logic [M-1:0]               vld_ok;        // valid lane matched PAT_VALID / PAT_LFSR framing
+  logic [M-1:0]               rev_detect;
+  logic [M-1:0][PL-1:0]       rev_err_mask;  // lanes matching neither order
+  logic                       deskew_done;
+  logic                       deskew_fail;
+
+  modport ltsm(
+    output tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, half_width,
+    output rate, lfsr_reset,
+    input cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
+  );
+  modport phy(
+    input tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, half_width,
+    input rate, lfsr_reset,
+    output cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
+  );
+endinterface
