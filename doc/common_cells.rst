@@ -1,0 +1,153 @@
+Common cells
+============
+
+Overview
+--------
+
+The common cells are the only place where a clock or reset crossing, a RAM, a clock gate or a
+synchronizer flop is written. Every other unit instantiates them. Technology-dependent cells sit
+in ``rtl/tech`` behind wrappers with a behavioural simulation model inside; generic cells sit in
+``rtl/common``. Every cell has a checker module ``dnb_<cell>_chk`` with concurrent assertions,
+bound from ``rtl/common/dnb_common_bind.sv`` (``rtl/tech/dnb_tech_bind.sv`` for the wrappers).
+
+Conventions for all cells:
+
+* Clocks are ``clk_i`` (or ``<side>_clk_i``), resets are active low and **synchronous**:
+  ``rst_ni`` is sampled on the rising edge of its clock. A cell never resets asynchronously.
+* Control state (pointers, counters, valid flags, FSM state) is reset; data storage is not reset
+  and is written only under an enable.
+* Handshakes are valid/ready: a transfer happens on a rising edge where both are high; once
+  ``valid`` is high it stays high, with stable payload, until the transfer.
+* Parameters are checked at elaboration; an illegal value stops elaboration with one message
+  per rule.
+
+Technology wrappers (``rtl/tech``)
+----------------------------------
+
+``dnb_tech_ram_1p`` -- one-port synchronous RAM
+  Parameters: ``WIDTH`` (bits, >= 1), ``DEPTH`` (words, >= 2).
+  Ports: ``clk_i``; ``req_i`` (access enable); ``we_i`` (write when ``req_i``); ``addr_i``
+  (``$clog2(DEPTH)`` bits); ``wdata_i`` (``WIDTH``); ``rdata_o`` (``WIDTH``).
+  Behaviour: a read (``req_i`` and not ``we_i``) returns the word on ``rdata_o`` one cycle
+  later and ``rdata_o`` holds until the next read. A write stores ``wdata_i``; ``rdata_o`` after
+  a write is undefined (the macros give no write-through). No reset.
+  Synthesis: an array of ``WIDTH*DEPTH <= 4096`` bits is a flop array; a larger one is built from
+  ASAP7 ``fakeram7_<words>x<bits>`` one-port macros tiled in width and depth (macro ports
+  ``addr_in``, ``we_in``, ``wd_in``, ``ce_in``, ``rd_out``, ``clk``). Simulation uses the
+  behavioural array. The choice is made by the ``SYNTHESIS`` define and the size, inside the
+  wrapper only.
+
+``dnb_tech_ram_2p`` -- two-port (one write, one read) synchronous RAM, one clock
+  Parameters: ``WIDTH``, ``DEPTH``.
+  Ports: ``clk_i``; ``we_i``, ``waddr_i``, ``wdata_i``; ``re_i``, ``raddr_i``, ``rdata_o``.
+  Behaviour: read data one cycle after ``re_i``; a read and a write of the same address in the
+  same cycle return the old word. In synthesis an array over 4,096 bits is built from ASAP7
+  ``fakeregfile_<words>x<bits>`` macros (one write and one read port) tiled in width and depth;
+  the simulation model is the behavioural array.
+
+``dnb_tech_clkgate`` -- integrated clock gate
+  Ports: ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``. ``clk_o`` follows ``clk_i`` while the
+  enable latched during the low phase is high. Model: latch plus AND; synthesis: ASAP7
+  ``ICGx1_ASAP7_75t_R``.
+
+``dnb_tech_sync`` -- synchronizer flops
+  Parameters: ``STAGES`` (>= 2, default 2), ``RESET_VALUE`` (1 bit).
+  Ports: ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``. A chain of ``STAGES`` flops, reset to
+  ``RESET_VALUE``. One bit; callers instantiate one per bit and synchronize only gray-coded or
+  level signals through it.
+
+Generic cells (``rtl/common``)
+------------------------------
+
+``dnb_reset_sync`` -- reset synchronizer
+  Parameters: ``STAGES`` (>= 2).
+  Ports: ``clk_i``; ``rst_ni`` (reset request from another domain, active low, any timing);
+  ``rst_no`` (reset for this domain). ``rst_no`` goes low ``STAGES`` cycles after ``rst_ni`` goes
+  low (at most ``STAGES+1``) and high ``STAGES`` to ``STAGES+1`` cycles after it goes high, both
+  edges aligned to ``clk_i``. Built on ``dnb_tech_sync`` with reset value 0. Because the design
+  resets synchronously, the requester holds ``rst_ni`` low for at least ``STAGES+2`` cycles of
+  the slowest clock that uses it.
+
+``dnb_pulse_sync`` -- single-cycle pulse crossing
+  Ports: ``src_clk_i``, ``src_rst_ni``, ``src_pulse_i``; ``dst_clk_i``, ``dst_rst_ni``,
+  ``dst_pulse_o``; ``src_busy_o``. A pulse in the source domain toggles a flag that crosses
+  through ``dnb_tech_sync``; each toggle gives one one-cycle ``dst_pulse_o``. ``src_busy_o`` is
+  high from the pulse until the toggle has been seen back in the source domain; a pulse while
+  busy is a protocol violation (asserted). Latency: 2 to 3 destination cycles.
+
+``dnb_handshake_sync`` -- multi-bit value crossing with request/acknowledge
+  Parameters: ``WIDTH``.
+  Ports: ``src_clk_i``, ``src_rst_ni``, ``src_valid_i``, ``src_ready_o``, ``src_data_i``;
+  ``dst_clk_i``, ``dst_rst_ni``, ``dst_valid_o``, ``dst_ready_i``, ``dst_data_o``.
+  Four-phase request/acknowledge: the source holds the data in a register while the request
+  crosses; the destination captures the data only after seeing the synchronized request, so the
+  data bus needs no synchronizer. One transfer in flight; used for registers and rare events,
+  not for throughput paths.
+
+``dnb_async_fifo`` -- gray-pointer asynchronous FIFO
+  Parameters: ``WIDTH``; ``DEPTH`` (power of two, >= 4); ``SYNC_STAGES`` (>= 2).
+  Ports: write side ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i``;
+  read side ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``.
+  Binary and gray pointers with one extra wrap bit; gray pointers cross through
+  ``dnb_tech_sync``. Storage is a flop array written from the write clock and read
+  combinationally by the read pointer (``rd_data_o`` is valid with ``rd_valid_o``, first-word
+  fall-through). Full and empty are computed from registered gray pointers only. Latency of the
+  first word: ``SYNC_STAGES`` + 1 to ``SYNC_STAGES`` + 2 read cycles. Throughput: one word per
+  cycle on each side. Reset: both sides must be reset together (from one source through two
+  ``dnb_reset_sync``); during a reset on either side the FIFO is empty and refuses writes, and
+  no word written before the reset appears after it.
+
+``dnb_sync_fifo`` -- synchronous FIFO
+  Parameters: ``WIDTH``; ``DEPTH`` (>= 1; any value, not only powers of two);
+  ``FALL_THROUGH`` (0 or 1: with 1, a word written into an empty FIFO appears on the output in the
+  same cycle).
+  Ports: ``clk_i``, ``rst_ni``, ``flush_i`` (empties the FIFO, synchronous);
+  ``in_valid_i``, ``in_ready_o``, ``in_data_i``; ``out_valid_o``, ``out_ready_i``, ``out_data_o``;
+  ``count_o`` (``$clog2(DEPTH+1)`` bits). Full throughput: a write and a read can happen in the
+  same cycle, also when full (with ``FALL_THROUGH``=0 a full FIFO accepts a write in the cycle it
+  is read only if ``in_ready_o`` says so: ``in_ready_o`` = not full, registered-path only).
+
+``dnb_skid_buffer`` -- two-entry spill register that cuts both valid and ready paths
+  Parameters: ``WIDTH``.
+  Ports: ``clk_i``, ``rst_ni``, ``in_valid_i``, ``in_ready_o``, ``in_data_i``, ``out_valid_o``,
+  ``out_ready_i``, ``out_data_o``. ``in_ready_o`` and ``out_valid_o``/``out_data_o`` come from
+  flops. One cycle latency, full throughput.
+
+``dnb_wrr_arbiter`` -- weighted round-robin arbiter
+  Parameters: ``N`` (requesters, >= 2); ``WEIGHT_BITS`` (>= 1).
+  Ports: ``clk_i``, ``rst_ni``; ``req_i`` [N]; ``weight_i`` [N][WEIGHT_BITS] (weight w gives a
+  requester w+1 grants per round); ``advance_i`` (the current grant was used: update state);
+  ``grant_o`` [N] one-hot or zero; ``grant_idx_o``.
+  Behaviour: each requester has a grant budget reloaded to ``weight+1`` at the start of a round.
+  The grant goes to the first requester, in round-robin order from the last one granted, that
+  requests and has budget left; when no requester that requests has budget, all budgets reload
+  (a new round) in the same cycle's decision. ``grant_o`` is combinational from ``req_i`` and the
+  state; the state changes only on ``advance_i``. Over a long run with all requesters busy, the
+  share of requester i is (w_i+1)/sum(w_j+1). A requester i that keeps requesting waits at most
+  sum over j != i of (w_j+1), plus N-1, grants: if its budget is spent, the others can use at most
+  their whole budgets before the round reloads, and then at most N-1 others come before it in
+  round-robin order.
+
+``dnb_credit_counter`` -- credit pool counter
+  Parameters: ``POOL`` (>= 1, the number of credits), ``COUNT_BITS`` (>= ``$clog2(POOL+1)``),
+  ``TAKE_BITS`` (width of an amount taken in one cycle), ``RETURN_BITS`` (width of an amount
+  returned in one cycle).
+  Ports: ``clk_i``, ``rst_ni``; ``clear_i`` (synchronous: the count returns to ``POOL``, used
+  when the link goes down and the partner's buffers are empty again); ``take_i``
+  (``TAKE_BITS``, credits consumed this cycle, may be 0); ``give_i`` (``RETURN_BITS``, credits
+  returned this cycle, may be 0); ``avail_o`` (credits held, ``COUNT_BITS``); ``full_o`` (all
+  credits home). Reset to ``POOL``. Next count = count - take + give in the same cycle.
+  Invariants (asserted): ``take_i`` never exceeds ``avail_o``; the count never exceeds ``POOL``
+  (a return above the pool is a protocol error); the count never goes below zero.
+
+Verification
+------------
+
+The common cells are tested from this section alone (``dv/tests/common_*``): the asynchronous
+FIFO between unrelated clocks with random backpressure on both sides and resets under traffic
+(every word read in order, none lost or duplicated, nothing from before a reset after it); the
+synchronous FIFO against a queue model for every depth used in the design; the skid buffer with
+random valid and ready; the credit counter against a model with random take and give, never
+below zero or above its pool; the weighted round-robin arbiter's share measured over many grants
+against (w+1)/sum(w+1) and its worst-case wait; the RAM wrappers against an array model with
+random reads and writes; the pulse and handshake synchronizers between unrelated clocks.

@@ -1,0 +1,38 @@
+// fakeram7_256x32: simulation model of the ASAP7 one-port RAM macro of this name (256 words x
+// 32 bits), for simulating a synthesized netlist; synthesis uses the platform's LEF and Liberty.
+//
+// Function: one access per clock while ce_in is high: a write (we_in high) stores wd_in, a read
+//   (we_in low) loads the word at addr_in into rd_out. No write mask and no reset.
+// Latency: read data on rd_out one cycle after the read. rd_out holds while ce_in is low (the
+//   usual behaviour of a compiled SRAM; the platform gives no behaviour) and is X after a write.
+// Handshakes: none.
+module fakeram7_256x32 (
+  // Clock
+  input  logic         clk,
+  // Access port
+  input  logic         ce_in,
+  input  logic         we_in,
+  input  logic [7:0]   addr_in,
+  input  logic [31:0] wd_in,
+  output logic [31:0] rd_out
+);
+
+  logic [31:0] mem[0:255];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        rd_out <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,29 @@
+// Test of dnb_sync_fifo: depths 1, 2, 3 and 8, each with FALL_THROUGH 0 and 1, run in parallel
+// against a queue model (see tb_sync_fifo_bench). Prints TEST PASSED only if every check of
+// every configuration passed.
+module tb_common_sync_fifo;
+  localparam int unsigned NUM_CFG = 8;
+  localparam int unsigned DEPTHS[4] = '{1, 2, 3, 8};
+
+  logic [NUM_CFG-1:0] done;
+
+  for (genvar d = 0; d < 4; d++) begin : g_depth
+    for (genvar ft = 0; ft < 2; ft++) begin : g_ft
+      tb_sync_fifo_bench #(
+          .DEPTH       (DEPTHS[d]),
+          .FALL_THROUGH(ft)
+      ) u_bench (
+          .done_o(done[2*d+ft])
+      );
+    end
+  end
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("INFO common_sync_fifo seed=%0d", seed);
+    wait (&done);
+    dnb_dv_pkg::dnb_dv_report::final_report("common_sync_fifo");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,93 @@
+// dnb_async_fifo_chk: assertions for dnb_async_fifo, bound from dnb_common_bind.
+//
+// Checks: write valid held with stable data until ready (connected unit); read valid held with
+//   stable data until ready (the cell), except when a reset clears the read side; no write
+//   when the FIFO is full and no read when it is empty, measured with the actual pointers of
+//   both domains (simulation can see both at once); occupancy never above DEPTH.
+// Latency and handshakes: none; input-only module. The pointer checks are off while either
+//   side is cleared by a reset, when the pointers are being zeroed at different times, and all
+//   checks start once each side has been reset.
+module dnb_async_fifo_chk #(
+  parameter int unsigned WIDTH = 32,
+  parameter int unsigned DEPTH = 8,
+  localparam int unsigned PtrBits = $clog2(DEPTH) + 1
+) (
+  // Write side
+  input logic               wr_clk_i,
+  input logic               wr_rst_ni,
+  input logic               wr_valid_i,
+  input logic               wr_ready_o,
+  input logic [WIDTH-1:0]   wr_data_i,
+  // Read side
+  input logic               rd_clk_i,
+  input logic               rd_rst_ni,
+  input logic               rd_valid_o,
+  input logic               rd_ready_i,
+  input logic [WIDTH-1:0]   rd_data_o,
+  // Internal state of the checked FIFO
+  input logic               wr_clear,
+  input logic               rd_clear,
+  input logic [PtrBits-1:0] wr_bin_q,
+  input logic [PtrBits-1:0] rd_bin_q
+);
+
+  logic [PtrBits-1:0] occupancy;
+  logic               pointers_valid;
+  logic               wr_reset_seen;
+  logic               rd_reset_seen;
+
+  // Nothing is defined before each side has been reset once (a dnb_reset_sync output can be
+  // high for its first cycles after power-up), so the checks start after the first reset.
+  initial begin
+    wr_reset_seen = 1'b0;
+    rd_reset_seen = 1'b0;
+  end
+
+  always @(posedge wr_clk_i) begin
+    if (!wr_rst_ni) begin
+      wr_reset_seen <= 1'b1;
+    end
+  end
+
+  always @(posedge rd_clk_i) begin
+    if (!rd_rst_ni) begin
+      rd_reset_seen <= 1'b1;
+    end
+  end
+
+  assign occupancy      = wr_bin_q - rd_bin_q;
+  assign pointers_valid = wr_reset_seen && rd_reset_seen && !wr_clear && !rd_clear;
+
+  a_wr_valid_held :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !wr_reset_seen)
+    wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(wr_data_i))
+  else $error("dnb_async_fifo: wr_valid_i dropped or wr_data_i changed before ready");
+
+  a_rd_valid_held :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni || !rd_reset_seen)
+    rd_valid_o && !rd_ready_i |=> rd_clear || (rd_valid_o && $stable(rd_data_o)))
+  else $error("dnb_async_fifo: rd_valid_o dropped or rd_data_o changed before ready");
+
+  a_no_write_when_full :
+  assert property (@(posedge wr_clk_i)
+    pointers_valid && wr_valid_i && wr_ready_o |-> (32'(occupancy) < DEPTH))
+  else $error("dnb_async_fifo: write accepted while full");
+
+  a_no_read_when_empty :
+  assert property (@(posedge rd_clk_i)
+    pointers_valid && rd_valid_o && rd_ready_i |-> (occupancy != '0))
+  else $error("dnb_async_fifo: read accepted while empty");
+
+  a_occupancy_bound :
+  assert property (@(posedge wr_clk_i) pointers_valid |-> (32'(occupancy) <= DEPTH))
+  else $error("dnb_async_fifo: occupancy %0d above DEPTH", occupancy);
+
+  a_no_transfer_in_reset :
+  assert property (@(posedge wr_clk_i) !wr_rst_ni |-> !wr_ready_o)
+  else $error("dnb_async_fifo: wr_ready_o high in write-side reset");
+
+  a_empty_in_reset :
+  assert property (@(posedge rd_clk_i) !rd_rst_ni |-> !rd_valid_o)
+  else $error("dnb_async_fifo: rd_valid_o high in read-side reset");
+
+endmodule

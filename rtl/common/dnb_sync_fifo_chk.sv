@@ -1,0 +1,73 @@
+// dnb_sync_fifo_chk: assertions for dnb_sync_fifo, bound from dnb_common_bind.
+//
+// Checks: input valid held with stable data until ready (connected unit); output valid held
+//   with stable data until ready unless flushed (the cell); no store when full unless a word
+//   leaves in the same cycle, no unload when empty; count_o within [0, DEPTH] and updated by
+//   exactly the stores and unloads; flush empties; with FALL_THROUGH=0, out_valid_o and
+//   in_ready_o follow the count.
+// Latency and handshakes: none; input-only module.
+module dnb_sync_fifo_chk #(
+  parameter int unsigned WIDTH        = 32,
+  parameter int unsigned DEPTH        = 4,
+  parameter bit          FALL_THROUGH = 1'b0,
+  localparam int unsigned CountBits = $clog2(DEPTH + 1)
+) (
+  // Ports of the checked FIFO
+  input logic                 clk_i,
+  input logic                 rst_ni,
+  input logic                 flush_i,
+  input logic                 in_valid_i,
+  input logic                 in_ready_o,
+  input logic [WIDTH-1:0]     in_data_i,
+  input logic                 out_valid_o,
+  input logic                 out_ready_i,
+  input logic [WIDTH-1:0]     out_data_o,
+  input logic [CountBits-1:0] count_o,
+  // Internal array write and read strobes
+  input logic                 store,
+  input logic                 unload
+);
+
+  a_in_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i))
+  else $error("dnb_sync_fifo: in_valid_i dropped or in_data_i changed before ready");
+
+  a_out_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(out_data_o))
+  else $error("dnb_sync_fifo: out_valid_o dropped or out_data_o changed before ready");
+
+  a_no_store_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store |-> (32'(count_o) < DEPTH) || unload)
+  else $error("dnb_sync_fifo: word stored while full");
+
+  a_no_unload_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unload |-> (count_o != '0))
+  else $error("dnb_sync_fifo: word read while empty");
+
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) <= DEPTH)
+  else $error("dnb_sync_fifo: count_o %0d above DEPTH", count_o);
+
+  a_count_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !flush_i |=> (32'(count_o) == 32'($past(count_o)) + 32'($past(store)) - 32'($past(unload))))
+  else $error("dnb_sync_fifo: count_o does not follow the stores and unloads");
+
+  a_flush_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> (count_o == '0))
+  else $error("dnb_sync_fifo: not empty after flush_i");
+
+  if (!FALL_THROUGH) begin : g_registered
+    a_valid_is_nonempty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (count_o != '0))
+    else $error("dnb_sync_fifo: out_valid_o does not match count_o");
+
+    a_ready_is_not_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o == (32'(count_o) < DEPTH))
+    else $error("dnb_sync_fifo: in_ready_o does not match count_o");
+  end
+
+endmodule

@@ -1,0 +1,189 @@
+// dnb_tech_ram_1p: one-port synchronous RAM, technology wrapper.
+//
+// Function: WIDTH x DEPTH words, one access per cycle: a read (req_i, !we_i) or a write
+//   (req_i, we_i). No reset; the contents and rdata_o are undefined until written or read.
+// Latency: read data on rdata_o one cycle after the read; rdata_o then holds until the next
+//   read. After a write rdata_o is undefined (the macros have no write-through); the
+//   simulation model drives X there so that a design relying on it shows up in simulation.
+// Handshakes: none; the caller keeps addr_i below DEPTH (asserted in the checker).
+// Implementation: in simulation, and in synthesis for WIDTH*DEPTH <= 4096 bits, a flop array.
+//   In synthesis above 4096 bits, a grid of ASAP7 fakeram7 one-port macros: the macro size is
+//   chosen by constant functions to waste the fewest bits (then the fewest macros), the grid
+//   is COLS macros wide and ROWS macros deep, and the upper address bits select the row (the
+//   row of a read is registered to steer the read data one cycle later).
+module dnb_tech_ram_1p #(
+  parameter int unsigned WIDTH = 32,
+  parameter int unsigned DEPTH = 64,
+  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  // Clock
+  input  logic                clk_i,
+  // Access port: enable, write enable, address, write data, read data
+  input  logic                req_i,
+  input  logic                we_i,
+  input  logic [AddrBits-1:0] addr_i,
+  input  logic [   WIDTH-1:0] wdata_i,
+  output logic [   WIDTH-1:0] rdata_o
+);
+
+  if (WIDTH < 1) begin : g_chk_width
+    $error("dnb_tech_ram_1p: WIDTH must be at least 1");
+  end
+  if (DEPTH < 2) begin : g_chk_depth
+    $error("dnb_tech_ram_1p: DEPTH must be at least 2");
+  end
+
+  localparam int unsigned NumMacros = 9;
+
+  // ASAP7 one-port macro table (words x bits), indexed 0 .. NumMacros-1.
+  function automatic int unsigned macro_words(int unsigned idx);
+    case (idx)
+      0: return 64;
+      1: return 256;
+      2: return 128;
+      3: return 256;
+      4: return 256;
+      5: return 2048;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_bits(int unsigned idx);
+    case (idx)
+      0: return 256;
+      1: return 256;
+      2: return 64;
+      3: return 32;
+      4: return 34;
+      5: return 39;
+      6: return 21;
+      7: return 25;
+      default: return 28;
+    endcase
+  endfunction
+
+  // Number of macros needed with macro idx: columns times rows, both rounded up.
+  function automatic int unsigned macro_count(int unsigned idx);
+    int unsigned cols;
+    int unsigned rows;
+    cols = (WIDTH + macro_bits(idx) - 1) / macro_bits(idx);
+    rows = (DEPTH + macro_words(idx) - 1) / macro_words(idx);
+    return cols * rows;
+  endfunction
+
+  // Bits instantiated with macro idx (the array's own bits plus the waste).
+  function automatic int unsigned macro_total_bits(int unsigned idx);
+    return macro_count(idx) * macro_words(idx) * macro_bits(idx);
+  endfunction
+
+  // Macro that wastes the fewest bits; on a tie, the one that needs fewer macros.
+  function automatic int unsigned best_macro();
+    int unsigned best;
+    best = 0;
+    for (int unsigned idx = 1; idx < NumMacros; idx++) begin
+      if ((macro_total_bits(idx) < macro_total_bits(best)) ||
+          ((macro_total_bits(idx) == macro_total_bits(best)) &&
+           (macro_count(idx) < macro_count(best)))) begin
+        best = idx;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef SYNTHESIS
+  // Largest array kept as flops in synthesis; the physical flow refuses larger plain memories.
+  localparam int unsigned FlopArrayMaxBits = 4096;
+  localparam bit UseMacros = (WIDTH * DEPTH > FlopArrayMaxBits);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (UseMacros) begin : g_macro
+    localparam int unsigned MacroSel = best_macro();
+    localparam int unsigned MacroWords = macro_words(MacroSel);
+    localparam int unsigned MacroBits = macro_bits(MacroSel);
+    localparam int unsigned MacroAddrBits = $clog2(MacroWords);
+    localparam int unsigned Cols = (WIDTH + MacroBits - 1) / MacroBits;
+    localparam int unsigned Rows = (DEPTH + MacroWords - 1) / MacroWords;
+    localparam int unsigned PadBits = Cols * MacroBits - WIDTH;
+    localparam int unsigned RowBits = (Rows > 1) ? AddrBits - MacroAddrBits : 1;
+
+    logic [Cols*MacroBits-1:0]             wdata_padded;
+    logic [Rows-1:0][Cols*MacroBits-1:0]   row_rdata;
+    logic [MacroAddrBits-1:0]              macro_addr;
+    logic [RowBits-1:0]                    row_sel;
+    logic [RowBits-1:0]                    rd_row_q;
+
+    if (PadBits > 0) begin : g_pad
+      logic [PadBits-1:0] rdata_pad_unused;
+
+      assign wdata_padded = {{PadBits{1'b0}}, wdata_i};
+      assign {rdata_pad_unused, rdata_o} = row_rdata[rd_row_q];
+    end else begin : g_nopad
+      assign wdata_padded = wdata_i;
+      assign rdata_o      = row_rdata[rd_row_q];
+    end
+
+    if (AddrBits >= MacroAddrBits) begin : g_addr_slice
+      assign macro_addr = addr_i[MacroAddrBits-1:0];
+    end else begin : g_addr_extend
+      assign macro_addr = {{(MacroAddrBits - AddrBits) {1'b0}}, addr_i};
+    end
+
+    if (Rows > 1) begin : g_row_sel
+      assign row_sel = addr_i[AddrBits-1:MacroAddrBits];
+    end else begin : g_row_single
+      assign row_sel = 1'b0;
+    end
+
+    // The row of the last read steers rdata_o until the next read, like the macros' outputs.
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rd_row_q <= row_sel;
+      end
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic row_ce;
+
+      assign row_ce = req_i && (row_sel == RowBits'(row));
+
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        dnb_tech_ram_1p_macro #(
+          .WORDS(MacroWords),
+          .BITS (MacroBits)
+        ) u_tile (
+          .clk_i  (clk_i),
+          .ce_i   (row_ce),
+          .we_i   (we_i),
+          .addr_i (macro_addr),
+          .wdata_i(wdata_padded[col*MacroBits+:MacroBits]),
+          .rdata_o(row_rdata[row][col*MacroBits+:MacroBits])
+        );
+      end
+    end
+  end else begin : g_array
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
+`ifndef SYNTHESIS
+      else if (req_i && we_i) begin
+        rdata_q <= 'x;
+      end
+`endif
+    end
+
+    assign rdata_o = rdata_q;
+  end
+
+endmodule

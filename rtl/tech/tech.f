@@ -1,0 +1,11 @@
+// Technology wrappers, synthesis and simulation; paths from the repository root.
+// Level 0: macro selectors (instantiated only when SYNTHESIS is defined; the macros are black
+// boxes from the platform's LEF and Liberty files in synthesis, and dv/models/tech in netlist
+// simulation).
+rtl/tech/dnb_tech_ram_1p_macro.sv
+rtl/tech/dnb_tech_ram_2p_macro.sv
+// Level 1: the wrappers.
+rtl/tech/dnb_tech_sync.sv
+rtl/tech/dnb_tech_clkgate.sv
+rtl/tech/dnb_tech_ram_1p.sv
+rtl/tech/dnb_tech_ram_2p.sv
