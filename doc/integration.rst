@@ -4,9 +4,10 @@ Integration
 Top level
 ---------
 
-``dnb_d2d_top`` has one parameter, ``CFG`` (``dnb_cfg_pkg::dnb_cfg_t``), and flat ports grouped
-by interface. The two shipped configurations are the thin wrappers ``dnb_d2d_bbdfe``
-(Baseband-DFE) and ``dnb_d2d_rfctl`` (RF-control), with the same ports.
+``dnb_d2d_top`` is configured by ``CONFIG``, the name of a shipped configuration (``"BBDFE"``
+for Baseband-DFE, the default, or ``"RFCTL"`` for RF-control), which a tool can set from its
+command line (``-GCONFIG='"RFCTL"'``); an integrator with another configuration passes a whole
+``CFG`` (``dnb_cfg_pkg::dnb_cfg_t``) instead. Its ports are flat and grouped by interface.
 
 =======================  =========  ==========================================================
 Port group               Clock      Signals

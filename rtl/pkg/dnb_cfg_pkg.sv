@@ -69,6 +69,15 @@ package dnb_cfg_pkg;
     CREDIT_SLOTS: 64
   };
 
+  // Shipped configuration by name, for tools that set a top-level parameter from the command
+  // line: "BBDFE" (Baseband-DFE) or "RFCTL" (RF-control). Another name gives an all-zero
+  // configuration, which fails every elaboration check.
+  function automatic dnb_cfg_t cfg_by_name(string name);
+    if (name == "BBDFE") return DNB_CFG_BBDFE;
+    if (name == "RFCTL") return DNB_CFG_RFCTL;
+    return '0;
+  endfunction
+
   localparam int unsigned SLOT_BITS = 128;  // one flit slot: 16 bytes
   localparam int unsigned SLOT_BYTES = 16;
   localparam int unsigned SEQ_BITS = 8;  // flit sequence number
