@@ -1,0 +1,2 @@
+rtl/regs/dnb_regs_chk.sv
+rtl/regs/dnb_regs_bind.sv
