@@ -1,0 +1,11 @@
+`verilator_config
+
+/* Lint waivers of Danube-D2D for Verilator. Every waiver names its rule and file and says why. */
+
+/* The packages define every named constant of the specification; each unit uses only some. */
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+lint_off -rule UNUSEDPARAM -file "*rtl/regs/dnb_regs_pkg.sv"
+
+/* Each derived-value function of the configuration package reads only the fields it needs
+   from the configuration structure it is passed. */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_cfg_pkg.sv"
