@@ -218,7 +218,8 @@ Substate            Request info / data                          Response info /
 ``MT_DESKEW``       --                                           info[0] deskew done
 ``MT_DATATRAIN``    --                                           data: lanes with errors in one
                                                                  module, info[1:0] the module
-``MT_LINKSPEED``    info[0] local result good                    info[0] partner result good
+``MT_LINKSPEED``    info[0] local result good                    info[0] responder's own result
+                                                                 good
 ``MT_REPAIR``       info[0] half width                           info[0] half width
 ``LINKINIT``        --                                           --
 ``RETRAIN``         info[0] requested by the adapter             --

@@ -18,60 +18,67 @@ training message opcodes. Every substate from SBINIT to LINKINIT is an *exchange
 2. When it has received the partner's request for this substate and its own side has the
    result the response needs, it sends the response ``{state, 1}``.
 3. It leaves the substate when it has both sent its response and received the partner's
-   response. The next state depends on both sides' results, which both LTSMs see (they
-   exchanged them), so both take the same branch.
+   response, three cycles later (the lane decision pipeline needs them). The next state
+   depends on both sides' results, which both LTSMs see (they exchanged them), so both take
+   the same branch.
 4. If the substate timer reaches ``CTRL.TRAIN_TIMEOUT`` first, it goes to TRAINERROR.
 
-==================  ============================================  =================================
-Substate            Local work before sending the response        Exit (both responses seen)
-==================  ============================================  =================================
-``SBINIT``          none (entered from RESET when ``LINK_EN`` and  MB_PARAM
-                    the sideband receiver has seen any valid
-                    packet or after sending the first request)
-``MB_PARAM``        compute the agreed rate (lower of both max     MB_CAL
-                    rates, after ``RATE_CAP``) and width (half if
-                    either offers half only); set ``fe.rate``
-``MB_CAL``          wait ``relock_time`` and ``pll_lock``          MB_REPAIRCLK
-``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high            MB_REPAIRVAL if all modules
-                                                                  locked on both sides, else
-                                                                  TRAINERROR
-``MB_REPAIRVAL``    TX sends ``PAT_VALID`` once the partner's      MB_REVERSAL if ``vld_ok`` on
-                    request arrived; RX compares                  both sides, else TRAINERROR
-                    ``pattern_words`` words
-``MB_REVERSAL``     TX sends ``PAT_LANE_ID`` (reversal off); RX    MB_REPAIRMB; each TX sets
-                    decides ``rev_detect`` per module             ``reverse`` from the partner's
-                                                                  response
-``MB_REPAIRMB``     TX sends ``PAT_LANE_ID`` (reversal on); RX     MT_SPEEDIDLE if every module
-                    marks failed lanes (``cmp_err_mask``)          keeps at least ``LANES/2`` good
-                                                                  lanes, else TRAINERROR; the
-                                                                  TX applies the mask the
-                                                                  partner's RX reported
-``MT_SPEEDIDLE``    set ``fe.rate``; wait ``relock_time`` and      MT_DESKEW
+==================  ================================================  ==============================
+Substate            Local work before sending the response            Exit (both responses seen)
+==================  ================================================  ==============================
+``SBINIT``          none (entered from RESET when ``LINK_EN`` is set  MB_PARAM
+                    and the adapter does not request RESET); a
+                    repeated SBINIT request (the partner restarted)
+                    sends the response again
+``MB_PARAM``        compute the agreed rate (lower of both max        MB_CAL; TRAINERROR if the
+                    rates, after ``RATE_CAP``) and width (half if     partner has another module
+                    either offers half only); set ``fe.rate``         count, lane count or spares
+``MB_CAL``          wait ``relock_time`` and ``pll_lock``             MB_REPAIRCLK
+``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high, or           MB_REPAIRVAL if all modules
+                    ``relock_time`` cycles passed (the response then  locked on both sides, else
+                    reports the modules not locked)                   TRAINERROR
+``MB_REPAIRVAL``    TX sends ``PAT_VALID`` once the partner's         MB_REVERSAL if ``vld_ok`` on
+                    request arrived; RX compares ``pattern_words``    both sides, else TRAINERROR
+                    words
+``MB_REVERSAL``     TX sends ``PAT_LANE_ID`` (reversal off); RX       MB_REPAIRMB; each TX sets
+                    decides ``rev_detect`` per module                 ``reverse`` from the partner's
+                                                                      response
+``MB_REPAIRMB``     TX sends ``PAT_LANE_ID`` (reversal on); RX marks  MT_SPEEDIDLE if every module
+                    failed lanes (``cmp_err_mask``)                   keeps ``LANES/2`` good lanes
+                                                                      or more, else TRAINERROR;
+                                                                      the masks of both directions
+                                                                      are applied (below)
+``MT_SPEEDIDLE``    set ``fe.rate``; wait ``relock_time`` and         MT_DESKEW
                     ``pll_lock`` (PLL relock after a rate change)
-``MT_DESKEW``       TX sends ``PAT_DESKEW`` once the partner's     MT_DATATRAIN if both sides
-                    request arrived; RX ``deskew_start``, waits    aligned, else TRAINERROR
-                    for ``deskew_done``
-``MT_DATATRAIN``    TX sends ``PAT_LFSR`` once the partner's       MT_LINKSPEED
-                    request arrived; RX compares
-                    ``pattern_words`` words (``cmp_err_mask``)
-``MT_LINKSPEED``    result good = no data lane in use failed in    LINKINIT if both good;
-                    DATATRAIN on the local RX                      MT_REPAIR if a failed lane
-                                                                  can be replaced by a spare or
-                                                                  by going to half width;
-                                                                  MT_SPEEDIDLE one rate lower
-                                                                  otherwise (if not at the
-                                                                  lowest rate); else TRAINERROR
-``MT_REPAIR``       add the failed lanes to ``fail_mask``;         MT_SPEEDIDLE at the same rate
-                    choose half width if the good lanes are
-                    fewer than ``LANES``
-``LINKINIT``        pulse ``lfsr_reset``; TX and RX to data mode   ACTIVE
-==================  ============================================  =================================
+``MT_DESKEW``       TX sends ``PAT_DESKEW`` once the partner's        MT_DATATRAIN if both sides
+                    request arrived; RX ``deskew_start``, waits for   aligned, else TRAINERROR
+                    ``deskew_done``
+``MT_DATATRAIN``    TX sends ``PAT_LFSR`` once the partner's          MT_LINKSPEED
+                    request arrived; RX compares ``pattern_words``
+                    words (``cmp_err_mask``)
+``MT_LINKSPEED``    result good = no lane outside the applied mask    LINKINIT if both good;
+                    (spare lanes included) failed in DATATRAIN on     MT_REPAIR if a failed lane
+                    the local RX                                      can be replaced by a spare or
+                                                                      by going to half width;
+                                                                      MT_SPEEDIDLE one rate lower
+                                                                      otherwise (if not at the
+                                                                      lowest rate); else TRAINERROR
+``MT_REPAIR``       add the failed lanes to ``fail_mask``; choose     MT_SPEEDIDLE at the same rate
+                    half width if the good lanes are fewer than
+                    ``LANES``
+``LINKINIT``        pulse ``lfsr_reset``; TX and RX to data mode      ACTIVE
+==================  ================================================  ==============================
 
 Lane masks: each direction of the link has its own failed-lane mask, found by the receiving
-die and sent in its response (``MB_REPAIRMB``, ``MT_DATATRAIN``); each TX applies the mask its
-partner reported and each RX the mask it found, so the two ends of every direction agree.
-Width is link wide: if either direction needs half width, both use it (``MT_REPAIR`` carries
-the choice both ways and both take the OR).
+die and sent in its response (``MB_REPAIRMB``, ``MT_DATATRAIN``). ``dnb_phy_ctrl_if`` has one
+``fail_mask`` for transmit and receive, so each die applies the union of the two directions'
+masks (indexed by link lane) to both; after the exchange both dies hold both masks, so the two
+ends of every direction apply the same map. A lane that fails in one direction therefore also
+takes the lane of the same link index in the other direction out of use. Width is link wide:
+if either direction needs half width, both use it (``MT_REPAIR`` carries the choice both ways
+and both take the OR). The width and repair decisions count the failed lanes per module in a
+registered pipeline (failed lanes at most ``SPARES``: full width; at most ``SPARES+LANES/2``:
+half width).
 
 Non-exchange states:
 
@@ -83,9 +90,14 @@ Non-exchange states:
 * ``RETRAIN``: exchange substate (request info[0] tells whether the adapter asked); exit to
   MT_SPEEDIDLE, keeping the rate, reversal and masks (the DATATRAIN that follows finds a lane that
   failed while active).
-* ``L1``: exchange on entry; mainband off (``TXM_OFF``), state kept; ``RDI_REQ_ACTIVE`` or a
-  partner's MT_SPEEDIDLE request leaves to MT_SPEEDIDLE.
-* ``L2``: exchange on entry; mainband off; leaves only to RESET (state lost).
+* ``L1``: exchange on entry (the state reported stays ``RDI_ACTIVE`` and the mainband in data
+  mode until the exchange is done; a response with info[0] = 0 returns to ACTIVE); then
+  mainband off (``TXM_OFF``), state kept, no substate timer; ``RDI_REQ_ACTIVE`` or a
+  partner's MT_SPEEDIDLE request leaves to MT_SPEEDIDLE, a partner's RETRAIN request to
+  RETRAIN, ``RDI_REQ_RESET`` to RESET. The MT_SPEEDIDLE .. LINKINIT path that follows reports
+  ``RDI_RETRAIN``.
+* ``L2``: exchange on entry; mainband off; leaves only to RESET (state lost), on
+  ``RDI_REQ_RESET`` or a partner's SBINIT message.
 * ``TRAINERROR``: sends ``TRAINERROR`` (info = the failed state) once, ``state_sts`` =
   ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT`` or ``ERR_TRAIN_FAIL``; after ``train_timeout``
   cycles goes to RESET and trains again if ``LINK_EN``. A TRAINERROR message from the partner
@@ -106,14 +118,36 @@ Case                   Action
 ``s`` after ``c`` in   held at the head, not popped, until the local LTSM reaches ``s``: the
 the training order     partner is ahead (its state machine left ``c`` first)
 ``s`` before ``c``     stale (a repeat from an earlier state): dropped, ``ERR_SB_STALE`` logged
-``TRAINERROR``         acted on in every state: go to TRAINERROR
-``RETRAIN`` request    acted on in ACTIVE, L1 (as exit) and held otherwise
+``TRAINERROR``         acted on in every state but RESET and TRAINERROR: go to TRAINERROR
+Exit requests of a     held, and they end the state at once: RETRAIN request in ACTIVE (to
+resting state          RETRAIN); MT_SPEEDIDLE request in RETRAIN; MT_SPEEDIDLE or RETRAIN
+                       request in L1 after its exchange; SBINIT message in L2 (to RESET)
+Early requests         popped and remembered, acted on (response sent) on the next entry to
+                       that state: SBINIT request in RESET or TRAINERROR, L1 or L2 request in
+                       ACTIVE. The next entry to any state other than RESET ends the memory;
+                       a TRAINERROR message in RESET or TRAINERROR cancels it
+Anything else in a     stale: dropped, ``ERR_SB_STALE`` logged (in RESET and TRAINERROR the
+resting state          messages of an abandoned training)
 =====================  ======================================================================
 
 The training order is the encoding order from SBINIT to LINKINIT, with MT_SPEEDIDLE to
 MT_REPAIR forming a loop: within MBTRAIN a message for MT_SPEEDIDLE is "after" the current
-state when the current state is MT_LINKSPEED or MT_REPAIR (the loop goes round again), and
-RETRAIN and the substates after it are "after" ACTIVE.
+state when the current state is MT_LINKSPEED or MT_REPAIR (the loop goes round again).
+
+Resting states (RESET, TRAINERROR, ACTIVE, L1 and L2 after their exchange) have no substate
+timer, so they hold only messages that end them at once; a held message there that the local
+side never acts on would block the queue for good, with a TRAINERROR message waiting behind
+it. The early requests are remembered instead: an SBINIT request so that a partner retrying
+while this die stays in RESET (``LINK_EN`` low) cannot fill the queue and, through the shared
+receive crossing, block the other sideband classes; an L1 or L2 request because the local
+adapter may never ask for the same state (the partner then times out in L1 and its
+TRAINERROR message reaches this die). A repeated SBINIT request in SBINIT (the partner
+restarted its training) sends the response again.
+
+Because a die leaves a substate only after it has received the partner's response, and the
+partner sends that response only in the same substate, a partner is at most one substate
+ahead: at most the request of the next substate waits at the head of the queue, well inside
+its depth of 4.
 
 Timers
 ------
@@ -122,4 +156,31 @@ All timers count link clock cycles and are set by registers with short test-leng
 ``train_timeout`` (per substate, reset value 200,000 cycles = 400 us), ``relock_time``
 (minimum PLL relock wait after a rate change, reset value 1,000 cycles, and ``pll_lock`` must
 be high as well), ``pattern_words`` (training pattern length, reset value 256 words). Tests use
-``train_timeout`` = 20,000, ``relock_time`` = 64 and ``pattern_words`` = 64.
+``train_timeout`` = 20,000, ``relock_time`` = 64 and ``pattern_words`` = 64. The substate timer
+restarts on every state change; the relock timer restarts on every state change and in the
+first cycle of MB_CAL and MT_SPEEDIDLE, when the rate is put on ``fe.rate``. Both count down
+from the register value to zero, so expiry is a zero test. ``relock_time`` must cover the
+front end's delay from a rate change to ``pll_lock`` falling: the LTSM takes ``pll_lock``
+high after the wait as locked.
+
+Structure
+---------
+
+======================  =====================================================================
+File                    Function
+======================  =====================================================================
+``dnb_ltsm``            unit top: state register, next-state logic, context flags, error and
+                        counter events, status to the register file
+``dnb_ltsm_out``        PHY setup (modes, patterns, compare and deskew starts, scrambler
+                        reset, reversal) and RDI state per state, registered
+``dnb_ltsm_msg``        classification of the training receive queue head (table above)
+``dnb_ltsm_xchg``       exchange flags, local work per substate, transmit message register
+``dnb_ltsm_rate``       agreed rate and width, current rate, width and reversal, relock wait
+``dnb_ltsm_lanes``      failed-lane masks, repair and width decisions
+``dnb_ltsm_timer``      programmable down counter (substate timeout, relock wait)
+======================  =====================================================================
+
+Assertions (``dnb_ltsm_chk``, bound by ``dnb_ltsm_bind``): legal state and one state group at
+a time, transmit queue handshake, every receive head classified exactly once, no message
+acted on in a state that does not accept it, the fixed exits of RESET and TRAINERROR and the
+entry of ACTIVE, one-cycle PHY pulses.

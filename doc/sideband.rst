@@ -11,16 +11,23 @@ Structure
 * Link clock side: three transmit queues (``dnb_sb_msg_if`` dst: training from the LTSM, link
   management from the LSM, register access from the register file) and three receive queues
   (``dnb_sb_msg_if`` src, to the same units). Each receive queue is a ``dnb_sync_fifo`` of depth
-  4; a full receive queue back-pressures the crossing, never drops.
+  4; a full receive queue back-pressures the crossing (for all three classes: head of line).
 * Transmit arbitration: fixed priority training > link management > register access, one whole
-  message at a time (the packet is not interleaved).
+  message at a time (the packet is not interleaved). A grant given while the transmit crossing
+  is full is kept until that message is taken, even if a higher class becomes valid meanwhile,
+  so the crossing's input holds a stable message until ready.
 * Crossing: one ``dnb_async_fifo`` (depth 4, ``sb_msg_t`` wide) from ``lclk`` to ``sbclk`` for
   messages to send and one from ``sbclk`` to ``lclk`` for messages received.
 * Packet engine (``sbclk``): serializes a message into 2 or 4 words with the check byte and
   at least one idle cycle after each packet; deserializes words into packets, checks the check
   byte, class, length and opcode, and drops a bad packet with a one-cycle error event
   (``ERR_SB_PACKET``, ``CNT_SB_ERR``) that crosses to ``lclk`` through ``dnb_pulse_sync``.
-  A packet cut short by an idle cycle is a length error.
+  A packet cut short by an idle cycle is a length error. The sideband words have no
+  backpressure: the receive engine holds one checked message, and if the next packet
+  completes while that message still waits (the receive crossing is full because a receive
+  queue is full), the new packet is dropped with the same error event. The training and link
+  management units keep their queues short (the LTSM holds at most one early message: link
+  training section), so a drop needs a unit that stops reading its queue.
 * Opcode validity per class: training opcodes with substate index up to ``LT_TRAINERROR``;
   link management 0x01..0x08; register access 0x01..0x04.
 
@@ -30,6 +37,22 @@ programmable delay), is deserialized and checked (1 cycle after the last word) a
 (about 3 ``lclk`` cycles plus one ``sbclk``). With the test bench's sideband delay of 4
 ``sbclk`` cycles a request/response exchange takes about 30 ``sbclk`` cycles, 150 link cycles.
 
+Assertions (``dnb_sb_ctrl_chk``, ``dnb_sb_tx_engine_chk``, ``dnb_sb_rx_engine_chk``, bound by
+``dnb_sb_bind``): every queue handshake (valid held with a stable message until ready) and
+its class, the transmit grant one-hot and held at the crossing, each received message to
+exactly one queue, receive queue occupancy within its depth, packet length 2 or 4 words as
+the header says with an idle cycle after it, one-cycle error pulses. The common cells'
+checkers cover the FIFOs and the pulse crossing.
+
+======================  ===================================================================
+File                    Function
+======================  ===================================================================
+``dnb_sb_ctrl``         unit top: arbitration, crossings, receive queues, error crossing
+``dnb_sb_tx_engine``    packet serializer with the check byte
+``dnb_sb_rx_engine``    packet deserializer and checker
+``dnb_sb_crc8``         CRC-8 of a packet (combinational, at ``sbclk``)
+======================  ===================================================================
+
 Remote register access
 ----------------------
 
@@ -37,4 +60,6 @@ The register file's remote agent uses the ``SBC_REG`` class (registers section):
 request sends ``RR_RD_REQ`` or ``RR_WR_REQ`` with a tag; the partner's agent performs the
 access on its own register file and sends the completion; a completion that does not arrive in
 ``CTRL.SB_TIMEOUT`` cycles ends the access with an error (``ERR_SB_TIMEOUT``) and a late
-completion with an old tag is dropped.
+completion with an old tag is dropped. The request tag, the timeout and the pairing of
+completions belong to the register file's remote agent (``dnb_regs_remote``); the sideband
+controller carries the ``SBC_REG`` class in order in each direction, like the other classes.

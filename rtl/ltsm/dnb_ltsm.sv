@@ -1,0 +1,543 @@
+// dnb_ltsm: link training state machine (link training section): trains the mainband over the
+// sideband and keeps the link's physical state (ACTIVE, RETRAIN, L1, L2, TRAINERROR).
+//
+// Function: every state from SBINIT to LINKINIT, RETRAIN, L1 and L2 is an exchange substate
+//   (dnb_ltsm_xchg: request, response once the partner's request and the local work are
+//   there, exit ExitDelay cycles after both responses). Received messages are classified by
+//   dnb_ltsm_msg: for the current state acted on, for a later state held at the queue head,
+//   for an earlier state dropped (ERR_SB_STALE). dnb_ltsm_rate keeps rate, width, reversal and
+//   the PLL relock wait; dnb_ltsm_lanes the failed-lane masks and width decisions;
+//   dnb_ltsm_timer the substate timeout (CTRL.TRAIN_TIMEOUT, also the TRAINERROR dwell);
+//   dnb_ltsm_out the PHY setup and RDI state. This module holds the state register, the
+//   next-state logic, the context flags and the events.
+// Latency: PHY, front-end, RDI and status outputs are registered, one cycle after the state.
+//   Training messages leave through a one-entry register one or more cycles after the
+//   condition that sends them.
+// Handshakes: sb_tx and sb_rx are valid/ready (dnb_sb_msg_if); a loaded message stays until
+//   taken, across state changes. rdi.state_req is a level held by the adapter until
+//   rdi.state_sts answers. csr.ctrl.retrain_req is a one-cycle pulse.
+module dnb_ltsm #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Link clock and reset (synchronous, active low)
+    input logic                clk_i,
+    input logic                rst_ni,
+    // Logical PHY control and results
+          dnb_phy_ctrl_if.ltsm phy,
+    // Front end: rate, PLL lock, equalization, forwarded clock lock
+          dnb_fe_if.ltsm       fe,
+    // RDI state request from the adapter, state, rate and width to it
+          dnb_rdi_if.ltsm      rdi,
+    // Training sideband messages: transmit and receive queues
+          dnb_sb_msg_if.src    sb_tx,
+          dnb_sb_msg_if.dst    sb_rx,
+    // Control fields, status and events
+          dnb_csr_if.ltsm      csr
+);
+  import dnb_pkg::*;
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  localparam int unsigned M = CFG.NUM_MODULES;
+  localparam int unsigned PL = dnb_cfg_pkg::phy_lanes(CFG);
+  localparam int unsigned TimerBits = 24;
+  localparam int unsigned ErrTimeout = int'(ERR_TRAIN_TIMEOUT);
+  localparam int unsigned ErrFail = int'(ERR_TRAIN_FAIL);
+  localparam int unsigned ErrStale = int'(ERR_SB_STALE);
+  localparam int unsigned CntRetrain = int'(CNT_RETRAIN);
+
+  if (M > 4) begin : g_chk_modules
+    $error("dnb_ltsm: at most 4 modules (info[3:0] per-module fields)");
+  end
+
+  typedef logic [M-1:0][PL-1:0] mask_t;
+
+  // State ------------------------------------------------------------------------------------
+  ltsm_state_e                 state_q;
+  ltsm_state_e                 state_d;
+  ltsm_state_e                 xchg_next;
+  logic                        xchg_fail;
+  logic                        state_chg;
+  logic                        go;  // a transition other than timeout or failure
+  logic                        entry_q;  // first cycle in state_q
+  logic                        in_xchg;  // state_q has a request/response exchange
+  logic                        timed;  // the substate timer applies
+  logic                        to_timeout;
+  logic                        to_fail;
+  // Head of the receive queue
+  logic                        act;
+  logic                        act_rsp;
+  logic        [         31:0] act_info;
+  logic        [         63:0] act_data;
+  logic                        act_req_evt;
+  logic                        act_rsp_evt;
+  logic                        stale_evt;
+  logic                        te_evt;
+  logic                        early_req_evt;
+  logic                        te_idle_evt;
+  logic                        head_hold;
+  logic                        trig_retrain;
+  logic                        trig_speedidle;
+  logic                        trig_sbinit;
+  ltsm_state_e                 head_state;
+  // Exchange
+  logic                        local_ok;
+  logic                        exit_ok;
+  logic                        part_req;
+  logic        [         31:0] part_req_info;
+  logic        [         31:0] part_rsp_info;
+  logic        [         31:0] result_info;
+  logic        [          1:0] rsp_mod;
+  logic        [        M-1:0] rev_fail;
+  // PHY setup pulses and result timing
+  logic                        deskew_start;
+  logic                        lfsr_reset;
+  logic                        armed;
+  // Rate, width, reversal
+  logic        [          1:0] local_max_rate;
+  logic        [          1:0] agreed_rate;
+  logic                        agreed_half;
+  logic                        param_bad;
+  logic        [          1:0] cur_rate;
+  logic        [          1:0] fe_rate;
+  logic                        half_width;
+  logic        [        M-1:0] reverse;
+  logic                        relock_done;
+  logic                        relock_expired;
+  // Substate timer
+  logic                        train_expired;
+  logic        [TimerBits-1:0] train_count;
+  // Lane masks
+  mask_t                       fail_mask;
+  mask_t                       rx_fail;
+  mask_t                       tx_fail;
+  logic                        local_good;
+  logic                        part_good;
+  logic                        full_ok;
+  logic                        half_ok;
+  logic        [       PL-1:0] rsp_mask;
+  logic        [       PL-1:0] part_mask;
+  logic        [         79:0] part_mask_ext;
+  logic                        local_half;
+  // Status and events
+  ltsm_state_e                 fail_state_q;
+  logic                        retrain_flag_q;
+  logic                        retrain_by_adapter_q;
+  logic        [          3:0] tx_eq_q;
+  logic        [          3:0] rx_eq_q;
+  logic        [  NUM_ERR-1:0] err_q;
+  logic        [  NUM_CNT-1:0] cnt_q;
+
+  // =========================================================================================
+  // State register: reset and load only.
+  // =========================================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= LT_RESET;
+      entry_q <= 1'b1;
+    end else begin
+      state_q <= state_d;
+      entry_q <= state_chg;
+    end
+  end
+
+  assign state_chg = go || to_timeout || to_fail;
+  assign in_xchg   = (state_q inside {[LT_SBINIT : LT_LINKINIT]})
+                     || (state_q inside {LT_RETRAIN, LT_L1, LT_L2});
+  assign timed = in_xchg && !((state_q inside {LT_L1, LT_L2}) && exit_ok);
+
+  // =========================================================================================
+  // Receive queue head
+  // =========================================================================================
+  dnb_ltsm_msg u_msg (
+      .rx              (sb_rx),
+      .state_i         (state_q),
+      .act_o           (act),
+      .act_rsp_o       (act_rsp),
+      .act_info_o      (act_info),
+      .act_data_o      (act_data),
+      .stale_o         (stale_evt),
+      .te_o            (te_evt),
+      .early_req_o     (early_req_evt),
+      .te_idle_o       (te_idle_evt),
+      .hold_o          (head_hold),
+      .trig_retrain_o  (trig_retrain),
+      .trig_speedidle_o(trig_speedidle),
+      .trig_sbinit_o   (trig_sbinit),
+      .head_state_o    (head_state)
+  );
+
+  assign act_req_evt   = act && !act_rsp;
+  assign act_rsp_evt   = act && act_rsp;
+  assign part_mask_ext = {act_info[31:16], act_data};
+  assign part_mask     = part_mask_ext[PL-1:0];
+
+  // =========================================================================================
+  // Exchange flags, local work and the transmit message register
+  // =========================================================================================
+  for (genvar m = 0; m < M; m++) begin : g_rev_fail
+    assign rev_fail[m] = |phy.rev_err_mask[m];
+  end
+
+  dnb_ltsm_xchg #(
+      .CFG(CFG)
+  ) u_xchg (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .state_i             (state_q),
+      .entry_i             (entry_q),
+      .state_chg_i         (state_chg),
+      .fail_state_i        (fail_state_q),
+      .act_req_i           (act_req_evt),
+      .act_rsp_i           (act_rsp_evt),
+      .act_info_i          (act_info),
+      .early_req_i         (early_req_evt),
+      .early_state_i       (head_state),
+      .te_idle_i           (te_idle_evt),
+      .armed_i             (armed),
+      .cmp_words_i         (phy.cmp_words),
+      .pattern_words_i     (csr.ctrl.pattern_words),
+      .vld_ok_i            (phy.vld_ok),
+      .rev_detect_i        (phy.rev_detect),
+      .rev_fail_i          (rev_fail),
+      .deskew_done_i       (phy.deskew_done),
+      .deskew_fail_i       (phy.deskew_fail),
+      .rx_clk_lock_i       (fe.rx_clk_lock),
+      .relock_done_i       (relock_done),
+      .relock_expired_i    (relock_expired),
+      .local_max_rate_i    (local_max_rate),
+      .half_width_cap_i    (csr.ctrl.half_width_cap),
+      .agreed_rate_i       (agreed_rate),
+      .agreed_half_i       (agreed_half),
+      .cur_rate_i          (cur_rate),
+      .local_good_i        (local_good),
+      .local_half_i        (local_half),
+      .retrain_by_adapter_i(retrain_by_adapter_q),
+      .rsp_mask_i          (rsp_mask),
+      .local_ok_o          (local_ok),
+      .exit_ok_o           (exit_ok),
+      .part_req_o          (part_req),
+      .part_req_info_o     (part_req_info),
+      .part_rsp_info_o     (part_rsp_info),
+      .result_info_o       (result_info),
+      .rsp_mod_o           (rsp_mod),
+      .sb_tx               (sb_tx)
+  );
+
+  // Half width when the failed lanes of some module exceed the spares.
+  assign local_half = half_width || !full_ok;
+
+  // =========================================================================================
+  // Next state: exchange exits (both responses done), by substate.
+  // =========================================================================================
+  always_comb begin : p_next_xchg
+    xchg_next = state_q;
+    xchg_fail = 1'b0;
+    unique case (state_q)
+      LT_SBINIT:       xchg_next = LT_MB_PARAM;
+      LT_MB_PARAM: begin
+        xchg_next = LT_MB_CAL;
+        xchg_fail = param_bad;
+      end
+      LT_MB_CAL:       xchg_next = LT_MB_REPAIRCLK;
+      LT_MB_REPAIRCLK: begin
+        xchg_next = LT_MB_REPAIRVAL;
+        xchg_fail = !((&result_info[M-1:0]) && (&part_rsp_info[M-1:0]));
+      end
+      LT_MB_REPAIRVAL: begin
+        xchg_next = LT_MB_REVERSAL;
+        xchg_fail = !((&result_info[M-1:0]) && (&part_rsp_info[M-1:0]));
+      end
+      LT_MB_REVERSAL:  xchg_next = LT_MB_REPAIRMB;
+      LT_MB_REPAIRMB: begin
+        xchg_next = LT_MT_SPEEDIDLE;
+        xchg_fail = !half_ok;
+      end
+      LT_MT_SPEEDIDLE: xchg_next = LT_MT_DESKEW;
+      LT_MT_DESKEW: begin
+        xchg_next = LT_MT_DATATRAIN;
+        xchg_fail = !(result_info[0] && part_rsp_info[0]);
+      end
+      LT_MT_DATATRAIN: xchg_next = LT_MT_LINKSPEED;
+      LT_MT_LINKSPEED: begin
+        // Both dies hold both lane findings, so both take the same branch.
+        if (local_good && part_req_info[0]) begin
+          xchg_next = LT_LINKINIT;
+        end else if (half_ok) begin
+          xchg_next = LT_MT_REPAIR;
+        end else if (cur_rate != 2'd0) begin
+          xchg_next = LT_MT_SPEEDIDLE;
+        end else begin
+          xchg_fail = 1'b1;
+        end
+      end
+      LT_MT_REPAIR:    xchg_next = LT_MT_SPEEDIDLE;
+      LT_LINKINIT:     xchg_next = LT_ACTIVE;
+      LT_RETRAIN:      xchg_next = LT_MT_SPEEDIDLE;
+      default:         xchg_next = state_q;
+    endcase
+  end
+
+  // Next state: resting states, exchange exits, then timeout and failure override. go marks a
+  // transition, so the state change is an OR of conditions rather than a compare of the
+  // next state with the current one (every branch taken leads to another state).
+  always_comb begin : p_next_state
+    state_d    = state_q;
+    go         = 1'b0;
+    to_timeout = 1'b0;
+    to_fail    = 1'b0;
+    unique case (state_q)
+      LT_RESET: begin
+        if (csr.ctrl.link_en && (rdi.state_req != RDI_REQ_RESET)) begin
+          state_d = LT_SBINIT;
+          go      = 1'b1;
+        end
+      end
+      LT_ACTIVE: begin
+        if (rdi.state_req == RDI_REQ_RESET) begin
+          state_d = LT_RESET;
+          go      = 1'b1;
+        end else if ((rdi.state_req == RDI_REQ_RETRAIN) || csr.ctrl.retrain_req
+                     || trig_retrain) begin
+          state_d = LT_RETRAIN;
+          go      = 1'b1;
+        end else if (rdi.state_req == RDI_REQ_L1) begin
+          state_d = LT_L1;
+          go      = 1'b1;
+        end else if (rdi.state_req == RDI_REQ_L2) begin
+          state_d = LT_L2;
+          go      = 1'b1;
+        end
+      end
+      LT_L1: begin
+        if (rdi.state_req == RDI_REQ_RESET) begin
+          state_d = LT_RESET;
+          go      = 1'b1;
+        end else if (exit_ok) begin
+          if (!part_rsp_info[0]) begin
+            state_d = LT_ACTIVE;  // partner refused
+            go      = 1'b1;
+          end else if (trig_retrain) begin
+            state_d = LT_RETRAIN;
+            go      = 1'b1;
+          end else if ((rdi.state_req == RDI_REQ_ACTIVE) || trig_speedidle) begin
+            state_d = LT_MT_SPEEDIDLE;
+            go      = 1'b1;
+          end
+        end
+      end
+      LT_L2: begin
+        if ((rdi.state_req == RDI_REQ_RESET) || trig_sbinit) begin
+          state_d = LT_RESET;
+          go      = 1'b1;
+        end
+      end
+      LT_TRAINERROR: begin
+        if (train_expired) begin
+          state_d = LT_RESET;
+          go      = 1'b1;
+        end
+      end
+      default: begin
+        if (exit_ok) begin
+          if (xchg_fail) begin
+            to_fail = 1'b1;
+          end else begin
+            state_d = xchg_next;
+            go      = 1'b1;
+          end
+        end
+      end
+    endcase
+    if (timed && train_expired && !go && !to_fail) begin
+      to_timeout = 1'b1;
+    end
+    if (te_evt) begin
+      to_fail = !to_timeout;
+    end
+    if (to_timeout || to_fail) begin
+      state_d = LT_TRAINERROR;
+    end
+  end
+
+  // =========================================================================================
+  // Substate timer (also the TRAINERROR dwell)
+  // =========================================================================================
+  dnb_ltsm_timer #(
+      .WIDTH(TimerBits)
+  ) u_train_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (state_chg),
+      .limit_i  (csr.ctrl.train_timeout),
+      .expired_o(train_expired),
+      .count_o  (train_count)
+  );
+
+  // =========================================================================================
+  // Rate, width, reversal and the PLL relock wait
+  // =========================================================================================
+  dnb_ltsm_rate #(
+      .CFG(CFG)
+  ) u_rate (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .state_i         (state_q),
+      .state_d_i       (state_d),
+      .entry_i         (entry_q),
+      .state_chg_i     (state_chg),
+      .act_req_i       (act_req_evt),
+      .act_info_i      (act_info[13:0]),
+      .part_req_half_i (part_req_info[0]),
+      .part_rsp_rev_i  (part_rsp_info[M-1:0]),
+      .local_half_i    (local_half),
+      .rate_cap_i      (csr.ctrl.rate_cap),
+      .half_width_cap_i(csr.ctrl.half_width_cap),
+      .relock_time_i   (csr.ctrl.relock_time),
+      .pll_lock_i      (fe.pll_lock),
+      .local_max_rate_o(local_max_rate),
+      .agreed_rate_o   (agreed_rate),
+      .agreed_half_o   (agreed_half),
+      .param_bad_o     (param_bad),
+      .cur_rate_o      (cur_rate),
+      .fe_rate_o       (fe_rate),
+      .half_width_o    (half_width),
+      .reverse_o       (reverse),
+      .relock_done_o   (relock_done),
+      .relock_expired_o(relock_expired)
+  );
+
+  // =========================================================================================
+  // Lane masks and decisions
+  // =========================================================================================
+  dnb_ltsm_lanes #(
+      .CFG(CFG)
+  ) u_lanes (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (state_q == LT_RESET),
+      .rm_local_load_i(local_ok && (state_q == LT_MB_REPAIRMB)),
+      .rm_part_load_i (act_rsp_evt && (state_q == LT_MB_REPAIRMB)),
+      .dt_clear_i     (state_chg && (state_d == LT_MT_DATATRAIN)),
+      .dt_local_load_i(local_ok && (state_q == LT_MT_DATATRAIN)),
+      .dt_part_load_i (act_rsp_evt && (state_q == LT_MT_DATATRAIN)),
+      .cmp_err_mask_i (phy.cmp_err_mask),
+      .part_mod_i     (act_info[1:0]),
+      .part_mask_i    (part_mask),
+      .apply_rm_i     (state_chg && (state_q == LT_MB_REPAIRMB) && (state_d == LT_MT_SPEEDIDLE)),
+      .apply_dt_i     (state_chg && (state_q == LT_MT_REPAIR) && (state_d == LT_MT_SPEEDIDLE)),
+      .cand_rm_i      (state_q == LT_MB_REPAIRMB),
+      .rsp_mod_i      (rsp_mod),
+      .rsp_dt_i       (state_q == LT_MT_DATATRAIN),
+      .rsp_mask_o     (rsp_mask),
+      .fail_mask_o    (fail_mask),
+      .rx_fail_o      (rx_fail),
+      .tx_fail_o      (tx_fail),
+      .local_good_o   (local_good),
+      .part_good_o    (part_good),
+      .full_ok_o      (full_ok),
+      .half_ok_o      (half_ok)
+  );
+
+
+  // =========================================================================================
+  // =========================================================================================
+  // Context flags
+  // =========================================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fail_state_q         <= LT_RESET;
+      retrain_flag_q       <= 1'b0;
+      retrain_by_adapter_q <= 1'b0;
+    end else begin
+      if (to_timeout || to_fail) begin
+        fail_state_q <= state_q;
+      end
+      if (state_chg) begin
+        if ((state_d == LT_RETRAIN) || ((state_q == LT_L1) && (state_d == LT_MT_SPEEDIDLE))) begin
+          retrain_flag_q <= 1'b1;
+        end else if (state_d inside {LT_ACTIVE, LT_RESET, LT_TRAINERROR}) begin
+          retrain_flag_q <= 1'b0;
+        end
+      end
+      if (state_chg && (state_d == LT_RETRAIN)) begin
+        retrain_by_adapter_q <= (rdi.state_req == RDI_REQ_RETRAIN);
+      end
+    end
+  end
+
+  // =========================================================================================
+  // PHY setup and RDI state per state
+  // =========================================================================================
+  dnb_ltsm_out #(
+      .CFG(CFG)
+  ) u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .state_i       (state_q),
+      .entry_i       (entry_q),
+      .state_chg_i   (state_chg),
+      .act_req_i     (act_req_evt),
+      .part_req_i    (part_req),
+      .exit_ok_i     (exit_ok),
+      .retrain_flag_i(retrain_flag_q),
+      .reverse_i     (reverse),
+      .tx_mode_o     (phy.tx_mode),
+      .tx_pat_o      (phy.tx_pat),
+      .rx_pat_o      (phy.rx_pat),
+      .cmp_start_o   (phy.cmp_start),
+      .deskew_start_o(deskew_start),
+      .lfsr_reset_o  (lfsr_reset),
+      .reverse_o     (phy.reverse),
+      .armed_o       (armed),
+      .state_sts_o   (rdi.state_sts)
+  );
+
+  // Equalization presets, error and counter events: registered.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tx_eq_q <= '0;
+      rx_eq_q <= '0;
+      err_q   <= '0;
+      cnt_q   <= '0;
+    end else begin
+      tx_eq_q           <= csr.ctrl.tx_eq_preset;
+      rx_eq_q           <= csr.ctrl.rx_eq_preset;
+      err_q             <= '0;
+      err_q[ErrTimeout] <= to_timeout;
+      err_q[ErrFail]    <= to_fail;
+      err_q[ErrStale]   <= stale_evt;
+      cnt_q             <= '0;
+      cnt_q[CntRetrain] <= state_chg && (state_d == LT_RETRAIN);
+    end
+  end
+
+  assign phy.deskew_start = deskew_start;
+  assign phy.fail_mask    = fail_mask;
+  assign phy.half_width   = half_width;
+  assign phy.rate         = fe_rate;
+  assign phy.lfsr_reset   = lfsr_reset;
+
+  assign fe.rate          = fe_rate;
+  for (genvar m = 0; m < M; m++) begin : g_eq
+    assign fe.tx_eq[m] = tx_eq_q;
+    assign fe.rx_eq[m] = rx_eq_q;
+  end
+
+  assign rdi.rate            = cur_rate;
+  assign rdi.half_width      = half_width;
+
+  assign csr.ltsm_state      = state_q;
+  assign csr.ltsm_rate       = cur_rate;
+  assign csr.ltsm_half_width = half_width;
+  assign csr.ltsm_reversed   = reverse;
+  assign csr.ltsm_lane_fail  = fail_mask;
+  assign csr.ltsm_err        = err_q;
+  assign csr.ltsm_cnt        = cnt_q;
+
+  // Read by the bound checker only.
+  logic unused_chk;
+  assign unused_chk = ^{train_count, head_state, head_hold, part_good, rx_fail, tx_fail,
+                        result_info, part_req_info, part_rsp_info, part_mask_ext};
+
+endmodule

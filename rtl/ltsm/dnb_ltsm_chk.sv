@@ -1,0 +1,123 @@
+// dnb_ltsm_chk: assertions for dnb_ltsm, bound from dnb_ltsm_bind.
+//
+// Checks: the state is a legal encoding and exactly one state group (exchange substate, RESET,
+//   ACTIVE, TRAINERROR) holds; the state change flag matches the next state; the training
+//   transmit queue holds valid with a stable message until ready and carries the training
+//   class only; the receive queue head is classified exactly one way, popped only when
+//   present and not held, and acted on only in the exchange substate its substate index names
+//   (an early request is remembered only as an SBINIT request in RESET or TRAINERROR or an
+//   L1/L2 request in ACTIVE); a partner's TRAINERROR message leads to TRAINERROR; RESET is
+//   left only for SBINIT, TRAINERROR only for RESET, and ACTIVE is entered only from LINKINIT
+//   or L1; the PHY's deskew start and scrambler reset are one-cycle pulses.
+// Latency and handshakes: none; input-only module.
+module dnb_ltsm_chk (
+    // Link clock and reset
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    // State
+    input dnb_pkg::ltsm_state_e state_q,
+    input dnb_pkg::ltsm_state_e state_d,
+    input logic                 state_chg,
+    input logic                 in_xchg,
+    // Training transmit queue
+    input logic                 tx_valid,
+    input logic                 tx_ready,
+    input dnb_pkg::sb_msg_t     tx_msg,
+    // Training receive queue and the head classification
+    input logic                 rx_valid,
+    input logic                 rx_ready,
+    input logic                 rx_rsp,
+    input dnb_pkg::ltsm_state_e head_state,
+    input logic                 act,
+    input logic                 stale,
+    input logic                 te,
+    input logic                 early_req,
+    input logic                 te_idle,
+    input logic                 hold,
+    // PHY pulses
+    input logic                 deskew_start,
+    input logic                 lfsr_reset
+);
+  import dnb_pkg::*;
+
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q <= LT_TRAINERROR)
+  else $error("dnb_ltsm: illegal state encoding");
+
+  a_one_state_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+      {in_xchg, state_q == LT_RESET, state_q == LT_ACTIVE, state_q == LT_TRAINERROR}
+  ))
+  else $error("dnb_ltsm: not exactly one state group");
+
+  a_state_chg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_chg == (state_d != state_q))
+  else $error("dnb_ltsm: state change flag does not match the next state");
+
+  a_tx_valid_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_msg
+  ))
+  else $error("dnb_ltsm: training message dropped or changed before ready");
+
+  a_tx_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_valid |-> tx_msg.mclass == SBC_TRAIN)
+  else $error("dnb_ltsm: transmit message not of the training class");
+
+  a_rx_pop_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_ready |-> rx_valid && !hold)
+  else $error("dnb_ltsm: receive queue popped without a head or with a held head");
+
+  a_rx_one_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_valid |-> $onehot(
+      {act, stale, te, early_req, te_idle, hold}
+  ))
+  else $error("dnb_ltsm: receive head not classified exactly one way");
+
+  a_act_in_its_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    act |-> in_xchg && (head_state == state_q))
+  else $error("dnb_ltsm: message acted on in a state that does not accept it");
+
+  a_early_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    early_req |-> !rx_rsp
+                  && (((state_q inside {LT_RESET, LT_TRAINERROR}) && (head_state == LT_SBINIT))
+                      || ((state_q == LT_ACTIVE) && (head_state inside {LT_L1, LT_L2}))))
+  else $error("dnb_ltsm: early request remembered in a state that does not take it");
+
+  a_te_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) te |-> state_d == LT_TRAINERROR)
+  else $error("dnb_ltsm: partner's TRAINERROR message did not lead to TRAINERROR");
+
+  a_reset_exit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == LT_RESET) && (state_d != LT_RESET) |-> state_d == LT_SBINIT)
+  else $error("dnb_ltsm: RESET left for a state other than SBINIT");
+
+  a_trainerror_exit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == LT_TRAINERROR) && (state_d != LT_TRAINERROR) |-> state_d == LT_RESET)
+  else $error("dnb_ltsm: TRAINERROR left for a state other than RESET");
+
+  a_active_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_d == LT_ACTIVE) && (state_q != LT_ACTIVE) |-> state_q inside {LT_LINKINIT, LT_L1})
+  else $error("dnb_ltsm: ACTIVE entered from a state other than LINKINIT or L1");
+
+  a_deskew_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deskew_start |=> !deskew_start)
+  else $error("dnb_ltsm: deskew_start longer than one cycle");
+
+  a_lfsr_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lfsr_reset |=> !lfsr_reset)
+  else $error("dnb_ltsm: lfsr_reset longer than one cycle");
+
+  // Cover: a message held at the head (partner ahead), an early request remembered.
+  c_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold);
+  c_remember_early :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) early_req);
+
+endmodule

@@ -1,0 +1,156 @@
+// dnb_ltsm_msg: head of the training receive queue, classified against the LTSM state.
+//
+// Function: the head message (substate index s = opcode[5:1], response bit opcode[0]) is
+//   classified against the current state c as the link training section's table says (the
+//   cases are listed at p_classify): act (s = c: popped, act_o with its fields), hold (the
+//   partner is ahead: left at the head until the LTSM reaches s), early (a request that a
+//   resting state remembers: popped, early_req_o), TRAINERROR message (popped: te_o, or
+//   te_idle_o in RESET and TRAINERROR), stale (popped and dropped: stale_o, ERR_SB_STALE).
+//   Held heads that end a resting state are reported as triggers: RETRAIN request in ACTIVE
+//   or L1, MT_SPEEDIDLE request in L1, SBINIT message in L2. The LTSM changes state and the
+//   message is acted on in the new state.
+// Latency: combinational from the queue head and the state register to ready and the events.
+// Handshakes: rx is valid/ready; ready for every head that is not held.
+module dnb_ltsm_msg (
+    // Training receive queue
+           dnb_sb_msg_if.dst            rx,
+    // Current LTSM state
+    input  dnb_pkg::ltsm_state_e        state_i,
+    // Head acted on (popped): response bit and fields
+    output logic                        act_o,
+    output logic                        act_rsp_o,
+    output logic                 [31:0] act_info_o,
+    output logic                 [63:0] act_data_o,
+    // Head dropped as stale (popped)
+    output logic                        stale_o,
+    // Partner's TRAINERROR message (popped)
+    output logic                        te_o,
+    // Early request to remember (its substate on head_state_o); in RESET or TRAINERROR a
+    // TRAINERROR message, which cancels a remembered request
+    output logic                        early_req_o,
+    output logic                        te_idle_o,
+    // Head held at the queue (not popped)
+    output logic                        hold_o,
+    // Held heads that end a resting state
+    output logic                        trig_retrain_o,
+    output logic                        trig_speedidle_o,
+    output logic                        trig_sbinit_o,
+    // Substate index of the head, for the checker
+    output dnb_pkg::ltsm_state_e        head_state_o
+);
+  import dnb_pkg::*;
+
+  typedef enum logic [2:0] {
+    H_ACT    = 3'd0,
+    H_HOLD   = 3'd1,
+    H_STALE  = 3'd2,
+    H_TE     = 3'd3,
+    H_IGNORE = 3'd4,
+    H_EARLY  = 3'd5
+  } head_class_e;
+
+  logic        [4:0] s_idx;
+  logic              s_rsp;
+  logic              s_valid_code;
+  head_class_e       head_class;
+  logic              pop;
+
+  assign s_idx = rx.msg.opcode[5:1];
+  assign s_rsp = rx.msg.opcode[0];
+  assign s_valid_code = (rx.msg.mclass == SBC_TRAIN) && (rx.msg.opcode[7:6] == 2'b00)
+                        && (s_idx <= 5'(LT_TRAINERROR));
+  assign head_state_o = ltsm_state_e'(s_idx);
+
+  // ---------------------------------------------------------------------------------------
+  // Classification: the order of the training table, one case per state group.
+  //  - hold: s is later in the training order: s > c within SBINIT..LINKINIT, plus
+  //    MT_SPEEDIDLE in MT_LINKSPEED and MT_REPAIR (the loop goes round), and the requests that
+  //    end a resting state at once: RETRAIN in ACTIVE, MT_SPEEDIDLE in RETRAIN, MT_SPEEDIDLE
+  //    and RETRAIN in L1, SBINIT in L2 (the partner trains again);
+  //  - early: SBINIT request in RESET or TRAINERROR, L1 or L2 request in ACTIVE. A resting
+  //    state has no timer, so it must not hold a message it may never act on: popping keeps
+  //    a partner that retries while this die stays in RESET (LINK_EN low) from filling the
+  //    queue, and keeps a TRAINERROR message from waiting behind an L1 request that the
+  //    local adapter never follows;
+  //  - stale: every other message, including another class or a bad opcode (the sideband
+  //    passes neither).
+  // ---------------------------------------------------------------------------------------
+  always_comb begin : p_classify
+    head_class = H_STALE;
+    if (!s_valid_code) begin
+      head_class = H_STALE;
+    end else if (s_idx == 5'(LT_TRAINERROR)) begin
+      head_class = (state_i inside {LT_RESET, LT_TRAINERROR}) ? H_IGNORE : H_TE;
+    end else begin
+      unique case (state_i)
+        LT_RESET, LT_TRAINERROR: begin
+          head_class = ((s_idx == 5'(LT_SBINIT)) && !s_rsp) ? H_EARLY : H_STALE;
+        end
+        LT_ACTIVE: begin
+          // RETRAIN is held and ends ACTIVE at once; an L1 or L2 request waits for the
+          // adapter's own request, which may never come, so it is remembered instead of
+          // held (a held head would hide a TRAINERROR message behind it).
+          if ((s_idx == 5'(LT_RETRAIN)) && !s_rsp) begin
+            head_class = H_HOLD;
+          end else if ((s_idx inside {5'(LT_L1), 5'(LT_L2)}) && !s_rsp) begin
+            head_class = H_EARLY;
+          end
+        end
+        LT_RETRAIN: begin
+          if (s_idx == 5'(LT_RETRAIN)) begin
+            head_class = H_ACT;
+          end else if (s_idx == 5'(LT_MT_SPEEDIDLE)) begin
+            head_class = H_HOLD;
+          end
+        end
+        LT_L1: begin
+          if (s_idx == 5'(LT_L1)) begin
+            head_class = H_ACT;
+          end else if ((s_idx inside {5'(LT_MT_SPEEDIDLE), 5'(LT_RETRAIN)}) && !s_rsp) begin
+            head_class = H_HOLD;
+          end
+        end
+        LT_L2: begin
+          if (s_idx == 5'(LT_L2)) begin
+            head_class = H_ACT;
+          end else if (s_idx == 5'(LT_SBINIT)) begin
+            head_class = H_HOLD;
+          end
+        end
+        default: begin
+          // Exchange substates SBINIT..LINKINIT.
+          if (s_idx == 5'(state_i)) begin
+            head_class = H_ACT;
+          end else if (s_idx > 5'(state_i)) begin
+            head_class = H_HOLD;
+          end else if ((s_idx == 5'(LT_MT_SPEEDIDLE))
+                       && (state_i inside {LT_MT_LINKSPEED, LT_MT_REPAIR})) begin
+            head_class = H_HOLD;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Pop and events
+  // ---------------------------------------------------------------------------------------
+  assign pop = rx.valid && (head_class != H_HOLD);
+  assign rx.ready = pop;
+  assign act_o = rx.valid && (head_class == H_ACT);
+  assign act_rsp_o = s_rsp;
+  assign act_info_o = rx.msg.info;
+  assign act_data_o = rx.msg.data;
+  assign stale_o = rx.valid && (head_class == H_STALE);
+  assign te_o = rx.valid && (head_class == H_TE);
+  assign hold_o = rx.valid && (head_class == H_HOLD);
+  assign early_req_o = rx.valid && (head_class == H_EARLY);
+  assign te_idle_o = rx.valid && (head_class == H_IGNORE);
+
+  assign trig_retrain_o   = hold_o && !s_rsp && (s_idx == 5'(LT_RETRAIN))
+                            && (state_i inside {LT_ACTIVE, LT_L1});
+  assign trig_speedidle_o = hold_o && !s_rsp && (s_idx == 5'(LT_MT_SPEEDIDLE))
+                            && (state_i == LT_L1);
+  assign trig_sbinit_o = hold_o && (s_idx == 5'(LT_SBINIT)) && (state_i == LT_L2);
+
+endmodule

@@ -1,0 +1,99 @@
+// dnb_sb_ctrl_chk: assertions for dnb_sb_ctrl, bound from dnb_sb_bind.
+//
+// Checks: every transmit queue holds valid with a stable message until ready (connected unit)
+//   and every receive queue does the same (this controller), with the message's class matching
+//   the queue; the transmit grant is one-hot or zero, present exactly when some queue is valid,
+//   and the message offered to the crossing holds until the crossing takes it; a message
+//   leaving the receive crossing goes to exactly one receive queue; receive queue occupancy
+//   stays within its depth; the error pulse crossing is never pulsed while busy.
+// Latency and handshakes: none; input-only module.
+module dnb_sb_ctrl_chk #(
+    parameter  int unsigned RX_DEPTH  = 4,
+    localparam int unsigned CountBits = $clog2(RX_DEPTH + 1)
+) (
+    // Link clock and reset
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    // Transmit queues: valid, ready, message
+    input logic             [2:0]                txq_valid,
+    input logic             [2:0]                txq_ready,
+    input dnb_pkg::sb_msg_t [2:0]                txq_msg,
+    // Receive queues: valid, ready, message
+    input logic             [2:0]                rxq_valid,
+    input logic             [2:0]                rxq_ready,
+    input dnb_pkg::sb_msg_t [2:0]                rxq_msg,
+    input logic             [2:0][CountBits-1:0] rxq_count,
+    // Transmit arbitration and crossing input
+    input logic             [2:0]                tx_grant,
+    input logic                                  tx_cross_valid,
+    input logic                                  tx_cross_ready,
+    input dnb_pkg::sb_msg_t                      tx_cross_msg,
+    // Receive crossing output and class select
+    input logic                                  rx_cross_valid,
+    input logic             [2:0]                rx_sel,
+    // Sideband clock and reset, error pulse crossing
+    input logic                                  sb_clk_i,
+    input logic                                  sb_rst_ni,
+    input logic                                  err_send,
+    input logic                                  err_busy
+);
+  import dnb_pkg::*;
+
+  for (genvar q = 0; q < 3; q++) begin : g_q
+    a_txq_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      txq_valid[q] && !txq_ready[q] |=> txq_valid[q] && $stable(
+        txq_msg[q]
+    ))
+    else $error("dnb_sb_ctrl: transmit queue %0d dropped valid or changed its message", q);
+
+    a_txq_class :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      txq_valid[q] |-> txq_msg[q].mclass == 2'(q))
+    else $error("dnb_sb_ctrl: transmit queue %0d carries another class", q);
+
+    a_rxq_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rxq_valid[q] && !rxq_ready[q] |=> rxq_valid[q] && $stable(
+        rxq_msg[q]
+    ))
+    else $error("dnb_sb_ctrl: receive queue %0d dropped valid or changed its message", q);
+
+    a_rxq_class :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rxq_valid[q] |-> rxq_msg[q].mclass == 2'(q))
+    else $error("dnb_sb_ctrl: receive queue %0d carries another class", q);
+
+    a_rxq_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rxq_count[q]) <= RX_DEPTH)
+    else $error("dnb_sb_ctrl: receive queue %0d above its depth", q);
+  end
+
+  a_grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(tx_grant))
+  else $error("dnb_sb_ctrl: transmit grant not one-hot");
+
+  a_grant_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tx_grant != '0) == tx_cross_valid)
+  else $error("dnb_sb_ctrl: transmit grant without a request, or a request without grant");
+
+  a_grant_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tx_grant & ~txq_valid) == '0)
+  else $error("dnb_sb_ctrl: transmit grant to a queue without a message");
+
+  a_cross_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_cross_valid && !tx_cross_ready |=> tx_cross_valid && $stable(
+      tx_cross_msg
+  ))
+  else $error("dnb_sb_ctrl: message to the transmit crossing changed before it was taken");
+
+  a_rx_sel_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_cross_valid |-> $onehot(rx_sel))
+  else $error("dnb_sb_ctrl: received message not of exactly one class");
+
+  a_err_not_busy :
+  assert property (@(posedge sb_clk_i) disable iff (!sb_rst_ni) err_send |-> !err_busy)
+  else $error("dnb_sb_ctrl: error pulse sent while the crossing is busy");
+
+endmodule
