@@ -38,6 +38,16 @@ interface dnb_fdi_if #(
     input tx_valid, tx_hdr, tx_data, cred_released,
     output tx_ready, rx_count, rx_hdr, rx_slot, cred_partner, link_up
   );
+  // Inside the adapter: the packer's transmit side and the unpacker's receive side, each with
+  // only the signals it drives as outputs (a unit given the whole adapter modport would leave
+  // the other unit's outputs undriven in a hierarchical synthesis).
+  modport adapter_tx(
+    input tx_valid, tx_hdr, tx_data, cred_released,
+    output tx_ready
+  );
+  modport adapter_rx(
+    output rx_count, rx_hdr, rx_slot, cred_partner
+  );
   modport tx_bridge(
     output tx_valid, tx_hdr, tx_data,
     input tx_ready, cred_partner, link_up

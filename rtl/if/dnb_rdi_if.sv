@@ -26,6 +26,19 @@ interface dnb_rdi_if #(
     output tx_valid, tx_data, state_req,
     input tx_ready, rx_valid, rx_data, state_sts, rate, half_width
   );
+  // Inside the adapter: the TX gearbox, the RX gearbox and the link state manager, each with
+  // only the signals it drives as outputs.
+  modport adapter_tx(
+    output tx_valid, tx_data,
+    input tx_ready
+  );
+  modport adapter_rx(
+    input rx_valid, rx_data, rate, half_width
+  );
+  modport adapter_state(
+    output state_req,
+    input state_sts, rate, half_width
+  );
   modport phy(
     input tx_valid, tx_data, state_req,
     output tx_ready, rx_valid, rx_data, state_sts, rate, half_width
