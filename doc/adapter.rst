@@ -36,50 +36,103 @@ flit is on ``rx_slot`` two cycles after the RX gearbox presents it.
 Flit packer and arbiter
 -----------------------
 
-Per class the packer holds a slot buffer (at most 3 beats: ``3*BEAT_SLOTS`` slots) that accepts
-one FDI item per cycle (``tx_ready`` is high when the buffer has room for a whole beat). Each
-cycle it may emit one flit (``FLIT_SLOTS`` = 15 slots in 256B format, 4 in 68B; Raw uses the
+Per class the packer holds a slot buffer (``dnb_slot_buffer``, 3 beats: ``3*BEAT_SLOTS``
+slots) that accepts one FDI item per cycle (``tx_ready`` is high when the buffer has room for a
+whole beat, from its registered occupancy, and the LSM does not stop the packer). Each cycle it
+may emit one flit (``FLIT_SLOTS`` = 15 slots in 256B format, 4 in 68B; Raw uses the
 configuration's layout). The flit is filled class by class in an order chosen per flit by a
 ``dnb_wrr_arbiter`` over the classes that have slots (weights ``CTRL.ARB_WEIGHT``): the first
-class gives as many slots as it has, up to the flit's size, the next class fills the rest, and so
-on, so one flit may carry slots of all three classes and a message may continue in the next
-flit. Slot maps mark each slot's type. A flit is emitted when it is full, or when the oldest
-waiting slot has waited ``CTRL.PARTIAL_FLIT_TIMEOUT`` cycles (0: emit whatever is there every
-cycle); while traffic is waiting and the retry path is ready, no cycle goes without a flit.
+class gives as many slots as it has, up to the flit's size, the next classes in index order
+fill the rest, so one flit may carry slots of all three classes and a message may continue in
+the next flit. Slot maps mark each slot's type. A DATA flit is emitted when it is full, when the
+buffered slots have waited ``CTRL.PARTIAL_FLIT_TIMEOUT`` cycles since they arrived or since the
+last DATA flit, whichever is later (0, the reset value: emit whatever is there every cycle), or
+while the LSM drains the buffers (PM entry, retrain). While a full flit's slots wait and the
+retry path is ready, no cycle goes without a flit: at Baseband-DFE one 256-byte flit per link
+clock.
 
-Credit return: in 256B format every flit carries one class's cumulative released count in its
-header (rotating REQ, RSP, STREAM). A CTRL flit with all three counts is requested when a count
-has changed and has not been sent for ``CTRL.CREDIT_TIMEOUT`` cycles (68B and Raw formats have
-no header field, so this is their only path). The credit-return request takes part in the
+Credit return: in 256B format every DATA flit carries one class's cumulative released count in
+its header (rotating REQ, RSP, STREAM). A CTRL flit with all three counts is requested when a
+count has changed and has not been sent for ``CTRL.CREDIT_TIMEOUT`` cycles (68B and Raw formats
+have no header field, so this is their only path). The credit-return request takes part in the
 weighted arbitration as a fourth requester (``ARB_WEIGHT[15:12]``). With ``CTRL.IDLE_FILL`` an
-IDLE flit goes out when nothing else is ready.
+IDLE flit goes out when nothing else is ready. The packer reports itself idle to the LSM when no
+slot is buffered and its flit register holds no DATA flit (an IDLE or CTRL flit there does not
+count, so IDLE fill does not block PM entry).
 
 Pipelining: the slot allocation is computed from the registered buffer occupancies and this
 cycle's FDI items, and the slots are muxed into the flit register in the same cycle; an FDI item
-that finds its class buffer empty goes straight into the flit (bypass), so an item accepted in
-cycle ``t`` is in the flit register in cycle ``t+1``. The flit is presented on ``dnb_flit_if``
-from that register.
+that finds its class buffer short goes straight into the flit (bypass), so an item accepted in
+cycle ``t`` is in the flit register in cycle ``t+1`` (1 cycle, the packer's share of the latency
+budget). The slot buffer is a ring with read and write pointers: its view of the first
+``FLIT_SLOTS`` slots is selected by registered pointers only, every accepted item is written at
+the write pointer, and the arbitration result (late in the cycle) only moves the read pointer,
+so no wide register is shifted or enabled by it; the only late-selected data multiplexer is the
+placement of each class's slots at its start slot in the flit (one of ``FLIT_SLOTS`` inputs). To
+keep the control path short, the allocation (slot counts, start slots, slot ownership) is
+computed for each of the three possible first classes in parallel with the arbiter, and the
+grant only selects one; the arbiter's requests do not wait for the emission condition; each
+slot buffer computes its next read pointer and occupancy for every possible take in advance.
+The flit is presented on ``dnb_flit_if`` from the flit register.
+
+Assertions (``dnb_flit_packer_chk``, ``dnb_slot_buffer_chk``): FDI valid/ready hold and
+``tx_ready`` low while stopped; flit output valid/ready hold; one-hot arbiter grant; each flit
+slot owned by at most one class and the allocation within the flit's slot count; slot-map
+consistency of every emitted flit (no reserved type, no slot typed past the format's count,
+empty slots zero, CTRL and IDLE slot maps empty, a DATA flit not empty, reserved header bits
+zero); slot buffer occupancy, room and take bounds and pointer consistency.
 
 Retry engine
 ------------
 
-Transmit (``dnb_retry_tx``):
+Transmit (``dnb_retry_tx``). Each cycle at most one flit enters the CRC generator's stage 1,
+chosen by priority: a CTRL flit the transmitter creates (for a replay start, for ``nak_due``,
+or in 68B format for ``ack_due``), a flit read back from the retry buffer, the packer's flit,
+and last, in 256B format, a CTRL flit for ``ack_due``.
 
 * DATA flits get the next sequence number (``seq`` field in 256B format; implicit in 68B), are
-  written into the retry buffer at index ``seq mod RETRY_DEPTH`` in the cycle they are sent,
-  and stay until acknowledged. The packer is stalled (``ready`` low) when the buffer holds
-  ``RETRY_DEPTH`` unacknowledged flits, so an unacknowledged flit is never overwritten.
-* Every 256B flit carries the current ack state in ``ack_kind``/``ack_seq`` (ACK with the last
-  good sequence number, or NAK while a nak is due). CTRL flits are inserted for ``ack_due`` when
-  no DATA flit can carry the ack (68B and Raw, or no traffic) and for ``nak_due``.
-* An ack ``a`` releases every entry up to ``a``. A nak ``n`` (or the replay timer: no ack
-  progress for ``CTRL.REPLAY_TIMEOUT`` cycles while flits are unacknowledged) starts a replay:
-  a CTRL flit with ``replay_start`` and ``replay_seq`` = ``n+1`` (timer: oldest unacknowledged),
-  then every buffered flit from there up to the newest, read from the buffer one per cycle,
-  then new flits again. A nak during a replay restarts the replay from its own ``n+1``. A
-  replay is counted (``CNT_REPLAY``); ``CTRL.REPLAY_MAX`` replays in a row without ack progress
-  request a retrain (``ERR_REPLAY_ESC``). The buffer is one-port: during a replay no new flit is
-  written, so reads and writes never collide.
+  written into the retry buffer at index ``seq mod RETRY_DEPTH`` in the cycle they enter
+  stage 1 (with sequence number, before the CRC), and stay until acknowledged. The packer is
+  stalled (``ready`` low) while the buffer holds ``RETRY_DEPTH`` unacknowledged flits, so an
+  unacknowledged flit is never overwritten; the full flag is a register, computed from the
+  pointers of the cycle before, so that the source select of the 2,048-bit stage-1 multiplexer
+  waits for no subtraction.
+* Every 256B DATA flit, new or replayed, and every CTRL flit carries the current ack state
+  (``ack_kind``/``ack_seq``: ACK with the last good sequence number, or NAK while a nak is
+  due); IDLE flits carry none (the receiver ignores their header). A nak always goes out in a
+  CTRL flit at once, because a partner in its error state drops DATA flits with their headers
+  and delivers only CTRL flits. An ack that is due goes into a CTRL flit in 68B format (a CTRL
+  flit from the packer carries it as well), and in 256B format only when no DATA or CTRL flit
+  is there to carry it (an IDLE flit then waits one cycle).
+* Credit counts: the 256B header's ``cred_count`` of every DATA flit, new or replayed, is
+  replaced by the current count of its class from ``cred_i``, and a CTRL flit from the packer
+  is rebuilt with the three counts of ``cred_i``; so no flit carries a count older than one
+  sent before it, and a replay never moves the partner's cumulative count backwards.
+* An ack ``a`` releases every entry up to ``a``. Acks and naks count only inside the window
+  from the last acknowledged to the newest sent flit (a stale value is ignored). A nak ``n``
+  (or the replay timer: no ack progress for ``CTRL.REPLAY_TIMEOUT`` cycles while flits are
+  unacknowledged; or ``replay_all_i``) starts a replay: a CTRL flit with ``replay_start`` and
+  ``replay_seq`` = ``n+1`` (timer and ``replay_all_i``: the oldest unacknowledged), then every
+  buffered flit from there up to the newest, read from the buffer one per cycle, then new
+  flits again. A replayed flit goes through field insertion and the CRC generator again (it
+  gets the current ack state and credit count, and a new CRC). The first buffer read is
+  issued while the replay-start CTRL flit waits for stage 1, so the replayed flits follow it
+  without a gap. A replay with nothing to replay (``replay_seq`` is the next new sequence
+  number) sends the CTRL flit alone, which releases a receiver waiting in its error state.
+* Replay turnaround: after a nak on ``rx_nak_valid`` in cycle ``t`` the replay-start CTRL flit
+  enters stage 1 in ``t+1`` (the first buffer read is issued then too) and is on ``out`` in
+  ``t+3``; the first replayed flit is on ``out`` in ``t+4``, then one flit per cycle. With the
+  latency budget of the performance section (9 cycles from the transmitter's output register
+  to the partner's RX gearbox output, 2 more to its decision and ack extraction), a corrupted
+  flit costs the round trip to the partner and back plus this turnaround, about 28 flit times:
+  at one corrupted flit in 10,000 about 0.3% of throughput.
+* A nak during a replay (or a timer expiry) restarts the replay from its own start; a request
+  in the very cycle the replay-start CTRL flit enters stage 1 sends a second replay-start CTRL
+  flit for the new start. Every replay is counted (``CNT_REPLAY``); ``CTRL.REPLAY_MAX``
+  replays in a row without ack progress request a retrain (``ERR_REPLAY_ESC``) and start a new
+  count (0 disables escalation). The buffer is one-port: writes happen only outside a replay
+  and reads only during one, so reads and writes never collide and no entry changes while it
+  is replayed.
 * Raw format: no sequence numbers, no buffer, no CRC; flits pass through.
 
 Receive (``dnb_retry_rx``), after the CRC check:
@@ -88,73 +141,170 @@ Receive (``dnb_retry_rx``), after the CRC check:
   sequence number of the next DATA flit to arrive. A good DATA flit with ``r`` = ``e`` (and in
   256B format ``seq`` = ``e``) is passed on, ``e`` and ``r`` advance; with ``r`` before ``e`` it
   is a duplicate from a replay and is dropped (``r`` advances).
+* A duplicate means the partner replayed because an ack was lost: the first duplicate after
+  each replay start makes an ack due at once, even with nothing new to acknowledge (else the
+  partner's replay timer would expire again and again after a lost last ack).
 * A bad flit (CRC), or a 256B DATA flit with ``seq`` not equal to ``r``, enters the error state:
-  ``nak_due`` is raised, and every flit is dropped until a good CTRL flit with ``replay_start``
-  arrives; then ``r`` = ``replay_seq`` and reception resumes. While in the error state,
-  ``nak_due`` is raised again every ``CTRL.REPLAY_TIMEOUT/2`` cycles.
+  ``nak_due`` is raised, and every DATA flit is dropped until a good CTRL flit with
+  ``replay_start`` arrives; then ``r`` = ``replay_seq`` and reception resumes. While in the
+  error state, ``nak_due`` is raised again every ``CTRL.REPLAY_TIMEOUT/2`` cycles. A replay
+  start clears ``nak_due``. A good CTRL flit with ``replay_start`` also sets ``r`` outside the
+  error state (a replay after a timer expiry).
 * Good CTRL flits go to the unpacker (credits, acks) in every state; good IDLE flits are
-  dropped. ``ack_due`` rises after ``CTRL.ACK_THRESHOLD`` good DATA flits since the last ack
-  sent or ``CTRL.ACK_TIMEOUT`` cycles after the first of them.
+  delivered too and carry nothing. ``ack_due`` rises after ``CTRL.ACK_THRESHOLD`` good DATA
+  flits since the last ack sent or ``CTRL.ACK_TIMEOUT`` cycles after the first of them.
 * A flit that carried an ack and was corrupted is dropped with its ack; acks are cumulative, so
-  the next ack covers it.
+  the next ack covers it (and if it was the last one, the partner's replay timer replays, the
+  duplicates make the ack due again).
+
+Assertions: ``dnb_retry_tx_chk``, ``dnb_retry_rx_chk`` and ``dnb_retry_buf_chk``, bound from
+``dnb_retry_bind`` (``adapter_chk.f``), check the valid/ready hold rule on the transmitter's
+input and output, no buffer write over an unacknowledged entry or during a replay, no read and
+write in one cycle, occupancy within 0 .. ``RETRY_DEPTH`` with ``ready`` low when full, acks
+and naks within the window, replay start and read pointer within the buffered flits, no bad
+flit delivered, no DATA flit delivered in the error state, the last good sequence number
+advancing by one only with a delivered flit, and ``nak_due`` only in the error state.
 
 CRC unit
 --------
 
-``dnb_crc_gen`` and ``dnb_crc_chk`` share one combinational core per polynomial built from a
-constant matrix that a function computes at elaboration from the polynomial (no generated
-files). At 2,016 bits each CRC bit is the XOR of about 1,000 data bits; the core is split into
-two registered stages: stage 1 XOR-reduces each 128-bit slice of the flit into a 32-bit partial
-CRC, stage 2 XORs the 16 partials. The checker recomputes the CRC over the covered bytes and
-compares with the received field; ``bad`` is set on a mismatch. Latency: 2 cycles each, one
-flit per cycle.
+``dnb_crc_gen`` and ``dnb_crc_chk`` share one combinational core per polynomial
+(``dnb_crc_core``) built from a constant matrix that a function computes at elaboration from
+the polynomial (no generated files). The CRC is linear: each CRC bit is the XOR of the data
+bits its matrix column selects (about 1,000 of the 2,016 bits) and a constant for the
+all-ones initial value. The core is split into two stages around a register: stage 1
+XOR-reduces each slice of the flit into a partial CRC, stage 2 XORs the partials.
+
+* Generator: 128-bit slices (16 partials at 252 bytes, 5 at 66 bytes). Stage 1 follows the
+  retry transmitter's source multiplexer and field insertion in the same cycle (a tree of at
+  most 128 inputs per bit); stage 2 XORs the partials and inserts the CRC into the output
+  register. Latency 2 cycles, one flit per cycle, valid/ready on both sides.
+* Checker: 512-bit slices (4 partials at 252 bytes, 2 at 66 bytes; a tree of at most 512
+  inputs per bit, from the RX register). Stage 2 (XOR of the partials and the compare with the
+  received field) is combinational into ``bad`` and leaves most of its cycle to the retry
+  receiver's decision and the unpacker's output enables that follow it. ``bad`` is set on a
+  mismatch. Latency 1 cycle to the stage-1 register, ``bad`` in that cycle.
 
 TX and RX gearboxes
 -------------------
 
-The TX gearbox writes each flit (68 or 256 bytes) at the current byte offset of a ring of
-4-byte granules (``2*max(RDI_BYTES, FLIT_MAX_BYTES)`` bytes) and sends an RDI chunk whenever the
-ring holds a whole chunk and the PHY is ready; when no flit follows and the chunk is partly
-filled it inserts the PDS header and zeros (formats section). When ``RDI_BYTES`` equals the flit
-size the ring reduces to a register and a chunk goes out the cycle after the flit. The RX
-gearbox is the inverse: it cuts flits from consecutive chunks and restarts at the next chunk
-boundary after a PDS header, and takes the first chunk after a cycle without ``rx_valid`` as the
-start of a flit. The TX never leaves a gap inside a flit (a partly filled chunk is closed with a
-PDS first). Before the replay-start CTRL flit of every replay the TX gearbox closes the current
-chunk with a PDS and leaves one cycle without a chunk, so a receiver that lost its flit
-alignment (a chunk lost to a valid-lane error) finds it again at the replay.
+The TX gearbox writes each flit (68 or 256 bytes) at the current granule offset of an
+accumulator of ``RDI_BYTES + 2*flit`` bytes on 4-byte granules (the flit lands through a
+multiplexer selected by the registered fill, at most one flit per cycle) and sends an RDI chunk
+whenever the accumulator holds a whole chunk and the PHY is ready. It closes a partly filled
+chunk with the PDS header and zeros (formats section) when no flit follows, and at once when
+the chunk just sent ended inside a flit, so that the next chunk is complete for the next
+transfer slot: the chunk stream never has a gap inside a flit, given the PHY's regular ready
+cadence. When ``RDI_BYTES`` equals the flit size (256-byte flits at Baseband-DFE) the flit
+register of the retry transmitter is the chunk (bypass, 0 cycles). Before the replay-start CTRL
+flit of every replay the TX gearbox closes the current chunk with a PDS and leaves one transfer
+slot without a chunk, so a receiver that lost its flit alignment finds it again at the replay.
+
+The RX gearbox is the inverse: it cuts flits from consecutive chunks (a two-chunk window of a
+queue of 4 chunks for flits smaller than a chunk, an accumulator of one flit plus one chunk for
+flits larger than a chunk, bypass at equal sizes), restarts at the next chunk boundary after a
+PDS header, and takes the first chunk after a missed transfer slot (no ``rx_valid`` for longer
+than the chunk period of the trained rate and width) as the start of a flit. A flit cut short
+that way is dropped, and the next flit it presents is marked ``bad``, so the retry receiver
+enters its error state and naks (68B flits carry no sequence number that would show the loss).
+
+Both gearboxes are emptied whenever the LSM is not in ``LS_ACTIVE`` (link reset, retrain, L1,
+L2): a chunk cut short is never completed afterwards, and both sides restart at a chunk
+boundary. In a CRC format the TX gearbox, after a flush while the link holds (retrain, L1),
+throws away every flit up to the replay-start CTRL flit that the retrain's replay sends first:
+flits still in the retry transmitter's pipeline would otherwise reach the receiver ahead of the
+replay start and be counted by the 68B implicit numbering against flits lost in the flushed
+accumulator; they are all in the retry buffer and are replayed. In Raw format the TX gearbox
+holds its input during the flush instead (Raw has no replay: what was in the accumulator when
+the flush began is lost). Latency: bypass 0 cycles; otherwise a flit accepted in cycle ``t`` is
+in a chunk offered from ``t+1`` (a lone flit waits one more cycle for its PDS), and a received
+flit is presented the cycle after the chunk holding its end.
+
+Assertions (``dnb_tx_gearbox_chk``, ``dnb_rx_gearbox_chk``): RDI transmit valid/ready hold
+(a flush withdraws), accumulator fill within its size, nothing sent or taken during a flush, a
+replay-start flit only after the empty transfer slot, no received chunk without room (the RDI
+receive side has no backpressure) and no flit presented after a flush.
 
 Link state manager
 ------------------
 
-States (``dnb_pkg::lsm_state_e``):
+States (``dnb_pkg::lsm_state_e``, all seven encoded):
 
 * ``LS_RESET``: waits for the PHY's ``RDI_ACTIVE``; then ``LS_PARAM``.
 * ``LS_PARAM``: sends ``LM_PARAM_REQ`` (formats offered after ``CTRL.FMT_MASK``, trained rate,
   ``CREDIT_SLOTS``); on the partner's request, answers ``LM_PARAM_RSP`` with the best common
-  format (256B, 68B, Raw). A partner with a different ``CREDIT_SLOTS`` or no common format is a
-  parameter mismatch (``ERR_PARAM_MISMATCH``, ``LS_LINKERROR``). Having sent and received the
-  responses, it sends ``LM_ACTIVE_REQ``; on the partner's ``LM_ACTIVE_REQ`` answers
-  ``LM_ACTIVE_RSP``; with both done, ``LS_ACTIVE``: sequence numbers and credits start from
-  their reset values, ``link_up`` rises.
+  format (256B, 68B, Raw). A partner with a different ``CREDIT_SLOTS``, no common format, or a
+  response naming another format than the one this side chose from the partner's request is a
+  parameter mismatch (``ERR_PARAM_MISMATCH``, ``LM_LINKERROR`` sent, ``LS_LINKERROR``). Having
+  sent its response and received the partner's, it sends ``LM_ACTIVE_REQ``; on the partner's
+  ``LM_ACTIVE_REQ`` it answers ``LM_ACTIVE_RSP`` and, in the cycle that response enters the
+  sideband queue, enters ``LS_ACTIVE``: ``link_up`` rises and the receive path leaves reset.
+  The transmit path (packer, retry transmitter, TX gearbox) stays in reset until the
+  partner's ``LM_ACTIVE_RSP`` has arrived (in ``LS_PARAM`` or later): the partner's receive
+  path and its protocol RX bridge (which drops items while its ``link_up`` is low) then run,
+  so no flit reaches a partner that is not yet up. Sequence numbers and credits start from
+  their reset values.
 * ``LS_ACTIVE``: flits flow. The retry engine's escalation or ``CTRL.RETRAIN_REQ`` requests
   ``RDI_REQ_RETRAIN`` (to ``LS_RETRAIN``); a PHY leaving ``RDI_ACTIVE`` by itself to
-  ``RDI_RETRAIN`` also gives ``LS_RETRAIN``. ``CTRL.PM_REQ`` starts PM entry.
-* PM entry (L1 or L2): the packer stops taking FDI items; once the retry buffer is empty (every
-  flit acknowledged) and no flit is in flight, the LSM sends ``LM_PM_REQ``; the partner, once
-  its own retry buffer is empty, answers ``LM_PM_ACK`` (or ``LM_PM_NAK`` if it has PM disabled:
-  ``ERR_PM_NAK``, back to ACTIVE); then both request ``RDI_REQ_L1``/``RDI_REQ_L2``. PM entry
-  never starts while the retry buffer holds an unacknowledged flit.
-* ``LS_L1``: ``link_up`` stays high; ``CTRL.PM_EXIT`` or the partner's exit (PHY leaves L1)
-  returns through retrain to ``LS_ACTIVE``.
+  ``RDI_RETRAIN`` also gives ``LS_RETRAIN``; a PHY in any other state than ACTIVE, RETRAIN,
+  L1 or L2, or a partner's ``LM_LINKERROR``, gives ``LS_LINKERROR``. ``CTRL.PM_REQ`` (or the
+  partner's ``LM_PM_REQ``) starts PM entry.
+* PM entry (L1 or L2): the packer stops taking FDI items and drains its buffers; once the retry
+  buffer is empty (every flit acknowledged) and the packer holds no DATA flit, for 4 cycles in
+  a row, the LSM sends ``LM_PM_REQ`` (info[0]: L2). The partner, once drained the same way,
+  answers ``LM_PM_ACK``; when both sides asked at once each answers the other's request, and
+  L2 wins over L1 if either asked for L2. Then both request ``RDI_REQ_L1``/``RDI_REQ_L2`` and
+  enter ``LS_L1``/``LS_L2`` when the PHY reports it. A received ``LM_PM_NAK`` gives
+  ``ERR_PM_NAK`` and back to plain ACTIVE. This release has no control that disables PM, so the
+  LSM itself never sends ``LM_PM_NAK``. PM entry never starts while the retry buffer holds an
+  unacknowledged flit (asserted).
+* ``LS_L1``: ``link_up`` stays high; ``CTRL.PM_EXIT`` (``RDI_REQ_ACTIVE``) or the partner's
+  exit (the PHY leaves ``RDI_L1``) returns through ``LS_RETRAIN`` to ``LS_ACTIVE``.
 * ``LS_L2``: ``link_up`` falls (the link is lost, outstanding requests complete with SLVERR);
-  exit is a full reset and bring-up.
-* ``LS_RETRAIN``: ``link_up`` stays high, flits stop; when the PHY returns to ``RDI_ACTIVE``,
-  back to ``LS_ACTIVE`` and the retry engine replays every unacknowledged flit (replay start at
-  the oldest), so nothing is lost across a retrain.
+  ``CTRL.PM_EXIT`` requests ``RDI_REQ_RESET``, and when the PHY reports ``RDI_RESET`` the LSM
+  returns to ``LS_RESET`` for a full bring-up.
+* ``LS_RETRAIN``: ``link_up`` stays high, the packer is stopped and both gearboxes are empty;
+  when the PHY returns to ``RDI_ACTIVE``, back to ``LS_ACTIVE`` and the retry engine replays
+  every unacknowledged flit (replay start at the oldest), so nothing is lost across a retrain in
+  the CRC formats.
 * ``LS_LINKERROR``: entered on the PHY's ``RDI_LINKERROR``, a parameter mismatch or a partner's
   ``LM_LINKERROR``; ``link_up`` falls (``ERR_LINK_DOWN``), the retry buffer and credits are
-  cleared, and after the PHY returns to ``RDI_RESET`` the LSM returns to ``LS_RESET``.
+  cleared, the LSM requests ``RDI_REQ_RESET``, and after the PHY reports ``RDI_RESET`` it
+  returns to ``LS_RESET``.
+
+Received link-management messages are acted on only in a state that expects them; the head of
+the receive queue is either acted on, held (not popped, the partner is ahead) or dropped
+(stale):
+
+=====================  =====================================  ==============================
+Message                Acted on in                            Held in
+=====================  =====================================  ==============================
+``LM_PARAM_REQ/RSP``   ``LS_PARAM``                           ``LS_RESET`` (request only)
+``LM_ACTIVE_REQ``      ``LS_PARAM`` once its own parameter    ``LS_PARAM`` before that
+                       exchange is done
+``LM_ACTIVE_RSP``      ``LS_PARAM``, ``LS_ACTIVE``,           --
+                       ``LS_RETRAIN``, ``LS_L1``
+``LM_PM_REQ``          ``LS_ACTIVE``                          ``LS_PARAM``, ``LS_RETRAIN``
+``LM_PM_ACK/NAK``      ``LS_ACTIVE``, waiting for an answer   --
+``LM_LINKERROR``       ``LS_PARAM``, ``LS_ACTIVE``,           --
+                       ``LS_RETRAIN``, ``LS_L1``
+=====================  =====================================  ==============================
+
+Time-out: a sideband packet dropped for a bad check byte would leave the LSM waiting. It
+therefore counts the cycles it spends in ``LS_PARAM``, in ``LS_ACTIVE`` before the partner's
+``LM_ACTIVE_RSP``, and waiting for the answer to its ``LM_PM_REQ``; when the count reaches
+``CTRL.TRAIN_TIMEOUT`` (0 disables the time-out) the first two go to ``LS_LINKERROR`` with
+``ERR_TRAIN_TIMEOUT`` (the PHY is reset and the link trains again), the last gives up PM entry
+as if refused (``ERR_PM_NAK``).
+
+Latency: outputs are combinational from the state registers; a message at the queue head is
+handled and popped in that cycle.
+
+Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
+messages and L1/L2 requests only with the retry buffer empty and the packer drained,
+``link_up`` exactly in ACTIVE, L1 and RETRAIN, the packer stopped outside ACTIVE, the
+transmit path in reset until the partner's ``LM_ACTIVE_RSP``, and the sideband transmit
+valid/ready hold.
 
 Unit ports and pipeline alignment
 ---------------------------------
@@ -166,14 +316,15 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   number, ack fields or CRC; a CTRL flit from the packer carries credits only);
   ``out`` (``dnb_flit_if.src``, to the TX gearbox: complete flits with CRC);
   ``ack`` (``dnb_ack_if.retry_tx``); ``cred_i`` (``[3][12]``, the cumulative released counts,
-  for the CTRL flits it creates); ``fmt_i``; ``replay_timeout_i``, ``replay_max_i``;
+  for CTRL flits and the 256B header counts); ``fmt_i``; ``replay_timeout_i``,
+  ``replay_max_i``;
   ``link_reset_i`` (level: sequence numbers to 0, buffer empty, while high);
   ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain);
   ``buf_empty_o``, ``used_o`` (8 bits), ``escalate_o`` (pulse), ``replay_o`` (pulse, one per
-  replay), ``flit_tx_o`` (pulse per flit sent). It contains ``dnb_crc_gen`` and
-  ``dnb_retry_buf``. Latency ``in`` to ``out``: 2 cycles (field insertion and CRC stage 1, then
-  CRC stage 2 into the output register); a replayed flit is read from the buffer into the same
-  output register.
+  replay), ``flit_tx_o`` (pulse per flit sent). ``buf_empty_o`` is the status the LSM waits for
+  before PM entry. It contains ``dnb_crc_gen`` and ``dnb_retry_buf``. Latency ``in`` to
+  ``out``: 2 cycles (field insertion and CRC stage 1, then CRC stage 2 into the output
+  register); a replayed flit is read from the buffer one cycle before it enters stage 1.
 ``dnb_crc_gen`` / ``dnb_crc_chk``
   ``in`` (``dnb_flit_if.dst``), ``out`` (``dnb_flit_if.src``). The generator fills the CRC bytes
   of the format (Raw: passes the flit unchanged) with 2 cycles of latency. The checker has one
@@ -188,12 +339,38 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
 ``dnb_flit_unpacker``
   ``in`` (``dnb_flit_if.dst``, the RX gearbox output, the same flit the CRC checker sees);
   ``dec`` (``dnb_rxdec_if.unpacker``); ``fdi`` (receive and ``cred_partner`` signals);
-  ``ack`` (``dnb_ack_if.unpacker``); ``proto_err_o`` (pulse).
+  ``ack`` (``dnb_ack_if.unpacker``); ``link_reset_i`` (level: partner counts to zero);
+  ``proto_err_o`` (pulse). Stage 1 registers the slots, the slot-map decode, each slot's
+  position within its class (parallel prefix counts) and the ack and credit fields (256B DATA
+  header, or CTRL slot 0); stage 2 registers the compacted slots of each class. The retry
+  receiver's decision (late in the cycle) gates only ``rx_count``, the credit and ack
+  registers, never the enables of the wide slot registers. Latency 2 cycles.
 ``dnb_flit_packer``
   ``fdi`` (transmit and ``cred_released`` signals), ``out`` (``dnb_flit_if.src``), weights,
-  timeouts, ``fmt_i``, ``idle_fill_i``, ``stop_i`` (level from the LSM: take no FDI item).
-``dnb_tx_gearbox`` / ``dnb_rx_gearbox``
-  flits (``dnb_flit_if``) to and from RDI chunks, with ``fmt_i``.
+  timeouts, ``fmt_i``, ``idle_fill_i``, ``stop_i`` (level from the LSM: take no FDI item,
+  drain), ``link_reset_i`` (level: the transmit path reset), ``idle_o`` (no slot buffered and
+  no DATA flit in the flit register). Latency 1 cycle.
+``dnb_slot_buffer``
+  one class's ring of ``3*BEAT_SLOTS`` slots: the accepted item, ``view_o``/``view_hdr_o``
+  (first ``FLIT_SLOTS`` slots of buffer plus item), ``avail_o``, ``take_i``, ``ready_o``.
+``dnb_tx_gearbox``
+  ``in`` (``dnb_flit_if.dst``), ``rdi`` (transmit signals), ``fmt_i``, ``flush_i`` (level:
+  empty, send nothing), ``resync_i`` (sampled during the flush: throw flits away until the
+  replay start; else hold them). Latency 0 (bypass) or 1 cycle.
+``dnb_rx_gearbox``
+  ``rdi`` (receive signals, ``rate``, ``half_width``), ``out`` (``dnb_flit_if.src``, ``bad``
+  for the flit after a cut one), ``fmt_i``, ``flush_i``. Latency 0 (bypass) or 1 cycle.
 ``dnb_lsm``
-  RDI state signals, the link-management sideband queues, retry status, ``link_up`` and the
-  control fields.
+  ``rdi`` (state request and status, rate), ``sb_tx``/``sb_rx`` (link-management queues), the
+  control fields (format mask, retrain, PM request and exit, ``TRAIN_TIMEOUT`` as the exchange
+  time-out), the retry and packer status
+  (``retry_empty_i``, ``escalate_i``, ``tx_idle_i``); outputs ``state_o``, ``fmt_o``,
+  ``link_up_o``, ``link_reset_o`` (receive path), ``tx_reset_o`` (transmit path),
+  ``flush_o`` (gearboxes), ``stop_o`` (packer), ``replay_all_o`` and ``retrain_o`` (pulses),
+  ``err_o``.
+``dnb_adapter``
+  ``fdi`` (``dnb_fdi_if.adapter``), ``rdi`` (``dnb_rdi_if.adapter``), ``sb_tx``/``sb_rx``
+  (``dnb_sb_msg_if``, link-management class), ``csr`` (``dnb_csr_if.adapter``). Latency at
+  256-byte flits on 256-byte chunks: FDI item to RDI chunk 3 cycles (packer 1, retry
+  transmitter 2, TX gearbox 0), RDI chunk to ``rx_slot`` 2 cycles (RX gearbox 0, unpacker 2),
+  the adapter's share of the latency budget (performance section).

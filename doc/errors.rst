@@ -18,8 +18,11 @@ Error                  Source              Action
 ``ERR_LINK_DOWN``      LSM                 link left ACTIVE for LINKERROR or RESET:
                                            ``link_up`` falls, the protocol layer completes
                                            every outstanding request with SLVERR
-``ERR_TRAIN_TIMEOUT``  LTSM                substate timer expired: TRAINERROR, then RESET and
-                                           a new training if ``LINK_EN``
+``ERR_TRAIN_TIMEOUT``  LTSM, LSM           LTSM: substate timer expired: TRAINERROR, then
+                                           RESET and a new training if ``LINK_EN``. LSM: its
+                                           parameter exchange, the wait for the partner or a
+                                           PM request unanswered for ``TRAIN_TIMEOUT`` cycles:
+                                           LINKERROR
 ``ERR_TRAIN_FAIL``     LTSM                no usable lanes or rate left: TRAINERROR
 ``ERR_SB_PACKET``      sideband            bad check, class, length or opcode: packet dropped
                                            (``CNT_SB_ERR``); the sender's substate timer or
@@ -32,7 +35,8 @@ Error                  Source              Action
 ``ERR_PROTO``          unpacker, bridges   reserved slot type, stack or protocol ID (flit
                                            dropped, ``CNT_PROTO_DROP``), or an unsupported
                                            TKEEP pattern
-``ERR_PM_NAK``         LSM                 partner refused PM entry: stay ACTIVE
+``ERR_PM_NAK``         LSM                 partner refused PM entry: stay ACTIVE (this
+                                           release never refuses: no register disables PM)
 ``ERR_AXI_LINKLOSS``   RX bridge           outstanding requests answered with SLVERR
 =====================  ==================  ==================================================
 

@@ -1,0 +1,114 @@
+// dnb_adapter_bind: binds the checkers of the adapter's packer, slot buffers, unpacker,
+// gearboxes and link state manager into every instance of those units (the retry engine's
+// checkers are bound from dnb_retry_bind).
+//
+// Function: simulation and lint only; not part of the synthesis file list. Internal signals
+//   of a unit are connected by their names inside it, interface signals through the unit's
+//   interface ports.
+module dnb_adapter_bind;
+
+  bind dnb_slot_buffer dnb_slot_buffer_chk #(
+      .DEPTH(DEPTH),
+      .CW   (CW),
+      .PW   (PW)
+  ) u_dnb_slot_buffer_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .item_valid_i(item_valid_i),
+      .ready_o     (ready_o),
+      .avail_o     (avail_o),
+      .take_i      (take_i),
+      .item_slots  (item_slots),
+      .occ_q       (occ_q),
+      .rd_q        (rd_q),
+      .wr_q        (wr_q)
+  );
+
+  bind dnb_flit_packer dnb_flit_packer_chk #(
+      .CFG(CFG)
+  ) u_dnb_flit_packer_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_reset_i(link_reset_i),
+      .stop_i      (stop_i),
+      .lay256      (lay256),
+      .fs_eff      (fs_eff),
+      .tx_valid    (fdi.tx_valid),
+      .tx_ready    (fdi.tx_ready),
+      .tx_hdr      (fdi.tx_hdr),
+      .tx_data     (fdi.tx_data),
+      .out_valid   (out.valid),
+      .out_ready   (out.ready),
+      .out_flit    (out.flit),
+      .arb_grant   (arb_grant),
+      .load_data   (load_data),
+      .cnt         (cnt),
+      .mine        (mine)
+  );
+
+  bind dnb_flit_unpacker dnb_flit_unpacker_chk #(
+      .CFG(CFG)
+  ) u_dnb_flit_unpacker_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_reset_i(link_reset_i),
+      .s1_valid_q  (s1_valid_q),
+      .dec_valid   (dec.valid),
+      .take        (take),
+      .take_data   (take_data),
+      .s1_cnt_q    (s1_cnt_q),
+      .rx_count    (rx_count_q),
+      .cred_partner(cred_q),
+      .ack_q       (ack_q),
+      .nak_q       (nak_q)
+  );
+
+  bind dnb_tx_gearbox dnb_tx_gearbox_chk #(
+      .RDI_BITS(RDI_BITS),
+      .FW      (FW),
+      .WG      (WG)
+  ) u_dnb_tx_gearbox_chk (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .flush_i (flush_i),
+      .tx_valid(rdi.tx_valid),
+      .tx_ready(rdi.tx_ready),
+      .tx_data (rdi.tx_data),
+      .fill_q  (fill_q),
+      .accept  (accept),
+      .in_valid(in.valid),
+      .in_ready(in.ready),
+      .is_rs   (is_rs),
+      .discard (discard),
+      .gap_q   (gap_q)
+  );
+
+  bind dnb_rx_gearbox dnb_rx_gearbox_chk u_dnb_rx_gearbox_chk (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (flush_i),
+      .bypass   (bypass),
+      .overrun  (overrun),
+      .out_valid(out.valid)
+  );
+
+  bind dnb_lsm dnb_lsm_chk u_dnb_lsm_chk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_q      (state_q),
+      .pm_q         (pm_q),
+      .partner_up_q (partner_up_q),
+      .retry_empty_i(retry_empty_i),
+      .tx_idle_i    (tx_idle_i),
+      .pm_msg_set   (pend_set[TXM_PM_REQ] || pend_set[TXM_PM_ACK]),
+      .state_req    (rdi.state_req),
+      .link_up_o    (link_up_o),
+      .stop_o       (stop_o),
+      .tx_reset_o   (tx_reset_o),
+      .sb_tx_valid  (sb_tx.valid),
+      .sb_tx_ready  (sb_tx.ready),
+      .sb_tx_msg    (sb_tx.msg)
+  );
+
+endmodule

@@ -1,0 +1,414 @@
+// dnb_flit_packer: flit packer and arbiter of the adapter's transmit path.
+//
+// Function: per class (REQ, RSP, STREAM) a dnb_slot_buffer of 3 beats takes one FDI item per
+//   cycle. A dnb_wrr_arbiter over the classes with slots and the credit-return request picks,
+//   per flit, the class that fills the flit first; the next classes in index order fill the
+//   rest, so one flit may carry slots of all three classes. A DATA flit goes out when it is
+//   full, when the buffered slots have waited PARTIAL_FLIT_TIMEOUT cycles since they arrived
+//   or since the last DATA flit (0: at once), or while stop_i drains the buffers. A credit-
+//   return grant, or a due return with no DATA flit ready, sends a CTRL flit with all three
+//   released counts; with nothing else to send and idle_fill_i an IDLE flit goes out. In 256B
+//   format each DATA flit header carries one class's count, rotating REQ, RSP, STREAM.
+// Latency: 1 cycle: an FDI item accepted in cycle t is in the flit register in cycle t+1 (the
+//   allocation and the slot mux work on this cycle's items; an item meeting an empty buffer
+//   bypasses it). One flit per cycle while out.ready is high and a full flit's slots wait.
+// Handshakes: fdi.tx_ready[c] is high when the class buffer has room for a whole beat (from the
+//   registered occupancy) and stop_i and link_reset_i are low. out is valid/ready; the flit
+//   register holds until out.ready. Flits carry no sequence number, ack fields or CRC.
+// Reset: synchronous; link_reset_i (level) also empties the buffers and the flit register and
+//   restarts the credit bookkeeping.
+module dnb_flit_packer #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // FDI: transmit items and the local released credit counts
+           dnb_fdi_if.adapter_tx        fdi,
+    // Flits to the retry transmitter
+           dnb_flit_if.src           out,
+    // Control fields
+    input  logic              [15:0] arb_weight_i,       // 4 bits each: REQ, RSP, STREAM, credits
+    input  logic              [ 7:0] partial_timeout_i,  // cycles a partial flit may wait
+    input  logic              [15:0] credit_timeout_i,   // cycles a changed count may stay unsent
+    input  dnb_pkg::fmt_e            fmt_i,              // format in force
+    input  logic                     idle_fill_i,        // send IDLE flits when nothing is ready
+    // From the link state manager
+    input  logic                     stop_i,             // level: take no FDI item, drain buffers
+    input  logic                     link_reset_i,       // level: link down, empty everything
+    // Status
+    output logic                     idle_o              // no slot buffered, no DATA flit waiting
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned NCL = NUM_CLASSES;
+  localparam int unsigned SB = SLOT_BITS;
+  localparam int unsigned CB = CRED_CNT_BITS;
+  localparam int unsigned FS = flit_slots(CFG);
+  localparam int unsigned BS = beat_slots(CFG);
+  localparam int unsigned DEPTH = 3 * BS;
+  localparam int unsigned FLIT_BITS = 8 * flit_max_bytes(CFG);
+  localparam int unsigned CW = 6;
+  localparam int unsigned NREQ = NCL + 1;  // three classes and credit return
+  localparam int unsigned CRED_REQ = NCL;  // requester index of credit return
+  localparam bit HAS256 = fmt256_supported(CFG);
+  localparam int unsigned H256_BITS = 8 * H256_BYTES;
+  localparam int unsigned H68_BITS = 8 * H68_BYTES;
+  localparam int unsigned TYPE_BITS = 3;
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  if (FS > 15) begin : g_chk_fs
+    $error("dnb_flit_packer: at most 15 slots per flit");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Class slot buffers
+  // ---------------------------------------------------------------------------------------
+  logic [NCL-1:0]                 item_acc;
+  logic [NCL-1:0]                 buf_ready;
+  logic [NCL-1:0][FS-1:0][SB-1:0] view;
+  logic [NCL-1:0][FS-1:0]         view_hdr;
+  logic [NCL-1:0][CW-1:0]         avail_raw;
+  logic [NCL-1:0][CW-1:0]         avail;
+  logic [NCL-1:0][CW-1:0]         take;
+  logic [NCL-1:0][CW-1:0]         occ;
+  logic [ CW-1:0]                 fs_eff;
+  logic                           lay256;  // 256-byte layout (256B or Raw at 256-byte datapath)
+
+  assign lay256 = HAS256 && (fmt_i != FMT_68);
+  assign fs_eff = lay256 ? CW'(FS) : CW'(SLOTS68);
+
+  for (genvar c = 0; c < NCL; c++) begin : g_class
+    assign fdi.tx_ready[c] = buf_ready[c] && !stop_i && !link_reset_i;
+    assign item_acc[c]     = fdi.tx_valid[c] && fdi.tx_ready[c];
+
+    dnb_slot_buffer #(
+        .DEPTH     (DEPTH),
+        .ITEM_SLOTS(BS),
+        .VIEW_SLOTS(FS)
+    ) u_slot_buffer (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (link_reset_i),
+        .item_valid_i(item_acc[c]),
+        .item_hdr_i  (fdi.tx_hdr[c]),
+        .item_data_i (fdi.tx_data[c]),
+        .ready_o     (buf_ready[c]),
+        .view_o      (view[c]),
+        .view_hdr_o  (view_hdr[c]),
+        .avail_o     (avail_raw[c]),
+        .take_i      (take[c]),
+        .occ_o       (occ[c])
+    );
+
+    assign avail[c] = (avail_raw[c] > fs_eff) ? fs_eff : avail_raw[c];
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Emission conditions: full flit, partial-flit timeout, drain
+  // ---------------------------------------------------------------------------------------
+  logic [CW-1:0] avail_sum;
+  logic          any_buffered;
+  logic          tmr_expired;
+  logic          data_go;
+  logic [   7:0] wait_q;
+  logic          load;
+  logic          load_data;
+  logic          load_ctrl;
+
+  assign avail_sum = avail[0] + avail[1] + avail[2];
+  assign any_buffered = (occ[0] != '0) || (occ[1] != '0) || (occ[2] != '0);
+  assign tmr_expired  = (partial_timeout_i == '0) ||
+                        (any_buffered && (wait_q >= partial_timeout_i - 8'd1));
+  assign data_go = (avail_sum != '0) && ((avail_sum >= fs_eff) || tmr_expired || stop_i);
+
+  // Cycles the buffered slots have waited since the last DATA flit.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || link_reset_i) begin
+      wait_q <= '0;
+    end else if (load_data || !any_buffered) begin
+      wait_q <= '0;
+    end else if (wait_q != 8'hFF) begin
+      wait_q <= wait_q + 8'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Credit return: per class the last count sent and the age of an unsent change
+  // ---------------------------------------------------------------------------------------
+  logic [NCL-1:0][CB-1:0] cred_sent_q;
+  logic [NCL-1:0][  15:0] cred_age_q;
+  logic [NCL-1:0]         cred_changed;
+  logic [NCL-1:0]         cred_late;
+  logic                   cred_due;
+  logic [    1:0]         rot_q;  // class whose count the next 256B DATA flit carries
+  logic                   hdr_cred;  // this DATA flit carries a header count
+
+  for (genvar c = 0; c < NCL; c++) begin : g_cred
+    logic sent_now;
+
+    assign cred_changed[c] = (fdi.cred_released[c] != cred_sent_q[c]);
+    assign cred_late[c]    = cred_changed[c] && (cred_age_q[c] >= credit_timeout_i);
+    assign sent_now        = load_ctrl || (load_data && hdr_cred && (rot_q == 2'(c)));
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || link_reset_i) begin
+        cred_sent_q[c] <= '0;
+      end else if (sent_now) begin
+        cred_sent_q[c] <= fdi.cred_released[c];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || link_reset_i) begin
+        cred_age_q[c] <= '0;
+      end else if (sent_now || !cred_changed[c]) begin
+        cred_age_q[c] <= '0;
+      end else if (cred_age_q[c] != 16'hFFFF) begin
+        cred_age_q[c] <= cred_age_q[c] + 16'd1;
+      end
+    end
+  end
+
+  assign cred_due = |cred_late;
+  assign hdr_cred = (fmt_i == FMT_256);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || link_reset_i) begin
+      rot_q <= 2'd0;
+    end else if (load_data && hdr_cred) begin
+      rot_q <= (rot_q == 2'd2) ? 2'd0 : rot_q + 2'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Arbitration among the classes and credit return
+  // ---------------------------------------------------------------------------------------
+  // The requests are early (a class has slots; a credit return is due), not gated by the
+  // emission condition, so the arbiter works in parallel with the slot counting below. A
+  // grant is used (and the arbiter advanced) only when a flit of that requester goes out: a
+  // class grant needs data_go; without data_go a due credit return goes out regardless of
+  // the grant, without advancing the arbiter.
+  logic [NREQ-1:0]      arb_req;
+  logic [NREQ-1:0]      arb_grant;
+  logic [     1:0]      arb_idx;
+  logic [NREQ-1:0][3:0] arb_weight;
+  logic                 out_free;
+  logic                 grant_data;
+  logic                 grant_cred;
+  logic                 send_data;
+  logic                 send_ctrl;
+
+  // A class has slots when its buffer holds some or an item arrives (avail != 0, without
+  // waiting for the addition).
+  for (genvar c = 0; c < NCL; c++) begin : g_req
+    assign arb_req[c] = (occ[c] != '0) || item_acc[c];
+  end
+  assign arb_req[CRED_REQ] = cred_due;
+
+  for (genvar r = 0; r < NREQ; r++) begin : g_weight
+    assign arb_weight[r] = arb_weight_i[4*r+:4];
+  end
+
+  dnb_wrr_arbiter #(
+      .N          (NREQ),
+      .WEIGHT_BITS(4)
+  ) u_arbiter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (arb_req),
+      .weight_i   (arb_weight),
+      .advance_i  (out_free && !link_reset_i && (grant_data || grant_cred)),
+      .grant_o    (arb_grant),
+      .grant_idx_o(arb_idx)
+  );
+
+  assign grant_data = data_go && (arb_grant[NCL-1:0] != '0);
+  assign grant_cred = data_go && arb_grant[CRED_REQ];
+  assign send_data  = grant_data;
+  assign send_ctrl  = grant_cred || (!data_go && cred_due);
+  assign out_free   = !out.valid || out.ready;
+  assign load       = out_free && !link_reset_i && (send_data || send_ctrl || idle_fill_i);
+  assign load_data  = load && send_data;
+  assign load_ctrl  = load && send_ctrl;
+
+  // ---------------------------------------------------------------------------------------
+  // Slot allocation: the granted class first, then the next classes in index order
+  // ---------------------------------------------------------------------------------------
+  // The allocation is computed for each of the three possible first classes in parallel with
+  // the arbiter, and the grant selects one of them: the chain of small additions and minima
+  // does not wait for the arbitration.
+  logic [NCL-1:0][NCL-1:0][CW-1:0] cnt_rot;  // [first class][class]: slots given
+  logic [NCL-1:0][NCL-1:0][CW-1:0] start_rot;  // [first class][class]: first flit slot
+  logic [NCL-1:0][ CW-1:0]         cnt;  // slots given by class c
+  logic [NCL-1:0][ CW-1:0]         start;  // first flit slot of class c
+  logic [NCL-1:0][NCL-1:0][FS-1:0] mine_rot;  // [first class][class]: flit slots owned
+  logic [NCL-1:0][ FS-1:0]         mine;  // flit slots owned by class c
+
+  for (genvar r = 0; r < NCL; r++) begin : g_rot
+    localparam int unsigned C0 = r;
+    localparam int unsigned C1 = (r + 1) % NCL;
+    localparam int unsigned C2 = (r + 2) % NCL;
+    logic [CW-1:0] cp0;
+    logic [CW-1:0] cp1;
+    logic [CW-1:0] cp2;
+    logic [CW-1:0] room1;
+    logic [CW-1:0] room2;
+
+    assign cp0 = avail[C0];
+    assign room1 = fs_eff - cp0;
+    assign cp1 = (avail[C1] > room1) ? room1 : avail[C1];
+    assign room2 = room1 - cp1;
+    assign cp2 = (avail[C2] > room2) ? room2 : avail[C2];
+
+    assign cnt_rot[r][C0] = cp0;
+    assign cnt_rot[r][C1] = cp1;
+    assign cnt_rot[r][C2] = cp2;
+    assign start_rot[r][C0] = '0;
+    assign start_rot[r][C1] = cp0;
+    assign start_rot[r][C2] = cp0 + cp1;
+
+    // Flit slots owned by each class in this order: [0, cp0), [cp0, cp0+cp1), then cp2 more.
+    for (genvar k = 0; k < FS; k++) begin : g_own
+      assign mine_rot[r][C0][k] = (CW'(k) < cp0);
+      assign mine_rot[r][C1][k] = (CW'(k) >= cp0) && (CW'(k) < cp0 + cp1);
+      assign mine_rot[r][C2][k] = (CW'(k) >= cp0 + cp1) && (CW'(k) < cp0 + cp1 + cp2);
+    end
+  end
+
+  assign cnt   = (arb_idx < 2'(NCL)) ? cnt_rot[arb_idx] : '0;
+  assign start = (arb_idx < 2'(NCL)) ? start_rot[arb_idx] : '0;
+  assign mine  = (arb_idx < 2'(NCL)) ? mine_rot[arb_idx] : '0;
+
+  for (genvar c = 0; c < NCL; c++) begin : g_take
+    assign take[c] = load_data ? cnt[c] : '0;
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Slot mux: each class's view shifted to its start slot
+  // ---------------------------------------------------------------------------------------
+  logic [ FS-1:0][       SB-1:0]         slots;
+  logic [ FS-1:0][TYPE_BITS-1:0]         types;
+  logic [NCL-1:0][       FS-1:0][SB-1:0] sh;
+  logic [NCL-1:0][       FS-1:0]         sh_hdr;
+
+  for (genvar c = 0; c < NCL; c++) begin : g_shift
+    assign sh[c]     = view[c] << (start[c] * SB);
+    assign sh_hdr[c] = view_hdr[c] << start[c];
+  end
+
+  // Slot types: class c gives 2c+1 for a header slot and 2c+2 for a data slot.
+  always_comb begin
+    slots = '0;
+    types = '0;
+    for (int unsigned k = 0; k < FS; k++) begin
+      for (int unsigned c = 0; c < NCL; c++) begin
+        if (mine[c][k]) begin
+          slots[k] = slots[k] | sh[c][k];
+          types[k] = types[k] | TYPE_BITS'(2 * c + (sh_hdr[c][k] ? 1 : 2));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Flit assembly
+  // ---------------------------------------------------------------------------------------
+  logic       [   FLIT_BITS-1:0]         flit_d;
+  logic       [   FLIT_BITS-1:0]         flit_q;
+  logic                                  valid_q;
+  logic                                  data_q;  // the flit register holds a DATA flit
+  logic       [          FS-1:0][SB-1:0] body;
+  logic       [FS*TYPE_BITS-1:0]         slot_map;
+  flit_kind_e                            kind;
+  ctrl_slot_t                            ctrl_slot;
+  h256_t                                 h256;
+  h68_t                                  h68;
+
+  always_comb begin
+    ctrl_slot            = '0;
+    ctrl_slot.cred_valid = 1'b1;
+    ctrl_slot.cred_req   = fdi.cred_released[CL_REQ];
+    ctrl_slot.cred_rsp   = fdi.cred_released[CL_RSP];
+    ctrl_slot.cred_str   = fdi.cred_released[CL_STR];
+  end
+
+  always_comb begin
+    kind     = FK_IDLE;
+    body     = '0;
+    slot_map = '0;
+    if (load_data) begin
+      kind     = FK_DATA;
+      body     = slots;
+      slot_map = types;
+    end else if (load_ctrl) begin
+      kind    = FK_CTRL;
+      body[0] = ctrl_slot;
+    end
+  end
+
+  always_comb begin
+    h256            = '0;
+    h256.kind       = kind;
+    h256.cred_class = CL_NONE;
+    if (load_data && hdr_cred) begin
+      h256.cred_class = rot_q;
+      h256.cred_count = fdi.cred_released[rot_q];
+    end
+    for (int unsigned k = 0; k < FS && k < SLOTS256; k++) begin
+      h256.slot_map[TYPE_BITS*k+:TYPE_BITS] = slot_map[TYPE_BITS*k+:TYPE_BITS];
+    end
+  end
+
+  always_comb begin
+    h68      = '0;
+    h68.kind = kind;
+    for (int unsigned k = 0; k < SLOTS68; k++) begin
+      h68.slot_map[TYPE_BITS*k+:TYPE_BITS] = slot_map[TYPE_BITS*k+:TYPE_BITS];
+    end
+  end
+
+  always_comb begin
+    flit_d = '0;
+    if (lay256) begin
+      flit_d[H256_BITS-1:0] = h256;
+      for (int unsigned k = 0; k < FS; k++) begin
+        flit_d[H256_BITS+SB*k+:SB] = body[k];
+      end
+    end else begin
+      flit_d[H68_BITS-1:0] = h68;
+      for (int unsigned k = 0; k < SLOTS68; k++) begin
+        flit_d[H68_BITS+SB*k+:SB] = body[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || link_reset_i) begin
+      valid_q <= 1'b0;
+      data_q  <= 1'b0;
+    end else if (out_free) begin
+      valid_q <= load;
+      data_q  <= load_data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      flit_q <= flit_d;
+    end
+  end
+
+  assign out.valid  = valid_q;
+  assign out.flit   = flit_q;
+  assign out.fmt    = fmt_i;
+  assign out.bad    = 1'b0;
+  assign out.replay = 1'b0;
+
+  // IDLE and CTRL flits do not count: with IDLE fill on, an IDLE flit is always waiting, and
+  // the power-management drain only needs every DATA flit handed to the retry transmitter.
+  assign idle_o = !any_buffered && !data_q;
+
+endmodule

@@ -1,0 +1,303 @@
+// dnb_flit_unpacker: header decode, slot demux per class, credit and ack extraction.
+//
+// Function: stage 1 (aligned with CRC check stage 1) registers the flit's slots, the slot-map
+//   decode (class and header flag per slot), each slot's position within its class (parallel
+//   prefix counts), the stack/protocol ID and reserved slot type check, and the ack and credit
+//   fields of the 256B header (DATA flits) or of CTRL slot 0. Stage 2
+//   (aligned with CRC stage 2 and the retry receiver's decision) registers, per class, the
+//   class's slots compacted in slot order onto fdi.rx_slot with rx_hdr and rx_count, the
+//   partner's credit counts onto fdi.cred_partner and the partner's ack or nak as a one-cycle
+//   pulse onto ack; all of it only when dec.deliver is high for the flit (rx_count is zero
+//   otherwise; the slot registers load regardless and are don't-care then). A delivered flit
+//   with a reserved slot type or a stack or protocol ID of 1 is dropped whole and gives a
+//   proto_err_o pulse. IDLE flits carry no slots; PDS never reaches here (RX gearbox).
+// Latency: 2 cycles: a flit presented on in in cycle T is on fdi.rx_* in cycle T+2.
+// Handshakes: in.ready is tied high (no backpressure); dec.valid/deliver are read in T+1.
+// Reset: synchronous; link_reset_i (level) also clears the partner credit counts to zero, as
+//   the partner's released counts restart from zero with the link.
+module dnb_flit_unpacker #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // Link reset: partner credit counts to zero
+    input  logic                 link_reset_i,
+    // Flits from the RX gearbox (the flit the CRC checker also sees)
+           dnb_flit_if.dst       in,
+    // Retry receiver decision for the flit in stage 1
+           dnb_rxdec_if.unpacker dec,
+    // FDI: receive slots and partner credit counts
+           dnb_fdi_if.adapter_rx    fdi,
+    // Partner acks and naks to the retry transmitter
+           dnb_ack_if.unpacker   ack,
+    // Protocol error event (reserved slot type, stack or protocol ID)
+    output logic                 proto_err_o
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned NCL = NUM_CLASSES;
+  localparam int unsigned SB = SLOT_BITS;
+  localparam int unsigned CB = CRED_CNT_BITS;
+  localparam int unsigned FS = flit_slots(CFG);
+  localparam int unsigned IW = $clog2(FS + 1);  // slot index and count width
+  localparam int unsigned H256_BITS = 8 * H256_BYTES;
+  localparam int unsigned H68_BITS = 8 * H68_BYTES;
+  localparam int unsigned TYPE_BITS = 3;
+  localparam bit HAS256 = fmt256_supported(CFG);
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  assign in.ready = 1'b1;
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 1 decode (combinational from the RX gearbox output)
+  // ---------------------------------------------------------------------------------------
+  logic                                  lay256;
+  logic                                  fmt256;
+  logic       [             1:0]         kind;
+  logic       [          FS-1:0][SB-1:0] slot;
+  logic       [FS*TYPE_BITS-1:0]         smap;
+  logic       [          FS-1:0][   1:0] cls;  // class of each slot, CL_NONE when empty
+  logic       [          FS-1:0]         hdr;
+  logic       [          FS-1:0][IW-1:0] idx;  // position of the slot within its class
+  logic       [         NCL-1:0][IW-1:0] cnt;
+  logic                                  rsvd_type;
+  logic                                  id_err;
+  h256_t                                 h256;
+  ctrl_slot_t                            cslot;
+  logic                                  ack_v;
+  logic                                  nak_v;
+  logic       [             7:0]         ack_s;
+  logic       [         NCL-1:0]         cred_v;
+  logic       [         NCL-1:0][CB-1:0] cred_n;
+
+  assign lay256 = HAS256 && (in.fmt != FMT_68);
+  assign fmt256 = HAS256 && (in.fmt == FMT_256);
+  assign kind   = in.flit[1:0];
+  assign h256   = in.flit[H256_BITS-1:0];
+  assign id_err = in.flit[2] || in.flit[3];  // stack_id and proto_id sit at bits 2 and 3
+
+  always_comb begin
+    slot = '0;
+    smap = '0;
+    if (lay256) begin
+      for (int unsigned k = 0; k < FS; k++) begin
+        slot[k] = in.flit[H256_BITS+SB*k+:SB];
+      end
+      smap = (FS * TYPE_BITS)'(h256.slot_map);
+    end else begin
+      for (int unsigned k = 0; k < SLOTS68; k++) begin
+        slot[k] = in.flit[H68_BITS+SB*k+:SB];
+      end
+      smap = (FS * TYPE_BITS)'(in.flit[H68_BITS-1:4]);
+    end
+  end
+
+  assign cslot = slot[0];
+
+  // Fields decoded elsewhere (kind and IDs from the flit bits, seq and replay start by the
+  // retry receiver) or reserved.
+  logic unused_fields;
+  assign unused_fields = ^{h256.rsvd, h256.seq, h256.proto_id, h256.stack_id, h256.kind,
+                           cslot.rsvd_hi, cslot.replay_seq, cslot.rsvd_lo, cslot.replay_start};
+
+  // Slot types: 2c+1 header, 2c+2 data of class c; 0 empty; 7 reserved. A slot's position
+  // within its class is the count of same-class slots before it: one small population count
+  // per slot and class in parallel, not a chain through all slots.
+  logic [NCL-1:0][FS-1:0] match;
+
+  always_comb begin
+    cls       = '0;
+    hdr       = '0;
+    match     = '0;
+    rsvd_type = 1'b0;
+    for (int unsigned k = 0; k < FS; k++) begin
+      logic [TYPE_BITS-1:0] t;
+      t      = smap[TYPE_BITS*k+:TYPE_BITS];
+      cls[k] = CL_NONE;
+      if (t == ST_RSVD) begin
+        rsvd_type = 1'b1;
+      end else if (t != ST_EMPTY) begin
+        cls[k]           = 2'((t - 3'd1) >> 1);
+        hdr[k]           = t[0];
+        match[cls[k]][k] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    idx = '0;
+    for (int unsigned k = 1; k < FS; k++) begin
+      logic [FS-1:0] lower;
+      lower = (FS'(1) << k) - FS'(1);
+      for (int unsigned c = 0; c < NCL; c++) begin
+        if (match[c][k]) begin
+          idx[k] = IW'($countones(match[c] & lower));
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NCL; c++) begin : g_cnt
+    assign cnt[c] = IW'($countones(match[c]));
+  end
+
+  // Acks and credits: CTRL slot 0, or the 256B header.
+  always_comb begin
+    ack_v  = 1'b0;
+    nak_v  = 1'b0;
+    ack_s  = '0;
+    cred_v = '0;
+    cred_n = '0;
+    if (kind == FK_CTRL) begin
+      nak_v = cslot.nak;
+      ack_v = cslot.ack_valid && !cslot.nak;
+      ack_s = cslot.ack_seq;
+      if (cslot.cred_valid) begin
+        cred_v         = '1;
+        cred_n[CL_REQ] = cslot.cred_req;
+        cred_n[CL_RSP] = cslot.cred_rsp;
+        cred_n[CL_STR] = cslot.cred_str;
+      end
+    end else if ((kind == FK_DATA) && fmt256) begin
+      // IDLE flits carry no ack state (the retry transmitter does not fill their header).
+      nak_v = (h256.ack_kind == ACK_NAK);
+      ack_v = (h256.ack_kind == ACK_ACK);
+      ack_s = h256.ack_seq;
+      if (h256.cred_class != CL_NONE) begin
+        cred_v[h256.cred_class] = 1'b1;
+        cred_n[h256.cred_class] = h256.cred_count;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 1 registers
+  // ---------------------------------------------------------------------------------------
+  logic                   s1_valid_q;
+  logic [    1:0]         s1_kind_q;
+  logic                   s1_err_q;
+  logic [ FS-1:0][SB-1:0] s1_slot_q;
+  logic [ FS-1:0][   1:0] s1_cls_q;
+  logic [ FS-1:0]         s1_hdr_q;
+  logic [ FS-1:0][IW-1:0] s1_idx_q;
+  logic [NCL-1:0][IW-1:0] s1_cnt_q;
+  logic                   s1_ack_q;
+  logic                   s1_nak_q;
+  logic [    7:0]         s1_seq_q;
+  logic [NCL-1:0]         s1_cred_v_q;
+  logic [NCL-1:0][CB-1:0] s1_cred_n_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in.valid) begin
+      s1_kind_q   <= kind;
+      s1_err_q    <= (kind != FK_IDLE) && (id_err || rsvd_type);
+      s1_slot_q   <= slot;
+      s1_cls_q    <= cls;
+      s1_hdr_q    <= hdr;
+      s1_idx_q    <= idx;
+      s1_cnt_q    <= cnt;
+      s1_ack_q    <= ack_v;
+      s1_nak_q    <= nak_v;
+      s1_seq_q    <= ack_s;
+      s1_cred_v_q <= cred_v;
+      s1_cred_n_q <= cred_n;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Stage 2: gated by the retry receiver's decision
+  // ---------------------------------------------------------------------------------------
+  logic                           take;  // the flit is delivered and well formed
+  logic                           take_data;
+  logic [NCL-1:0][FS-1:0][SB-1:0] cmp_slot;
+  logic [NCL-1:0][FS-1:0]         cmp_hdr;
+  logic [NCL-1:0][IW-1:0]         rx_count_q;
+  logic [NCL-1:0][FS-1:0][SB-1:0] rx_slot_q;
+  logic [NCL-1:0][FS-1:0]         rx_hdr_q;
+  logic [NCL-1:0][CB-1:0]         cred_q;
+  logic                           ack_q;
+  logic                           nak_q;
+  logic [    7:0]                 seq_q;
+  logic                           err_q;
+
+  assign take      = s1_valid_q && dec.valid && dec.deliver && !s1_err_q;
+  assign take_data = take && (s1_kind_q == FK_DATA);
+
+  // Compaction: output j of class c is the slot of class c at position j.
+  always_comb begin
+    cmp_slot = '0;
+    cmp_hdr  = '0;
+    for (int unsigned c = 0; c < NCL; c++) begin
+      for (int unsigned j = 0; j < FS; j++) begin
+        for (int unsigned k = j; k < FS; k++) begin
+          if ((s1_cls_q[k] == 2'(c)) && (s1_idx_q[k] == IW'(j))) begin
+            cmp_slot[c][j] = cmp_slot[c][j] | s1_slot_q[k];
+            cmp_hdr[c][j]  = cmp_hdr[c][j] | s1_hdr_q[k];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rx_count_q <= '0;
+      ack_q      <= 1'b0;
+      nak_q      <= 1'b0;
+      err_q      <= 1'b0;
+    end else begin
+      rx_count_q <= take_data ? s1_cnt_q : '0;
+      ack_q      <= take && s1_ack_q;
+      nak_q      <= take && s1_nak_q;
+      err_q      <= s1_valid_q && dec.valid && dec.deliver && s1_err_q;
+    end
+  end
+
+  // The slot registers load for every flit in stage 1, not only for delivered ones: the
+  // retry receiver's decision arrives late in the cycle (after CRC stage 2) and gates only
+  // rx_count, so it never fans out to the enables of the wide slot registers.
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      rx_slot_q <= cmp_slot;
+      rx_hdr_q  <= cmp_hdr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && (s1_ack_q || s1_nak_q)) begin
+      seq_q <= s1_seq_q;
+    end
+  end
+
+  for (genvar c = 0; c < NCL; c++) begin : g_cred
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || link_reset_i) begin
+        cred_q[c] <= '0;
+      end else if (take && s1_cred_v_q[c]) begin
+        cred_q[c] <= s1_cred_n_q[c];
+      end
+    end
+  end
+
+  assign fdi.rx_count     = rx_count_q;
+  assign fdi.rx_slot      = rx_slot_q;
+  assign fdi.rx_hdr       = rx_hdr_q;
+  assign fdi.cred_partner = cred_q;
+  assign ack.rx_ack_valid = ack_q;
+  assign ack.rx_nak_valid = nak_q;
+  assign ack.rx_ack_seq   = seq_q;
+  assign ack.rx_nak_seq   = seq_q;
+  assign proto_err_o      = err_q;
+
+endmodule

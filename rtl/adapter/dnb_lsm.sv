@@ -1,0 +1,548 @@
+// dnb_lsm: adapter link state manager.
+//
+// Function: states of dnb_pkg::lsm_state_e. RESET waits for the PHY's RDI_ACTIVE; PARAM
+//   exchanges LM_PARAM_REQ/RSP (formats offered after fmt_mask_i, trained rate, CREDIT_SLOTS)
+//   and LM_ACTIVE_REQ/RSP over the link-management sideband queues, and enters ACTIVE when its
+//   own LM_ACTIVE_RSP is sent (receive path running, link_up high); it transmits no flit
+//   (tx_reset_o) until the partner's LM_ACTIVE_RSP says the partner's receive path runs too.
+//   In ACTIVE the retry engine's escalation, retrain_req_i or the PHY's own RDI_RETRAIN lead
+//   to RETRAIN. PM entry stops the packer, waits until the retry buffer is empty and the
+//   packer holds no DATA flit, then sends LM_PM_REQ (the partner, drained, answers LM_PM_ACK)
+//   and requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2 and LINKERROR drop link_up and
+//   return to RESET with the PHY. A message is acted on only in a state that expects it; one
+//   that comes early (the partner is ahead) is held at the queue head, a stale one dropped.
+// Latency: outputs are combinational from the state registers; a received message is handled
+//   and popped in the cycle it is at the queue head (unless held).
+// Handshakes: sb_tx is valid/ready from a holding register (message stable until ready);
+//   sb_rx is popped with ready; rdi.state_req is a level held until state_sts answers.
+// Reset: synchronous, to LS_RESET.
+module dnb_lsm #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG          = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter int unsigned           DRAIN_CYCLES = 4
+) (
+    // Clock and reset
+    input logic clk_i,
+    input logic rst_ni,
+    // RDI state request and status
+    dnb_rdi_if.adapter_state rdi,
+    // Link-management sideband queues
+    dnb_sb_msg_if.src sb_tx,
+    dnb_sb_msg_if.dst sb_rx,
+    // Control fields
+    input logic [2:0] fmt_mask_i,  // formats offered: 0 Raw, 1 68B, 2 256B
+    input logic retrain_req_i,  // pulse
+    input logic [1:0] pm_req_i,  // pulse: 1 L1, 2 L2
+    input logic pm_exit_i,  // pulse: leave L1 or L2
+    input logic [23:0] timeout_i,  // exchange time-out in cycles (0: none)
+    // Retry engine and transmit path status
+    input logic retry_empty_i,  // retry buffer holds no flit
+    input logic escalate_i,  // pulse: replays without progress
+    input logic tx_idle_i,  // packer holds no slot or DATA flit
+    // Link state outputs
+    output dnb_pkg::lsm_state_e state_o,
+    output dnb_pkg::fmt_e fmt_o,
+    output logic link_up_o,
+    output logic link_reset_o,  // level: receive path in reset
+    output logic tx_reset_o,  // level: transmit path in reset
+    output logic flush_o,  // level: gearboxes empty (not ACTIVE)
+    output logic stop_o,  // level: the packer takes no FDI item
+    output logic replay_all_o,  // pulse: replay after a retrain
+    output logic retrain_o,  // pulse: a retrain starts
+    output logic [dnb_pkg::NUM_ERR-1:0] err_o  // error events
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam logic [2:0] FmtSupported = {fmt256_supported(CFG), 1'b1, 1'b1};
+  localparam logic [15:0] CreditSlots = 16'(CFG.CREDIT_SLOTS);
+  localparam int unsigned DW = $clog2(DRAIN_CYCLES + 1);
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  if (DRAIN_CYCLES < 3) begin : g_chk_drain
+    $error("dnb_lsm: DRAIN_CYCLES must cover the retry transmitter's 2-cycle pipeline");
+  end
+
+  // PM entry handshake inside ACTIVE.
+  typedef enum logic [1:0] {
+    PM_NONE  = 2'd0,  // no PM entry in progress
+    PM_DRAIN = 2'd1,  // packer stopped; waiting for an empty retry buffer
+    PM_WAIT  = 2'd2,  // LM_PM_REQ sent; waiting for the partner's answer
+    PM_ENTER = 2'd3   // both agreed; requesting RDI_REQ_L1/L2
+  } pm_state_e;
+
+  // Messages to send, in the order of the exchange (lowest index goes first).
+  typedef enum logic [2:0] {
+    TXM_PARAM_REQ  = 3'd0,
+    TXM_PARAM_RSP  = 3'd1,
+    TXM_ACTIVE_REQ = 3'd2,
+    TXM_ACTIVE_RSP = 3'd3,
+    TXM_PM_REQ     = 3'd4,
+    TXM_PM_ACK     = 3'd5,
+    TXM_LINKERROR  = 3'd6
+  } txm_e;
+  localparam int unsigned NTXM = 7;
+
+  lsm_state_e state_q;
+  lsm_state_e state_d;
+  pm_state_e  pm_q;
+  pm_state_e  pm_d;
+
+  // ---------------------------------------------------------------------------------------
+  // State registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= LS_RESET;
+      pm_q    <= PM_NONE;
+    end else begin
+      state_q <= state_d;
+      pm_q    <= pm_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Received message decode
+  // ---------------------------------------------------------------------------------------
+  logic       rx_head;
+  logic [7:0] rx_op;
+  logic       rx_param_req;
+  logic       rx_param_rsp;
+  logic       rx_active_req;
+  logic       rx_active_rsp;
+  logic       rx_pm_req;
+  logic       rx_pm_ack;
+  logic       rx_pm_nak;
+  logic       rx_linkerror;
+
+  assign rx_head       = sb_rx.valid && (sb_rx.msg.mclass == SBC_LINK);
+  assign rx_op         = sb_rx.msg.opcode;
+  assign rx_param_req  = rx_head && (rx_op == LM_PARAM_REQ);
+  assign rx_param_rsp  = rx_head && (rx_op == LM_PARAM_RSP);
+  assign rx_active_req = rx_head && (rx_op == LM_ACTIVE_REQ);
+  assign rx_active_rsp = rx_head && (rx_op == LM_ACTIVE_RSP);
+  assign rx_pm_req     = rx_head && (rx_op == LM_PM_REQ);
+  assign rx_pm_ack     = rx_head && (rx_op == LM_PM_ACK);
+  assign rx_pm_nak     = rx_head && (rx_op == LM_PM_NAK);
+  assign rx_linkerror  = rx_head && (rx_op == LM_LINKERROR);
+
+  // ---------------------------------------------------------------------------------------
+  // Queue head: act, hold (the partner is ahead) or drop (stale)
+  // ---------------------------------------------------------------------------------------
+  logic params_done;
+  logic rx_hold;
+  logic act_param;  // a PARAM_REQ or PARAM_RSP is acted on
+  logic act_active_req;
+  logic act_active_rsp;
+  logic act_pm_req;
+  logic act_pm_ans;  // PM_ACK or PM_NAK answers our PM_REQ
+  logic act_linkerror;
+
+  // Only a PARAM_REQ can legitimately arrive in RESET (the partner's PHY reached RDI_ACTIVE
+  // first). In PARAM the partner's ACTIVE_REQ waits for our own parameter exchange, and a
+  // PM_REQ from a partner already in ACTIVE waits for ours; in RETRAIN a PM_REQ waits for
+  // ACTIVE. Everything else that is not acted on is stale and dropped.
+  always_comb begin
+    rx_hold = 1'b0;
+    unique case (state_q)
+      LS_RESET:   rx_hold = rx_param_req;
+      LS_PARAM:   rx_hold = (rx_active_req && !params_done) || rx_pm_req;
+      LS_RETRAIN: rx_hold = rx_pm_req;
+      default:    rx_hold = 1'b0;
+    endcase
+  end
+
+  assign act_param = (state_q == LS_PARAM) && (rx_param_req || rx_param_rsp);
+  assign act_active_req = (state_q == LS_PARAM) && rx_active_req && params_done;
+  assign act_active_rsp = (state_q inside {LS_PARAM, LS_ACTIVE, LS_RETRAIN, LS_L1}) &&
+                          rx_active_rsp;
+  assign act_pm_req = (state_q == LS_ACTIVE) && rx_pm_req && (pm_q != PM_ENTER);
+  assign act_pm_ans = (state_q == LS_ACTIVE) && (pm_q == PM_WAIT) && (rx_pm_ack || rx_pm_nak);
+  assign act_linkerror = (state_q inside {LS_PARAM, LS_ACTIVE, LS_RETRAIN, LS_L1}) && rx_linkerror;
+
+  assign sb_rx.ready = sb_rx.valid && !rx_hold;
+
+  // ---------------------------------------------------------------------------------------
+  // Parameter exchange (PARAM)
+  // ---------------------------------------------------------------------------------------
+  logic [2:0] offer;
+  logic [2:0] common;
+  fmt_e       best;
+  logic       best_ok;
+  logic       slots_ok;
+  logic       mismatch;
+  fmt_e       fmt_q;
+  logic       got_req_q;  // partner's LM_PARAM_REQ handled, response queued
+  logic       got_rsp_q;  // partner's LM_PARAM_RSP received
+  logic       rsp_sent_q;  // our LM_PARAM_RSP sent
+  logic       act_req_q;  // our LM_ACTIVE_REQ queued
+  logic       partner_up_q;  // partner's LM_ACTIVE_RSP received: its receive path runs
+  logic       tx_done;
+  logic [7:0] tx_done_op;
+
+  assign offer    = FmtSupported & fmt_mask_i;
+  assign common   = offer & sb_rx.msg.info[2:0];
+  assign slots_ok = sb_rx.msg.has_data && (sb_rx.msg.data[15:0] == CreditSlots);
+
+  always_comb begin
+    best_ok = 1'b1;
+    if (common[FMT_MASK_256]) begin
+      best = FMT_256;
+    end else if (common[FMT_MASK_68]) begin
+      best = FMT_68;
+    end else begin
+      best    = FMT_RAW;
+      best_ok = common[FMT_MASK_RAW];
+    end
+  end
+
+  assign params_done = got_rsp_q && rsp_sent_q;
+
+  // A parameter message that disagrees with the local side ends in LINKERROR on both dies. A
+  // response must name the format this side chose from the partner's request.
+  assign mismatch = act_param &&
+                    ((rx_param_req && (!best_ok || !slots_ok)) ||
+                     (rx_param_rsp && (!slots_ok || !got_req_q ||
+                                       (fmt_e'(sb_rx.msg.info[1:0]) != fmt_q))));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q != LS_PARAM)) begin
+      got_req_q  <= 1'b0;
+      got_rsp_q  <= 1'b0;
+      rsp_sent_q <= 1'b0;
+      act_req_q  <= 1'b0;
+    end else begin
+      if (act_param && rx_param_req && !mismatch) got_req_q <= 1'b1;
+      if (act_param && rx_param_rsp && !mismatch) got_rsp_q <= 1'b1;
+      if (tx_done && (tx_done_op == LM_PARAM_RSP)) rsp_sent_q <= 1'b1;
+      if (params_done) act_req_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fmt_q <= FMT_RAW;
+    end else if (act_param && rx_param_req && best_ok) begin
+      fmt_q <= best;
+    end
+  end
+
+  // The partner's LM_ACTIVE_RSP may arrive before or after our own (both are possible with
+  // the two sideband directions independent); it is kept until the link is reset.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q inside {LS_RESET, LS_L2, LS_LINKERROR})) begin
+      partner_up_q <= 1'b0;
+    end else if (act_active_rsp) begin
+      partner_up_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Drain detection for PM entry
+  // ---------------------------------------------------------------------------------------
+  logic [DW-1:0] drain_q;
+  logic          drained;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !(retry_empty_i && tx_idle_i)) begin
+      drain_q <= '0;
+    end else if (drain_q != DW'(DRAIN_CYCLES)) begin
+      drain_q <= drain_q + 1'b1;
+    end
+  end
+
+  assign drained = (drain_q == DW'(DRAIN_CYCLES)) && retry_empty_i && tx_idle_i;
+
+  // ---------------------------------------------------------------------------------------
+  // Exchange time-out: a sideband packet that was lost (bad check byte) would otherwise leave
+  // the LSM waiting for good in the parameter exchange, for the partner's LM_ACTIVE_RSP or for
+  // the answer to its LM_PM_REQ.
+  // ---------------------------------------------------------------------------------------
+  logic        waiting;
+  logic [23:0] wait_tmr_q;
+  logic        wait_expired;
+
+  assign waiting = (state_q == LS_PARAM) || ((state_q == LS_ACTIVE) && !partner_up_q) ||
+                   (pm_q == PM_WAIT);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !waiting || (state_d != state_q)) begin
+      wait_tmr_q <= '0;
+    end else if (wait_tmr_q != '1) begin
+      wait_tmr_q <= wait_tmr_q + 24'd1;
+    end
+  end
+
+  assign wait_expired = (timeout_i != '0) && (wait_tmr_q >= timeout_i);
+
+  // ---------------------------------------------------------------------------------------
+  // Next state: link states
+  // ---------------------------------------------------------------------------------------
+  logic retrain_start;
+  logic left_active_q;  // in RETRAIN: the PHY has left RDI_ACTIVE
+  logic exit_req_q;  // in L1 or L2: exit requested
+  logic rsp_active_sent;
+
+  assign rsp_active_sent = tx_done && (tx_done_op == LM_ACTIVE_RSP);
+  assign retrain_start   = (pm_q inside {PM_NONE, PM_DRAIN}) &&
+                           (escalate_i || retrain_req_i || (rdi.state_sts == RDI_RETRAIN));
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      LS_RESET: begin
+        if (rdi.state_sts == RDI_ACTIVE) state_d = LS_PARAM;
+      end
+      LS_PARAM: begin
+        if (mismatch || act_linkerror || wait_expired || (rdi.state_sts == RDI_LINKERROR)) begin
+          state_d = LS_LINKERROR;
+        end else if (rdi.state_sts != RDI_ACTIVE) begin
+          state_d = LS_RESET;
+        end else if (rsp_active_sent) begin
+          state_d = LS_ACTIVE;
+        end
+      end
+      LS_ACTIVE: begin
+        if (act_linkerror || (wait_expired && !partner_up_q) ||
+            !(rdi.state_sts inside {RDI_ACTIVE, RDI_RETRAIN, RDI_L1, RDI_L2})) begin
+          state_d = LS_LINKERROR;
+        end else if (retrain_start) begin
+          state_d = LS_RETRAIN;
+        end else if ((pm_q == PM_ENTER) && (rdi.state_sts == RDI_L1)) begin
+          state_d = LS_L1;
+        end else if ((pm_q == PM_ENTER) && (rdi.state_sts == RDI_L2)) begin
+          state_d = LS_L2;
+        end
+      end
+      LS_L1: begin
+        if (act_linkerror || (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
+          state_d = LS_LINKERROR;
+        end else if (rdi.state_sts != RDI_L1) begin
+          state_d = LS_RETRAIN;
+        end
+      end
+      LS_L2: begin
+        if (rdi.state_sts == RDI_RESET) state_d = LS_RESET;
+      end
+      LS_RETRAIN: begin
+        if (act_linkerror || (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
+          state_d = LS_LINKERROR;
+        end else if (left_active_q && (rdi.state_sts == RDI_ACTIVE)) begin
+          state_d = LS_ACTIVE;
+        end
+      end
+      LS_LINKERROR: begin
+        if (rdi.state_sts == RDI_RESET) state_d = LS_RESET;
+      end
+      default: state_d = LS_RESET;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Next state: PM entry handshake
+  // ---------------------------------------------------------------------------------------
+  logic pm_own_q;  // the local side asked for PM entry
+  logic pm_owed_q;  // the partner asked; LM_PM_ACK is owed once drained
+  logic pm_l2_q;  // PM entry is to L2 (either side asked for L2)
+
+  always_comb begin
+    pm_d = pm_q;
+    if ((state_q != LS_ACTIVE) || (state_d != LS_ACTIVE)) begin
+      pm_d = PM_NONE;
+    end else begin
+      unique case (pm_q)
+        PM_NONE: begin
+          if ((pm_req_i != 2'd0) || act_pm_req) pm_d = PM_DRAIN;
+        end
+        PM_DRAIN: begin
+          if (drained) pm_d = pm_own_q ? PM_WAIT : PM_ENTER;
+        end
+        PM_WAIT: begin
+          if (act_pm_ans) pm_d = rx_pm_ack ? PM_ENTER : PM_NONE;
+          else if (wait_expired) pm_d = PM_NONE;
+        end
+        PM_ENTER: pm_d = PM_ENTER;
+        default:  pm_d = PM_NONE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (pm_d == PM_NONE)) begin
+      pm_own_q  <= 1'b0;
+      pm_owed_q <= 1'b0;
+      pm_l2_q   <= 1'b0;
+    end else begin
+      if ((pm_q == PM_NONE) && (pm_req_i != 2'd0)) pm_own_q <= 1'b1;
+      if ((pm_q == PM_NONE) && (pm_req_i == 2'd2)) pm_l2_q <= 1'b1;
+      if (act_pm_req && sb_rx.msg.info[0]) pm_l2_q <= 1'b1;
+      if (act_pm_req && (pm_q != PM_WAIT)) pm_owed_q <= 1'b1;
+      if ((pm_q == PM_DRAIN) && drained) pm_owed_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // RETRAIN and low-power bookkeeping
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q != LS_RETRAIN)) begin
+      // A retrain entered from L1 has already left RDI_ACTIVE.
+      left_active_q <= (state_q == LS_L1);
+    end else if (rdi.state_sts != RDI_ACTIVE) begin
+      left_active_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !(state_q inside {LS_L1, LS_L2})) begin
+      exit_req_q <= 1'b0;
+    end else if (pm_exit_i) begin
+      exit_req_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Messages to send: pending flags, loaded one at a time into the holding register
+  // ---------------------------------------------------------------------------------------
+  logic    [NTXM-1:0] pend_q;
+  logic    [NTXM-1:0] pend_set;
+  logic    [NTXM-1:0] pend_load;
+  logic               tx_valid_q;
+  sb_msg_t            tx_msg_q;
+  sb_msg_t            tx_msg_d;
+  logic               tx_load;
+
+  always_comb begin
+    pend_set = '0;
+    pend_set[TXM_PARAM_REQ] = (state_q == LS_RESET) && (state_d == LS_PARAM);
+    pend_set[TXM_PARAM_RSP] = act_param && rx_param_req && !mismatch;
+    pend_set[TXM_ACTIVE_REQ] = (state_q == LS_PARAM) && params_done && !act_req_q;
+    pend_set[TXM_ACTIVE_RSP] = act_active_req;
+    pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drained && pm_own_q;
+    pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drained && pm_owed_q) ||
+                               ((pm_q == PM_WAIT) && act_pm_req);
+    pend_set[TXM_LINKERROR] = mismatch;
+  end
+
+  always_comb begin
+    pend_load = '0;
+    if (!tx_valid_q) begin
+      for (int unsigned i = 0; i < NTXM; i++) begin
+        if (pend_q[i] && (pend_load == '0)) begin
+          pend_load[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tx_load = (pend_load != '0);
+
+  // Leaving the link drops every pending message but LM_LINKERROR.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_d inside {LS_RESET, LS_L2})) begin
+      pend_q <= '0;
+    end else if (state_d == LS_LINKERROR) begin
+      pend_q <= (pend_q | pend_set) & ~pend_load & (NTXM'(1) << TXM_LINKERROR);
+    end else begin
+      pend_q <= (pend_q | pend_set) & ~pend_load;
+    end
+  end
+
+  always_comb begin
+    tx_msg_d        = '0;
+    tx_msg_d.mclass = SBC_LINK;
+    if (pend_load[TXM_PARAM_REQ]) begin
+      tx_msg_d.opcode     = LM_PARAM_REQ;
+      tx_msg_d.info[2:0]  = offer;
+      tx_msg_d.info[4:3]  = rdi.rate;
+      tx_msg_d.has_data   = 1'b1;
+      tx_msg_d.data[15:0] = CreditSlots;
+    end else if (pend_load[TXM_PARAM_RSP]) begin
+      tx_msg_d.opcode     = LM_PARAM_RSP;
+      tx_msg_d.info[1:0]  = fmt_q;
+      tx_msg_d.has_data   = 1'b1;
+      tx_msg_d.data[15:0] = CreditSlots;
+    end else if (pend_load[TXM_ACTIVE_REQ]) begin
+      tx_msg_d.opcode = LM_ACTIVE_REQ;
+    end else if (pend_load[TXM_ACTIVE_RSP]) begin
+      tx_msg_d.opcode = LM_ACTIVE_RSP;
+    end else if (pend_load[TXM_PM_REQ]) begin
+      tx_msg_d.opcode  = LM_PM_REQ;
+      tx_msg_d.info[0] = pm_l2_q;
+    end else if (pend_load[TXM_PM_ACK]) begin
+      tx_msg_d.opcode  = LM_PM_ACK;
+      tx_msg_d.info[0] = pm_l2_q;
+    end else begin
+      tx_msg_d.opcode    = LM_LINKERROR;
+      tx_msg_d.info[3:0] = ERR_PARAM_MISMATCH;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tx_valid_q <= 1'b0;
+    end else if (tx_load) begin
+      tx_valid_q <= 1'b1;
+    end else if (sb_tx.ready) begin
+      tx_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tx_load) begin
+      tx_msg_q <= tx_msg_d;
+    end
+  end
+
+  assign tx_done     = tx_valid_q && sb_tx.ready;
+  assign tx_done_op  = tx_msg_q.opcode;
+  assign sb_tx.valid = tx_valid_q;
+  assign sb_tx.msg   = tx_msg_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    rdi.state_req = RDI_REQ_NOP;
+    unique case (state_q)
+      LS_ACTIVE: begin
+        if (pm_q == PM_ENTER) begin
+          rdi.state_req = pm_l2_q ? RDI_REQ_L2 : RDI_REQ_L1;
+        end
+      end
+      LS_RETRAIN: begin
+        if (!left_active_q) rdi.state_req = RDI_REQ_RETRAIN;
+      end
+      LS_L1: begin
+        if (exit_req_q) rdi.state_req = RDI_REQ_ACTIVE;
+      end
+      LS_L2: begin
+        if (exit_req_q) rdi.state_req = RDI_REQ_RESET;
+      end
+      LS_LINKERROR: begin
+        if (rdi.state_sts != RDI_RESET) rdi.state_req = RDI_REQ_RESET;
+      end
+      default: rdi.state_req = RDI_REQ_NOP;
+    endcase
+  end
+
+  assign state_o      = state_q;
+  assign fmt_o        = fmt_q;
+  assign link_up_o    = state_q inside {LS_ACTIVE, LS_L1, LS_RETRAIN};
+  assign link_reset_o = !link_up_o;
+  assign tx_reset_o   = !link_up_o || !partner_up_q;
+  assign flush_o      = (state_q != LS_ACTIVE);
+  assign stop_o       = (state_q != LS_ACTIVE) || (pm_q != PM_NONE) || !partner_up_q;
+  assign replay_all_o = (state_q == LS_RETRAIN) && (state_d == LS_ACTIVE);
+  assign retrain_o    = (state_q != LS_RETRAIN) && (state_d == LS_RETRAIN);
+
+  always_comb begin
+    err_o = '0;
+    err_o[ERR_LINK_DOWN] = link_up_o && (state_d == LS_LINKERROR);
+    err_o[ERR_PARAM_MISMATCH] = mismatch;
+    err_o[ERR_PM_NAK]         = (act_pm_ans && rx_pm_nak) ||
+                                ((pm_q == PM_WAIT) && !act_pm_ans && wait_expired);
+    err_o[ERR_TRAIN_TIMEOUT] = wait_expired && (pm_q != PM_WAIT);
+  end
+
+endmodule

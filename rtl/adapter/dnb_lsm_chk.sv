@@ -1,0 +1,72 @@
+// dnb_lsm_chk: assertions for dnb_lsm, bound from dnb_adapter_bind.
+//
+// Checks: the link and PM states hold legal encodings; PM entry (LM_PM_REQ or LM_PM_ACK
+//   queued, RDI_REQ_L1/L2 requested) starts only with the retry buffer empty and the packer
+//   drained; link_up is high exactly in ACTIVE, L1 and RETRAIN; the packer is stopped outside
+//   ACTIVE; nothing is transmitted before the partner's receive path runs; the sideband
+//   transmit queue holds valid and message until ready.
+// Latency and handshakes: none; input-only module.
+module dnb_lsm_chk (
+    // Clock and reset of the checked state manager
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    // States
+    input dnb_pkg::lsm_state_e       state_q,
+    input logic                [1:0] pm_q,
+    input logic                      partner_up_q,
+    // PM entry
+    input logic                      retry_empty_i,
+    input logic                      tx_idle_i,
+    input logic                      pm_msg_set,
+    input dnb_pkg::rdi_req_e         state_req,
+    // Link outputs
+    input logic                      link_up_o,
+    input logic                      stop_o,
+    input logic                      tx_reset_o,
+    // Sideband queues
+    input logic                      sb_tx_valid,
+    input logic                      sb_tx_ready,
+    input dnb_pkg::sb_msg_t          sb_tx_msg
+);
+  import dnb_pkg::*;
+
+  a_state_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {LS_RESET, LS_PARAM, LS_ACTIVE, LS_L1, LS_L2, LS_RETRAIN, LS_LINKERROR})
+  else $error("dnb_lsm: illegal state %0d", state_q);
+
+  a_pm_only_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pm_q != 2'd0) |-> (state_q == LS_ACTIVE))
+  else $error("dnb_lsm: PM handshake outside ACTIVE");
+
+  a_pm_entry_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pm_msg_set |-> (retry_empty_i && tx_idle_i))
+  else $error("dnb_lsm: PM entry message with flits unacknowledged or in the packer");
+
+  a_pm_request_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_req inside {RDI_REQ_L1, RDI_REQ_L2}) && (state_q == LS_ACTIVE) |-> retry_empty_i)
+  else $error("dnb_lsm: L1/L2 requested with the retry buffer not empty");
+
+  a_link_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    link_up_o == (state_q inside {LS_ACTIVE, LS_L1, LS_RETRAIN}))
+  else $error("dnb_lsm: link_up does not match the state");
+
+  a_stop_outside_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != LS_ACTIVE) |-> stop_o)
+  else $error("dnb_lsm: packer not stopped outside ACTIVE");
+
+  a_tx_after_partner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !partner_up_q |-> tx_reset_o)
+  else $error("dnb_lsm: transmit path released before the partner's LM_ACTIVE_RSP");
+
+  a_sb_tx_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sb_tx_valid && !sb_tx_ready |=> sb_tx_valid && $stable(
+      sb_tx_msg
+  ))
+  else $error("dnb_lsm: sideband message changed before ready");
+
+endmodule

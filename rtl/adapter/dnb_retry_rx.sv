@@ -1,0 +1,331 @@
+// dnb_retry_rx: receive side of the retry engine: expected sequence number, drop of bad flits
+// and duplicates, ack and nak generation, wait for the replay start.
+//
+// Function: decides for each flit from the CRC checker (its stage-1 register, bad computed in
+//   that cycle) whether the unpacker delivers it (dec.deliver). A good DATA flit whose arrival
+//   number r equals the expected number e (256B: and whose seq field equals r) is delivered;
+//   e and r advance. A good DATA flit with r before e is a duplicate from a replay: dropped,
+//   r advances, and an ack is due at once (the partner replayed because an ack was lost). A
+//   bad flit, a 256B DATA flit with seq != r, or r after e enters the error state: nak_due
+//   rises, every DATA flit is dropped until a good CTRL flit with replay start sets
+//   r = replay_seq; nak_due rises again every REPLAY_TIMEOUT/2 cycles in the error state.
+//   Good CTRL and IDLE flits are delivered in every state. ack_due rises once ACK_THRESHOLD
+//   good DATA flits wait for an ack, or ACK_TIMEOUT cycles after the first. Raw format: every
+//   flit is delivered and no ack state changes.
+// Latency: dec in the cycle of chk.valid (combinational); ack state registered (ack_due one
+//   cycle after its condition); crc_err_o, seq_err_o, flit_rx_o one cycle after the decision.
+// Handshakes: chk.ready is tied high (no backpressure). ack_sent/nak_sent from the
+//   transmitter clear ack_due and the pending count, or nak_due.
+// Reset: synchronous rst_ni, and link_reset_i (level): e = r = 0, nothing pending.
+module dnb_retry_rx #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Checked flits from dnb_crc_chk
+           dnb_flit_if.dst              chk,
+    // Decision per flit, to the unpacker
+           dnb_rxdec_if.retry_rx        dec,
+    // Local receive state, to the retry transmitter
+           dnb_ack_if.retry_rx          ack,
+    // Control
+    input  dnb_pkg::fmt_e               fmt_i,
+    input  logic                 [ 7:0] ack_threshold_i,
+    input  logic                 [15:0] ack_timeout_i,
+    input  logic                 [15:0] replay_timeout_i,
+    input  logic                        link_reset_i,
+    // Event pulses
+    output logic                        crc_err_o,
+    output logic                        seq_err_o,
+    output logic                        flit_rx_o
+);
+  import dnb_pkg::*;
+
+  localparam int unsigned SeqBits = dnb_cfg_pkg::SEQ_BITS;
+  localparam bit Has256 = dnb_cfg_pkg::fmt256_supported(CFG);
+  localparam int unsigned FlitBits = 8 * dnb_cfg_pkg::flit_max_bytes(CFG);
+  localparam int unsigned H256Bits = 8 * H256_BYTES;
+  localparam int unsigned H68Bits = 8 * H68_BYTES;
+  localparam int unsigned TimerBits = 16;
+  localparam int unsigned AckCntBits = 8;
+  localparam logic [SeqBits-1:0] LastGoodReset = '1;  // the first DATA flit is number 0
+  localparam logic [SeqBits-1:0] RxSeqReset = '0;
+
+  if (FlitBits != 8 * FLIT256_BYTES && FlitBits != 8 * FLIT68_BYTES) begin : g_chk_flit
+    $error("dnb_retry_rx: the widest flit must be 256 or 68 bytes");
+  end
+
+  // Receive state machine: one-hot.
+  typedef enum logic [1:0] {
+    RX_NORMAL = 2'b01,  // flits accepted in order
+    RX_ERROR  = 2'b10   // waiting for a good replay-start CTRL flit
+  } rx_state_e;
+
+  rx_state_e state_q;
+  rx_state_e state_d;
+  logic [SeqBits-1:0] last_good_q;  // e - 1, the ack sequence number
+  logic [SeqBits-1:0] last_good_d;
+  logic [SeqBits-1:0] rx_seq_q;  // r, number of the next DATA flit to arrive
+  logic [SeqBits-1:0] rx_seq_d;
+  logic [AckCntBits-1:0] ack_cnt_q;  // good DATA flits since the last ack sent
+  logic [AckCntBits-1:0] ack_cnt_d;
+  logic [TimerBits-1:0] ack_timer_q;
+  logic [TimerBits-1:0] ack_timer_d;
+  logic ack_due_q;
+  logic ack_due_d;
+  logic dup_q;  // a duplicate arrived since the last ack sent
+  logic dup_d;
+  logic dup_armed_q;  // no duplicate seen yet since the last replay start
+  logic dup_armed_d;
+  logic nak_due_q;
+  logic nak_due_d;
+  logic [TimerBits-1:0] nak_timer_q;
+  logic [TimerBits-1:0] nak_timer_d;
+  logic crc_err_q;
+  logic seq_err_q;
+  logic flit_rx_q;
+
+  logic crc_fmt;
+  logic fmt256;
+  logic [FlitBits-1:0] flit;
+  logic [1:0] kind;
+  logic [SeqBits-1:0] hdr_seq;
+  logic [SeqBits-1:0] exp_seq;
+  logic [SeqBits-1:0] seq_diff;
+  logic good;
+  logic is_data;
+  logic is_ctrl;
+  logic is_idle;
+  logic seq_field_ok;
+  logic in_order;
+  logic duplicate;
+  logic crc_err;
+  logic seq_err;
+  logic deliver_data;
+  logic drop_dup;
+  logic err_entry;
+  logic rp_accept;
+  logic nak_repeat;
+  logic [TimerBits-1:0] nak_period;
+  logic chk_unused;
+  logic in_error;
+
+  assign chk.ready  = 1'b1;
+  // The flit's format is the configured one while the link is up; fmt_i is used throughout.
+  assign chk_unused = ^{chk.fmt, chk.replay};
+
+  assign in_error = (state_q == RX_ERROR);
+
+  // Decode --------------------------------------------------------------------------------------
+  assign crc_fmt = (fmt_i != FMT_RAW);
+  assign fmt256  = Has256 && (fmt_i == FMT_256);
+  assign flit    = chk.flit;  // only the decoded fields below are read
+  assign kind    = flit[1:0];
+  assign is_data = (kind == FK_DATA);
+  assign is_ctrl = (kind == FK_CTRL);
+  assign is_idle = (kind == FK_IDLE);
+
+  // Only the fields the decision needs: kind, the 256B seq field, and the replay start and
+  // replay sequence number of CTRL slot 0 (at the slot base of the layout in force).
+  localparam int unsigned SeqLsb = 4;  // h256_t.seq
+  localparam int unsigned RpStartBit = 2;  // ctrl_slot_t.replay_start
+  localparam int unsigned RpSeqLsb = 16;  // ctrl_slot_t.replay_seq
+
+  logic               rp_start_bit;
+  logic [SeqBits-1:0] rp_seq_field;
+
+  if (Has256) begin : g_dec256
+    assign hdr_seq = flit[SeqLsb+:SeqBits];
+    assign rp_start_bit = fmt256 ? flit[H256Bits+RpStartBit] : flit[H68Bits+RpStartBit];
+    assign rp_seq_field = fmt256 ? flit[H256Bits+RpSeqLsb+:SeqBits]
+                                 : flit[H68Bits+RpSeqLsb+:SeqBits];
+  end else begin : g_dec68
+    assign hdr_seq      = '0;
+    assign rp_start_bit = flit[H68Bits+RpStartBit];
+    assign rp_seq_field = flit[H68Bits+RpSeqLsb+:SeqBits];
+  end
+
+  // Sequence position of the arriving DATA flit relative to e: 0 in order, 1..127 before e
+  // (a duplicate from a replay), 128..255 after e (flits were lost). The retry buffer holds
+  // at most 64 flits, so a legitimate duplicate is never more than 64 before e.
+  assign exp_seq = last_good_q + SeqBits'(1);
+  assign seq_diff = exp_seq - rx_seq_q;
+  assign in_order = (seq_diff == '0);
+  assign duplicate = !in_order && !seq_diff[SeqBits-1];
+  assign seq_field_ok = !fmt256 || (hdr_seq == rx_seq_q);
+
+  // Decision ----------------------------------------------------------------------------------
+  assign good = chk.valid && !chk.bad;
+  assign crc_err = crc_fmt && chk.valid && chk.bad;
+  assign seq_err      = crc_fmt && good && is_data && (state_q == RX_NORMAL) &&
+                        (!seq_field_ok || (!in_order && !duplicate));
+  assign deliver_data = crc_fmt && good && is_data && (state_q == RX_NORMAL) && seq_field_ok &&
+                        in_order;
+  assign drop_dup     = crc_fmt && good && is_data && (state_q == RX_NORMAL) && seq_field_ok &&
+                        duplicate;
+  assign err_entry = (state_q == RX_NORMAL) && (crc_err || seq_err);
+  assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
+
+  assign dec.valid = chk.valid;
+  assign dec.deliver = crc_fmt ? (deliver_data || (good && (is_ctrl || is_idle))) : chk.valid;
+
+  // Sequence state ----------------------------------------------------------------------------
+  assign last_good_d = deliver_data ? exp_seq : last_good_q;
+
+  always_comb begin
+    rx_seq_d = rx_seq_q;
+    if (rp_accept) begin
+      rx_seq_d = rp_seq_field;
+    end else if (deliver_data || drop_dup) begin
+      rx_seq_d = rx_seq_q + SeqBits'(1);
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      RX_NORMAL: begin
+        if (err_entry) begin
+          state_d = RX_ERROR;
+        end
+      end
+      RX_ERROR: begin
+        if (rp_accept) begin
+          state_d = RX_NORMAL;
+        end
+      end
+      default: state_d = RX_NORMAL;
+    endcase
+  end
+
+  // Nak ---------------------------------------------------------------------------------------
+  // Raised on error entry and every REPLAY_TIMEOUT/2 cycles in the error state (a lost nak
+  // or replay-start flit is repaired that way); cleared when a nak went out or the replay
+  // start arrived (a nak sent after that would only cause a needless replay).
+  assign nak_period = replay_timeout_i >> 1;
+  assign nak_repeat = in_error && (nak_period != '0) && (nak_timer_q >= nak_period);
+
+  always_comb begin
+    nak_timer_d = nak_timer_q;
+    if (!in_error || nak_repeat || rp_accept) begin
+      nak_timer_d = '0;
+    end else if (nak_timer_q != '1) begin
+      nak_timer_d = nak_timer_q + TimerBits'(1);
+    end
+  end
+
+  always_comb begin
+    nak_due_d = nak_due_q;
+    if (err_entry || (nak_repeat && !rp_accept)) begin
+      nak_due_d = 1'b1;
+    end else if (ack.nak_sent || rp_accept) begin
+      nak_due_d = 1'b0;
+    end
+  end
+
+  // Ack ---------------------------------------------------------------------------------------
+  // A flit carrying ack_seq as an ACK or as a NAK acknowledges every flit counted so far; a
+  // flit delivered in the same cycle is not covered (it updates ack_seq at this edge).
+  always_comb begin
+    ack_cnt_d = ack_cnt_q;
+    if (ack.ack_sent || ack.nak_sent) begin
+      ack_cnt_d = deliver_data ? AckCntBits'(1) : '0;
+    end else if (deliver_data && (ack_cnt_q != '1)) begin
+      ack_cnt_d = ack_cnt_q + AckCntBits'(1);
+    end
+  end
+
+  always_comb begin
+    ack_timer_d = ack_timer_q;
+    if ((ack_cnt_q == '0) || ack.ack_sent || ack.nak_sent) begin
+      ack_timer_d = '0;
+    end else if (ack_timer_q != '1) begin
+      ack_timer_d = ack_timer_q + TimerBits'(1);
+    end
+  end
+
+  // A duplicate means the partner did not see an ack: the next ack goes out at once, even
+  // with no new flit to acknowledge (else the partner's replay timer would expire again).
+  // Only the first duplicate after each replay start asks for it, so a long replay of
+  // duplicates does not turn into one CTRL flit per duplicate.
+  always_comb begin
+    dup_armed_d = dup_armed_q;
+    if (rp_accept) begin
+      dup_armed_d = 1'b1;
+    end else if (drop_dup) begin
+      dup_armed_d = 1'b0;
+    end
+  end
+
+  always_comb begin
+    dup_d = dup_q;
+    if (ack.ack_sent || ack.nak_sent) begin
+      dup_d = 1'b0;
+    end else if (drop_dup && dup_armed_q) begin
+      dup_d = 1'b1;
+    end
+  end
+
+  // Registered from the current count, timer and duplicate flag: ack_due rises one cycle
+  // after its condition and falls in the cycle after an ack went out.
+  assign ack_due_d = !ack.ack_sent && !ack.nak_sent &&
+                     (dup_q || ((ack_cnt_q != '0) &&
+                                ((ack_cnt_q >= ack_threshold_i) ||
+                                 (ack_timer_q >= ack_timeout_i))));
+
+  // Registers --------------------------------------------------------------------------------
+  // Receive state and sequence state advance only in the CRC formats.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || link_reset_i) begin
+      state_q <= RX_NORMAL;
+    end else if (crc_fmt) begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || link_reset_i) begin
+      last_good_q <= LastGoodReset;
+      rx_seq_q    <= RxSeqReset;
+      ack_cnt_q   <= '0;
+      ack_timer_q <= '0;
+      ack_due_q   <= 1'b0;
+      dup_q       <= 1'b0;
+      dup_armed_q <= 1'b1;
+      nak_due_q   <= 1'b0;
+      nak_timer_q <= '0;
+    end else if (crc_fmt) begin
+      last_good_q <= last_good_d;
+      rx_seq_q    <= rx_seq_d;
+      ack_cnt_q   <= ack_cnt_d;
+      ack_timer_q <= ack_timer_d;
+      ack_due_q   <= ack_due_d;
+      dup_q       <= dup_d;
+      dup_armed_q <= dup_armed_d;
+      nak_due_q   <= nak_due_d;
+      nak_timer_q <= nak_timer_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      crc_err_q <= 1'b0;
+      seq_err_q <= 1'b0;
+      flit_rx_q <= 1'b0;
+    end else begin
+      crc_err_q <= crc_err;
+      seq_err_q <= seq_err;
+      flit_rx_q <= chk.valid;
+    end
+  end
+
+  assign ack.ack_seq     = last_good_q;
+  assign ack.ack_pending = (ack_cnt_q != '0) || dup_q;
+  assign ack.ack_due     = ack_due_q;
+  assign ack.nak_due     = nak_due_q;
+  assign crc_err_o       = crc_err_q;
+  assign seq_err_o       = seq_err_q;
+  assign flit_rx_o       = flit_rx_q;
+
+endmodule

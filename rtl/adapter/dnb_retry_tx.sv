@@ -1,0 +1,519 @@
+// dnb_retry_tx: transmit side of the retry engine: sequence numbers, ack fields, CTRL flits,
+// retry buffer writes, go-back-N replay, replay timer, escalation, CRC generation.
+//
+// Function: each cycle at most one flit enters CRC stage 1, by priority: a CTRL flit for the
+//   replay start, nak_due or (68B) ack_due; a flit read back from the retry buffer; the
+//   packer's flit; a CTRL flit for ack_due (256B, when no DATA or CTRL flit carries the ack).
+//   New DATA flits get the next sequence number and are written into the retry buffer at
+//   seq mod RETRY_DEPTH as they enter. 256B DATA flits (new and replayed) and all CTRL flits
+//   carry the current ack state, and their credit counts are the current cred_i (CTRL flits
+//   from the packer are rebuilt); IDLE flits carry none. A nak, the replay timer or
+//   replay_all_i starts a replay: the replay-start CTRL flit, then every buffered flit from
+//   the start sequence number to the newest. Raw format: flits pass unchanged.
+// Latency: in to out 2 cycles (field insertion and CRC stage 1, CRC stage 2 into the output
+//   register). Replay turnaround: after a nak on ack.rx_nak_* in cycle t the replay-start
+//   CTRL flit is on out in t+3 and the first replayed flit in t+4, then one per cycle.
+// Handshakes: valid/ready on in and out (in.ready may depend on in.valid and the flit kind);
+//   in.ready is low while a replay runs, while RETRY_DEPTH flits are unacknowledged, while a
+//   CTRL or replayed flit takes the cycle and during link_reset_i. ack_sent/nak_sent pulse as
+//   a flit carrying the ack/nak enters stage 1. replay_o, escalate_o, flit_tx_o are registered
+//   pulses, one cycle after the event. Reset: rst_ni and link_reset_i (level), synchronous.
+module dnb_retry_tx #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset
+    input logic clk_i,
+    input logic rst_ni,
+    // Flits from the packer: no sequence number, ack fields or CRC
+    dnb_flit_if.dst in,
+    // Complete flits with CRC, to the TX gearbox
+    dnb_flit_if.src out,
+    // Local receive state and the partner's acks
+    dnb_ack_if.retry_tx ack,
+    // Cumulative released slot counts per credit class, for the CTRL flits created here
+    input logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] cred_i,
+    // Control: format in force, replay timeout (0: off), replays before escalation (0: off)
+    input dnb_pkg::fmt_e fmt_i,
+    input logic [15:0] replay_timeout_i,
+    input logic [3:0] replay_max_i,
+    // Link reset (level) and replay of every unacknowledged flit after a retrain (pulse)
+    input logic link_reset_i,
+    input logic replay_all_i,
+    // Status: buffer empty, unacknowledged flits, event pulses
+    output logic buf_empty_o,
+    output logic [7:0] used_o,
+    output logic escalate_o,
+    output logic replay_o,
+    output logic flit_tx_o
+);
+  import dnb_pkg::*;
+
+  localparam int unsigned Depth = CFG.RETRY_DEPTH;
+  localparam int unsigned IdxBits = $clog2(Depth);
+  localparam int unsigned SeqBits = dnb_cfg_pkg::SEQ_BITS;
+  localparam int unsigned FlitBits = 8 * dnb_cfg_pkg::flit_max_bytes(CFG);
+  localparam bit Has256 = dnb_cfg_pkg::fmt256_supported(CFG);
+  localparam int unsigned SlotBits = dnb_cfg_pkg::SLOT_BITS;
+  localparam int unsigned H256Bits = 8 * H256_BYTES;
+  localparam int unsigned H68Bits = 8 * H68_BYTES;
+  localparam int unsigned TimerBits = 16;
+  localparam int unsigned RpCntBits = 4;
+  localparam logic [SeqBits-1:0] SeqReset = '0;  // first DATA flit after a link reset
+  localparam logic [SeqBits-1:0] AckReset = '1;  // nothing acknowledged yet
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  if (!dnb_cfg_pkg::is_pow2(Depth) || Depth < 2 || Depth > 64) begin : g_chk_depth
+    $error("dnb_retry_tx: RETRY_DEPTH must be a power of two from 2 to 64");
+  end
+  if (FlitBits != 8 * FLIT256_BYTES && FlitBits != 8 * FLIT68_BYTES) begin : g_chk_flit
+    $error("dnb_retry_tx: the widest flit must be 256 or 68 bytes");
+  end
+
+  // Replay state machine.
+  typedef enum logic [1:0] {
+    TX_NORMAL   = 2'd0,  // new flits from the packer
+    TX_RP_START = 2'd1,  // the replay-start CTRL flit waits for stage 1; first buffer read
+    TX_REPLAY   = 2'd2   // buffered flits are read back and sent one per cycle
+  } tx_state_e;
+
+  // Source of the flit entering CRC stage 1.
+  typedef enum logic [1:0] {
+    SRC_NONE   = 2'd0,
+    SRC_CTRL   = 2'd1,  // CTRL flit created here
+    SRC_REPLAY = 2'd2,  // flit read back from the retry buffer
+    SRC_NEW    = 2'd3   // the packer's flit
+  } src_e;
+
+  tx_state_e                 state_q;
+  tx_state_e                 state_d;
+  logic      [  SeqBits-1:0] next_seq_q;  // sequence number of the next new DATA flit
+  logic      [  SeqBits-1:0] next_seq_d;
+  logic      [  SeqBits-1:0] ack_ptr_q;  // last acknowledged sequence number
+  logic      [  SeqBits-1:0] ack_ptr_d;
+  logic      [  SeqBits-1:0] rp_seq_q;  // first sequence number of the pending replay
+  logic      [  SeqBits-1:0] rp_seq_d;
+  logic      [  SeqBits-1:0] rd_ptr_q;  // next sequence number to read from the buffer
+  logic      [  SeqBits-1:0] rd_ptr_d;
+  logic                      rd_pending_q;  // the RAM output holds a flit not yet sent
+  logic                      rd_pending_d;
+  logic      [TimerBits-1:0] timer_q;
+  logic      [TimerBits-1:0] timer_d;
+  logic      [RpCntBits-1:0] rp_cnt_q;  // replays since the last ack progress
+  logic      [RpCntBits-1:0] rp_cnt_d;
+  logic                      escalate_d;
+  logic                      replay_q;
+  logic                      escalate_q;
+  logic                      flit_tx_q;
+
+  logic                      crc_fmt;
+  logic                      fmt256;
+  logic                      in_rst;
+  logic      [  SeqBits-1:0] used;
+  logic                      full_q;  // RETRY_DEPTH flits unacknowledged
+  logic                      full_d;
+  logic      [  SeqBits-1:0] ack_ofs;
+  logic      [  SeqBits-1:0] nak_ofs;
+  logic                      ack_ok;
+  logic                      nak_ok;
+  logic                      progress;
+  logic                      timer_fire;
+  logic                      rp_req;
+  logic      [  SeqBits-1:0] rp_start_seq;
+  logic      [          1:0] in_kind;
+  logic                      in_data;
+  logic                      in_ctrl;
+  logic                      new_ok;
+  logic                      new_carrier;
+  logic                      ctrl_rp;
+  logic                      ctrl_nak;
+  logic                      ctrl_ack68;
+  logic                      ctrl_ack256;
+  logic                      rp_data;
+  src_e                      src;
+  logic                      gen_ready;
+  logic                      gen_load;
+  logic                      rp_ctrl_load;
+  logic                      new_load;
+  logic                      buf_we;
+  logic                      rd_active;
+  logic                      rd_more;
+  logic                      rd_issue;
+  logic                      rd_consume;
+  logic                      replay_done;
+  logic                      carries_ack;
+  ack_kind_e                 cur_ack_kind;
+  logic      [ FlitBits-1:0] rd_flit;
+  logic      [ FlitBits-1:0] new_flit;
+  logic      [ FlitBits-1:0] replay_flit;
+  logic      [ FlitBits-1:0] ctrl_flit;
+  logic      [ FlitBits-1:0] gen_flit;
+  logic                      gen_rst_n;
+
+  dnb_flit_if #(.CFG(CFG)) gen_in ();
+
+  // ---------------------------------------------------------------------------------------
+  // Format, buffer occupancy and the partner's acks
+  // ---------------------------------------------------------------------------------------
+  assign crc_fmt = (fmt_i != FMT_RAW);
+  assign fmt256  = Has256 && (fmt_i == FMT_256);
+  assign in_rst  = link_reset_i;
+  // Sequence numbers ack_ptr+1 .. next_seq-1 are unacknowledged (at most RETRY_DEPTH of them,
+  // a quarter of the sequence space, so the modulo-256 differences below are unambiguous).
+  assign used    = next_seq_q - ack_ptr_q - SeqBits'(1);
+
+  // Full is registered, so the source select of the 2,048-bit stage-1 multiplexer does not
+  // wait for a subtraction. Both outcomes of this cycle's write are computed from registers
+  // and this cycle's ack; the late write enable only picks one of them.
+  always_comb begin
+    logic [SeqBits-1:0] used_no_wr;
+    logic [SeqBits-1:0] used_wr;
+    used_no_wr = next_seq_q - ack_ptr_d - SeqBits'(1);
+    used_wr    = next_seq_q - ack_ptr_d;
+    full_d     = buf_we ? (used_wr >= SeqBits'(Depth)) : (used_no_wr >= SeqBits'(Depth));
+  end
+
+  // An ack or nak counts only inside the window ack_ptr .. newest sent: a stale value never
+  // moves the pointer backwards, and none moves it past the newest flit. A nak also
+  // acknowledges its own sequence number (the partner's last good one).
+  assign ack_ofs  = ack.rx_ack_seq - ack_ptr_q;
+  assign nak_ofs  = ack.rx_nak_seq - ack_ptr_q;
+  assign ack_ok   = crc_fmt && ack.rx_ack_valid && (ack_ofs <= used);
+  assign nak_ok   = crc_fmt && ack.rx_nak_valid && (nak_ofs <= used);
+  assign progress = (ack_ok && (ack_ofs != '0)) || (nak_ok && (nak_ofs != '0));
+
+  always_comb begin
+    ack_ptr_d = ack_ptr_q;
+    if (nak_ok) begin
+      ack_ptr_d = ack.rx_nak_seq;
+    end else if (ack_ok) begin
+      ack_ptr_d = ack.rx_ack_seq;
+    end
+  end
+
+  // Replay requests: a nak replays from its sequence number + 1; the replay timer and
+  // replay_all_i from the oldest unacknowledged flit. A request during a replay restarts it.
+  assign timer_fire   = crc_fmt && (replay_timeout_i != '0) && (used != '0) &&
+                        (timer_q >= replay_timeout_i);
+  assign rp_req = nak_ok || (crc_fmt && (replay_all_i || timer_fire));
+  assign rp_start_seq = nak_ok ? (ack.rx_nak_seq + SeqBits'(1)) : (ack_ptr_d + SeqBits'(1));
+
+  // ---------------------------------------------------------------------------------------
+  // Source selection
+  // ---------------------------------------------------------------------------------------
+  // The replay-start CTRL flit precedes the replayed flits. A nak goes out in a CTRL flit at
+  // once, because a partner in its error state drops DATA flits with their headers and
+  // delivers only CTRL flits. In 68B format acks travel only in CTRL flits (a packer CTRL
+  // flit carries it too). Replayed flits go before new ones. In 256B format an ack needs its
+  // own CTRL flit only when no DATA or CTRL flit is there to carry it (IDLE flits carry none).
+  assign in_kind = in.flit[1:0];
+  assign in_data = (in_kind == FK_DATA);
+  assign in_ctrl = (in_kind == FK_CTRL);
+  assign new_ok = !crc_fmt || ((state_q == TX_NORMAL) && !full_q);
+  assign new_carrier = in.valid && new_ok && (in_ctrl || (fmt256 && in_data));
+  assign ctrl_rp = crc_fmt && (state_q == TX_RP_START);
+  assign ctrl_nak = crc_fmt && ack.nak_due;
+  assign ctrl_ack68 = crc_fmt && !fmt256 && ack.ack_due && !new_carrier;
+  assign rp_data = (state_q == TX_REPLAY) && rd_pending_q;
+  assign ctrl_ack256 = fmt256 && ack.ack_due && !rp_data && !new_carrier;
+
+  always_comb begin
+    if (ctrl_rp || ctrl_nak || ctrl_ack68) begin
+      src = SRC_CTRL;
+    end else if (rp_data) begin
+      src = SRC_REPLAY;
+    end else if (ctrl_ack256) begin
+      src = SRC_CTRL;
+    end else if (in.valid && new_ok) begin
+      src = SRC_NEW;
+    end else begin
+      src = SRC_NONE;
+    end
+  end
+
+  assign gen_load = (src != SRC_NONE) && gen_ready && !in_rst;
+  assign new_load = gen_load && (src == SRC_NEW);
+  assign rp_ctrl_load = gen_load && ctrl_rp;
+  assign rd_consume = gen_load && (src == SRC_REPLAY);
+  assign in.ready = (src == SRC_NEW) && gen_ready && !in_rst;
+  assign buf_we = new_load && crc_fmt && in_data;
+
+  // The ack state rides in every 256B DATA flit and in every CTRL flit. The nak is sent only
+  // in CTRL flits (ctrl_nak has the highest priority), so nak_sent names a CTRL flit.
+  assign carries_ack  = gen_load && crc_fmt && ((src == SRC_CTRL) ||
+                        (fmt256 && (src == SRC_REPLAY)) ||
+                        ((src == SRC_NEW) && (in_ctrl || (fmt256 && in_data))));
+  assign ack.ack_sent = carries_ack && !ack.nak_due;
+  assign ack.nak_sent = carries_ack && ack.nak_due;
+  assign cur_ack_kind = ack.nak_due ? ACK_NAK : ACK_ACK;
+
+  // ---------------------------------------------------------------------------------------
+  // Flit contents
+  // ---------------------------------------------------------------------------------------
+  // 256B header: sequence number (new DATA flits only; a replayed flit keeps its own), ack
+  // fields, and the current count of the header's credit class. Counts are refreshed in new
+  // and replayed flits alike, so no flit carries a count older than one sent before it (a
+  // replayed flit would otherwise move the partner's cumulative count backwards).
+  function automatic logic [FlitBits-1:0] set_h256(
+      logic [FlitBits-1:0] flit, logic set_seq, logic [SeqBits-1:0] seq, ack_kind_e akind,
+      logic [SeqBits-1:0] aseq, logic [NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] cred);
+    logic  [FlitBits-1:0] f;
+    h256_t                h;
+    f = flit;
+    h = h256_t'(flit[H256Bits-1:0]);
+    if (set_seq) begin
+      h.seq = seq;
+    end
+    h.ack_kind = akind;
+    h.ack_seq  = aseq;
+    if (h.cred_class != CL_NONE) begin
+      h.cred_count = cred[h.cred_class];
+    end
+    f[H256Bits-1:0] = h;
+    return f;
+  endfunction
+
+  // CTRL flit: replay start (only in TX_RP_START), ack or nak, and the three counts of
+  // cred_i. A CTRL flit from the packer (credits only) is replaced by this flit, which carries
+  // the same counts or newer ones.
+  always_comb begin
+    ctrl_slot_t cs;
+    h256_t      h;
+    h68_t       h68;
+    cs              = '0;
+    cs.ack_valid    = !ack.nak_due;
+    cs.nak          = ack.nak_due;
+    cs.ack_seq      = ack.ack_seq;
+    cs.replay_start = ctrl_rp;
+    cs.replay_seq   = ctrl_rp ? rp_seq_q : '0;
+    cs.cred_valid   = 1'b1;
+    cs.cred_req     = cred_i[CL_REQ];
+    cs.cred_rsp     = cred_i[CL_RSP];
+    cs.cred_str     = cred_i[CL_STR];
+    h               = '0;
+    h.kind          = FK_CTRL;
+    h.ack_kind      = cur_ack_kind;
+    h.ack_seq       = ack.ack_seq;
+    h.cred_class    = CL_NONE;
+    h68             = '0;
+    h68.kind        = FK_CTRL;
+    ctrl_flit       = '0;
+    if (fmt256) begin
+      ctrl_flit[H256Bits-1:0]       = h;
+      ctrl_flit[H256Bits+:SlotBits] = cs;
+    end else begin
+      ctrl_flit[H68Bits-1:0]       = h68;
+      ctrl_flit[H68Bits+:SlotBits] = cs;
+    end
+  end
+
+  // The packer's flit: DATA gets its sequence number (256B: and the ack and credit fields); a
+  // CTRL flit is rebuilt (above); IDLE and Raw flits pass unchanged.
+  always_comb begin
+    new_flit = in.flit;
+    if (crc_fmt && in_ctrl) begin
+      new_flit = ctrl_flit;
+    end else if (fmt256 && in_data) begin
+      new_flit = set_h256(in.flit, 1'b1, next_seq_q, cur_ack_kind, ack.ack_seq, cred_i);
+    end
+  end
+
+  // A replayed 256B flit gets the current ack state (an old nak in it would start a needless
+  // replay at the partner); its CRC is computed again in the same pipeline.
+  always_comb begin
+    replay_flit = rd_flit;
+    if (fmt256) begin
+      replay_flit = set_h256(rd_flit, 1'b0, next_seq_q, cur_ack_kind, ack.ack_seq, cred_i);
+    end
+  end
+
+  always_comb begin
+    unique case (src)
+      SRC_REPLAY: gen_flit = replay_flit;
+      SRC_NEW:    gen_flit = new_flit;
+      default:    gen_flit = ctrl_flit;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // CRC generator (stage 1 and the output register); link_reset_i empties it as well
+  // ---------------------------------------------------------------------------------------
+  assign gen_rst_n     = rst_ni && !in_rst;
+  assign gen_in.valid  = (src != SRC_NONE) && !in_rst;
+  assign gen_in.flit   = gen_flit;
+  assign gen_in.fmt    = fmt_i;
+  assign gen_in.bad    = 1'b0;
+  assign gen_in.replay = (src == SRC_REPLAY);
+  assign gen_ready     = gen_in.ready;
+
+  dnb_crc_gen #(
+      .CFG(CFG)
+  ) u_crc_gen (
+      .clk_i (clk_i),
+      .rst_ni(gen_rst_n),
+      .in    (gen_in),
+      .out   (out)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Retry buffer and replay reads
+  // ---------------------------------------------------------------------------------------
+  // Writes happen only in TX_NORMAL (new DATA flits), reads only in TX_RP_START and
+  // TX_REPLAY, when no new flit is taken: the one-port RAM never sees both in one cycle, and
+  // no entry is written while a replay reads the buffer. The first read is issued while the
+  // replay-start CTRL flit waits or enters stage 1, so the first replayed flit follows it
+  // without a gap. One read is outstanding at most: the next is issued when the RAM output is
+  // free or moves into stage 1 this cycle (the RAM holds its read data until the next read).
+  assign rd_active   = (state_q == TX_RP_START) || (state_q == TX_REPLAY);
+  assign rd_more     = (rd_ptr_q != next_seq_q);
+  assign rd_issue    = rd_active && !rp_req && rd_more && !in_rst && (!rd_pending_q || rd_consume);
+  assign replay_done = !rd_more && (!rd_pending_q || rd_consume);
+
+  dnb_retry_buf #(
+      .CFG(CFG)
+  ) u_retry_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (buf_we),
+      .wr_idx_i (next_seq_q[IdxBits-1:0]),
+      .wr_flit_i(new_flit),
+      .rd_en_i  (rd_issue),
+      .rd_idx_i (rd_ptr_q[IdxBits-1:0]),
+      .rd_flit_o(rd_flit)
+  );
+
+  // A new request drops the outstanding read and restarts at its own sequence number.
+  always_comb begin
+    rd_pending_d = rd_pending_q;
+    if (rp_req || !rd_active) begin
+      rd_pending_d = 1'b0;
+    end else if (rd_issue) begin
+      rd_pending_d = 1'b1;
+    end else if (rd_consume) begin
+      rd_pending_d = 1'b0;
+    end
+  end
+
+  always_comb begin
+    rd_ptr_d = rd_ptr_q;
+    if (rp_req) begin
+      rd_ptr_d = rp_start_seq;
+    end else if (rd_issue) begin
+      rd_ptr_d = rd_ptr_q + SeqBits'(1);
+    end
+  end
+
+  assign rp_seq_d = rp_req ? rp_start_seq : rp_seq_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Replay state machine
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      TX_NORMAL: begin
+        if (rp_req) begin
+          state_d = TX_RP_START;
+        end
+      end
+      TX_RP_START: begin
+        // A request in the cycle the CTRL flit goes out sends another one for the new start.
+        if (!rp_req && rp_ctrl_load) begin
+          state_d = (rp_seq_q == next_seq_q) ? TX_NORMAL : TX_REPLAY;
+        end
+      end
+      TX_REPLAY: begin
+        if (rp_req) begin
+          state_d = TX_RP_START;
+        end else if (replay_done) begin
+          state_d = TX_NORMAL;
+        end
+      end
+      default: state_d = TX_NORMAL;
+    endcase
+  end
+
+  // New DATA flits take sequence numbers only in TX_NORMAL, so a replay's range is fixed.
+  assign next_seq_d = buf_we ? (next_seq_q + SeqBits'(1)) : next_seq_q;
+
+  // ---------------------------------------------------------------------------------------
+  // Replay timer and escalation
+  // ---------------------------------------------------------------------------------------
+  // Cycles without ack progress while flits are unacknowledged; restarted by progress, by
+  // each replay start and by its own expiry.
+  always_comb begin
+    timer_d = timer_q;
+    if (!crc_fmt || (used == '0) || progress || rp_ctrl_load || timer_fire) begin
+      timer_d = '0;
+    end else if (timer_q != '1) begin
+      timer_d = timer_q + TimerBits'(1);
+    end
+  end
+
+  // Replays in a row without ack progress; the REPLAY_MAX-th requests a retrain and starts a
+  // new count (the buffer is kept and replayed after the retrain). replay_max_i = 0: never.
+  always_comb begin
+    logic [RpCntBits-1:0] base;
+    base       = progress ? '0 : rp_cnt_q;
+    rp_cnt_d   = base;
+    escalate_d = 1'b0;
+    if (rp_ctrl_load) begin
+      rp_cnt_d = (base != '1) ? base + RpCntBits'(1) : base;
+      if ((replay_max_i != '0) && (rp_cnt_d >= replay_max_i)) begin
+        escalate_d = 1'b1;
+        rp_cnt_d   = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || in_rst) begin
+      state_q <= TX_NORMAL;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || in_rst) begin
+      next_seq_q   <= SeqReset;
+      ack_ptr_q    <= AckReset;
+      full_q       <= 1'b0;
+      rp_seq_q     <= SeqReset;
+      rd_ptr_q     <= SeqReset;
+      rd_pending_q <= 1'b0;
+      timer_q      <= '0;
+      rp_cnt_q     <= '0;
+    end else begin
+      next_seq_q   <= next_seq_d;
+      ack_ptr_q    <= ack_ptr_d;
+      full_q       <= full_d;
+      rp_seq_q     <= rp_seq_d;
+      rd_ptr_q     <= rd_ptr_d;
+      rd_pending_q <= rd_pending_d;
+      timer_q      <= timer_d;
+      rp_cnt_q     <= rp_cnt_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      replay_q   <= 1'b0;
+      escalate_q <= 1'b0;
+      flit_tx_q  <= 1'b0;
+    end else begin
+      replay_q   <= rp_ctrl_load;
+      escalate_q <= escalate_d;
+      flit_tx_q  <= out.valid && out.ready;
+    end
+  end
+
+  assign buf_empty_o = (used == '0);
+  assign used_o      = used;
+  assign replay_o    = replay_q;
+  assign escalate_o  = escalate_q;
+  assign flit_tx_o   = flit_tx_q;
+
+endmodule

@@ -1,0 +1,139 @@
+// dnb_retry_tx_chk: assertions for dnb_retry_tx, bound from dnb_retry_bind.
+//
+// Checks: valid/ready hold on in (the packer's side of the contract) and on out; the retry
+//   buffer is never written at an entry that holds an unacknowledged flit, never written while
+//   a replay reads it, and never read and written in one cycle; occupancy within 0 ..
+//   RETRY_DEPTH and in.ready low when full; the partner's ack and nak sequence numbers never
+//   name a flit not yet sent; the replay start and read pointer stay inside the buffered
+//   flits; Raw format keeps the retry state idle; ack and nak never sent by the same flit.
+// Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
+module dnb_retry_tx_chk #(
+    parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned           SeqBits  = dnb_cfg_pkg::SEQ_BITS,
+    localparam int unsigned           FlitBits = 8 * dnb_cfg_pkg::flit_max_bytes(CFG)
+) (
+    // Clock, reset and link reset of the checked transmitter
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                link_reset_i,
+    input logic                crc_fmt,
+    // Packer side and output side handshakes
+    input logic                in_valid,
+    input logic                in_ready,
+    input logic [FlitBits-1:0] in_flit,
+    input logic                out_valid,
+    input logic                out_ready,
+    input logic [FlitBits-1:0] out_flit,
+    // Sequence state
+    input logic [ SeqBits-1:0] next_seq_q,
+    input logic [ SeqBits-1:0] ack_ptr_q,
+    input logic [ SeqBits-1:0] rp_seq_q,
+    input logic [ SeqBits-1:0] rd_ptr_q,
+    input logic [ SeqBits-1:0] used,
+    input logic                rd_active,
+    // Retry buffer accesses
+    input logic                buf_we,
+    input logic                rd_issue,
+    // Partner's acks and the local ack state sent
+    input logic                rx_ack_valid,
+    input logic [ SeqBits-1:0] rx_ack_seq,
+    input logic                rx_nak_valid,
+    input logic [ SeqBits-1:0] rx_nak_seq,
+    input logic                ack_sent,
+    input logic                nak_sent
+);
+
+  localparam int unsigned Depth = CFG.RETRY_DEPTH;
+  localparam int unsigned HalfSeq = 1 << (SeqBits - 1);
+
+  logic active;
+  logic [SeqBits-1:0] ack_ahead;
+  logic [SeqBits-1:0] ack_behind;
+  logic [SeqBits-1:0] nak_ahead;
+  logic [SeqBits-1:0] nak_behind;
+
+  assign active     = rst_ni && !link_reset_i;
+  assign ack_ahead  = rx_ack_seq - ack_ptr_q;
+  assign ack_behind = ack_ptr_q - rx_ack_seq;
+  assign nak_ahead  = rx_nak_seq - ack_ptr_q;
+  assign nak_behind = ack_ptr_q - rx_nak_seq;
+
+  // Handshakes ---------------------------------------------------------------------------------
+  a_in_hold :
+  assert property (@(posedge clk_i) disable iff (!active)
+    in_valid && !in_ready |=> in_valid && $stable(
+      in_flit
+  ))
+  else $error("dnb_retry_tx: the packer dropped or changed a flit while in.ready was low");
+
+  a_out_hold :
+  assert property (@(posedge clk_i) disable iff (!active)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_flit
+  ))
+  else $error("dnb_retry_tx: out dropped or changed a flit while out.ready was low");
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {in_ready, out_valid, buf_we, rd_issue}
+  ))
+  else $error("dnb_retry_tx: in.ready, out.valid or a buffer control is unknown");
+
+  // Retry buffer -------------------------------------------------------------------------------
+  // The entry of next_seq holds flit next_seq - RETRY_DEPTH, which must be acknowledged.
+  a_no_overwrite_unacked :
+  assert property (@(posedge clk_i) disable iff (!active) buf_we |-> (32'(used) < Depth))
+  else $error("dnb_retry_tx: write over an unacknowledged flit (%0d unacknowledged)", used);
+
+  a_no_write_in_replay :
+  assert property (@(posedge clk_i) disable iff (!active) rd_active |-> !buf_we)
+  else $error("dnb_retry_tx: new flit written into the buffer during a replay");
+
+  a_one_access :
+  assert property (@(posedge clk_i) disable iff (!active) !(buf_we && rd_issue))
+  else $error("dnb_retry_tx: read and write of the one-port retry buffer in one cycle");
+
+  // Occupancy ----------------------------------------------------------------------------------
+  a_used_bound :
+  assert property (@(posedge clk_i) disable iff (!active) 32'(used) <= Depth)
+  else $error("dnb_retry_tx: %0d unacknowledged flits, RETRY_DEPTH is %0d", used, Depth);
+
+  a_full_stalls :
+  assert property (@(posedge clk_i) disable iff (!active)
+    crc_fmt && (32'(used) == Depth) |-> !in_ready)
+  else $error("dnb_retry_tx: in.ready high with the retry buffer full");
+
+  a_raw_idle :
+  assert property (@(posedge clk_i) disable iff (!active)
+    !crc_fmt |-> (used == '0) && !rd_active && !buf_we)
+  else $error("dnb_retry_tx: retry state active in Raw format");
+
+  // Ack window ---------------------------------------------------------------------------------
+  // An ack or nak names a flit already sent, or an older one (stale, behind the pointer).
+  a_ack_in_window :
+  assert property (@(posedge clk_i) disable iff (!active)
+    crc_fmt && rx_ack_valid |-> (ack_ahead <= used) || (32'(ack_behind) < HalfSeq))
+  else $error("dnb_retry_tx: partner ack %0d beyond the newest flit sent", rx_ack_seq);
+
+  a_nak_in_window :
+  assert property (@(posedge clk_i) disable iff (!active)
+    crc_fmt && rx_nak_valid |-> (nak_ahead <= used) || (32'(nak_behind) < HalfSeq))
+  else $error("dnb_retry_tx: partner nak %0d beyond the newest flit sent", rx_nak_seq);
+
+  a_ack_nak_one :
+  assert property (@(posedge clk_i) disable iff (!active) !(ack_sent && nak_sent))
+  else $error("dnb_retry_tx: one flit marked as carrying both an ack and a nak");
+
+  // Replay pointers ----------------------------------------------------------------------------
+  // During a replay no flit is written, so every entry from next_seq - RETRY_DEPTH on is intact.
+  a_replay_start_in_window :
+  assert property (@(posedge clk_i) disable iff (!active)
+    rd_active |-> (32'(SeqBits'(next_seq_q - rp_seq_q)) <= Depth))
+  else $error("dnb_retry_tx: replay start %0d outside the buffered flits", rp_seq_q);
+
+  a_read_in_window :
+  assert property (@(posedge clk_i) disable iff (!active)
+    rd_issue |-> (next_seq_q != rd_ptr_q) && (32'(SeqBits'(next_seq_q - rd_ptr_q)) <= Depth))
+  else $error("dnb_retry_tx: replay read of %0d outside the buffered flits", rd_ptr_q);
+
+endmodule

@@ -1,0 +1,335 @@
+// dnb_rx_gearbox: receive RDI chunks into flits.
+//
+// Function: when the flit size equals RDI_BYTES each chunk is one flit (bypass, combinational).
+//   Otherwise flits are cut from consecutive chunks on 4-byte granules: on a PDS header the
+//   rest of that chunk is dropped and the next flit starts at the next chunk. The first chunk
+//   after a missed transfer slot (no rx_valid for longer than the chunk period of the trained
+//   rate and width) starts a new flit; a flit cut short by it is dropped.
+//   Flits larger than a chunk (68 bytes on 16-byte chunks) are collected in an accumulator of
+//   one flit plus one chunk, at most one flit per chunk. Flits smaller than a chunk (68 bytes on
+//   256-byte chunks) are cut from a queue of CHUNKS chunks through a two-chunk window, one flit
+//   per cycle; a PDS that follows a flit in the same chunk is taken in the same cycle.
+// Latency: bypass 0 cycles; accumulator: the flit is offered the cycle after its last chunk;
+//   chunk queue: the cycle after the chunk holding its end was received, or later under load.
+// Handshakes: no backpressure on either side (out.ready is ignored, receive users never stall).
+// Reset: synchronous; flush_i (level, link reset) empties the accumulator or queue.
+module dnb_rx_gearbox #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter int unsigned CHUNKS = 4
+) (
+    // Clock and reset
+    input logic              clk_i,
+    input logic              rst_ni,
+    // Link reset: empty the accumulator or queue
+    input logic              flush_i,
+    // Format in force
+    input dnb_pkg::fmt_e     fmt_i,
+    // RDI receive chunks, rate and width
+          dnb_rdi_if.adapter_rx rdi,
+    // Flits to the CRC checker and the unpacker
+          dnb_flit_if.src    out
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned GB = 32;
+  localparam int unsigned RB = rdi_bytes(CFG);
+  localparam int unsigned FMAX = flit_max_bytes(CFG);
+  localparam int unsigned FLIT_BITS = 8 * FMAX;
+  localparam int unsigned RDI_BITS = 8 * RB;
+  localparam bit BYPASS_OK = (FMAX == RB);
+  localparam int unsigned RING_FLIT = BYPASS_OK ? FLIT68_BYTES : FMAX;
+  localparam int unsigned RG = RB / 4;
+  localparam int unsigned FG_MAX = RING_FLIT / 4;
+  localparam int unsigned FG68 = FLIT68_BYTES / 4;
+  localparam bit SMALL_FLITS = (FG_MAX <= RG);  // ring flits fit a chunk: chunk queue
+  localparam logic [1:0] KIND_PDS = FK_PDS;
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  // The chunk queue handles one flit size (68 bytes); the accumulator any size above a chunk.
+  if (SMALL_FLITS && (FG68 != FG_MAX || fmt256_supported(CFG) && !BYPASS_OK)) begin : g_chk_mix
+    $error("dnb_rx_gearbox: 256-byte flits on chunks between 68 and 256 bytes unsupported");
+  end
+  if (!SMALL_FLITS && (FG68 <= RG)) begin : g_chk_acc
+    $error("dnb_rx_gearbox: 68-byte flits must be larger than a chunk or fit the chunk queue");
+  end
+  if (CHUNKS < 3) begin : g_chk_chunks
+    $error("dnb_rx_gearbox: CHUNKS must be at least 3");
+  end
+
+  logic lay256;
+  logic bypass;
+
+  assign lay256 = fmt256_supported(CFG) && (fmt_i != FMT_68);
+  assign bypass = BYPASS_OK && lay256;
+
+  // ---------------------------------------------------------------------------------------
+  // Missed transfer slot: the first chunk after it starts a flit
+  // ---------------------------------------------------------------------------------------
+  logic [4:0] idle_q;
+  logic [4:0] period;
+  logic       fresh;
+
+  always_comb begin
+    period = 5'd1 << (2'(CFG.MAX_RATE) - rdi.rate);
+    if (rdi.half_width) begin
+      period = period << 1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      idle_q <= 5'h1F;
+    end else if (rdi.rx_valid) begin
+      idle_q <= '0;
+    end else if (idle_q != 5'h1F) begin
+      idle_q <= idle_q + 5'd1;
+    end
+  end
+
+  assign fresh = (idle_q >= period);
+
+  logic                 ring_valid;
+  logic [FLIT_BITS-1:0] ring_flit;
+  logic                 ring_cut;  // a partly received flit was dropped
+  logic                 overrun;  // a chunk arrived with no room (asserted never to happen)
+
+  if (!SMALL_FLITS) begin : g_acc
+    // -------------------------------------------------------------------------------------
+    // Accumulator: flits larger than a chunk
+    // -------------------------------------------------------------------------------------
+    localparam int unsigned AG = FG_MAX + RG;
+    localparam int unsigned AW = $clog2(AG + 1) + 1;
+    localparam int unsigned PW = (RG > 1) ? $clog2(RG) + 1 : 2;
+    // Advance of the chunk phase per flit: the flit size modulo the chunk, per size.
+    localparam int unsigned STEP68 = FG68 % RG;
+    localparam int unsigned STEPMAX = FG_MAX % RG;
+
+    logic [AG-1:0][GB-1:0] acc_q;
+    logic [AW-1:0]         fill_q;
+    logic [PW-1:0]         phase_q;  // granule of acc_q[0] within its chunk
+    logic [AW-1:0]         fg;
+    logic [PW-1:0]         step;
+    logic                  head_pds;
+    logic                  take_flit;
+    logic [AW-1:0]         consume;
+    logic [AW-1:0]         rest;
+    logic [PW-1:0]         phase_d;
+    logic [AG-1:0][GB-1:0] kept;
+    logic [AG-1:0][GB-1:0] chunk_sh;
+    logic [AG-1:0][GB-1:0] chunk_pad;
+    logic [AG-1:0]         keep_mask;
+
+    assign fg        = lay256 ? AW'(FG_MAX) : AW'(FG68);
+    assign step      = lay256 ? PW'(STEPMAX) : PW'(STEP68);
+    assign head_pds  = (fill_q != '0) && (acc_q[0][1:0] == KIND_PDS);
+    assign take_flit = !head_pds && (fill_q >= fg);
+
+    always_comb begin
+      consume = '0;
+      phase_d = phase_q;
+      if (take_flit) begin
+        consume = fg;
+        phase_d = phase_q + step;
+        if (phase_d >= PW'(RG)) begin
+          phase_d = phase_d - PW'(RG);
+        end
+      end else if (head_pds) begin
+        consume = AW'(RG) - AW'(phase_q);
+        phase_d = '0;
+      end
+      if (rdi.rx_valid && fresh) begin
+        phase_d = '0;
+      end
+    end
+
+    assign rest = (rdi.rx_valid && fresh) ? '0 : fill_q - consume;
+    assign kept = acc_q >> (consume * GB);
+
+    always_comb begin
+      chunk_pad = '0;
+      for (int unsigned g = 0; g < RG; g++) begin
+        chunk_pad[g] = rdi.rx_data[GB*g+:GB];
+      end
+    end
+
+    assign chunk_sh  = chunk_pad << (rest * GB);
+    assign keep_mask = ~({AG{1'b1}} << rest);
+
+    always_ff @(posedge clk_i) begin
+      if (rdi.rx_valid || (consume != '0)) begin
+        for (int unsigned g = 0; g < AG; g++) begin
+          acc_q[g] <= keep_mask[g] ? kept[g] : chunk_sh[g];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i || bypass) begin
+        fill_q  <= '0;
+        phase_q <= '0;
+      end else begin
+        fill_q  <= rest + (rdi.rx_valid ? AW'(RG) : '0);
+        phase_q <= phase_d;
+      end
+    end
+
+    always_comb begin
+      ring_flit = '0;
+      for (int unsigned g = 0; g < FG_MAX; g++) begin
+        if (AW'(g) < fg) begin
+          ring_flit[GB*g+:GB] = acc_q[g];
+        end
+      end
+    end
+
+    assign ring_valid = !bypass && take_flit;
+    assign ring_cut   = !bypass && rdi.rx_valid && fresh && (fill_q != consume);
+    assign overrun    = !bypass && rdi.rx_valid && ((rest + AW'(RG)) > AW'(AG));
+  end else begin : g_queue
+    // -------------------------------------------------------------------------------------
+    // Chunk queue: 68-byte flits cut from chunks of at least 68 bytes
+    // -------------------------------------------------------------------------------------
+    localparam int unsigned QP = $clog2(CHUNKS);
+    localparam int unsigned QC = $clog2(CHUNKS + 1);
+    localparam int unsigned PW = $clog2(2 * RG) + 1;
+
+    logic [   CHUNKS-1:0][RDI_BITS-1:0] mem_q;
+    logic [   CHUNKS-1:0]               fresh_q;
+    logic [       QP-1:0]               wr_q;
+    logic [       QP-1:0]               rd_q;
+    logic [       QP-1:0]               rd_next;
+    logic [       QC-1:0]               count_q;
+    logic [       PW-1:0]               phase_q;  // granule of the next flit in the head chunk
+    logic [     2*RG-1:0][      GB-1:0] window;
+    logic                               have_head;
+    logic                               have_next;
+    logic                               head_pds;
+    logic                               fits;
+    logic                               take_flit;
+    logic                               drop_cut;
+    logic [       PW-1:0]               ph_after;
+    logic                               pds_after;
+    logic [          1:0]               pops;
+    logic [       PW-1:0]               phase_d;
+    logic [   FG_MAX-1:0][      GB-1:0] cut;
+    logic [          1:0]               after_kind;
+    logic                               out_valid_q;
+    logic [FLIT_BITS-1:0]               out_flit_q;
+
+    assign rd_next   = (rd_q == QP'(CHUNKS - 1)) ? '0 : rd_q + 1'b1;
+    assign have_head = (count_q != '0);
+    assign have_next = (count_q >= QC'(2));
+    assign window    = {mem_q[rd_next], mem_q[rd_q]};
+
+    // The flit starts at granule phase_q of the head chunk (phase_q < RG): one mux of RG
+    // inputs per granule, selected by a register.
+    for (genvar g = 0; g < FG_MAX; g++) begin : g_cut
+      assign cut[g] = window[PW'(phase_q+PW'(g))];
+    end
+    assign after_kind = window[(phase_q+PW'(FG_MAX))<PW'(2*RG)?phase_q+PW'(FG_MAX) : '0][1:0];
+    assign head_pds   = have_head && (cut[0][1:0] == KIND_PDS);
+    assign fits       = (phase_q + PW'(FG_MAX)) <= PW'(RG);
+    assign take_flit  = have_head && !head_pds && (fits || (have_next && !fresh_q[rd_next]));
+    assign drop_cut   = have_head && !head_pds && !fits && have_next && fresh_q[rd_next];
+    assign ph_after   = phase_q + PW'(FG_MAX);
+    // A PDS right behind the flit, in the same chunk, is taken with it.
+    assign pds_after  = (ph_after < PW'(RG)) && (after_kind == KIND_PDS);
+
+    always_comb begin
+      pops    = 2'd0;
+      phase_d = phase_q;
+      if (take_flit) begin
+        if (ph_after >= PW'(RG)) begin
+          pops    = 2'd1;
+          phase_d = ph_after - PW'(RG);
+        end else if (pds_after) begin
+          pops    = 2'd1;
+          phase_d = '0;
+        end else begin
+          phase_d = ph_after;
+        end
+      end else if (head_pds || drop_cut) begin
+        pops    = 2'd1;
+        phase_d = '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rdi.rx_valid) begin
+        mem_q[wr_q]   <= rdi.rx_data;
+        fresh_q[wr_q] <= fresh;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i || bypass) begin
+        wr_q    <= '0;
+        rd_q    <= '0;
+        count_q <= '0;
+        phase_q <= '0;
+      end else begin
+        if (rdi.rx_valid) begin
+          wr_q <= (wr_q == QP'(CHUNKS - 1)) ? '0 : wr_q + 1'b1;
+        end
+        if (pops != 2'd0) begin
+          rd_q <= rd_next;
+        end
+        count_q <= count_q + QC'(rdi.rx_valid) - QC'(pops);
+        phase_q <= phase_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i) begin
+        out_valid_q <= 1'b0;
+      end else begin
+        out_valid_q <= take_flit && !bypass;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_flit) begin
+        out_flit_q <= FLIT_BITS'(cut);
+      end
+    end
+
+    assign ring_valid = out_valid_q;
+    assign ring_flit  = out_flit_q;
+    assign ring_cut   = drop_cut;
+    assign overrun    = !bypass && rdi.rx_valid && (count_q == QC'(CHUNKS)) && (pops == 2'd0);
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------------------
+  if (BYPASS_OK) begin : g_bypass
+    assign out.valid = bypass ? rdi.rx_valid : ring_valid;
+    assign out.flit  = bypass ? FLIT_BITS'(rdi.rx_data) : ring_flit;
+  end else begin : g_ring
+    assign out.valid = ring_valid;
+    assign out.flit  = ring_flit;
+  end
+
+  // A flit cut short by a missed transfer slot is dropped here (and so would be the data of a
+  // chunk that found no room, which the checker asserts never happens); the next flit is marked bad
+  // so that the retry receiver enters its error state and a replay resends what was lost
+  // (68B flits carry no sequence number that would reveal the gap otherwise).
+  logic lost_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      lost_q <= 1'b0;
+    end else if (ring_cut || overrun) begin
+      lost_q <= 1'b1;
+    end else if (out.valid) begin
+      lost_q <= 1'b0;
+    end
+  end
+
+  assign out.fmt    = fmt_i;
+  assign out.bad    = lost_q && !bypass;
+  assign out.replay = 1'b0;
+
+endmodule

@@ -1,0 +1,51 @@
+// dnb_tx_gearbox_chk: assertions for dnb_tx_gearbox, bound from dnb_adapter_bind.
+//
+// Checks: RDI transmit valid/ready (valid and chunk held until ready, except that a flush
+//   withdraws them); the accumulator fill never exceeds its size; nothing is sent or taken
+//   into the accumulator during a flush; a replay-start flit goes out only after one
+//   transfer slot without a chunk.
+// Latency and handshakes: none; input-only module.
+module dnb_tx_gearbox_chk #(
+    parameter int unsigned RDI_BITS = 2048,
+    parameter int unsigned FW       = 8,
+    parameter int unsigned WG       = 98
+) (
+    // Clock, reset and flush of the checked gearbox
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                flush_i,
+    // RDI transmit
+    input logic                tx_valid,
+    input logic                tx_ready,
+    input logic [RDI_BITS-1:0] tx_data,
+    // Accumulator and replay-start handling
+    input logic [      FW-1:0] fill_q,
+    input logic                accept,
+    input logic                in_valid,
+    input logic                in_ready,
+    input logic                is_rs,
+    input logic                discard,
+    input logic                gap_q
+);
+
+  a_rdi_tx_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_valid && !tx_ready && !flush_i |=> flush_i || (tx_valid && $stable(
+      tx_data
+  )))
+  else $error("dnb_tx_gearbox: RDI chunk valid or data changed before ready");
+
+  a_fill_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= FW'(WG))
+  else $error("dnb_tx_gearbox: accumulator fill %0d above %0d granules", fill_q, WG);
+
+  a_flush_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !tx_valid && !accept)
+  else $error("dnb_tx_gearbox: chunk sent or flit taken during a flush");
+
+  a_rs_after_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    in_valid && in_ready && is_rs && !discard |-> gap_q)
+  else $error("dnb_tx_gearbox: replay-start flit sent without the gap before it");
+
+endmodule
