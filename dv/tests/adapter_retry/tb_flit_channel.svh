@@ -1,0 +1,203 @@
+// Lossy flit channel of one direction: takes the flits the sending side's retry transmitter
+// sends (with random backpressure on out.ready) and presents them, in order, to the receiving
+// side's CRC checker and unpacker model after base_lat plus up to jitter cycles (no
+// backpressure on the receive side). Faults, decided per flit as it leaves the channel, for
+// DATA and CTRL flits alike:
+//  - drop: bits of the CRC field flipped (the flit is lost to the CRC check);
+//  - corrupt: a burst of 1..CRC-width bits flipped inside the covered bytes (always detected,
+//    CRC section of the formats specification);
+//  - remove (256-byte format only, where a lost RDI chunk is a lost flit): the flit vanishes;
+//  - corrupt_all, corrupt_next_ack (the next N flits that carry an ack or nak),
+//    corrupt_data_at (the DATA flit that many DATA flits from now), corrupt_replay_at (that
+//    many DATA flits after the next replay-start CTRL flit).
+// Raw format: no faults (Raw has no CRC). Each presented flit carries a corrupt tag for the
+// unpacker model.
+class tb_flit_channel;
+  typedef tb_crc_model::flit_t flit_t;
+  typedef struct {
+    flit_t       flit;
+    int unsigned release_cyc;
+  } entry_t;
+
+  virtual tb_retry_side_if  tx_vif;
+  virtual tb_retry_side_if  rx_vif;
+  dnb_dv_pkg::dnb_dv_report rpt;
+  string                    name;
+  dnb_pkg::fmt_e            fmt;
+  int unsigned              raw_bytes;
+  entry_t                   q                 [$];
+  int unsigned              last_release;
+  // Knobs.
+  int unsigned              base_lat;
+  int unsigned              jitter;
+  int unsigned              ready_pct;
+  int unsigned              drop_pm;
+  int unsigned              corrupt_pm;
+  int unsigned              remove_pm;
+  bit                       corrupt_all;
+  int unsigned              corrupt_next_ack;
+  int unsigned              corrupt_data_at;
+  int unsigned              corrupt_replay_at;
+  bit                       replay_armed;
+  // The flit presented in the current cycle.
+  bit                       presented_corrupt;
+  // Counts.
+  int unsigned              n_in;
+  int unsigned              n_out;
+  int unsigned              n_faulty;
+  int unsigned              n_faulty_data;
+  int unsigned              n_faulty_ctrl;
+  int unsigned              n_faulty_ack;
+  int unsigned              n_removed;
+  int unsigned              n_removed_data;
+
+  function new(string n, virtual tb_retry_side_if txv, virtual tb_retry_side_if rxv,
+               dnb_dv_pkg::dnb_dv_report r);
+    name = n;
+    tx_vif = txv;
+    rx_vif = rxv;
+    rpt = r;
+    base_lat = 6;
+    jitter = 0;
+    ready_pct = 100;
+    clean();
+    last_release = 0;
+    presented_corrupt = 1'b0;
+    n_in = 0;
+    n_out = 0;
+    n_faulty = 0;
+    n_faulty_data = 0;
+    n_faulty_ctrl = 0;
+    n_faulty_ack = 0;
+    n_removed = 0;
+    n_removed_data = 0;
+  endfunction
+
+  function void configure(dnb_pkg::fmt_e f, int unsigned rb);
+    fmt = f;
+    raw_bytes = rb;
+  endfunction
+
+  // No faults from now on.
+  function void clean();
+    drop_pm = 0;
+    corrupt_pm = 0;
+    remove_pm = 0;
+    corrupt_all = 1'b0;
+    corrupt_next_ack = 0;
+    corrupt_data_at = 0;
+    corrupt_replay_at = 0;
+    replay_armed = 1'b0;
+  endfunction
+
+  function bit empty();
+    return q.size() == 0;
+  endfunction
+
+  function void sample (int unsigned cyc);
+    entry_t e;
+    int unsigned rel;
+    if (tx_vif.out_valid && tx_vif.out_ready) begin
+      rel = cyc + base_lat + $urandom_range(jitter, 0);
+      if (rel <= last_release) rel = last_release + 1;
+      last_release = rel;
+      e.flit = tx_vif.out_flit;
+      e.release_cyc = rel;
+      q.push_back(e);
+      n_in++;
+    end
+  endfunction
+
+  // Flip a burst inside the covered bytes (payload) or the CRC field (crc_field).
+  function flit_t flip_burst(flit_t f, bit crc_field);
+    int unsigned w;
+    int unsigned cov;
+    int unsigned len;
+    int unsigned start;
+    flit_t       r;
+    r = f;
+    w = tb_crc_model::crc_bits(fmt);
+    cov = 8 * tb_crc_model::covered_bytes(fmt);
+    len = $urandom_range(w, 1);
+    start = crc_field ? cov + $urandom_range(w - len, 0) : $urandom_range(cov - len, 0);
+    for (int unsigned k = 0; k < len; k++) begin
+      if (k == 0 || k == len - 1 || $urandom_range(1, 0) != 0) begin
+        r[tb_crc_model::serial_bit(start+k)] = ~r[tb_crc_model::serial_bit(start+k)];
+      end
+    end
+    return r;
+  endfunction
+
+  // Decide the fate of a leaving flit: 0 good, 1 corrupt (CRC field or payload), 2 removed.
+  function int unsigned fate(flit_t f);
+    bit                  is_data;
+    bit                  is_ack;
+    dnb_pkg::ctrl_slot_t c;
+    if (fmt == dnb_pkg::FMT_RAW) return 0;
+    is_data = tb_retry_flit::kind(f) == dnb_pkg::FK_DATA;
+    is_ack  = tb_retry_flit::carries_ack(f, fmt, raw_bytes);
+    if (tb_retry_flit::kind(f) == dnb_pkg::FK_CTRL) begin
+      c = tb_retry_flit::ctrl(f, fmt, raw_bytes);
+      if (c.replay_start) replay_armed = (corrupt_replay_at != 0);
+    end
+    if (corrupt_all) return 1;
+    if (is_ack && corrupt_next_ack != 0) begin
+      corrupt_next_ack--;
+      return 1;
+    end
+    if (is_data && corrupt_data_at != 0) begin
+      corrupt_data_at--;
+      if (corrupt_data_at == 0) return 1;
+    end
+    if (is_data && replay_armed && corrupt_replay_at != 0) begin
+      corrupt_replay_at--;
+      if (corrupt_replay_at == 0) begin
+        replay_armed = 1'b0;
+        return 1;
+      end
+    end
+    if (fmt == dnb_pkg::FMT_256 && $urandom_range(999, 0) < remove_pm) return 2;
+    if ($urandom_range(999, 0) < drop_pm + corrupt_pm) return 1;
+    return 0;
+  endfunction
+
+  // Per thousand of the faults that hit the CRC field rather than the covered bytes.
+  function int unsigned drop_share();
+    if (drop_pm + corrupt_pm == 0) return 500;
+    return (drop_pm * 1000) / (drop_pm + corrupt_pm);
+  endfunction
+
+  function void drive(int unsigned cyc);
+    entry_t      e;
+    int unsigned fa;
+    flit_t       f;
+    tx_vif.out_ready <= ($urandom_range(99, 0) < ready_pct);
+    presented_corrupt = 1'b0;
+    rx_vif.rx_valid <= 1'b0;
+    while (q.size() != 0 && q[0].release_cyc <= cyc + 1) begin
+      e  = q.pop_front();
+      fa = fate(e.flit);
+      f  = e.flit;
+      if (fa == 2) begin
+        n_removed++;
+        if (tb_retry_flit::kind(f) == dnb_pkg::FK_DATA) n_removed_data++;
+        continue;
+      end
+      if (fa == 1) begin
+        n_faulty++;
+        if (tb_retry_flit::kind(f) == dnb_pkg::FK_DATA) n_faulty_data++;
+        if (tb_retry_flit::kind(f) == dnb_pkg::FK_CTRL) n_faulty_ctrl++;
+        if (tb_retry_flit::carries_ack(f, fmt, raw_bytes)) n_faulty_ack++;
+        f = flip_burst(f, $urandom_range(999, 0) < drop_share());
+        if (tb_crc_model::good(f, fmt)) begin
+          rpt.error($sformatf("%s: injected error not detectable by the model", name));
+        end
+      end
+      presented_corrupt = (fa == 1);
+      rx_vif.rx_valid <= 1'b1;
+      rx_vif.rx_flit  <= f;
+      n_out++;
+      break;
+    end
+  endfunction
+endclass
