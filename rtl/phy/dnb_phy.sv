@@ -1,0 +1,93 @@
+// dnb_phy: top of the logical PHY (logical PHY section): transmit (dnb_phy_tx) and receive
+// (dnb_phy_rx) between the RDI and the front end, controlled by the LTSM.
+//
+// Interfaces: rdi carries the chunk data only (modport phy_data); the RDI state signals
+//   (state_req, state_sts, rate, half_width) belong to the LTSM, which connects the same
+//   dnb_rdi_if instance through modport ltsm. pc is the LTSM's control and the training
+//   results; fe the front end's mainband (rx_clk_lock and the rate and PLL signals are the
+//   LTSM's); csr gives pattern_err_max and lane_sel and takes the lane error readout.
+// Lane masks: dnb_phy_ctrl_if has one fail_mask, applied to both directions: the transmitter's
+//   map and the receiver's unmap and deskew. The LTSM therefore gives the union of the mask the
+//   partner reported for this transmitter and the mask this receiver found; both dies then skip
+//   the same lanes in each direction.
+// Data mode of the receiver: pc.tx_mode = TXM_DATA (the LTSM switches both directions to data
+//   mode together on entry to LINKINIT).
+// Latency: transmit one cycle (RDI chunk to front-end words), receive two cycles (front-end
+//   word to RDI chunk at zero skew) with the identity lane map; a repaired lane map adds one
+//   word per registered stage of dnb_phy_lane_map in each direction.
+// Reset: synchronous, rst_ni sampled on clk_i.
+module dnb_phy #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset (link clock)
+    input logic               clk_i,
+    input logic               rst_ni,
+    // Raw die-to-die boundary, data signals
+          dnb_rdi_if.phy_data rdi,
+    // Front end mainband lanes
+          dnb_fe_if.phy       fe,
+    // LTSM control and training results
+          dnb_phy_ctrl_if.phy pc,
+    // Registers
+          dnb_csr_if.phy      csr
+);
+  import dnb_pkg::*;
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  dnb_phy_tx #(
+      .CFG(CFG)
+  ) u_tx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tx_valid_i        (rdi.tx_valid),
+      .tx_ready_o        (rdi.tx_ready),
+      .tx_data_i         (rdi.tx_data),
+      .tx_mode_i         (pc.tx_mode),
+      .tx_pat_i          (pc.tx_pat),
+      .reverse_i         (pc.reverse),
+      .fail_mask_i       (pc.fail_mask),
+      .half_width_i      (pc.half_width),
+      .rate_i            (pc.rate),
+      .lfsr_reset_i      (pc.lfsr_reset),
+      .fe_tx_word_valid_o(fe.tx_word_valid),
+      .fe_tx_lane_o      (fe.tx_lane),
+      .fe_tx_vld_lane_o  (fe.tx_vld_lane),
+      .fe_tx_trk_lane_o  (fe.tx_trk_lane),
+      .fe_tx_en_o        (fe.tx_en)
+  );
+
+  dnb_phy_rx #(
+      .CFG(CFG)
+  ) u_rx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fe_rx_word_valid_i(fe.rx_word_valid),
+      .fe_rx_lane_i      (fe.rx_lane),
+      .fe_rx_vld_lane_i  (fe.rx_vld_lane),
+      .rx_valid_o        (rdi.rx_valid),
+      .rx_data_o         (rdi.rx_data),
+      .data_mode_i       (pc.tx_mode == TXM_DATA),
+      .rx_pat_i          (pc.rx_pat),
+      .cmp_start_i       (pc.cmp_start),
+      .deskew_start_i    (pc.deskew_start),
+      .fail_mask_i       (pc.fail_mask),
+      .half_width_i      (pc.half_width),
+      .lfsr_reset_i      (pc.lfsr_reset),
+      .err_max_i         (csr.ctrl.pattern_err_max),
+      .lane_sel_i        (csr.ctrl.lane_sel),
+      .cmp_words_o       (pc.cmp_words),
+      .cmp_err_mask_o    (pc.cmp_err_mask),
+      .vld_ok_o          (pc.vld_ok),
+      .rev_detect_o      (pc.rev_detect),
+      .rev_err_mask_o    (pc.rev_err_mask),
+      .deskew_done_o     (pc.deskew_done),
+      .deskew_fail_o     (pc.deskew_fail),
+      .lane_err_o        (csr.phy_lane_err)
+  );
+
+  // The error table of the specification lists no error raised by the logical PHY: training
+  // failures are the LTSM's to log.
+  assign csr.phy_err = '0;
+
+endmodule

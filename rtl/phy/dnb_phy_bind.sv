@@ -1,0 +1,78 @@
+// dnb_phy_bind: binds the logical PHY's checkers into every instance of their modules.
+//
+// Function: simulation only; not part of the synthesis file list. Internal signals of a module
+//   are connected by their names inside it.
+module dnb_phy_bind;
+
+  bind dnb_phy_lane_map dnb_phy_lane_map_chk #(
+      .CFG    (CFG),
+      .FORWARD(FORWARD)
+  ) u_dnb_phy_lane_map_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .busy_q     (busy_q),
+      .ident_q    (ident_q),
+      .snap_mask_q(snap_mask_q),
+      .snap_half_q(snap_half_q),
+      .sel_mid_q  (sel_mid_q),
+      .sel_last_q (sel_last_q),
+      .flush_i    (flush_i),
+      .out_flag_o (out_flag_o)
+  );
+
+  bind dnb_phy_deskew dnb_phy_deskew_chk #(
+      .CFG(CFG)
+  ) u_dnb_phy_deskew_chk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .state_q       (state_q),
+      .deskew_start_i(deskew_start_i),
+      .deskew_done_o (deskew_done_o),
+      .deskew_fail_o (deskew_fail_o),
+      .in_use        (in_use),
+      .push          (push),
+      .drop          (drop),
+      .pop           (pop),
+      .out_valid     (out_valid),
+      .seen_q        (seen_q),
+      .lane_count    (lane_count),
+      .rd_o          (rd_o)
+  );
+
+  bind dnb_phy_tx dnb_phy_tx_chk #(
+      .CFG(CFG)
+  ) u_dnb_phy_tx_chk (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tx_valid_i        (tx_valid_i),
+      .tx_ready_o        (tx_ready_o),
+      .tx_data_i         (tx_data_i),
+      .half_width_i      (half_width_i),
+      .data_mode         (data_mode),
+      .slot              (slot),
+      .map_busy          (map_busy),
+      .half_pend_q       (half_pend_q),
+      .fe_tx_word_valid_o(fe_tx_word_valid_o),
+      .fe_tx_vld_lane_o  (fe_tx_vld_lane_o)
+  );
+
+  bind dnb_phy_rx dnb_phy_rx_chk #(
+      .CFG(CFG)
+  ) u_dnb_phy_rx_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .data_mode_i (data_mode_i),
+      .half_width_i(half_width_i),
+      .cmp_start_i (cmp_start_i),
+      .aligned     (aligned),
+      .rd          (rd[0]),
+      .map_busy    (map_busy),
+      .head_word   (head_word),
+      .data_word   (data_word),
+      .half_q      (half_q),
+      .rx_valid_o  (rx_valid_o),
+      .cnt_own_q   (u_pattern_chk.cnt_own_q),
+      .cnt_rev_q   (u_pattern_chk.cnt_rev_q)
+  );
+
+endmodule

@@ -1,0 +1,242 @@
+// dnb_phy_deskew: receive deskew FIFOs, one per physical lane and per valid lane of every module,
+// with write-side marker detection and lock-step alignment across modules (logical PHY, receive).
+//
+// PASS (after reset): each module's FIFOs are written with rx_word_valid_i[m] and read together
+//   whenever they hold a word, unaligned. SEARCH (deskew_start_i empties every FIFO): each lane
+//   in use drops its words up to and including its marker (all ones) and stores every later
+//   one, so the FIFOs hold only words sent after the marker; all FIFOs in use are read in
+//   lock-step whenever every one holds a word, which aligns them from the first read. Nothing
+//   searches the FIFO contents. ALIGNED (deskew_done_o): every lane in use saw its marker.
+//   FAIL (deskew_fail_o): a lane lacked its marker 2*DESKEW_DEPTH words of module 0 after the
+//   first lane saw one, or a word met a full FIFO (dropped); FIFOs are emptied and run as PASS.
+// Lanes in use: data and spare lanes with fail_mask_i clear, and every valid lane; failed
+//   lanes' FIFOs are held empty outside PASS. Tolerated skew: DESKEW_DEPTH-2 words at full rate.
+// Data flag: the valid-lane FIFO stores whether most of the word's bits are ones (head_data_o),
+//   decided before the write, so no count sits on the read path.
+// Latency: a word written in cycle t is on head_*_o with rd_o in t+1 at zero skew; head_*_o is
+//   combinational from the FIFO arrays; rd_o is a reduction of registered counts.
+// Reset: synchronous to PASS with every FIFO empty.
+module dnb_phy_deskew #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned M = CFG.NUM_MODULES,
+    localparam int unsigned PL = dnb_cfg_pkg::phy_lanes(CFG),
+    localparam int unsigned W = CFG.LANE_WORD_BITS
+) (
+    // Clock and reset
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Front end receive
+    input  logic [M-1:0]                rx_word_valid_i,
+    input  logic [M-1:0][PL-1:0][W-1:0] rx_lane_i,
+    input  logic [M-1:0][ W-1:0]        rx_vld_lane_i,
+    // Control (LTSM)
+    input  logic                        deskew_start_i,
+    input  logic [M-1:0][PL-1:0]        fail_mask_i,
+    // FIFO heads, read strobes and status
+    output logic [M-1:0][PL-1:0][W-1:0] head_lane_o,
+    output logic [M-1:0][ W-1:0]        head_vld_o,
+    output logic [M-1:0]                head_data_o,
+    output logic [M-1:0]                rd_o,
+    output logic                        aligned_o,
+    output logic                        deskew_done_o,
+    output logic                        deskew_fail_o
+);
+
+  localparam int unsigned Depth = CFG.DESKEW_DEPTH;
+  localparam int unsigned CountBits = $clog2(Depth + 1);
+  localparam int unsigned TmoBits = $clog2(2 * Depth + 1);
+  localparam logic [TmoBits-1:0] TmoWords = TmoBits'(2 * Depth);
+  localparam int unsigned VldOnesBits = $clog2(W + 1);
+  localparam int unsigned NLanes = M * (PL + 1);
+
+  typedef enum logic [2:0] {
+    DS_PASS    = 3'd0,
+    DS_SEARCH  = 3'd1,
+    DS_ALIGNED = 3'd3,
+    DS_FAIL    = 3'd4
+  } ds_state_e;
+
+  ds_state_e state_q;
+  ds_state_e state_next;
+
+  // Per-lane signals, lane index m*(PL+1) + p, with p = PL the module's valid lane.
+  logic [NLanes-1:0] in_use;
+  logic [NLanes-1:0] wr_en;  // a word arrives and the lane takes part in this state
+  logic [NLanes-1:0] push;  // wr_en and the FIFO has room
+  logic [NLanes-1:0] drop;  // wr_en at a full FIFO: lost, deskew fails
+  logic [NLanes-1:0] marker_in;
+  logic [NLanes-1:0] seen_q;
+  logic [NLanes-1:0] flush;
+  logic [NLanes-1:0] pop;
+  logic [NLanes-1:0] in_ready;
+  logic [NLanes-1:0] out_valid;
+  logic all_seen_q;
+  logic any_seen_q;
+  logic rd_all;
+  logic flush_q;
+  logic tmo;
+  logic [TmoBits-1:0] tmo_q;
+  logic outside_pass;
+  logic [M-1:0] vld_flag_in;
+  logic [NLanes-1:0][CountBits-1:0] lane_count;
+
+  assign outside_pass = (state_q == DS_SEARCH) || (state_q == DS_ALIGNED);
+
+  // Lock-step read: every FIFO in use holds a word (from registered counts). A lane that has
+  // not seen its marker is empty, so no read happens before every lane is past its marker.
+  assign rd_all = outside_pass && (&(out_valid | ~in_use));
+
+  for (genvar m = 0; m < M; m++) begin : g_mod
+    // Majority of the valid word's bits: a data word (all ones) survives a few bit errors.
+    logic [VldOnesBits-1:0] vld_ones;
+    always_comb begin
+      vld_ones = '0;
+      for (int unsigned b = 0; b < W; b++) begin
+        vld_ones = vld_ones + VldOnesBits'(rx_vld_lane_i[m][b]);
+      end
+    end
+    assign vld_flag_in[m] = (32'(vld_ones) > W / 2);
+
+    for (genvar p = 0; p <= PL; p++) begin : g_lane
+      localparam int unsigned N = m * (PL + 1) + p;
+      localparam int unsigned Width = (p == PL) ? W + 1 : W;
+      logic [Width-1:0] in_data;
+      logic [Width-1:0] out_data;
+
+      if (p == PL) begin : g_vld
+        assign in_use[N]      = 1'b1;
+        assign in_data        = {vld_flag_in[m], rx_vld_lane_i[m]};
+        assign head_vld_o[m]  = out_data[W-1:0];
+        assign head_data_o[m] = out_data[W];
+      end else begin : g_data
+        assign in_use[N]         = !fail_mask_i[m][p];
+        assign in_data           = rx_lane_i[m][p];
+        assign head_lane_o[m][p] = out_data;
+      end
+
+      assign marker_in[N] = &in_data[W-1:0];
+
+      always_comb begin
+        wr_en[N] = 1'b0;
+        case (state_q)
+          DS_PASS, DS_FAIL: wr_en[N] = rx_word_valid_i[m];
+          DS_SEARCH:        wr_en[N] = rx_word_valid_i[m] && in_use[N] && seen_q[N];
+          DS_ALIGNED:       wr_en[N] = rx_word_valid_i[m] && in_use[N];
+          default:          wr_en[N] = 1'b0;
+        endcase
+      end
+
+      assign push[N]  = wr_en[N] && in_ready[N];
+      // A full FIFO (in_ready low) never sees a push; the word is counted as dropped instead.
+      assign drop[N]  = wr_en[N] && (32'(lane_count[N]) == Depth) && outside_pass;
+      assign flush[N] = deskew_start_i || flush_q || (outside_pass && !in_use[N]);
+
+      always_comb begin
+        pop[N] = 1'b0;
+        case (state_q)
+          DS_PASS, DS_FAIL:      pop[N] = rd_o[m];
+          DS_SEARCH, DS_ALIGNED: pop[N] = rd_all && in_use[N];
+          default:               pop[N] = 1'b0;
+        endcase
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || deskew_start_i) begin
+          seen_q[N] <= 1'b0;
+        end else if ((state_q == DS_SEARCH) && rx_word_valid_i[m] && in_use[N]
+                     && marker_in[N]) begin
+          seen_q[N] <= 1'b1;
+        end
+      end
+
+      dnb_sync_fifo #(
+          .WIDTH       (Width),
+          .DEPTH       (Depth),
+          .FALL_THROUGH(1'b0)
+      ) u_fifo (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (flush[N]),
+          .in_valid_i (push[N]),
+          .in_ready_o (in_ready[N]),
+          .in_data_i  (in_data),
+          .out_valid_o(out_valid[N]),
+          .out_ready_i(pop[N]),
+          .out_data_o (out_data),
+          .count_o    (lane_count[N])
+      );
+
+    end
+
+    // Read strobe per module: in PASS the module's FIFOs hold equal counts, so the valid lane's
+    // FIFO speaks for all of them; aligned, one strobe for every module.
+    always_comb begin
+      rd_o[m] = 1'b0;
+      case (state_q)
+        DS_PASS, DS_FAIL:      rd_o[m] = out_valid[m*(PL+1)+PL];
+        DS_SEARCH, DS_ALIGNED: rd_o[m] = rd_all;
+        default:               rd_o[m] = 1'b0;
+      endcase
+    end
+  end
+
+  // Marker bookkeeping, registered: the reduction over every lane sits alone in its stage.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || deskew_start_i) begin
+      all_seen_q <= 1'b0;
+      any_seen_q <= 1'b0;
+    end else begin
+      all_seen_q <= (state_q == DS_SEARCH) && (&(seen_q | ~in_use));
+      any_seen_q <= (state_q == DS_SEARCH) && (|seen_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q != DS_SEARCH) || !any_seen_q) begin
+      tmo_q <= '0;
+    end else if (rx_word_valid_i[0] && (tmo_q != TmoWords)) begin
+      tmo_q <= tmo_q + 1'b1;
+    end
+  end
+
+  assign tmo = (state_q == DS_SEARCH) && (tmo_q == TmoWords) && !all_seen_q;
+
+  // State register: reset and load only.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= DS_PASS;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  // Next state.
+  always_comb begin
+    state_next = state_q;
+    if (deskew_start_i) begin
+      state_next = DS_SEARCH;
+    end else begin
+      case (state_q)
+        DS_SEARCH:
+        if (|drop || tmo) state_next = DS_FAIL;
+        else if (all_seen_q) state_next = DS_ALIGNED;
+        DS_ALIGNED: if (|drop) state_next = DS_FAIL;
+        default: state_next = state_q;
+      endcase
+    end
+  end
+
+  // The cycle after entering FAIL empties every FIFO, so PASS starts with equal counts.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= (state_next == DS_FAIL) && (state_q != DS_FAIL);
+    end
+  end
+
+  assign aligned_o     = (state_q == DS_ALIGNED);
+  assign deskew_done_o = (state_q == DS_ALIGNED);
+  assign deskew_fail_o = (state_q == DS_FAIL);
+
+endmodule

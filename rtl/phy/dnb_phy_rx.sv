@@ -1,0 +1,221 @@
+// dnb_phy_rx: logical PHY receive (logical PHY section, receive): deskew FIFOs, pattern compare
+// on link lanes, unmap, descramble, destripe and rx_valid.
+//
+// Datapath: with the identity lane map the deskew FIFO heads (combinational from the FIFO
+//   arrays) go in one stage through the XOR with the lane's descrambler keystream (a register)
+//   and the constant destripe byte map (2:1 per byte for the width) into the chunk register
+//   rx_data_o; otherwise through the staged unmap network of dnb_phy_lane_map first (advanced
+//   every cycle, with the data flag alongside).
+// A word is a data word when the deskew FIFOs are aligned, a lock-step read happens, every
+//   module's valid lane carries a data word (majority of ones), data_mode_i is set and the lane
+//   map is settled. Each data word advances every descrambler. At full width each data word is
+//   one chunk; at half width the first word fills the chunk's low half and the second its high
+//   half and raises rx_valid_o. lfsr_reset_i reseeds the descramblers and the half-width phase.
+// Handshake: rx_valid_o for one cycle per chunk, no backpressure.
+// Latency: a word written into the deskew FIFO in cycle t (zero skew) is read in t+1 and its
+//   chunk is on rx_data_o with rx_valid_o in t+2 (identity map; one cycle more per registered
+//   network stage otherwise).
+// Reset: synchronous for control (rx_valid_o, phase, descramblers); rx_data_o is not reset.
+module dnb_phy_rx #(
+    parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned           M       = CFG.NUM_MODULES,
+    localparam int unsigned           L       = CFG.LANES,
+    localparam int unsigned           PL      = dnb_cfg_pkg::phy_lanes(CFG),
+    localparam int unsigned           W       = CFG.LANE_WORD_BITS,
+    localparam int unsigned           RdiBits = 8 * dnb_cfg_pkg::rdi_bytes(CFG)
+) (
+    // Clock and reset
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // Front end receive
+    input  logic              [      M-1:0]                fe_rx_word_valid_i,
+    input  logic              [      M-1:0][PL-1:0][W-1:0] fe_rx_lane_i,
+    input  logic              [      M-1:0][ W-1:0]        fe_rx_vld_lane_i,
+    // RDI receive (adapter)
+    output logic                                           rx_valid_o,
+    output logic              [RdiBits-1:0]                rx_data_o,
+    // Control (LTSM and registers)
+    input  logic                                           data_mode_i,
+    input  dnb_pkg::phy_pat_e                              rx_pat_i,
+    input  logic                                           cmp_start_i,
+    input  logic                                           deskew_start_i,
+    input  logic              [      M-1:0][PL-1:0]        fail_mask_i,
+    input  logic                                           half_width_i,
+    input  logic                                           lfsr_reset_i,
+    input  logic              [        7:0]                err_max_i,
+    input  logic              [        7:0]                lane_sel_i,
+    // Results (LTSM and registers)
+    output logic              [       15:0]                cmp_words_o,
+    output logic              [      M-1:0][PL-1:0]        cmp_err_mask_o,
+    output logic              [      M-1:0]                vld_ok_o,
+    output logic              [      M-1:0]                rev_detect_o,
+    output logic              [      M-1:0][PL-1:0]        rev_err_mask_o,
+    output logic                                           deskew_done_o,
+    output logic                                           deskew_fail_o,
+    output logic              [       15:0]                lane_err_o
+);
+
+  localparam int unsigned HL = L / 2;
+  localparam int unsigned WB = W / 8;
+  localparam int unsigned RdiBytes = RdiBits / 8;
+  localparam int unsigned HalfBytes = RdiBytes / 2;
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  if (RdiBytes != M * L * WB) begin : g_chk_rdi
+    $error("dnb_phy_rx: RDI_BYTES must equal NUM_MODULES*LANES*LANE_WORD_BYTES");
+  end
+
+  // Deskew FIFOs -------------------------------------------------------------------------------
+  logic [M-1:0][PL-1:0][W-1:0] head_lane;
+  logic [M-1:0][ W-1:0]        head_vld;
+  logic [M-1:0]                head_data;
+  logic [M-1:0]                rd;
+  logic                        aligned;
+
+  dnb_phy_deskew #(
+      .CFG(CFG)
+  ) u_deskew (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rx_word_valid_i(fe_rx_word_valid_i),
+      .rx_lane_i      (fe_rx_lane_i),
+      .rx_vld_lane_i  (fe_rx_vld_lane_i),
+      .deskew_start_i (deskew_start_i),
+      .fail_mask_i    (fail_mask_i),
+      .head_lane_o    (head_lane),
+      .head_vld_o     (head_vld),
+      .head_data_o    (head_data),
+      .rd_o           (rd),
+      .aligned_o      (aligned),
+      .deskew_done_o  (deskew_done_o),
+      .deskew_fail_o  (deskew_fail_o)
+  );
+
+  // Pattern compare on link lanes ------------------------------------------------------------
+  dnb_phy_pattern_chk #(
+      .CFG(CFG)
+  ) u_pattern_chk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rd_i          (rd),
+      .lane_i        (head_lane),
+      .vld_i         (head_vld),
+      .data_i        (head_data),
+      .rx_pat_i      (rx_pat_i),
+      .cmp_start_i   (cmp_start_i),
+      .err_max_i     (err_max_i),
+      .lane_sel_i    (lane_sel_i),
+      .cmp_words_o   (cmp_words_o),
+      .cmp_err_mask_o(cmp_err_mask_o),
+      .vld_ok_o      (vld_ok_o),
+      .rev_detect_o  (rev_detect_o),
+      .rev_err_mask_o(rev_err_mask_o),
+      .lane_err_o    (lane_err_o)
+  );
+
+  // Unmap ------------------------------------------------------------------------------------
+  // Identity map: logical lane i is link lane i; otherwise the staged network, advanced every
+  // cycle so that its words keep their spacing, with the data flag travelling alongside.
+  logic                       map_busy;
+  logic                       map_ident;
+  logic                       use_net;
+  logic [M-1:0][L-1:0][W-1:0] net_word;
+  logic                       net_flag;
+  logic [M-1:0][L-1:0][W-1:0] unmap_word;
+  logic [M-1:0][L-1:0][W-1:0] ks_word;
+  logic [M-1:0][L-1:0][W-1:0] plain_word;
+  logic                       data_word;
+  logic                       head_word;
+
+  dnb_phy_lane_map #(
+      .CFG    (CFG),
+      .FORWARD(1'b1)
+  ) u_lane_map (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fail_mask_i (fail_mask_i),
+      .half_width_i(half_width_i),
+      .busy_o      (map_busy),
+      .identity_o  (map_ident),
+      .en_i        (use_net),
+      .flush_i     (!data_mode_i || map_busy),
+      .in_word_i   (head_lane),
+      .in_flag_i   (head_word),
+      .out_word_o  (net_word),
+      .out_flag_o  (net_flag)
+  );
+
+  assign use_net   = !map_ident;
+  assign head_word = aligned && rd[0] && (&head_data) && data_mode_i && !map_busy;
+  assign data_word = use_net ? net_flag : head_word;
+
+  for (genvar m = 0; m < M; m++) begin : g_unmap_m
+    for (genvar i = 0; i < L; i++) begin : g_unmap_i
+      assign unmap_word[m][i] = use_net ? net_word[m][i] : head_lane[m][i];
+
+      // Descrambler of logical lane m*LANES + i: advanced once per data word received.
+      dnb_phy_scrambler #(
+          .WORD_BITS (W),
+          .LANE_INDEX(m * L + i)
+      ) u_scr (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .load_i     (lfsr_reset_i),
+          .advance_i  (data_word),
+          .keystream_o(ks_word[m][i])
+      );
+
+      assign plain_word[m][i] = unmap_word[m][i] ^ ks_word[m][i];
+    end
+  end
+
+  // Destripe into the chunk register -----------------------------------------------------------
+  logic               half_q;
+  logic               rx_valid_q;
+  logic [RdiBits-1:0] rx_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || lfsr_reset_i || !half_width_i) begin
+      half_q <= 1'b0;
+    end else if (data_word) begin
+      half_q <= !half_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rx_valid_q <= 1'b0;
+    end else begin
+      rx_valid_q <= data_word && (!half_width_i || half_q);
+    end
+  end
+
+  // Byte b: full width from module b mod M, lane (b div M) mod LANES, word byte b div (M*LANES);
+  // at half width byte b of either chunk half from lane (b' div M) mod LANES/2, word byte
+  // b' div (M*LANES/2), with b' = b mod RDI_BYTES/2.
+  for (genvar b = 0; b < RdiBytes; b++) begin : g_dstr
+    localparam int unsigned FM = b % M;
+    localparam int unsigned FL = (b / M) % L;
+    localparam int unsigned FK = b / (M * L);
+    localparam int unsigned HB = b % HalfBytes;
+    localparam int unsigned HM = HB % M;
+    localparam int unsigned HLn = (HB / M) % HL;
+    localparam int unsigned HK = HB / (M * HL);
+    localparam bit InHigh = (b >= HalfBytes);
+    logic load;
+
+    assign load = data_word && (!half_width_i || (half_q == InHigh));
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        rx_data_q[8*b+:8] <= half_width_i ? plain_word[HM][HLn][8*HK+:8]
+                                          : plain_word[FM][FL][8*FK+:8];
+      end
+    end
+  end
+
+  assign rx_valid_o = rx_valid_q;
+  assign rx_data_o  = rx_data_q;
+
+endmodule

@@ -1,0 +1,294 @@
+// dnb_phy_tx: logical PHY transmit (logical PHY section, transmit): cadence, RDI chunk accept,
+// striping, per-logical-lane scrambling, lane map, reversal, training patterns, output register.
+//
+// Cadence: a 2-bit counter gives a word slot every cycle at MAX_RATE, every 2nd cycle one rate
+//   lower, every 4th two lower; a slot loads the output register, and fe_tx_word_valid_o is
+//   high in the next cycle, while the new words are on the lanes.
+// Handshake: tx_ready_o in a slot of TXM_DATA once the lane map is settled; at half width every
+//   second word (the low half goes out in the first slot while tx_valid_i is held, the high half
+//   in the next, which is the handshake). tx_valid_i and tx_data_i hold until tx_ready_o.
+// Datapath: stripe (constant byte maps, 2:1 byte mux at half width), XOR with the lane's
+//   keystream (a register); with the identity lane map straight to the output stage, else
+//   through the staged network of dnb_phy_lane_map (advanced per slot). The output stage picks
+//   data, pattern or zero, applies reversal (2:1, registered select) and registers the lanes.
+// Latency: a chunk accepted in slot t is on fe_tx_lane_o in the next cycle with the identity
+//   map, one slot later per registered network stage otherwise.
+// Reset: synchronous for control (cadence, half-width phase, flags, valid and track lanes,
+//   tx_en); data-lane output and network registers are loaded per slot and not reset.
+module dnb_phy_tx #(
+    parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned           M       = CFG.NUM_MODULES,
+    localparam int unsigned           L       = CFG.LANES,
+    localparam int unsigned           PL      = dnb_cfg_pkg::phy_lanes(CFG),
+    localparam int unsigned           W       = CFG.LANE_WORD_BITS,
+    localparam int unsigned           RdiBits = 8 * dnb_cfg_pkg::rdi_bytes(CFG)
+) (
+    // Clock and reset
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // RDI transmit (adapter)
+    input  logic                                               tx_valid_i,
+    output logic                                               tx_ready_o,
+    input  logic                  [RdiBits-1:0]                tx_data_i,
+    // Control (LTSM, levels except lfsr_reset_i)
+    input  dnb_pkg::phy_tx_mode_e                              tx_mode_i,
+    input  dnb_pkg::phy_pat_e                                  tx_pat_i,
+    input  logic                  [      M-1:0]                reverse_i,
+    input  logic                  [      M-1:0][PL-1:0]        fail_mask_i,
+    input  logic                                               half_width_i,
+    input  logic                  [        1:0]                rate_i,
+    input  logic                                               lfsr_reset_i,
+    // Front end transmit
+    output logic                                               fe_tx_word_valid_o,
+    output logic                  [      M-1:0][PL-1:0][W-1:0] fe_tx_lane_o,
+    output logic                  [      M-1:0][ W-1:0]        fe_tx_vld_lane_o,
+    output logic                  [      M-1:0][ W-1:0]        fe_tx_trk_lane_o,
+    output logic                  [      M-1:0]                fe_tx_en_o
+);
+  import dnb_pkg::*;
+
+  localparam int unsigned HL = L / 2;
+  localparam int unsigned WB = W / 8;
+  localparam int unsigned RdiBytes = RdiBits / 8;
+  localparam int unsigned HalfBytes = RdiBytes / 2;
+  localparam logic [1:0] MaxRate = 2'(CFG.MAX_RATE);
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  if (W % 8 != 0) begin : g_chk_w
+    $error("dnb_phy_tx: LANE_WORD_BITS must be a multiple of 8");
+  end
+  if (RdiBytes != M * L * WB) begin : g_chk_rdi
+    $error("dnb_phy_tx: RDI_BYTES must equal NUM_MODULES*LANES*LANE_WORD_BYTES");
+  end
+
+  // Cadence ------------------------------------------------------------------------------------
+  logic [1:0] cad_q;
+  logic [1:0] cad_next;
+  logic [1:0] cad_mask;
+  logic       slot_q;
+  logic       slot;
+
+  // Slots every 2^(MAX_RATE - rate) cycles; a rate above MAX_RATE counts as MAX_RATE.
+  always_comb begin
+    cad_mask = 2'b00;
+    if (rate_i < MaxRate) begin
+      cad_mask = ((MaxRate - rate_i) == 2'd1) ? 2'b01 : 2'b11;
+    end
+  end
+
+  assign cad_next = cad_q + 1'b1;
+
+  // The slot flag is registered (decided from the next count), because it enables every lane
+  // register of the output stage and the network.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cad_q  <= '0;
+      slot_q <= 1'b1;
+    end else begin
+      cad_q  <= cad_next;
+      slot_q <= ((cad_next & cad_mask) == 2'b00);
+    end
+  end
+
+  assign slot = slot_q;
+
+  // Chunk accept and half-width phase ----------------------------------------------------------
+  logic data_mode;
+  logic pat_mode;
+  logic map_busy;
+  logic half_pend_q;
+  logic send_word;
+  logic upper;
+
+  assign data_mode = (tx_mode_i == TXM_DATA);
+  assign pat_mode  = (tx_mode_i == TXM_PATTERN);
+
+  // half_pend_q: the low half of the chunk on tx_data_i has been sent; the next slot sends the
+  // high half and takes the chunk. Leaving data mode or full width drops a half-sent chunk; the
+  // receiver's half-width phase is realigned by lfsr_reset_i on entry to LINKINIT.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !data_mode || !half_width_i) begin
+      half_pend_q <= 1'b0;
+    end else if (slot && !map_busy) begin
+      half_pend_q <= !half_pend_q && tx_valid_i;
+    end
+  end
+
+  assign tx_ready_o = slot && data_mode && !map_busy && (!half_width_i || half_pend_q);
+  assign send_word  = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
+  assign upper      = half_width_i && half_pend_q;
+
+  // Striping: byte b goes to module b mod M, logical lane (b div M) mod Lw, word byte
+  // b div (M*Lw), with Lw = LANES (full width) or LANES/2 (each chunk half at half width).
+  logic [M-1:0][L-1:0][W-1:0] stripe_word;
+  logic [M-1:0][L-1:0][W-1:0] ks_word;
+  logic [M-1:0][L-1:0][W-1:0] scr_word;
+
+  for (genvar m = 0; m < M; m++) begin : g_str_m
+    for (genvar l = 0; l < L; l++) begin : g_str_l
+      for (genvar k = 0; k < WB; k++) begin : g_str_b
+        localparam int unsigned FullByte = k * M * L + l * M + m;
+        if (l < HL) begin : g_lo
+          localparam int unsigned HalfByte = k * M * HL + l * M + m;
+          always_comb begin
+            if (!half_width_i) begin
+              stripe_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
+            end else if (upper) begin
+              stripe_word[m][l][8*k+:8] = tx_data_i[8*(HalfByte+HalfBytes)+:8];
+            end else begin
+              stripe_word[m][l][8*k+:8] = tx_data_i[8*HalfByte+:8];
+            end
+          end
+        end else begin : g_hi
+          // Unused at half width: the lane map drops logical lanes from LANES/2 up.
+          assign stripe_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
+        end
+      end
+
+      // Data scrambler of logical lane m*LANES + l: advanced once per data word sent.
+      dnb_phy_scrambler #(
+          .WORD_BITS (W),
+          .LANE_INDEX(m * L + l)
+      ) u_scr (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .load_i     (lfsr_reset_i),
+          .advance_i  (send_word),
+          .keystream_o(ks_word[m][l])
+      );
+
+      assign scr_word[m][l] = stripe_word[m][l] ^ ks_word[m][l];
+    end
+  end
+
+  // Lane map ---------------------------------------------------------------------------------
+  // Identity map: logical lane k is link lane k below Lact, and the other link lanes carry
+  // zero words (at half width the upper logical lanes hold keystream only).
+  logic [M-1:0][PL-1:0][W-1:0] byp_word;
+  logic [M-1:0][PL-1:0][W-1:0] net_word;
+  logic                        net_flag;
+  logic                        map_ident;
+  logic                        use_net;
+  logic [M-1:0][PL-1:0][W-1:0] link_word;
+  logic                        link_flag;
+
+  for (genvar m = 0; m < M; m++) begin : g_byp_m
+    for (genvar k = 0; k < PL; k++) begin : g_byp_k
+      if (k < HL) begin : g_low
+        assign byp_word[m][k] = scr_word[m][k];
+      end else if (k < L) begin : g_high
+        assign byp_word[m][k] = half_width_i ? '0 : scr_word[m][k];
+      end else begin : g_spare
+        assign byp_word[m][k] = '0;
+      end
+    end
+  end
+
+  dnb_phy_lane_map #(
+      .CFG    (CFG),
+      .FORWARD(1'b0)
+  ) u_lane_map (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fail_mask_i (fail_mask_i),
+      .half_width_i(half_width_i),
+      .busy_o      (map_busy),
+      .identity_o  (map_ident),
+      .en_i        (slot && use_net),
+      .flush_i     (!data_mode),
+      .in_word_i   (scr_word),
+      .in_flag_i   (send_word),
+      .out_word_o  (net_word),
+      .out_flag_o  (net_flag)
+  );
+
+  assign use_net   = !map_ident;
+  assign link_word = use_net ? net_word : byp_word;
+  assign link_flag = use_net ? net_flag : send_word;
+
+  // Training patterns ----------------------------------------------------------------------
+  logic [M-1:0][PL-1:0][W-1:0] pat_lane;
+  logic [M-1:0][ W-1:0]        pat_vld;
+  logic [M-1:0][ W-1:0]        pat_trk;
+
+  dnb_phy_pattern_gen #(
+      .CFG(CFG)
+  ) u_pattern_gen (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .tx_mode_i(tx_mode_i),
+      .tx_pat_i (tx_pat_i),
+      .word_i   (slot),
+      .lane_o   (pat_lane),
+      .vld_o    (pat_vld),
+      .trk_o    (pat_trk)
+  );
+
+  // Mode select, reversal and output register --------------------------------------------------
+  logic [M-1:0][PL-1:0][W-1:0] mode_word;
+  logic [M-1:0][PL-1:0][W-1:0] phys_word;
+  logic [M-1:0][ W-1:0]        vld_word;
+  logic [M-1:0][PL-1:0][W-1:0] lane_q;
+  logic [M-1:0][ W-1:0]        vld_q;
+  logic [M-1:0][ W-1:0]        trk_q;
+  logic [M-1:0]                en_q;
+  logic                        word_valid_q;
+
+  for (genvar m = 0; m < M; m++) begin : g_out_m
+    for (genvar k = 0; k < PL; k++) begin : g_out_k
+      always_comb begin
+        if (data_mode) begin
+          mode_word[m][k] = link_flag ? link_word[m][k] : '0;
+        end else if (pat_mode) begin
+          mode_word[m][k] = pat_lane[m][k];
+        end else begin
+          mode_word[m][k] = '0;
+        end
+      end
+      // Reversal is applied last: link lane PL-1-k is driven on physical lane k.
+      assign phys_word[m][k] = reverse_i[m] ? mode_word[m][PL-1-k] : mode_word[m][k];
+    end
+
+    always_comb begin
+      if (data_mode) begin
+        vld_word[m] = link_flag ? '1 : '0;
+      end else begin
+        vld_word[m] = pat_vld[m];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot) begin
+      lane_q <= phys_word;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      vld_q <= '0;
+      trk_q <= '0;
+    end else if (slot) begin
+      vld_q <= vld_word;
+      trk_q <= pat_trk;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      en_q         <= '0;
+      word_valid_q <= 1'b0;
+    end else begin
+      en_q         <= {M{tx_mode_i != TXM_OFF}};
+      word_valid_q <= slot;
+    end
+  end
+
+  assign fe_tx_word_valid_o = word_valid_q;
+  assign fe_tx_lane_o       = lane_q;
+  assign fe_tx_vld_lane_o   = vld_q;
+  assign fe_tx_trk_lane_o   = trk_q;
+  assign fe_tx_en_o         = en_q;
+
+endmodule

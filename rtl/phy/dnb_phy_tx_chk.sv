@@ -1,0 +1,76 @@
+// dnb_phy_tx_chk: assertions for dnb_phy_tx, bound from dnb_phy_bind.
+//
+// Checks: the RDI transmit contract of the connected adapter (tx_valid_i held with stable
+//   tx_data_i until tx_ready_o, in data mode); tx_ready_o only in a word slot of TXM_DATA with
+//   the lane map settled, and at half width only with the low half already sent; a half-sent
+//   chunk is still offered at the next slot; fe_tx_word_valid_o is the slot of the previous
+//   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones or
+//   all zeros, the same on every module.
+// Latency and handshakes: none; input-only module.
+module dnb_phy_tx_chk #(
+    parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned           M       = CFG.NUM_MODULES,
+    localparam int unsigned           W       = CFG.LANE_WORD_BITS,
+    localparam int unsigned           RdiBits = 8 * dnb_cfg_pkg::rdi_bytes(CFG)
+) (
+    // Clock and reset of the checked module
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    // RDI transmit
+    input logic                      tx_valid_i,
+    input logic                      tx_ready_o,
+    input logic [RdiBits-1:0]        tx_data_i,
+    // Control and internal state
+    input logic                      half_width_i,
+    input logic                      data_mode,
+    input logic                      slot,
+    input logic                      map_busy,
+    input logic                      half_pend_q,
+    // Front end
+    input logic                      fe_tx_word_valid_o,
+    input logic [      M-1:0][W-1:0] fe_tx_vld_lane_o
+);
+
+  logic framing_ok;
+
+  always_comb begin
+    framing_ok = 1'b1;
+    for (int unsigned m = 0; m < M; m++) begin
+      if (fe_tx_vld_lane_o[m] != fe_tx_vld_lane_o[0]) framing_ok = 1'b0;
+    end
+    if ((fe_tx_vld_lane_o[0] != '0) && (fe_tx_vld_lane_o[0] != '1)) framing_ok = 1'b0;
+  end
+
+  a_rdi_tx_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_mode && tx_valid_i && !tx_ready_o |=> !data_mode || (tx_valid_i && $stable(
+      tx_data_i
+  )))
+  else $error("dnb_phy_tx: tx_valid_i dropped or tx_data_i changed before tx_ready_o");
+
+  a_ready_in_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_ready_o |-> slot && data_mode && !map_busy)
+  else $error("dnb_phy_tx: tx_ready_o outside a data-mode word slot");
+
+  a_ready_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_ready_o && half_width_i |-> half_pend_q)
+  else $error("dnb_phy_tx: half-width chunk taken before its low half was sent");
+
+  a_half_pending_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    half_pend_q && slot && data_mode && half_width_i |-> tx_valid_i)
+  else $error("dnb_phy_tx: half-sent chunk withdrawn by the adapter");
+
+  a_word_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_tx_word_valid_o == $past(
+      slot && rst_ni
+  ))
+  else $error("dnb_phy_tx: fe_tx_word_valid_o is not the previous slot");
+
+  a_valid_framing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot && data_mode |=> framing_ok)
+  else $error("dnb_phy_tx: data-mode valid lane neither all ones nor all zeros on every module");
+
+endmodule
