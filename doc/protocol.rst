@@ -23,17 +23,31 @@ partner's subordinate decides EXOKAY.
 ID remap and tracker
 --------------------
 
-``dnb_prot_tracker`` (``aclk``) remaps subordinate-port IDs to tags of ``TAG_BITS`` bits with two
-tables (writes and reads) of ``OUTSTANDING`` entries. An entry is ``{valid, original ID,
-outstanding count}``; requests with the same original ID share one entry and so one tag, and the
-tag is the AXI ID the partner's manager port uses. Because the partner's SoC keeps same-ID order,
-responses for one tag come back in request order, so same-ID order holds on the subordinate port
-without a reorder buffer; responses of different IDs come back in whatever order the partner's
-SoC returns them (AXI4 allows it). Lookup is a parallel compare of the registered table (one
-cycle); a request waits (``AWREADY``/``ARREADY`` low) when its ID has no entry and none is free,
-or when ``OUTSTANDING`` requests of its direction are in flight. For reads the tracker also keeps
-each outstanding read's beat count in a per-tag list (entries linked in issue order, one free
-list), so the RX bridge knows which beat is the last and how many beats a read still owes.
+``dnb_prot_tracker`` (``aclk``) remaps subordinate-port IDs to tags of ``TAG_BITS`` bits, writes
+and reads apart. Per direction it keeps an ID map indexed by the original AXI ID (``2^AXI_ID_BITS``
+entries of ``{valid, tag}``), per tag ``{original ID, outstanding count}``, and a free list of
+tags (a circular buffer that reset fills with every tag). A request whose ID is mapped takes
+that tag, so requests with the same original ID share one tag, and the tag is the AXI ID the
+partner's manager port uses; a request whose ID is not mapped takes the free list's head tag and
+maps its ID. A tag whose count returns to zero is unmapped and pushed back on the free list.
+Because the partner's SoC keeps same-ID order, responses for one tag come back in request order,
+so same-ID order holds on the subordinate port without a reorder buffer; responses of different
+IDs come back in whatever order the partner's SoC returns them (AXI4 allows it). Every access is
+indexed by an ID, a tag or a list head; no lookup compares or searches the table. A request waits
+(``AWREADY``/``ARREADY`` low) only when ``OUTSTANDING`` requests of its direction are in flight
+(then a tag is free whenever its ID is not mapped). For reads the tracker also keeps each
+outstanding read's beat count in a record linked into a per-tag list in issue order (head, tail
+and the beats the head read still owes per tag, one free list of records), so the RX bridge
+knows the original ID, which beat is the last and how many beats a read still owes.
+
+The tracker is instantiated beside the two bridges (``dnb_d2d_top`` holds ``dnb_prot_tracker``,
+``dnb_prot_tx`` and ``dnb_prot_rx``, joined by one ``dnb_trk_if`` with its ``tracker``,
+``tx_bridge`` and ``rx_bridge`` modports). Drain order (link loss): a scan index steps over the
+read tags and then the write tags, one tag per cycle while the indexed tag has nothing
+outstanding, and stays on a tag while it has; the drain port offers that tag's oldest request
+(a read with its remaining beats, or one write). The scan wraps, so a request allocated behind
+it (a new request while the link is down) is offered on a later pass; a full pass takes at most
+``2 x OUTSTANDING`` cycles plus the requests drained.
 
 Interface ``dnb_trk_if`` (``rtl/if``): allocation from the TX bridge, completion from the RX
 bridge, and the link-loss drain.
@@ -79,7 +93,10 @@ AXI side (``aclk``):
 
 * Request class: ``AW`` headers give manager-port AW with ``AWID`` = tag; the following W beats
   (strobes from ``WS`` items, else all ones; ``WLAST`` from the burst length) go out on W in AW
-  order; ``AR`` headers give AR.
+  order; ``AR`` headers give AR. AW requests wait in a queue of ``OUTSTANDING`` entries, so the
+  W beats of a burst are reached even when the local subordinate waits for ``WVALID`` before it
+  raises ``AWREADY`` (AXI4 allows it) while every outstanding AW precedes them in the class
+  stream. A W beat goes out as soon as its AW is in that queue.
 * Response class: ``B`` gives a subordinate-port B with the tag's original ID (tracker
   completion); ``R`` headers and their beats give R beats with ``RLAST`` from the tracker's beat
   count.
@@ -94,13 +111,87 @@ When ``link_up`` falls (it crosses to ``aclk`` through ``dnb_tech_sync``):
 * Subordinate port: every outstanding request gets exactly one response: each outstanding write
   one B with ``SLVERR``, each outstanding read its remaining beats with ``SLVERR`` and ``RLAST``
   on its last, per ID in request order. W beats still owed for accepted AWs are accepted and
-  discarded (``WREADY`` high) so the SoC never hangs, and their B comes after the last W beat.
-  New requests while the link is down get ``SLVERR`` the same way without leaving the die.
-  One ``ERR_AXI_LINKLOSS`` event is logged.
+  discarded (``WREADY`` high) so the SoC never hangs, and their B comes after the last W beat
+  (a write is drained only while every write the tracker holds has all its W beats; AWs not
+  yet allocated do not count, since their W beats may wait behind a full write-data buffer
+  until the drain frees a tag). New requests while the link is
+  down get ``SLVERR`` the same way without leaving the die. Once the link is back, new requests
+  wait (``hold``) until the drain has answered everything. One ``ERR_AXI_LINKLOSS`` event is
+  logged per drain period, at its first ``SLVERR`` answer.
 * Manager port: bursts in flight are completed on the local SoC: owed W beats are sent with
-  ``WSTRB`` zero, and the B and R responses are accepted and discarded.
-* Receive pools and FIFOs are flushed; credit counters return to ``CREDIT_SLOTS`` when the link
-  comes back.
+  ``WSTRB`` zero, and the B and R responses are accepted and discarded. The TX bridge counts,
+  per tag, the manager-port requests whose responses are owed (AW or AR accepted by the RX
+  bridge, reported on its ``mgr_aw``/``mgr_ar`` outputs, minus B or the R message with the last
+  beat); while the link is down these counts are copied into per-tag stale counts, and a
+  response is discarded while the link is down or while its tag has a stale request left.
+  Because responses of one tag keep their order, the first responses of a tag after a link loss
+  are exactly its stale ones, so no response to a request from before the loss reaches the
+  partner, even when the local SoC returns it after the link is back.
+* Receive pools and FIFOs are flushed (a pool's two-item output stage still drains into its
+  FIFO, whose AXI side drops everything while it sees the link down); credit counters return to
+  ``CREDIT_SLOTS`` and freed-slot counts to zero. The link must stay down for more than the
+  FIFOs' crossing time (about 10 cycles), which every path through LINKERROR or RESET does.
+
+Bridge ports
+------------
+
+Both bridges take one parameter ``CFG``. Resets are the synchronized ``dnb_reset_sync`` outputs
+of their domains, asserted together.
+
+``dnb_prot_tx``:
+
+==================  =========  =========================================================
+Port                Clock      Meaning
+==================  =========  =========================================================
+``clk_a_i``,        aclk       AXI clock and reset
+``rst_a_ni``
+``clk_l_i``,        lclk       link clock and reset
+``rst_l_ni``
+``s_axi``           aclk       ``dnb_axi_if.sub_req``: AW, W, AR of the subordinate port
+``m_axi``           aclk       ``dnb_axi_if.mgr_rsp``: B, R of the manager port
+``s_axis``          aclk       ``dnb_axis_if.dst``: stream input
+``fdi``             lclk       ``dnb_fdi_if.tx_bridge``: FDI transmit, ``cred_partner``,
+                               ``link_up``
+``trk``             aclk       ``dnb_trk_if.tx_bridge``: tag allocation
+``live_i``,         aclk       from ``dnb_prot_rx``: requests go to the link; hold new
+``hold_i``                     requests
+``w_open_o``        aclk       to ``dnb_prot_rx``: tracked writes still owe W beats
+``mgr_aw_i``,       aclk       from ``dnb_prot_rx``: manager-port AW accepted (pulse) and
+``mgr_aw_tag_i``               its tag (``TAG_BITS``)
+``mgr_ar_i``,       aclk       from ``dnb_prot_rx``: manager-port AR accepted and its tag
+``mgr_ar_tag_i``
+``err_o``           lclk       error events, ``NUM_ERR`` bits (``ERR_PROTO``: TKEEP)
+==================  =========  =========================================================
+
+``dnb_prot_rx``:
+
+======================  =========  =====================================================
+Port                    Clock      Meaning
+======================  =========  =====================================================
+``clk_a_i``,            aclk       AXI clock and reset
+``rst_a_ni``
+``clk_l_i``,            lclk       link clock and reset
+``rst_l_ni``
+``s_axi``               aclk       ``dnb_axi_if.sub_rsp``: B, R of the subordinate port
+``m_axi``               aclk       ``dnb_axi_if.mgr_req``: AW, W, AR of the manager port
+``m_axis``              aclk       ``dnb_axis_if.src``: stream output
+``fdi``                 lclk       ``dnb_fdi_if.rx_bridge``: FDI receive,
+                                   ``cred_released``, ``link_up``
+``trk``                 aclk       ``dnb_trk_if.rx_bridge``: completion and drain
+``w_open_i``            aclk       from ``dnb_prot_tx``
+``live_o``, ``hold_o``  aclk       to ``dnb_prot_tx``
+``mgr_aw_o``,           aclk       to ``dnb_prot_tx``: manager-port AW and AR accepted, with
+``mgr_aw_tag_o``,                  their tags
+``mgr_ar_o``,
+``mgr_ar_tag_o``
+``wr_outstanding_o``,   lclk       outstanding writes and reads of the subordinate port, 8
+``rd_outstanding_o``               bits each, for ``dnb_csr_if.prot`` (through
+                                   ``dnb_handshake_sync``, a few cycles old)
+``err_o``               lclk       error events, ``NUM_ERR`` bits (``ERR_PROTO``,
+                                   ``ERR_AXI_LINKLOSS``)
+======================  =========  =====================================================
+
+``dnb_prot_tracker``: ``clk_i``, ``rst_ni`` (aclk) and ``trk`` (``dnb_trk_if.tracker``).
 
 Ordering rules
 --------------

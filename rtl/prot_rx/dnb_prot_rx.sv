@@ -1,0 +1,255 @@
+// dnb_prot_rx: protocol RX bridge. Received slots of the three FDI classes become the
+// partner's requests on the local AXI4 manager port (REQ), responses on the local AXI4
+// subordinate port (RSP) and AXI4-Stream output beats (STREAM); freed slots are counted back.
+//
+// Structure: per class a dnb_prot_rx_pool in lclk (receive buffer of CREDIT_SLOTS slots,
+//   cred_released) and a dnb_async_fifo of 16 items to aclk; then dnb_prot_rx_req (REQ),
+//   dnb_prot_rx_rsp (RSP, tracker completion and the link-loss drain) and dnb_prot_rx_stream
+//   (STREAM) in aclk. fdi.link_up crosses to aclk through dnb_tech_sync; live_o and hold_o
+//   tell the TX bridge whether requests go to the link; w_open_i is the TX bridge's "writes held
+//   by the tracker still owe W beats".
+// Latency: rx_slot to AXI valid about 7 to 8 link cycles (pool input register and bank write,
+//   bank read, asynchronous FIFO of 3 to 4 cycles, output register).
+// Throughput: one item per class per cycle (one beat per cycle on W, R and stream out).
+// Handshakes: no backpressure on fdi.rx_*: credits bound each pool; valid/ready on AXI.
+// Outstanding counts and error events reach lclk through dnb_handshake_sync and
+//   dnb_pulse_sync (err_o: one-cycle pulses, bit = dnb_pkg::err_code_e; an event while the
+//   previous one of its code is crossing is merged with it).
+// Clocks: clk_a_i/rst_a_ni (aclk), clk_l_i/rst_l_ni (lclk), resets already synchronized to
+//   their clocks and asserted together.
+module dnb_prot_rx #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // AXI clock and reset
+    input  logic                                                 clk_a_i,
+    input  logic                                                 rst_a_ni,
+    // Link clock and reset
+    input  logic                                                 clk_l_i,
+    input  logic                                                 rst_l_ni,
+    // AXI4 subordinate port: responses to the local SoC's requests
+           dnb_axi_if.sub_rsp                                    s_axi,
+    // AXI4 manager port: the partner's requests replayed on the local SoC
+           dnb_axi_if.mgr_req                                    m_axi,
+    // AXI4-Stream output
+           dnb_axis_if.src                                       m_axis,
+    // FDI receive side, credit release and link state
+           dnb_fdi_if.rx_bridge                                  fdi,
+    // Tracker completion and link-loss drain
+           dnb_trk_if.rx_bridge                                  trk,
+    // From the TX bridge (aclk): writes held by the tracker still owe W beats
+    input  logic                                                 w_open_i,
+    // To the TX bridge (aclk): requests go to the link; hold new requests
+    output logic                                                 live_o,
+    output logic                                                 hold_o,
+    // To the TX bridge (aclk): manager-port AW and AR accepted, with their tags
+    output logic                                                 mgr_aw_o,
+    output logic                [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_o,
+    output logic                                                 mgr_ar_o,
+    output logic                [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_o,
+    // Outstanding writes and reads of the subordinate port (lclk, for the register file)
+    output logic                [                           7:0] wr_outstanding_o,
+    output logic                [                           7:0] rd_outstanding_o,
+    // Error events (lclk, one-cycle pulses, bit = dnb_pkg::err_code_e)
+    output logic                [          dnb_pkg::NUM_ERR-1:0] err_o
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned NCL = NUM_CLASSES;
+  localparam int unsigned DW = CFG.AXI_DATA_BITS;
+  localparam int unsigned ItemBits = DW + 1;
+  localparam int unsigned FifoDepth = 16;  // covers the two-way synchronizer delay at 1/cycle
+  localparam int unsigned SyncStages = 2;
+  localparam int unsigned CountBits = 16;  // outstanding writes and reads
+
+  dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  // Link state to aclk ------------------------------------------------------------------------
+  logic link_up_a;
+
+  dnb_tech_sync #(
+      .STAGES     (SyncStages),
+      .RESET_VALUE(1'b0)
+  ) u_link_sync (
+      .clk_i (clk_a_i),
+      .rst_ni(rst_a_ni),
+      .d_i   (fdi.link_up),
+      .q_o   (link_up_a)
+  );
+
+  // Receive pools (lclk) and the crossings to aclk ----------------------------------------------
+  logic [NCL-1:0]         pool_valid;
+  logic [NCL-1:0]         pool_ready;
+  logic [NCL-1:0]         pool_hdr;
+  logic [NCL-1:0][DW-1:0] pool_data;
+  logic [NCL-1:0]         item_valid;
+  logic [NCL-1:0]         item_ready;
+  logic [NCL-1:0]         item_hdr;
+  logic [NCL-1:0][DW-1:0] item_data;
+
+  for (genvar c = 0; c < NCL; c++) begin : g_class
+    dnb_prot_rx_pool #(
+        .CFG(CFG)
+    ) u_pool (
+        .clk_i          (clk_l_i),
+        .rst_ni         (rst_l_ni),
+        .link_up_i      (fdi.link_up),
+        .rx_count_i     (fdi.rx_count[c]),
+        .rx_hdr_i       (fdi.rx_hdr[c]),
+        .rx_slot_i      (fdi.rx_slot[c]),
+        .out_valid_o    (pool_valid[c]),
+        .out_ready_i    (pool_ready[c]),
+        .out_hdr_o      (pool_hdr[c]),
+        .out_data_o     (pool_data[c]),
+        .cred_released_o(fdi.cred_released[c])
+    );
+
+    dnb_async_fifo #(
+        .WIDTH      (ItemBits),
+        .DEPTH      (FifoDepth),
+        .SYNC_STAGES(SyncStages)
+    ) u_fifo (
+        .wr_clk_i  (clk_l_i),
+        .wr_rst_ni (rst_l_ni),
+        .wr_valid_i(pool_valid[c]),
+        .wr_ready_o(pool_ready[c]),
+        .wr_data_i ({pool_hdr[c], pool_data[c]}),
+        .rd_clk_i  (clk_a_i),
+        .rd_rst_ni (rst_a_ni),
+        .rd_valid_o(item_valid[c]),
+        .rd_ready_i(item_ready[c]),
+        .rd_data_o ({item_hdr[c], item_data[c]})
+    );
+  end
+
+  // Class handlers (aclk) ----------------------------------------------------------------------
+  logic err_proto_req;
+  logic err_proto_rsp;
+  logic err_proto_str;
+  logic err_linkloss;
+
+  dnb_prot_rx_req #(
+      .CFG(CFG)
+  ) u_req (
+      .clk_i       (clk_a_i),
+      .rst_ni      (rst_a_ni),
+      .link_up_i   (link_up_a),
+      .item_valid_i(item_valid[CL_REQ]),
+      .item_ready_o(item_ready[CL_REQ]),
+      .item_hdr_i  (item_hdr[CL_REQ]),
+      .item_data_i (item_data[CL_REQ]),
+      .m_axi       (m_axi),
+      .mgr_aw_o    (mgr_aw_o),
+      .mgr_aw_tag_o(mgr_aw_tag_o),
+      .mgr_ar_o    (mgr_ar_o),
+      .mgr_ar_tag_o(mgr_ar_tag_o),
+      .err_proto_o (err_proto_req)
+  );
+
+  dnb_prot_rx_rsp #(
+      .CFG(CFG)
+  ) u_rsp (
+      .clk_i         (clk_a_i),
+      .rst_ni        (rst_a_ni),
+      .link_up_i     (link_up_a),
+      .w_open_i      (w_open_i),
+      .live_o        (live_o),
+      .hold_o        (hold_o),
+      .item_valid_i  (item_valid[CL_RSP]),
+      .item_ready_o  (item_ready[CL_RSP]),
+      .item_hdr_i    (item_hdr[CL_RSP]),
+      .item_data_i   (item_data[CL_RSP]),
+      .s_axi         (s_axi),
+      .trk           (trk),
+      .err_linkloss_o(err_linkloss),
+      .err_proto_o   (err_proto_rsp)
+  );
+
+  dnb_prot_rx_stream #(
+      .CFG(CFG)
+  ) u_stream (
+      .clk_i       (clk_a_i),
+      .rst_ni      (rst_a_ni),
+      .link_up_i   (link_up_a),
+      .item_valid_i(item_valid[CL_STR]),
+      .item_ready_o(item_ready[CL_STR]),
+      .item_hdr_i  (item_hdr[CL_STR]),
+      .item_data_i (item_data[CL_STR]),
+      .m_axis      (m_axis),
+      .err_proto_o (err_proto_str)
+  );
+
+  // Outstanding counts to lclk: resampled whenever the previous value has crossed ---------------
+  logic                 cnt_src_ready;
+  logic [CountBits-1:0] cnt_src_q;  // held stable while it crosses
+  logic                 cnt_dst_valid;
+  logic [CountBits-1:0] cnt_dst;
+  logic [CountBits-1:0] cnt_q;
+
+  always_ff @(posedge clk_a_i) begin
+    if (!rst_a_ni) begin
+      cnt_src_q <= '0;
+    end else if (cnt_src_ready) begin
+      cnt_src_q <= {trk.wr_count, trk.rd_count};
+    end
+  end
+
+  dnb_handshake_sync #(
+      .WIDTH(CountBits)
+  ) u_cnt_sync (
+      .src_clk_i  (clk_a_i),
+      .src_rst_ni (rst_a_ni),
+      .src_valid_i(1'b1),
+      .src_ready_o(cnt_src_ready),
+      .src_data_i (cnt_src_q),
+      .dst_clk_i  (clk_l_i),
+      .dst_rst_ni (rst_l_ni),
+      .dst_valid_o(cnt_dst_valid),
+      .dst_ready_i(1'b1),
+      .dst_data_o (cnt_dst)
+  );
+
+  always_ff @(posedge clk_l_i) begin
+    if (!rst_l_ni) begin
+      cnt_q <= '0;
+    end else if (cnt_dst_valid) begin
+      cnt_q <= cnt_dst;
+    end
+  end
+
+  assign wr_outstanding_o = cnt_q[CountBits-1:8];
+  assign rd_outstanding_o = cnt_q[7:0];
+
+  // Error events to lclk -----------------------------------------------------------------------
+  logic proto_busy;
+  logic loss_busy;
+  logic err_proto_l;
+  logic err_loss_l;
+
+  dnb_pulse_sync u_proto_sync (
+      .src_clk_i  (clk_a_i),
+      .src_rst_ni (rst_a_ni),
+      .src_pulse_i((err_proto_req || err_proto_rsp || err_proto_str) && !proto_busy),
+      .src_busy_o (proto_busy),
+      .dst_clk_i  (clk_l_i),
+      .dst_rst_ni (rst_l_ni),
+      .dst_pulse_o(err_proto_l)
+  );
+
+  dnb_pulse_sync u_loss_sync (
+      .src_clk_i  (clk_a_i),
+      .src_rst_ni (rst_a_ni),
+      .src_pulse_i(err_linkloss && !loss_busy),
+      .src_busy_o (loss_busy),
+      .dst_clk_i  (clk_l_i),
+      .dst_rst_ni (rst_l_ni),
+      .dst_pulse_o(err_loss_l)
+  );
+
+  always_comb begin
+    err_o                   = '0;
+    err_o[ERR_PROTO]        = err_proto_l;
+    err_o[ERR_AXI_LINKLOSS] = err_loss_l;
+  end
+
+endmodule

@@ -1,0 +1,111 @@
+// dnb_prot_rx_bind: binds the protocol RX bridge's and the tracker's checkers into every
+// instance of their modules.
+//
+// Function: simulation only; not part of the synthesis file list. Internal signals are
+//   connected by their names inside the checked module.
+module dnb_prot_rx_bind;
+
+  bind dnb_prot_rx dnb_prot_rx_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_rx_chk (
+      .clk_a_i(clk_a_i),
+      .rst_a_ni(rst_a_ni),
+      .clk_l_i(clk_l_i),
+      .rst_l_ni(rst_l_ni),
+      .live_o(live_o),
+      .hold_o(hold_o),
+      .b_valid(s_axi.b_valid),
+      .b_ready(s_axi.b_ready),
+      .b_payload({s_axi.b_id, s_axi.b_resp}),
+      .r_valid(s_axi.r_valid),
+      .r_ready(s_axi.r_ready),
+      .r_payload({s_axi.r_id, s_axi.r_data, s_axi.r_resp, s_axi.r_last}),
+      .aw_valid(m_axi.aw_valid),
+      .aw_ready(m_axi.aw_ready),
+      .aw_payload({
+        m_axi.aw_id,
+        m_axi.aw_addr,
+        m_axi.aw_len,
+        m_axi.aw_size,
+        m_axi.aw_burst,
+        m_axi.aw_lock,
+        m_axi.aw_cache,
+        m_axi.aw_prot,
+        m_axi.aw_qos,
+        m_axi.aw_region
+      }),
+      .ar_valid(m_axi.ar_valid),
+      .ar_ready(m_axi.ar_ready),
+      .ar_payload({
+        m_axi.ar_id,
+        m_axi.ar_addr,
+        m_axi.ar_len,
+        m_axi.ar_size,
+        m_axi.ar_burst,
+        m_axi.ar_lock,
+        m_axi.ar_cache,
+        m_axi.ar_prot,
+        m_axi.ar_qos,
+        m_axi.ar_region
+      }),
+      .w_valid(m_axi.w_valid),
+      .w_ready(m_axi.w_ready),
+      .w_payload({m_axi.w_data, m_axi.w_strb, m_axi.w_last}),
+      .t_valid(m_axis.t_valid),
+      .t_ready(m_axis.t_ready),
+      .t_payload({m_axis.t_data, m_axis.t_keep, m_axis.t_last, m_axis.t_dest, m_axis.t_user}),
+      .rx_count(fdi.rx_count)
+  );
+
+  bind dnb_prot_rx_pool dnb_prot_rx_pool_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_rx_pool_chk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .link_up_i     (link_up_i),
+      .in_cnt_q      (in_cnt_q),
+      .occ_q         (occ_q),
+      .rd_issue      (rd_issue),
+      .need          (need),
+      .inflight_q    (inflight_q),
+      .stage_in_ready(stage_in_ready),
+      .out_valid_o   (out_valid_o),
+      .out_ready_i   (out_ready_i),
+      .out_hdr_o     (out_hdr_o),
+      .out_data_o    (out_data_o)
+  );
+
+  bind dnb_prot_tracker dnb_prot_tracker_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_tracker_chk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_alloc     (wr_alloc),
+      .wr_hit       (wr_hit),
+      .wr_tag       (wr_tag),
+      .wr_alloc_id  (trk.wr_alloc_id),
+      .wr_retire    (wr_retire),
+      .wr_retire_tag(wr_retire_tag),
+      .wr_done      (trk.wr_done),
+      .drain_wr_take(drain_wr_take),
+      .wr_map_v_q   (wr_map_v_q),
+      .wr_map_tag_q (wr_map_tag_q),
+      .wr_id_q      (wr_id_q),
+      .wr_cnt_q     (wr_cnt_q),
+      .wr_total_q   (wr_total_q),
+      .rd_alloc     (rd_alloc),
+      .rd_hit       (rd_hit),
+      .rd_tag       (rd_tag),
+      .rd_alloc_id  (trk.rd_alloc_id),
+      .rd_step      (rd_step),
+      .rd_step_tag  (rd_step_tag),
+      .rd_beat      (trk.rd_beat),
+      .drain_rd_take(drain_rd_take),
+      .rd_map_v_q   (rd_map_v_q),
+      .rd_map_tag_q (rd_map_tag_q),
+      .rd_id_q      (rd_id_q),
+      .rd_cnt_q     (rd_cnt_q),
+      .rd_total_q   (rd_total_q)
+  );
+
+endmodule

@@ -1,0 +1,273 @@
+// dnb_prot_rx_req: request class of the protocol RX bridge (AXI clock domain): the partner's
+// requests replayed on the local AXI4 manager port.
+//
+// Function: one item per cycle from the request class FIFO, in order. An AW header gives an AW
+//   (AWID = tag) and queues its burst length; an AR header gives an AR; WS headers load the
+//   strobe parts of the next beat; a data item gives a W beat with those strobes (all ones
+//   without WS) and WLAST from the burst length. AW leaves through a queue of OUTSTANDING
+//   entries (a subordinate may wait for W before AWREADY), AR and W through skid buffers. A
+//   header with an unknown message code is dropped and raises err_proto_o.
+// Link loss: while link_up_i is low the class FIFO is emptied and the items dropped; every
+//   burst whose AW was already taken (the open one and those queued when the link fell) is
+//   completed with its remaining W beats, WSTRB zero, one beat per cycle. Bursts of a later
+//   link-up queue behind them.
+// Latency: item to AW/AR/W valid 1 cycle (queue or skid buffer).
+// Handshakes: valid/ready; an item waits at the head while its channel is full.
+module dnb_prot_rx_req #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset (AXI clock domain)
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // Link state, synchronized to aclk
+    input  logic                                               link_up_i,
+    // Request class items from the link clock side
+    input  logic                                               item_valid_i,
+    output logic                                               item_ready_o,
+    input  logic                                               item_hdr_i,
+    input  logic              [         CFG.AXI_DATA_BITS-1:0] item_data_i,
+    // AXI4 manager port, requests
+           dnb_axi_if.mgr_req                                  m_axi,
+    // Manager-port requests accepted (one-cycle events with the tag), for the TX bridge's
+    // count of requests whose responses are still owed
+    output logic                                               mgr_aw_o,
+    output logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_o,
+    output logic                                               mgr_ar_o,
+    output logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_o,
+    // Header with an unknown message code (one-cycle event)
+    output logic                                               err_proto_o
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned DW = CFG.AXI_DATA_BITS;
+  localparam int unsigned SW = DW / 8;
+  localparam int unsigned ADW = CFG.AXI_ADDR_BITS;
+  localparam int unsigned TW = tag_bits(CFG);
+  localparam int unsigned NPARTS = strb_slots(CFG);
+  localparam int unsigned WS_STRB = 120;
+  localparam int unsigned AxBits = TW + ADW + 29;
+  localparam int unsigned WBits = DW + SW + 1;
+  localparam int unsigned BurstBits = $clog2(CFG.OUTSTANDING + 1);
+  localparam int unsigned BeatBits = 9;
+
+  if (NPARTS > 2) begin : g_chk_parts
+    $error("dnb_prot_rx_req: more than two WS parts per beat");
+  end
+
+  slot_ax_t ax;
+  slot_ws_t ws;
+  logic     is_aw;
+  logic     is_ar;
+  logic     is_ws;
+  logic     is_bad;
+  logic     is_w;
+
+  assign ax = slot_ax_t'(item_data_i[SLOT_BITS-1:0]);
+  assign ws = slot_ws_t'(item_data_i[SLOT_BITS-1:0]);
+  assign is_aw = item_hdr_i && (ax.msg == MSG_AW);
+  assign is_ar = item_hdr_i && (ax.msg == MSG_AR);
+  assign is_ws = item_hdr_i && (ax.msg == MSG_WS);
+  assign is_bad = item_hdr_i && !is_aw && !is_ar && !is_ws;
+  assign is_w = !item_hdr_i;
+
+  // Channel input sides.
+  logic                 aw_in_ready;
+  logic                 ar_in_ready;
+  logic                 w_in_valid;
+  logic                 w_in_ready;
+  logic [    WBits-1:0] w_in;
+  logic                 bq_in_ready;
+  logic                 bq_room;
+  logic                 bq_valid;
+  logic [          7:0] bq_len;
+  logic                 bq_pop;
+  logic [BurstBits-1:0] bq_count;
+
+  // Burst progress and the dead-burst count.
+  logic [ BeatBits-1:0] beat_q;  // beats of the head burst already sent
+  logic [BurstBits-1:0] dead_q;  // the oldest queued bursts, completed with zero strobes
+  logic                 w_last;
+  logic                 dead_mode;
+  logic                 w_from_item;
+  logic                 w_sent;
+
+  assign w_last = (beat_q == BeatBits'(bq_len));
+  assign dead_mode = (dead_q != '0);
+
+  // Item acceptance --------------------------------------------------------------------------
+  logic take_aw;
+  logic take_ar;
+  logic take_ws;
+  logic take_w;
+  logic take_bad;
+
+  // Burst queue room from its registered count: its fall-through ready depends on the W side,
+  // which depends on the queue head, so using it here would close a combinational loop.
+  assign bq_room = (bq_count != BurstBits'(CFG.OUTSTANDING));
+  assign take_aw = link_up_i && item_valid_i && is_aw && aw_in_ready && bq_room;
+  assign take_ar = link_up_i && item_valid_i && is_ar && ar_in_ready;
+  assign take_ws = link_up_i && item_valid_i && is_ws;
+  assign take_bad = link_up_i && item_valid_i && is_bad;
+  assign w_from_item = link_up_i && item_valid_i && is_w && bq_valid && !dead_mode;
+  assign take_w = w_from_item && w_in_ready;
+  assign item_ready_o = !link_up_i || take_aw || take_ar || take_ws || take_w || take_bad;
+  assign err_proto_o = take_bad;
+  assign mgr_aw_o = take_aw;
+  assign mgr_aw_tag_o = TW'(ax.tag);
+  assign mgr_ar_o = take_ar;
+  assign mgr_ar_tag_o = TW'(ax.tag);
+
+  // Strobes of the next beat ---------------------------------------------------------------
+  logic [2*WS_STRB-1:0] strb_q;
+  logic                 strb_set_q;
+  logic [       SW-1:0] beat_strb;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      strb_set_q <= 1'b0;
+    end else if (!link_up_i || take_w) begin
+      strb_set_q <= 1'b0;
+    end else if (take_ws) begin
+      strb_set_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_ws) begin
+      if (ws.part[0] && (NPARTS > 1)) begin
+        strb_q[2*WS_STRB-1:WS_STRB] <= ws.strb;
+      end else begin
+        strb_q[WS_STRB-1:0] <= ws.strb;
+      end
+    end
+  end
+
+  assign beat_strb = strb_set_q ? strb_q[SW-1:0] : '1;
+
+  // W channel: from items, or zero-strobe beats for dead bursts.
+  // Offered only when the skid buffer has room (its ready is a register), so an offer is
+  // always taken and a link loss never withdraws one.
+  assign w_in_valid = (dead_mode ? bq_valid : w_from_item) && w_in_ready;
+  assign w_in = dead_mode ? {w_last, {SW{1'b0}}, {DW{1'b0}}} : {w_last, beat_strb, item_data_i};
+  assign w_sent = w_in_valid && w_in_ready;
+  assign bq_pop = w_sent && w_last;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      dead_q <= '0;
+    end else begin
+      if (bq_pop) begin
+        beat_q <= '0;
+      end else if (w_sent) begin
+        beat_q <= beat_q + BeatBits'(1);
+      end
+      // While the link is down every queued burst is dead (no AW is taken then).
+      if (!link_up_i) begin
+        dead_q <= bq_count - BurstBits'(bq_pop);
+      end else if (bq_pop && dead_mode) begin
+        dead_q <= dead_q - BurstBits'(1);
+      end
+    end
+  end
+
+  dnb_sync_fifo #(
+      .WIDTH       (8),
+      .DEPTH       (CFG.OUTSTANDING),
+      .FALL_THROUGH(1'b1)
+  ) u_burst_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (take_aw),
+      .in_ready_o (bq_in_ready),
+      .in_data_i  (ax.len),
+      .out_valid_o(bq_valid),
+      .out_ready_i(bq_pop),
+      .out_data_o (bq_len),
+      .count_o    (bq_count)
+  );
+
+  // Output channels ----------------------------------------------------------------------------
+  logic [AxBits-1:0] ax_in;
+  logic [AxBits-1:0] aw_out;
+  logic [AxBits-1:0] ar_out;
+  logic [ WBits-1:0] w_out;
+
+  assign ax_in = {
+    TW'(ax.tag),
+    ADW'(ax.addr),
+    ax.len,
+    ax.size,
+    ax.burst,
+    ax.lock,
+    ax.cache,
+    ax.prot,
+    ax.qos,
+    ax.region
+  };
+
+  // AW queue of OUTSTANDING entries: a subordinate may wait for WVALID before it raises
+  // AWREADY (AMBA AXI4), and the AW items of the partner's outstanding writes (at most
+  // OUTSTANDING) can all precede the first W item in the class stream, so every one of them
+  // must fit here for that burst's W beats to be reached.
+  logic [$clog2(CFG.OUTSTANDING+1)-1:0] awq_count;
+
+  dnb_sync_fifo #(
+      .WIDTH       (AxBits),
+      .DEPTH       (CFG.OUTSTANDING),
+      .FALL_THROUGH(1'b0)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (take_aw),
+      .in_ready_o (aw_in_ready),
+      .in_data_i  (ax_in),
+      .out_valid_o(m_axi.aw_valid),
+      .out_ready_i(m_axi.aw_ready),
+      .out_data_o (aw_out),
+      .count_o    (awq_count)
+  );
+
+  dnb_skid_buffer #(
+      .WIDTH(AxBits)
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (take_ar),
+      .in_ready_o (ar_in_ready),
+      .in_data_i  (ax_in),
+      .out_valid_o(m_axi.ar_valid),
+      .out_ready_i(m_axi.ar_ready),
+      .out_data_o (ar_out)
+  );
+
+  dnb_skid_buffer #(
+      .WIDTH(WBits)
+  ) u_w_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_in_valid),
+      .in_ready_o (w_in_ready),
+      .in_data_i  (w_in),
+      .out_valid_o(m_axi.w_valid),
+      .out_ready_i(m_axi.w_ready),
+      .out_data_o (w_out)
+  );
+
+  // The manager port's ID is the tag (the interface has TAG_BITS of ID in dnb_d2d_top).
+  assign {m_axi.aw_id, m_axi.aw_addr, m_axi.aw_len, m_axi.aw_size, m_axi.aw_burst,
+          m_axi.aw_lock, m_axi.aw_cache, m_axi.aw_prot, m_axi.aw_qos, m_axi.aw_region} = aw_out;
+  assign {m_axi.ar_id, m_axi.ar_addr, m_axi.ar_len, m_axi.ar_size, m_axi.ar_burst,
+          m_axi.ar_lock, m_axi.ar_cache, m_axi.ar_prot, m_axi.ar_qos, m_axi.ar_region} = ar_out;
+  assign {m_axi.w_last, m_axi.w_strb, m_axi.w_data} = w_out;
+
+  logic unused;
+  // Strobe bits above the data width exist only because a WS slot holds 120 of them.
+  logic unused_slot;
+  assign unused_slot = ^{ax.rsvd, ax.tag, ax.addr, ws.msg, ws.part, item_data_i[DW-1:SLOT_BITS]};
+  assign unused = ^{bq_in_ready, awq_count, unused_slot, strb_q};
+
+endmodule

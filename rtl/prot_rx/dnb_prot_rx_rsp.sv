@@ -1,0 +1,222 @@
+// dnb_prot_rx_rsp: response class of the protocol RX bridge (AXI clock domain): B and R on the
+// local AXI4 subordinate port, and the link-loss drain.
+//
+// Function: one item per cycle from the response class FIFO, in order. A B header gives a B
+//   with the original ID from the tracker (wr_done); an R header opens a group whose data items
+//   give R beats with the original ID and RLAST from the tracker (rd_beat, one per beat). B and
+//   R leave through skid buffers.
+// Link loss: drain mode starts when link_up_i is low. Items are dropped, the open group is
+//   abandoned (the tracker still knows each read's remaining beats) and every outstanding
+//   request is pulled once from the tracker: a read gives its remaining beats with SLVERR and
+//   RLAST on the last, a write one B with SLVERR, taken only while w_open_i is low (every
+//   tracked write has its W beats, so the B follows the last W beat). The tracker's scan
+//   offers read tags before write tags.
+//   Drain mode ends once the link is up and the tracker is empty; until then live_o is low
+//   (the TX bridge drops new requests, whose responses the drain gives) and, with the link
+//   up, hold_o stops new requests so that the drain can finish. err_linkloss_o pulses once
+//   per drain period, at its first SLVERR answer.
+// Latency: item to B/R valid 1 cycle (skid buffer).
+// Handshakes: valid/ready; drain_ready is a one-cycle pulse that retires one request.
+module dnb_prot_rx_rsp #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset (AXI clock domain)
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // Link state, synchronized to aclk
+    input  logic                                        link_up_i,
+    // From the TX bridge: writes held by the tracker still owe W beats
+    input  logic                                        w_open_i,
+    // To the TX bridge: requests go to the link; hold new requests
+    output logic                                        live_o,
+    output logic                                        hold_o,
+    // Response class items from the link clock side
+    input  logic                                        item_valid_i,
+    output logic                                        item_ready_o,
+    input  logic                                        item_hdr_i,
+    input  logic                [CFG.AXI_DATA_BITS-1:0] item_data_i,
+    // AXI4 subordinate port, responses
+           dnb_axi_if.sub_rsp                           s_axi,
+    // Tracker completion and drain
+           dnb_trk_if.rx_bridge                         trk,
+    // Events (one cycle): link-loss drain started; header with an unknown message code
+    output logic                                        err_linkloss_o,
+    output logic                                        err_proto_o
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned DW = CFG.AXI_DATA_BITS;
+  localparam int unsigned IDW = CFG.AXI_ID_BITS;
+  localparam int unsigned TW = tag_bits(CFG);
+  localparam int unsigned CntBits = $clog2(MAX_GROUP_BEATS + 1);
+  localparam int unsigned BBits = IDW + 2;
+  localparam int unsigned RBits = IDW + DW + 3;
+  localparam int unsigned BeatBits = 9;
+
+  // Drain mode ------------------------------------------------------------------------------
+  logic drain_q;
+  logic dg_busy_q;  // drain generator sending a read's beats
+  logic drain_mode;
+
+  assign drain_mode = drain_q || !link_up_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+    end else if (!link_up_i) begin
+      drain_q <= 1'b1;
+    end else if (trk.drain_empty && !dg_busy_q) begin
+      drain_q <= 1'b0;
+    end
+  end
+
+  assign live_o = !drain_mode;
+  assign hold_o = link_up_i && drain_q;
+
+  // One event per drain period, at its first SLVERR answer (also for requests that arrive
+  // while the link is down with nothing outstanding when it fell).
+  logic loss_logged_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !drain_mode) begin
+      loss_logged_q <= 1'b0;
+    end else if (trk.drain_ready) begin
+      loss_logged_q <= 1'b1;
+    end
+  end
+
+  assign err_linkloss_o = trk.drain_ready && !loss_logged_q;
+
+  // Item decode -------------------------------------------------------------------------------
+  slot_r_t hs;
+  logic    is_b;
+  logic    is_r;
+  logic    is_bad;
+
+  assign hs = slot_r_t'(item_data_i[SLOT_BITS-1:0]);
+  assign is_b = item_hdr_i && (hs.msg == MSG_B);
+  assign is_r = item_hdr_i && (hs.msg == MSG_R);
+  assign is_bad = item_hdr_i && !is_b && !is_r;
+
+  logic               grp_q;  // an R group is open
+  logic [     TW-1:0] grp_tag_q;
+  logic [        1:0] grp_resp_q;
+  logic [CntBits-1:0] grp_rem_q;
+  logic               b_in_valid;
+  logic               b_in_ready;
+  logic [  BBits-1:0] b_in;
+  logic               r_in_valid;
+  logic               r_in_ready;
+  logic [  RBits-1:0] r_in;
+  logic               take_b;
+  logic               take_rh;
+  logic               take_beat;
+  logic               take_bad;
+
+  assign take_b = !drain_mode && item_valid_i && is_b && !grp_q && b_in_ready;
+  assign take_rh = !drain_mode && item_valid_i && is_r && !grp_q;
+  assign take_beat = !drain_mode && item_valid_i && !item_hdr_i && grp_q && r_in_ready;
+  // A data item outside a group, or a header inside one, is a protocol error: dropped.
+  assign take_bad = !drain_mode && item_valid_i &&
+                    (is_bad || (grp_q && item_hdr_i) || (!grp_q && !item_hdr_i));
+  assign item_ready_o = drain_mode || take_b || take_rh || take_beat || take_bad;
+  assign err_proto_o = take_bad;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      grp_q     <= 1'b0;
+      grp_rem_q <= '0;
+    end else if (drain_mode) begin
+      grp_q <= 1'b0;
+    end else if (take_rh) begin
+      grp_q     <= (hs.beats != '0);
+      grp_rem_q <= CntBits'(hs.beats);
+    end else if (take_beat) begin
+      grp_q     <= (grp_rem_q != CntBits'(1));
+      grp_rem_q <= grp_rem_q - CntBits'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_rh) begin
+      grp_tag_q  <= TW'(hs.tag);
+      grp_resp_q <= hs.resp;
+    end
+  end
+
+  // Tracker completion.
+  assign trk.wr_done = take_b;
+  assign trk.wr_done_tag = TW'(hs.tag);
+  assign trk.rd_beat = take_beat;
+  assign trk.rd_beat_tag = grp_tag_q;
+
+  // Drain generator ------------------------------------------------------------------------
+  logic [     IDW-1:0] dg_id_q;
+  logic [BeatBits-1:0] dg_rem_q;
+  logic                dg_take_rd;
+  logic                dg_take_wr;
+  logic                dg_beat;
+
+  assign dg_take_rd = drain_mode && !dg_busy_q && trk.drain_valid && trk.drain_is_read;
+  assign dg_take_wr = drain_mode && !dg_busy_q && trk.drain_valid && !trk.drain_is_read &&
+                      !w_open_i && b_in_ready;
+  assign trk.drain_ready = dg_take_rd || dg_take_wr;
+  assign dg_beat = dg_busy_q && r_in_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dg_busy_q <= 1'b0;
+      dg_rem_q  <= '0;
+    end else if (dg_take_rd) begin
+      dg_busy_q <= 1'b1;
+      dg_rem_q  <= trk.drain_beats;
+    end else if (dg_beat) begin
+      dg_busy_q <= (dg_rem_q > BeatBits'(1));
+      dg_rem_q  <= dg_rem_q - BeatBits'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dg_take_rd) begin
+      dg_id_q <= trk.drain_id;
+    end
+  end
+
+  // Output channels ---------------------------------------------------------------------------
+  assign b_in_valid = take_b || dg_take_wr;
+  assign b_in = dg_take_wr ? {trk.drain_id, AXI_RESP_SLVERR} : {trk.wr_done_id, hs.resp};
+  assign r_in_valid = take_beat || dg_busy_q;
+  assign r_in = dg_busy_q ? {dg_id_q, AXI_RESP_SLVERR, (dg_rem_q <= BeatBits'(1)), {DW{1'b0}}}
+                          : {trk.rd_beat_id, grp_resp_q, trk.rd_beat_last, item_data_i};
+
+  dnb_skid_buffer #(
+      .WIDTH(BBits)
+  ) u_b_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (b_in_valid),
+      .in_ready_o (b_in_ready),
+      .in_data_i  (b_in),
+      .out_valid_o(s_axi.b_valid),
+      .out_ready_i(s_axi.b_ready),
+      .out_data_o ({s_axi.b_id, s_axi.b_resp})
+  );
+
+  dnb_skid_buffer #(
+      .WIDTH(RBits)
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (r_in_valid),
+      .in_ready_o (r_in_ready),
+      .in_data_i  (r_in),
+      .out_valid_o(s_axi.r_valid),
+      .out_ready_i(s_axi.r_ready),
+      .out_data_o ({s_axi.r_id, s_axi.r_resp, s_axi.r_last, s_axi.r_data})
+  );
+
+  logic unused;
+  assign unused = ^{hs.rsvd, hs.last, hs.tag, trk.wr_count, trk.rd_count};
+
+endmodule

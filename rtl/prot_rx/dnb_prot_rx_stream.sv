@@ -1,0 +1,134 @@
+// dnb_prot_rx_stream: stream class of the protocol RX bridge (AXI clock domain).
+//
+// Function: one item per cycle from the stream class FIFO, in order. An SH header opens a
+//   group (TDEST, beat count, TLAST, valid bytes of the last beat, TUSER per beat); each data
+//   item gives one AXI4-Stream beat with that TDEST and its TUSER; the group's last beat
+//   carries TLAST when the header says so, with TKEEP = the first last_bytes+1 bytes, and
+//   every other beat TKEEP all ones. The TLAST beat's TKEEP is decoded when the header is
+//   taken. Beats leave through a skid buffer. A header with an unknown code, a header inside
+//   a group or a data item outside one is dropped and raises err_proto_o.
+// Link loss: while link_up_i is low items are dropped and the open group is abandoned.
+// Latency: item to TVALID 1 cycle.
+// Handshakes: valid/ready.
+module dnb_prot_rx_stream #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset (AXI clock domain)
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // Link state, synchronized to aclk
+    input  logic                                      link_up_i,
+    // Stream class items from the link clock side
+    input  logic                                      item_valid_i,
+    output logic                                      item_ready_o,
+    input  logic                                      item_hdr_i,
+    input  logic           [CFG.STREAM_DATA_BITS-1:0] item_data_i,
+    // AXI4-Stream output
+           dnb_axis_if.src                            m_axis,
+    // Protocol error (one-cycle event)
+    output logic                                      err_proto_o
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned DW = CFG.STREAM_DATA_BITS;
+  localparam int unsigned KW = DW / 8;
+  localparam int unsigned DB = CFG.STREAM_DEST_BITS;
+  localparam int unsigned UW = CFG.STREAM_USER_BITS;
+  localparam int unsigned CntBits = $clog2(MAX_GROUP_BEATS + 1);
+  localparam int unsigned OutBits = DW + KW + 1 + DB + UW;
+
+  if (UW != 8) begin : g_chk_user
+    $error("dnb_prot_rx_stream: the SH header carries 8 TUSER bits per beat");
+  end
+  if (DB > 8) begin : g_chk_dest
+    $error("dnb_prot_rx_stream: the SH header carries at most 8 TDEST bits");
+  end
+
+  slot_sh_t sh;
+  logic     is_sh;
+
+  assign sh = slot_sh_t'(item_data_i[SLOT_BITS-1:0]);
+  assign is_sh = item_hdr_i && (sh.msg == MSG_SH);
+
+  logic               grp_q;
+  logic [CntBits-1:0] rem_q;
+  logic [CntBits-2:0] idx_q;  // beat index within the group
+  logic               last_q;
+  logic [     DB-1:0] dest_q;
+  logic [   8*UW-1:0] user_q;
+  logic [     KW-1:0] keep_last_q;
+  logic [     KW-1:0] keep_dec;
+  logic               out_ready;
+  logic               take_hdr;
+  logic               take_beat;
+  logic               take_bad;
+  logic               final_beat;
+
+  assign take_hdr = link_up_i && item_valid_i && is_sh && !grp_q;
+  assign take_beat = link_up_i && item_valid_i && !item_hdr_i && grp_q && out_ready;
+  assign take_bad = link_up_i && item_valid_i &&
+                    ((item_hdr_i && (!is_sh || grp_q)) || (!item_hdr_i && !grp_q));
+  assign item_ready_o = !link_up_i || take_hdr || take_beat || take_bad;
+  assign err_proto_o = take_bad;
+  assign final_beat = (rem_q == CntBits'(1));
+
+  for (genvar i = 0; i < KW; i++) begin : g_keep
+    assign keep_dec[i] = (i <= int'(sh.last_bytes));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      grp_q <= 1'b0;
+      rem_q <= '0;
+      idx_q <= '0;
+    end else if (!link_up_i) begin
+      grp_q <= 1'b0;
+    end else if (take_hdr) begin
+      grp_q <= (sh.beats != '0);
+      rem_q <= CntBits'(sh.beats);
+      idx_q <= '0;
+    end else if (take_beat) begin
+      grp_q <= !final_beat;
+      rem_q <= rem_q - CntBits'(1);
+      idx_q <= idx_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_hdr) begin
+      last_q      <= sh.last;
+      dest_q      <= DB'(sh.tdest);
+      user_q      <= sh.tuser;
+      keep_last_q <= keep_dec;
+    end
+  end
+
+  logic               o_last;
+  logic [     KW-1:0] o_keep;
+  logic [     UW-1:0] o_user;
+  logic [OutBits-1:0] o_data;
+
+  assign o_last = final_beat && last_q;
+  assign o_keep = o_last ? keep_last_q : '1;
+  assign o_user = user_q[UW*idx_q+:UW];
+
+  dnb_skid_buffer #(
+      .WIDTH(OutBits)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (take_beat),
+      .in_ready_o (out_ready),
+      .in_data_i  ({dest_q, o_user, o_last, o_keep, item_data_i}),
+      .out_valid_o(m_axis.t_valid),
+      .out_ready_i(m_axis.t_ready),
+      .out_data_o (o_data)
+  );
+
+  assign {m_axis.t_dest, m_axis.t_user, m_axis.t_last, m_axis.t_keep, m_axis.t_data} = o_data;
+
+  logic unused;
+  assign unused = ^{sh.rsvd, sh.tdest};
+
+endmodule

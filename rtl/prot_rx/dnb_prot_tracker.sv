@@ -1,0 +1,310 @@
+// dnb_prot_tracker: ID remap of the protocol layer (AXI clock domain), writes and reads apart.
+//
+// Function: per direction an ID map indexed by the original AXI ID ({valid, tag}), per tag
+//   {original ID, outstanding count}, and a free list of tags (a circular buffer reset to all
+//   tags). A request whose ID is mapped takes that tag (same ID, same tag, so the partner keeps
+//   their order); otherwise it takes the free list's head tag and maps its ID. A tag whose
+//   count returns to zero is unmapped and pushed back. Reads also keep one record per
+//   outstanding read {beats, next}, linked per tag in issue order (head, tail, beats the head
+//   read still owes), with a second free list of records, so rd_beat tells the RX bridge the
+//   read's original ID and whether the beat is its last. No lookup searches a table: every
+//   access is indexed by an ID, a tag or a list head.
+// Drain: a scan index steps over the read tags and then the write tags, one per cycle while
+//   the indexed tag has nothing outstanding, and stays on a tag while it has; drain_* offers
+//   that tag's oldest request (a read with its remaining beats, or one write). drain_ready
+//   retires it. The scan wraps, so a request allocated behind it is offered on a later pass.
+// Latency: alloc tag, wr_done_id, rd_beat_id, rd_beat_last and drain_* are combinational from
+//   registers (one indexed read); the tables update at the clock edge.
+// Handshakes: wr_alloc and rd_alloc valid/ready; wr_done, rd_beat and drain_ready are
+//   one-cycle events. A drain and a completion of the same direction never come in one cycle.
+// Reset: synchronous; counts zero, maps invalid, free lists full (records: datapath).
+module dnb_prot_tracker #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset (AXI clock domain)
+    input logic              clk_i,
+    input logic              rst_ni,
+    // Tracker port shared by the TX bridge (allocation) and the RX bridge (completion, drain)
+          dnb_trk_if.tracker trk
+);
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned N = CFG.OUTSTANDING;
+  localparam int unsigned TW = tag_bits(CFG);
+  localparam int unsigned IDW = CFG.AXI_ID_BITS;
+  localparam int unsigned NID = 1 << IDW;
+  localparam int unsigned CW = $clog2(N + 1);
+  localparam int unsigned BeatBits = 9;
+  localparam int unsigned TotBits = 8;
+  localparam int unsigned ScanBits = TW + 1;  // read tags, then write tags
+
+  if (N > 128) begin : g_chk_n
+    $error("dnb_prot_tracker: OUTSTANDING above the 8-bit count fields");
+  end
+  if ((N < 2) || ((N & (N - 1)) != 0)) begin : g_chk_pow2
+    $error("dnb_prot_tracker: OUTSTANDING must be a power of two, at least 2");
+  end
+  if (IDW > 10) begin : g_chk_idw
+    $error("dnb_prot_tracker: AXI_ID_BITS above 10 makes the ID maps too large");
+  end
+
+  // Drain scan ------------------------------------------------------------------------------
+  logic [ScanBits-1:0] scan_q;
+  logic                scan_rd;
+  logic [      TW-1:0] scan_tag;
+  logic                drain_take;
+  logic                drain_rd_take;
+  logic                drain_wr_take;
+
+  assign scan_rd = !scan_q[TW];
+  assign scan_tag = scan_q[TW-1:0];
+  assign drain_take = trk.drain_valid && trk.drain_ready;
+  assign drain_rd_take = drain_take && scan_rd;
+  assign drain_wr_take = drain_take && !scan_rd;
+
+  // Write side -----------------------------------------------------------------------------
+  logic [    NID-1:0]          wr_map_v_q;
+  logic [    NID-1:0][ TW-1:0] wr_map_tag_q;
+  logic [      N-1:0][IDW-1:0] wr_id_q;
+  logic [      N-1:0][ CW-1:0] wr_cnt_q;
+  logic [      N-1:0][ TW-1:0] wr_free_q;  // free list of tags
+  logic [     TW-1:0]          wr_free_rd_q;
+  logic [     TW-1:0]          wr_free_wr_q;
+  logic [TotBits-1:0]          wr_total_q;
+  logic                        wr_hit;
+  logic [     TW-1:0]          wr_tag;
+  logic                        wr_alloc;
+  logic                        wr_alloc_new;  // allocation maps a new ID
+  logic                        wr_retire;
+  logic [     TW-1:0]          wr_retire_tag;
+  logic                        wr_release;  // the retiring tag becomes free
+
+  assign wr_hit = wr_map_v_q[trk.wr_alloc_id];
+  assign wr_tag = wr_hit ? wr_map_tag_q[trk.wr_alloc_id] : wr_free_q[wr_free_rd_q];
+  // Fewer than N writes outstanding: the ID is mapped or a free tag exists.
+  assign trk.wr_alloc_ready = (wr_total_q < TotBits'(N));
+  assign trk.wr_alloc_tag = wr_tag;
+  assign wr_alloc = trk.wr_alloc_valid && trk.wr_alloc_ready;
+  assign wr_alloc_new = wr_alloc && !wr_hit;
+  assign trk.wr_done_id = wr_id_q[trk.wr_done_tag];
+
+  assign wr_retire = trk.wr_done || drain_wr_take;
+  assign wr_retire_tag = trk.wr_done ? trk.wr_done_tag : scan_tag;
+  // An allocation hitting the retiring tag in the same cycle keeps it in use.
+  assign wr_release = wr_retire && (wr_cnt_q[wr_retire_tag] == CW'(1)) &&
+                      !(wr_alloc && (wr_tag == wr_retire_tag));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_cnt_q   <= '0;
+      wr_total_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        wr_cnt_q[i] <= wr_cnt_q[i] + CW'(wr_alloc && (wr_tag == TW'(i)))
+                                   - CW'(wr_retire && (wr_retire_tag == TW'(i)));
+      end
+      wr_total_q <= wr_total_q + TotBits'(wr_alloc) - TotBits'(wr_retire);
+    end
+  end
+
+  // Map: a new ID is mapped and a released tag's ID unmapped; they are different IDs, since
+  // an allocation of the released tag's ID would have hit it.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_map_v_q <= '0;
+    end else begin
+      if (wr_release) begin
+        wr_map_v_q[wr_id_q[wr_retire_tag]] <= 1'b0;
+      end
+      if (wr_alloc_new) begin
+        wr_map_v_q[trk.wr_alloc_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_alloc_new) begin
+      wr_map_tag_q[trk.wr_alloc_id] <= wr_tag;
+      wr_id_q[wr_tag]               <= trk.wr_alloc_id;
+    end
+  end
+
+  // Free list: pop on a new mapping, push on a release (never more than N tags in it).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_free_rd_q <= '0;
+      wr_free_wr_q <= '0;
+      for (int unsigned i = 0; i < N; i++) begin
+        wr_free_q[i] <= TW'(i);
+      end
+    end else begin
+      if (wr_alloc_new) begin
+        wr_free_rd_q <= wr_free_rd_q + TW'(1);
+      end
+      if (wr_release) begin
+        wr_free_q[wr_free_wr_q] <= wr_retire_tag;
+        wr_free_wr_q            <= wr_free_wr_q + TW'(1);
+      end
+    end
+  end
+
+  // Read side ------------------------------------------------------------------------------
+  logic [     NID-1:0]               rd_map_v_q;
+  logic [     NID-1:0][      TW-1:0] rd_map_tag_q;
+  logic [       N-1:0][     IDW-1:0] rd_id_q;
+  logic [       N-1:0][      CW-1:0] rd_cnt_q;
+  logic [       N-1:0][      TW-1:0] rd_free_q;  // free list of tags
+  logic [      TW-1:0]               rd_free_rd_q;
+  logic [      TW-1:0]               rd_free_wr_q;
+  logic [       N-1:0][      TW-1:0] rec_free_q;  // free list of records
+  logic [      TW-1:0]               rec_free_rd_q;
+  logic [      TW-1:0]               rec_free_wr_q;
+  logic [       N-1:0][      TW-1:0] rd_head_q;  // per tag: oldest read's record
+  logic [       N-1:0][      TW-1:0] rd_tail_q;  // per tag: newest read's record
+  logic [       N-1:0][BeatBits-1:0] rd_head_rem_q;  // per tag: beats the oldest read still owes
+  logic [       N-1:0][BeatBits-1:0] rec_beats_q;  // per record: beats of the read
+  logic [       N-1:0][      TW-1:0] rec_next_q;  // per record: next read of the same tag
+  logic [ TotBits-1:0]               rd_total_q;
+  logic                              rd_hit;
+  logic [      TW-1:0]               rd_tag;
+  logic [      TW-1:0]               rec_new;
+  logic                              rd_alloc;
+  logic                              rd_alloc_new;
+  logic                              rd_step;  // one beat of a tag's oldest read done
+  logic [      TW-1:0]               rd_step_tag;
+  logic                              rd_retire;  // the oldest read of rd_step_tag is done
+  logic                              rd_release;  // and the tag becomes free
+  logic                              rd_list_empty;  // the tag's list empties in this cycle
+  logic [      TW-1:0]               ret_rec;  // record of the retiring read
+  logic [      TW-1:0]               ret_next;  // the read after it
+  logic [BeatBits-1:0]               alloc_beats;
+
+  assign rd_hit = rd_map_v_q[trk.rd_alloc_id];
+  assign rd_tag = rd_hit ? rd_map_tag_q[trk.rd_alloc_id] : rd_free_q[rd_free_rd_q];
+  assign rec_new = rec_free_q[rec_free_rd_q];
+  // Fewer than N reads outstanding: a record is free, and the ID is mapped or a tag is free.
+  assign trk.rd_alloc_ready = (rd_total_q < TotBits'(N));
+  assign trk.rd_alloc_tag = rd_tag;
+  assign rd_alloc = trk.rd_alloc_valid && trk.rd_alloc_ready;
+  assign rd_alloc_new = rd_alloc && !rd_hit;
+  assign alloc_beats = BeatBits'(trk.rd_alloc_len) + BeatBits'(1);
+
+  assign trk.rd_beat_id = rd_id_q[trk.rd_beat_tag];
+  assign trk.rd_beat_last = (rd_head_rem_q[trk.rd_beat_tag] == BeatBits'(1));
+
+  assign rd_step = trk.rd_beat || drain_rd_take;
+  assign rd_step_tag = trk.rd_beat ? trk.rd_beat_tag : scan_tag;
+  assign rd_retire = drain_rd_take || (trk.rd_beat && trk.rd_beat_last);
+  assign rd_list_empty = rd_retire && (rd_cnt_q[rd_step_tag] == CW'(1));
+  assign rd_release = rd_list_empty && !(rd_alloc && (rd_tag == rd_step_tag));
+  assign ret_rec = rd_head_q[rd_step_tag];
+  assign ret_next = rec_next_q[ret_rec];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_cnt_q   <= '0;
+      rd_total_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        rd_cnt_q[i] <= rd_cnt_q[i] + CW'(rd_alloc && (rd_tag == TW'(i)))
+                                   - CW'(rd_retire && (rd_step_tag == TW'(i)));
+      end
+      rd_total_q <= rd_total_q + TotBits'(rd_alloc) - TotBits'(rd_retire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_map_v_q <= '0;
+    end else begin
+      if (rd_release) begin
+        rd_map_v_q[rd_id_q[rd_step_tag]] <= 1'b0;
+      end
+      if (rd_alloc_new) begin
+        rd_map_v_q[trk.rd_alloc_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_alloc_new) begin
+      rd_map_tag_q[trk.rd_alloc_id] <= rd_tag;
+      rd_id_q[rd_tag]               <= trk.rd_alloc_id;
+    end
+  end
+
+  // Tag and record free lists. Every allocation takes a record; every retirement returns one.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_free_rd_q  <= '0;
+      rd_free_wr_q  <= '0;
+      rec_free_rd_q <= '0;
+      rec_free_wr_q <= '0;
+      for (int unsigned i = 0; i < N; i++) begin
+        rd_free_q[i]  <= TW'(i);
+        rec_free_q[i] <= TW'(i);
+      end
+    end else begin
+      if (rd_alloc_new) begin
+        rd_free_rd_q <= rd_free_rd_q + TW'(1);
+      end
+      if (rd_release) begin
+        rd_free_q[rd_free_wr_q] <= rd_step_tag;
+        rd_free_wr_q            <= rd_free_wr_q + TW'(1);
+      end
+      if (rd_alloc) begin
+        rec_free_rd_q <= rec_free_rd_q + TW'(1);
+      end
+      if (rd_retire) begin
+        rec_free_q[rec_free_wr_q] <= ret_rec;
+        rec_free_wr_q             <= rec_free_wr_q + TW'(1);
+      end
+    end
+  end
+
+  // Per-tag read lists: datapath, valid only where the counts say so.
+  always_ff @(posedge clk_i) begin
+    if (rd_alloc) begin
+      rec_beats_q[rec_new] <= alloc_beats;
+    end
+    // Head side: a beat counts down; a retirement moves to the next read.
+    if (rd_step && !rd_retire) begin
+      rd_head_rem_q[rd_step_tag] <= rd_head_rem_q[rd_step_tag] - BeatBits'(1);
+    end
+    if (rd_retire && !rd_list_empty) begin
+      rd_head_q[rd_step_tag]     <= ret_next;
+      rd_head_rem_q[rd_step_tag] <= rec_beats_q[ret_next];
+    end
+    // Tail side: append; a list that is empty, or empties in this cycle, restarts at it.
+    if (rd_alloc) begin
+      if ((rd_cnt_q[rd_tag] == '0) || (rd_list_empty && (rd_tag == rd_step_tag))) begin
+        rd_head_q[rd_tag]     <= rec_new;
+        rd_head_rem_q[rd_tag] <= alloc_beats;
+      end else begin
+        rec_next_q[rd_tail_q[rd_tag]] <= rec_new;
+      end
+      rd_tail_q[rd_tag] <= rec_new;
+    end
+  end
+
+  // Drain offer -----------------------------------------------------------------------------
+  logic [CW-1:0] scan_cnt;
+
+  assign scan_cnt = scan_rd ? rd_cnt_q[scan_tag] : wr_cnt_q[scan_tag];
+  assign trk.drain_valid = (scan_cnt != '0);
+  assign trk.drain_is_read = scan_rd;
+  assign trk.drain_id = scan_rd ? rd_id_q[scan_tag] : wr_id_q[scan_tag];
+  assign trk.drain_beats = scan_rd ? rd_head_rem_q[scan_tag] : '0;
+  assign trk.drain_empty = (wr_total_q == '0) && (rd_total_q == '0);
+  assign trk.wr_count = wr_total_q;
+  assign trk.rd_count = rd_total_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scan_q <= '0;
+    end else if (!trk.drain_valid) begin
+      scan_q <= scan_q + ScanBits'(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,385 @@
+// dnb_prot_tx_axi: request class of the protocol TX bridge (AXI clock domain).
+//
+// Function: AW and AR enter through skid buffers, take a tag from the tracker and become AW
+//   and AR header slots in two small header FIFOs. W beats enter the write-data buffer
+//   (dnb_prot_ram_fifo, OUTSTANDING beats); a beat with any strobe bit clear is sent as its WS
+//   header items (part 0 first) followed by its data item, a full-strobe beat as its data item
+//   alone. One item per cycle leaves through a skid buffer towards the link clock side.
+// Ordering: a W item leaves only while more AW headers have left than W bursts have finished
+//   (AXI4 write data follows AW order). Headers and W items take turns when both wait.
+// Link loss: while live_i is low, AW and AR are still allocated (the RX bridge answers them
+//   from the tracker) and their headers are dropped; every W burst open when live_i fell and
+//   every burst whose AW was dropped is dropped beat by beat, so WREADY stays high. hold_i
+//   (link back, drain not finished) stops new AW and AR until the drain is done.
+// Latency: AW to header item 3 cycles (skid, tracker, header FIFO); W beat to item 3 cycles.
+// Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
+module dnb_prot_tx_axi #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset (AXI clock domain)
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // Link state from the RX bridge: requests go to the link; hold new requests
+    input  logic                                        live_i,
+    input  logic                                        hold_i,
+    // AXI4 subordinate port, requests
+           dnb_axi_if.sub_req                           s_axi,
+    // Tracker allocation
+           dnb_trk_if.tx_bridge                         trk,
+    // A write held by the tracker still owes W beats on the port
+    output logic                                        w_open_o,
+    // Request class items towards the link clock side
+    output logic                                        item_valid_o,
+    input  logic                                        item_ready_i,
+    output logic                                        item_hdr_o,
+    output logic                [CFG.AXI_DATA_BITS-1:0] item_data_o
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned DW = CFG.AXI_DATA_BITS;
+  localparam int unsigned SW = DW / 8;
+  localparam int unsigned IDW = CFG.AXI_ID_BITS;
+  localparam int unsigned ADW = CFG.AXI_ADDR_BITS;
+  localparam int unsigned TW = tag_bits(CFG);
+  localparam int unsigned NPARTS = strb_slots(CFG);
+  localparam int unsigned PartBits = 2;
+  localparam int unsigned WS_STRB = 120;
+  localparam int unsigned AxBits = IDW + ADW + 29;  // id, addr, len..region
+  localparam int unsigned WBits = DW + SW + 1;  // data, strobes, last
+  localparam int unsigned ItemBits = DW + 1;
+  localparam int unsigned BurstBits = 10;  // open W bursts, two OUTSTANDING windows at most
+  localparam int unsigned OwedBits = 10;  // signed: AW accepted minus WLAST accepted
+
+  if (NPARTS > 2) begin : g_chk_parts
+    $error("dnb_prot_tx_axi: more than two WS parts per beat");
+  end
+  if (ADW > 48) begin : g_chk_addr
+    $error("dnb_prot_tx_axi: AXI_ADDR_BITS above the 48-bit AW field");
+  end
+
+  // AW and AR input registers -------------------------------------------------------------------
+  logic [AxBits-1:0] aw_in;
+  logic [AxBits-1:0] aw_q;
+  logic              aw_q_valid;
+  logic              aw_q_ready;
+  logic [AxBits-1:0] ar_in;
+  logic [AxBits-1:0] ar_q;
+  logic              ar_q_valid;
+  logic              ar_q_ready;
+
+  assign aw_in = {
+    s_axi.aw_id,
+    s_axi.aw_addr,
+    s_axi.aw_len,
+    s_axi.aw_size,
+    s_axi.aw_burst,
+    s_axi.aw_lock,
+    s_axi.aw_cache,
+    s_axi.aw_prot,
+    s_axi.aw_qos,
+    s_axi.aw_region
+  };
+  assign ar_in = {
+    s_axi.ar_id,
+    s_axi.ar_addr,
+    s_axi.ar_len,
+    s_axi.ar_size,
+    s_axi.ar_burst,
+    s_axi.ar_lock,
+    s_axi.ar_cache,
+    s_axi.ar_prot,
+    s_axi.ar_qos,
+    s_axi.ar_region
+  };
+
+  dnb_skid_buffer #(
+      .WIDTH(AxBits)
+  ) u_aw_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_axi.aw_valid),
+      .in_ready_o (s_axi.aw_ready),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_q_valid),
+      .out_ready_i(aw_q_ready),
+      .out_data_o (aw_q)
+  );
+
+  dnb_skid_buffer #(
+      .WIDTH(AxBits)
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_axi.ar_valid),
+      .in_ready_o (s_axi.ar_ready),
+      .in_data_i  (ar_in),
+      .out_valid_o(ar_q_valid),
+      .out_ready_i(ar_q_ready),
+      .out_data_o (ar_q)
+  );
+
+  // Header slot of an AW or AR from the registered request (without its ID) and its tag.
+  function automatic logic [SLOT_BITS-1:0] ax_slot(logic [3:0] msg, logic [AxBits-IDW-1:0] ax,
+                                                   logic [TW-1:0] tag);
+    slot_ax_t s;
+    s        = '0;
+    s.msg    = msg;
+    s.tag    = 8'(tag);
+    s.region = ax[3:0];
+    s.qos    = ax[7:4];
+    s.prot   = ax[10:8];
+    s.cache  = ax[14:11];
+    s.lock   = ax[15];
+    s.burst  = ax[17:16];
+    s.size   = ax[20:18];
+    s.len    = ax[28:21];
+    s.addr   = 48'(ax[28+ADW:29]);
+    return s;
+  endfunction
+
+  // Tracker allocation -----------------------------------------------------------------------
+  logic                 awh_in_ready;
+  logic                 arh_in_ready;
+  logic                 aw_alloc;
+  logic                 ar_alloc;
+  logic [SLOT_BITS-1:0] awh_in;
+  logic [SLOT_BITS-1:0] arh_in;
+
+  // Valid only when the result can be taken, so the tracker's handshake is the allocation.
+  assign trk.wr_alloc_valid = aw_q_valid && awh_in_ready && !hold_i;
+  assign trk.wr_alloc_id = aw_q[AxBits-1-:IDW];
+  assign trk.rd_alloc_valid = ar_q_valid && arh_in_ready && !hold_i;
+  assign trk.rd_alloc_id = ar_q[AxBits-1-:IDW];
+  assign trk.rd_alloc_len = ar_q[28:21];
+  assign aw_alloc = trk.wr_alloc_valid && trk.wr_alloc_ready;
+  assign ar_alloc = trk.rd_alloc_valid && trk.rd_alloc_ready;
+  assign aw_q_ready = aw_alloc;
+  assign ar_q_ready = ar_alloc;
+  assign awh_in = ax_slot(MSG_AW, aw_q[AxBits-IDW-1:0], trk.wr_alloc_tag);
+  assign arh_in = ax_slot(MSG_AR, ar_q[AxBits-IDW-1:0], trk.rd_alloc_tag);
+
+  logic                 awh_valid;
+  logic                 awh_take;
+  logic [SLOT_BITS-1:0] awh_slot;
+  logic                 arh_valid;
+  logic                 arh_take;
+  logic [SLOT_BITS-1:0] arh_slot;
+  logic [          1:0] awh_count;
+  logic [          1:0] arh_count;
+
+  dnb_sync_fifo #(
+      .WIDTH       (SLOT_BITS),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_awh_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_alloc),
+      .in_ready_o (awh_in_ready),
+      .in_data_i  (awh_in),
+      .out_valid_o(awh_valid),
+      .out_ready_i(awh_take),
+      .out_data_o (awh_slot),
+      .count_o    (awh_count)
+  );
+
+  dnb_sync_fifo #(
+      .WIDTH       (SLOT_BITS),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_arh_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ar_alloc),
+      .in_ready_o (arh_in_ready),
+      .in_data_i  (arh_in),
+      .out_valid_o(arh_valid),
+      .out_ready_i(arh_take),
+      .out_data_o (arh_slot),
+      .count_o    (arh_count)
+  );
+
+  // Write-data buffer and W formatter ---------------------------------------------------------
+  logic             wb_valid;
+  logic             wb_pop;
+  logic [WBits-1:0] wb_data;
+  logic [   DW-1:0] wb_wdata;
+  logic [   SW-1:0] wb_strb;
+  logic             wb_last;
+  logic             wb_full_strb;
+
+  dnb_prot_ram_fifo #(
+      .WIDTH(WBits),
+      .DEPTH(CFG.OUTSTANDING)
+  ) u_wbuf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_axi.w_valid),
+      .in_ready_o (s_axi.w_ready),
+      .in_data_i  ({s_axi.w_last, s_axi.w_strb, s_axi.w_data}),
+      .out_valid_o(wb_valid),
+      .out_ready_i(wb_pop),
+      .out_data_o (wb_data)
+  );
+
+  assign {wb_last, wb_strb, wb_wdata} = wb_data;
+  assign wb_full_strb = &wb_strb;
+
+  logic [ PartBits-1:0] part_q;  // WS parts of the head beat already sent
+  logic                 w_is_ws;
+  logic [SLOT_BITS-1:0] ws_slot;
+  logic [2*WS_STRB-1:0] strb_ext;  // strobes zero-extended to two parts
+  logic                 w_take;
+  logic                 w_fin;
+
+  assign w_is_ws  = !wb_full_strb && (part_q < PartBits'(NPARTS));
+  assign strb_ext = (2 * WS_STRB)'(wb_strb);
+
+  always_comb begin
+    slot_ws_t s;
+    s       = '0;
+    s.msg   = MSG_WS;
+    s.part  = 4'(part_q);
+    s.strb  = part_q[0] ? strb_ext[2*WS_STRB-1:WS_STRB] : strb_ext[WS_STRB-1:0];
+    ws_slot = s;
+  end
+
+  assign wb_pop = w_take && !w_is_ws;
+  assign w_fin  = wb_pop && wb_last;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      part_q <= '0;
+    end else if (w_take) begin
+      part_q <= w_is_ws ? part_q + PartBits'(1) : '0;
+    end
+  end
+
+  // Request class multiplexer ------------------------------------------------------------------
+  logic [BurstBits-1:0] bursts_q;  // AW headers out minus W bursts finished
+  logic [BurstBits-1:0] dead_q;  // the oldest bursts_q that are dropped
+  logic [BurstBits-1:0] bursts_next;
+  logic                 prefer_w_q;
+  logic                 w_ok;
+  logic                 hdr_ok;
+  logic                 sel_w;
+  logic                 sel_aw;
+  logic                 sel_ar;
+  logic                 sel_dead;
+  logic                 out_in_valid;
+  logic                 out_in_ready;
+  logic                 taken;
+  logic [ ItemBits-1:0] out_in;
+
+  // An item offered to the output register and not taken is offered again, unchanged, in the
+  // next cycle (hold_q): the choice is kept even if another source or the link state changes,
+  // since the skid buffer's input follows the valid/ready rules. Dropped items never wait.
+  logic                 hold_q;
+  logic [          2:0] hold_sel_q;  // {w, aw, ar} of the held item
+  logic                 fresh_w;
+
+  assign w_ok = wb_valid && (bursts_q != '0);
+  assign hdr_ok = awh_valid || arh_valid;
+  assign fresh_w = w_ok && (!hdr_ok || prefer_w_q);
+  assign sel_w = hold_q ? hold_sel_q[2] : fresh_w;
+  assign sel_aw = hold_q ? hold_sel_q[1] : (!fresh_w && awh_valid);
+  assign sel_ar = hold_q ? hold_sel_q[0] : (!fresh_w && !awh_valid && arh_valid);
+  assign sel_dead = !hold_q && (!live_i || (sel_w && (dead_q != '0)));
+  // A dropped item is consumed at once, without the output register.
+  assign taken = (sel_w || sel_aw || sel_ar) && (sel_dead || out_in_ready);
+  assign out_in_valid = (sel_w || sel_aw || sel_ar) && !sel_dead;
+  assign w_take = sel_w && taken;
+  assign awh_take = sel_aw && taken;
+  assign arh_take = sel_ar && taken;
+
+  always_comb begin
+    out_in = '0;
+    if (sel_w) begin
+      out_in = w_is_ws ? {1'b1, (DW)'(ws_slot)} : {1'b0, wb_wdata};
+    end else if (sel_aw) begin
+      out_in = {1'b1, (DW)'(awh_slot)};
+    end else begin
+      out_in = {1'b1, (DW)'(arh_slot)};
+    end
+  end
+
+  assign bursts_next = bursts_q + BurstBits'(awh_take) - BurstBits'(w_fin);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q     <= 1'b0;
+      hold_sel_q <= '0;
+    end else begin
+      hold_q     <= out_in_valid && !out_in_ready;
+      hold_sel_q <= {sel_w, sel_aw, sel_ar};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bursts_q   <= '0;
+      dead_q     <= '0;
+      prefer_w_q <= 1'b0;
+    end else begin
+      bursts_q <= bursts_next;
+      // While the link is not live every open burst is dead; afterwards the dead ones are the
+      // oldest, and W bursts finish in AW order.
+      if (!live_i) begin
+        dead_q <= bursts_next;
+      end else if (w_fin && (dead_q != '0)) begin
+        dead_q <= dead_q - BurstBits'(1);
+      end
+      if (taken) begin
+        prefer_w_q <= !sel_w;
+      end
+    end
+  end
+
+  dnb_skid_buffer #(
+      .WIDTH(ItemBits)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_in_valid),
+      .in_ready_o (out_in_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(item_valid_o),
+      .out_ready_i(item_ready_i),
+      .out_data_o ({item_hdr_o, item_data_o})
+  );
+
+  // W data owed by tracked writes ---------------------------------------------------------------
+  // Writes allocated in the tracker minus WLAST beats accepted at the port (W may run ahead of
+  // AW, so the count may go negative): while w_open_o is low every write the tracker holds has
+  // all its W beats accepted, and the drain may answer it. AWs not yet allocated do not count:
+  // their W beats may sit behind a full write-data buffer until the drain frees a tag, so
+  // counting them here would stall the drain for ever.
+  logic signed [OwedBits-1:0] owed_q;
+  logic signed [OwedBits-1:0] owed_next;
+  logic                       aw_port;  // a write allocated in the tracker
+  logic                       wlast_port;
+  logic                       w_open_q;
+
+  assign aw_port = aw_alloc;
+  assign wlast_port = s_axi.w_valid && s_axi.w_ready && s_axi.w_last;
+  assign owed_next = owed_q + OwedBits'(aw_port) - OwedBits'(wlast_port);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_q   <= '0;
+      w_open_q <= 1'b0;
+    end else begin
+      owed_q   <= owed_next;
+      w_open_q <= (owed_next > 0);
+    end
+  end
+
+  assign w_open_o = w_open_q;
+
+  logic unused;
+  assign unused = ^{awh_count, arh_count};
+
+endmodule

@@ -1,0 +1,59 @@
+// dnb_prot_tx_gate_chk: credit assertions for dnb_prot_tx_gate, bound from dnb_prot_tx_bind.
+//
+// Checks per class: an item moves to the FDI output register only with the credits for all
+//   its slots (1 for a header, BEAT_SLOTS for a beat) and only with the link up; the count
+//   never exceeds CREDIT_SLOTS; a return never exceeds the credits in use, so the partner's
+//   pool is never overrun; with the link down the counts are home and nothing is offered.
+// Latency and handshakes: none; input-only module.
+module dnb_prot_tx_gate_chk #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned NCL = dnb_pkg::NUM_CLASSES,
+    localparam int unsigned Pool = CFG.CREDIT_SLOTS,
+    localparam int unsigned CountBits = $clog2(Pool + 1),
+    localparam int unsigned TakeBits = $clog2(dnb_cfg_pkg::beat_slots(CFG) + 1),
+    localparam int unsigned CB = dnb_cfg_pkg::CRED_CNT_BITS
+) (
+    input logic                          clk_l_i,
+    input logic                          rst_l_ni,
+    input logic                          link_up,
+    input logic [NCL-1:0]                load,
+    input logic [NCL-1:0]                fifo_hdr,
+    input logic [NCL-1:0][ TakeBits-1:0] take,
+    input logic [NCL-1:0][CountBits-1:0] avail,
+    input logic [NCL-1:0][       CB-1:0] give_q,
+    input logic [NCL-1:0]                out_valid_q
+);
+  localparam int unsigned BS = dnb_cfg_pkg::beat_slots(CFG);
+
+  for (genvar c = 0; c < NCL; c++) begin : g_class
+    a_take_paid :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni)
+      load[c] |-> (int'(take[c]) == (fifo_hdr[c] ? 1 : int'(BS))) &&
+                  (int'(take[c]) <= int'(avail[c])))
+    else $error("dnb_prot_tx_gate: class %0d item sent without credits for its slots", c);
+
+    a_take_only_loaded :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni) !load[c] |-> (take[c] == '0))
+    else $error("dnb_prot_tx_gate: class %0d credits taken without an item", c);
+
+    a_load_link :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni) load[c] |-> link_up)
+    else $error("dnb_prot_tx_gate: class %0d item loaded with the link down", c);
+
+    a_avail_in_pool :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni) int'(avail[c]) <= int'(Pool))
+    else $error("dnb_prot_tx_gate: class %0d credit count above the pool", c);
+
+    a_give_in_use :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni)
+      link_up |-> (int'(give_q[c]) + int'(avail[c]) <= int'(Pool)))
+    else $error("dnb_prot_tx_gate: class %0d partner returned more credits than in use", c);
+
+    a_down_idle :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni) !link_up && !$past(
+        link_up
+    ) |-> !out_valid_q[c] && (int'(avail[c]) == int'(Pool)))
+    else $error("dnb_prot_tx_gate: class %0d not cleared while the link is down", c);
+  end
+
+endmodule

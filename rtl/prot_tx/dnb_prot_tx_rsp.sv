@@ -1,0 +1,293 @@
+// dnb_prot_tx_rsp: response class of the protocol TX bridge (AXI clock domain).
+//
+// Function: the local SoC's B and R responses on the manager port become B headers and R
+//   messages (an R header followed by up to 8 beats of one ID and response, ending at RLAST;
+//   dnb_prot_tx_group forms the groups). A sender takes one message at a time, B and R in
+//   turn when both wait, and gives one item per cycle to a skid buffer towards the link clock.
+// Link loss: per tag the bridge counts the manager-port requests whose responses are owed
+//   (AW or AR accepted by the RX bridge, minus B or R-with-last sent); while live_i is low
+//   these counts are copied into per-tag stale counts. A message is dropped as it is sent
+//   (its header decides for the whole message) while live_i is low or while its tag has a
+//   stale request left, which it then retires: because responses of one tag keep their order,
+//   the first responses of a tag after a link loss are exactly its stale ones. So BREADY and
+//   RREADY stay high, the manager port's bursts complete, and no response to a request from
+//   before the link loss reaches the partner, even after the link is back.
+// Latency: B to item 2 cycles; R beat to its header item 3 cycles at the earliest.
+// Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
+module dnb_prot_tx_rsp #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
+    // Clock and reset (AXI clock domain)
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    // Link state from the RX bridge
+    input  logic                                               live_i,
+    // Manager-port AW and AR accepted by the RX bridge, with their tags
+    input  logic                                               mgr_aw_i,
+    input  logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_i,
+    input  logic                                               mgr_ar_i,
+    input  logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_i,
+    // AXI4 manager port, responses
+           dnb_axi_if.mgr_rsp                                  m_axi,
+    // Response class items towards the link clock side
+    output logic                                               item_valid_o,
+    input  logic                                               item_ready_i,
+    output logic                                               item_hdr_o,
+    output logic              [         CFG.AXI_DATA_BITS-1:0] item_data_o
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+
+  localparam int unsigned DW = CFG.AXI_DATA_BITS;
+  localparam int unsigned TW = tag_bits(CFG);
+  localparam int unsigned ItemBits = DW + 1;
+  localparam int unsigned KeyBits = TW + 2;  // tag and response
+  localparam int unsigned CntBits = $clog2(MAX_GROUP_BEATS + 1);
+  localparam int unsigned DescBits = KeyBits + CntBits + 1 + MAX_GROUP_BEATS + 1;
+  localparam int unsigned RDepth = 16;  // R beats waiting: two full groups
+
+  // B input register ----------------------------------------------------------------------------
+  logic          b_valid;
+  logic          b_take;
+  logic [TW+1:0] b_q;
+
+  dnb_skid_buffer #(
+      .WIDTH(TW + 2)
+  ) u_b_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi.b_valid),
+      .in_ready_o (m_axi.b_ready),
+      .in_data_i  ({TW'(m_axi.b_id), m_axi.b_resp}),
+      .out_valid_o(b_valid),
+      .out_ready_i(b_take),
+      .out_data_o (b_q)
+  );
+
+  // R input register and grouping ---------------------------------------------------------------
+  logic                r_valid;
+  logic                r_ready;
+  logic [   DW+TW+2:0] r_q;  // {id, resp, last, data}
+  logic                desc_valid;
+  logic                desc_take;
+  logic [DescBits-1:0] desc;
+  logic                rd_valid;
+  logic                rd_take;
+  logic [      DW-1:0] rd_data;
+  logic                demand;
+
+  dnb_skid_buffer #(
+      .WIDTH(DW + TW + 3)
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi.r_valid),
+      .in_ready_o (m_axi.r_ready),
+      .in_data_i  ({TW'(m_axi.r_id), m_axi.r_resp, m_axi.r_last, m_axi.r_data}),
+      .out_valid_o(r_valid),
+      .out_ready_i(r_ready),
+      .out_data_o (r_q)
+  );
+
+  dnb_prot_tx_group #(
+      .DATA_BITS(DW),
+      .KEY_BITS (KeyBits),
+      .USER_BITS(1),
+      .END_BITS (1),
+      .DEPTH    (RDepth)
+  ) u_group (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (r_valid),
+      .in_ready_o  (r_ready),
+      .in_key_i    (r_q[DW+TW+2:DW+1]),
+      .in_last_i   (r_q[DW]),
+      .in_user_i   (1'b0),
+      .in_end_i    (1'b0),
+      .in_data_i   (r_q[DW-1:0]),
+      .demand_i    (demand),
+      .desc_valid_o(desc_valid),
+      .desc_ready_i(desc_take),
+      .desc_o      (desc),
+      .data_valid_o(rd_valid),
+      .data_ready_i(rd_take),
+      .data_o      (rd_data)
+  );
+
+  logic [           TW-1:0] d_tag;
+  logic [              1:0] d_resp;
+  logic [      CntBits-1:0] d_beats;
+  logic                     d_last;
+  logic [MAX_GROUP_BEATS:0] d_unused;
+
+  assign {d_tag, d_resp, d_beats, d_last, d_unused} = desc;
+
+  // Owed and stale responses per tag -------------------------------------------------------------
+  localparam int unsigned N = CFG.OUTSTANDING;
+  // Up to OUTSTANDING stale requests of a tag and as many new ones after the link is back.
+  localparam int unsigned OwBits = $clog2(2 * N + 1);
+
+  logic [N-1:0][OwBits-1:0] wr_owed_q;
+  logic [N-1:0][OwBits-1:0] wr_stale_q;
+  logic [N-1:0][OwBits-1:0] rd_owed_q;
+  logic [N-1:0][OwBits-1:0] rd_stale_q;
+  logic [N-1:0][OwBits-1:0] wr_owed_next;
+  logic [N-1:0][OwBits-1:0] rd_owed_next;
+  logic                     b_stale;  // the B offered answers a stale request
+  logic                     r_stale;  // the R message offered belongs to a stale read
+  logic                     b_done;  // a B leaves the sender
+  logic                     r_done;  // an R message with the read's last beat leaves
+  logic                     b_drop;
+  logic                     r_drop;
+  logic                     msg_drop;  // the message leaving the sender is dropped
+
+  assign b_stale = (wr_stale_q[b_q[TW+1:2]] != '0);
+  assign r_stale = (rd_stale_q[d_tag] != '0);
+
+  for (genvar t = 0; t < N; t++) begin : g_owed
+    assign wr_owed_next[t] = wr_owed_q[t] + OwBits'(mgr_aw_i && (mgr_aw_tag_i == TW'(t)))
+                             - OwBits'(b_done && (b_q[TW+1:2] == TW'(t)));
+    assign rd_owed_next[t] = rd_owed_q[t] + OwBits'(mgr_ar_i && (mgr_ar_tag_i == TW'(t)))
+                             - OwBits'(r_done && (d_tag == TW'(t)));
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        wr_owed_q[t]  <= '0;
+        wr_stale_q[t] <= '0;
+        rd_owed_q[t]  <= '0;
+        rd_stale_q[t] <= '0;
+      end else begin
+        wr_owed_q[t] <= wr_owed_next[t];
+        rd_owed_q[t] <= rd_owed_next[t];
+        if (!live_i) begin
+          wr_stale_q[t] <= wr_owed_next[t];
+          rd_stale_q[t] <= rd_owed_next[t];
+        end else begin
+          if (b_done && msg_drop && (b_q[TW+1:2] == TW'(t)) && (wr_stale_q[t] != '0)) begin
+            wr_stale_q[t] <= wr_stale_q[t] - OwBits'(1);
+          end
+          if (r_done && msg_drop && (d_tag == TW'(t)) && (rd_stale_q[t] != '0)) begin
+            rd_stale_q[t] <= rd_stale_q[t] - OwBits'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // Message sender ------------------------------------------------------------------------------
+  logic                 busy_q;  // sending the beats of an R message
+  logic [  CntBits-1:0] rem_q;  // beats of it still to send
+  logic                 dead_q;  // the message in progress is dropped
+  logic                 prefer_b_q;
+  logic                 sel_b;
+  logic                 sel_r;
+  logic                 sel_beat;
+  logic                 sel_dead;
+  logic                 out_in_valid;
+  logic                 out_in_ready;
+  logic                 taken;
+  logic [SLOT_BITS-1:0] b_slot;
+  logic [SLOT_BITS-1:0] r_slot;
+  logic [ ItemBits-1:0] out_in;
+
+  // An item offered to the output register and not taken is offered again, unchanged, in the
+  // next cycle (hold_q), whatever arrives meanwhile or however the link state changes.
+  logic                 hold_q;
+  logic [          1:0] hold_sel_q;  // {b, r} of a held header
+  logic                 fresh_b;
+
+  assign fresh_b = b_valid && (!desc_valid || prefer_b_q);
+  assign sel_beat = busy_q && rd_valid;
+  assign sel_b = !busy_q && (hold_q ? hold_sel_q[1] : fresh_b);
+  assign sel_r = !busy_q && (hold_q ? hold_sel_q[0] : (desc_valid && !fresh_b));
+  assign b_drop = !live_i || b_stale;
+  assign r_drop = !live_i || r_stale;
+  assign sel_dead = busy_q ? dead_q : (!hold_q && (sel_b ? b_drop : r_drop));
+  assign msg_drop = sel_dead;
+  assign b_done = b_take;
+  assign r_done = desc_take && d_last;
+  assign taken = (sel_beat || sel_b || sel_r) && (sel_dead || out_in_ready);
+  assign out_in_valid = (sel_beat || sel_b || sel_r) && !sel_dead;
+  assign b_take = sel_b && taken;
+  assign desc_take = sel_r && taken;
+  assign rd_take = sel_beat && taken;
+  assign demand = !busy_q;
+
+  always_comb begin
+    slot_b_t s;
+    s      = '0;
+    s.msg  = MSG_B;
+    s.tag  = 8'(b_q[TW+1:2]);
+    s.resp = b_q[1:0];
+    b_slot = s;
+  end
+
+  always_comb begin
+    slot_r_t s;
+    s       = '0;
+    s.msg   = MSG_R;
+    s.tag   = 8'(d_tag);
+    s.resp  = d_resp;
+    s.last  = d_last;
+    s.beats = 4'(d_beats);
+    r_slot  = s;
+  end
+
+  always_comb begin
+    if (sel_beat) begin
+      out_in = {1'b0, rd_data};
+    end else if (sel_b) begin
+      out_in = {1'b1, DW'(b_slot)};
+    end else begin
+      out_in = {1'b1, DW'(r_slot)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q     <= 1'b0;
+      hold_sel_q <= '0;
+    end else begin
+      hold_q     <= out_in_valid && !out_in_ready;
+      hold_sel_q <= {sel_b, sel_r};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      busy_q     <= 1'b0;
+      rem_q      <= '0;
+      dead_q     <= 1'b0;
+      prefer_b_q <= 1'b0;
+    end else begin
+      if (desc_take) begin
+        busy_q <= 1'b1;
+        rem_q  <= d_beats;
+        dead_q <= sel_dead;
+      end else if (rd_take) begin
+        busy_q <= (rem_q != CntBits'(1));
+        rem_q  <= rem_q - CntBits'(1);
+      end
+      if (b_take || desc_take) begin
+        prefer_b_q <= desc_take;
+      end
+    end
+  end
+
+  dnb_skid_buffer #(
+      .WIDTH(ItemBits)
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_in_valid),
+      .in_ready_o (out_in_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(item_valid_o),
+      .out_ready_i(item_ready_i),
+      .out_data_o ({item_hdr_o, item_data_o})
+  );
+
+  logic unused;
+  assign unused = ^d_unused;
+
+endmodule
