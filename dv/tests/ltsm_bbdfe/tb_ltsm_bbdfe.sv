@@ -1,0 +1,70 @@
+// LTSM tests at Baseband-DFE: dnb_ltsm against the partner die model and the logical PHY model.
+// The scenario is chosen with +test=NAME (basic, early, stale, timeout, width, speed,
+// lanefail, partner_te; classes tb_ltsm_test_* of dv/tests/ltsm_common, whose headers say
+// what each checks). Prints TEST PASSED only if every check passed.
+module tb_ltsm_bbdfe;
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE;
+
+  tb_ltsm_bench #(
+      .CFG (CFG),
+      .NAME("ltsm_bbdfe")
+  ) u_bench ();
+
+  initial begin
+    int unsigned seed;
+    string test;
+    tb_ltsm_pkg::tb_ltsm_test_base #(CFG) t;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    $display("INFO ltsm_bbdfe test=%s seed=%0d", test, seed);
+    wait (u_bench.env_ready);
+    case (test)
+      "basic": begin
+        tb_ltsm_pkg::tb_ltsm_test_basic #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "early": begin
+        tb_ltsm_pkg::tb_ltsm_test_early #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "stale": begin
+        tb_ltsm_pkg::tb_ltsm_test_stale #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "timeout": begin
+        tb_ltsm_pkg::tb_ltsm_test_timeout #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "width": begin
+        tb_ltsm_pkg::tb_ltsm_test_width #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "speed": begin
+        tb_ltsm_pkg::tb_ltsm_test_speed #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "lanefail": begin
+        tb_ltsm_pkg::tb_ltsm_test_lanefail #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "partner_te": begin
+        tb_ltsm_pkg::tb_ltsm_test_partner_te #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      default: dnb_dv_pkg::dnb_dv_report::abort("ltsm_bbdfe", {"unknown test ", test});
+    endcase
+    t.run();
+    u_bench.env.finish();
+    u_bench.done = 1'b1;
+    dnb_dv_pkg::dnb_dv_report::final_report("ltsm_bbdfe");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,237 @@
+// Monitor of one die of the PHY pair (or of the LTSM test bench): checks, from the
+// specification (link training section), properties every training must keep, and records
+// what happened for the test to check.
+//  - Sideband order: a training message taken from the receive queue (valid && ready) must be
+//    for the current state, or a TRAINERROR, or a RETRAIN request in ACTIVE or L1, or an
+//    MT_SPEEDIDLE request in L1 (exits), or stale (for an earlier state; then ERR_SB_STALE
+//    must follow within STALE_WINDOW cycles). A message for a later state must be held at the
+//    head, never taken: "no sideband message is acted on before the local state machine
+//    reaches the state that expects it". held_msgs counts messages seen held that way.
+//  - PLL relock: the MB_CAL and MT_SPEEDIDLE responses are sent only with pll_lock high and
+//    at least relock_time cycles after the last change of fe.rate (the link training section
+//    asks for the wait after a rate change; an MT_SPEEDIDLE that keeps the rate has no PLL
+//    relock to wait for, so no minimum applies to it).
+//  - Records every state entered (trace), the error events per code, the cycle of the last
+//    entry to ACTIVE, and the number of rate changes on fe.rate.
+class tb_phy_die_monitor #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+);
+  localparam int unsigned STALE_WINDOW = 8;
+  localparam int unsigned NE = dnb_pkg::NUM_ERR;
+  typedef dnb_pkg::ltsm_state_e state_e;
+
+  virtual dnb_csr_if #(.CFG(CFG))       csr;
+  virtual dnb_fe_if #(.CFG(CFG))        fe;
+  virtual dnb_sb_msg_if                 rx;
+  virtual dnb_sb_msg_if                 tx;
+  virtual tb_pair_if                    pif;
+  int unsigned                          die;
+  dnb_dv_pkg::dnb_dv_report             rpt;
+
+  longint unsigned                      cyc;
+  state_e                               state_q;
+  longint unsigned                      state_entry_cyc;
+  longint unsigned                      active_cyc;
+  state_e                               trace           [ $];
+  int unsigned                          err_count       [NE];
+  int unsigned                          held_msgs;
+  int unsigned                          ahead_taken;
+  bit                                   head_held;
+  int unsigned                          stale_pending;
+  int unsigned                          stale_taken;
+  int unsigned                          rate_changes;
+  logic                           [1:0] rate_q;
+  longint unsigned                      rate_change_cyc;
+  int unsigned                          relock_checks;
+  int unsigned                          msgs_taken;
+  int unsigned                          msgs_sent;
+  bit                                   verbose;
+
+  function new(string name, int unsigned d, virtual tb_pair_if p, virtual dnb_csr_if #(.CFG(CFG)) c,
+               virtual dnb_fe_if #(.CFG(CFG)) f, virtual dnb_sb_msg_if r, virtual dnb_sb_msg_if t);
+    rpt = new(name);
+    die = d;
+    pif = p;
+    csr = c;
+    fe = f;
+    rx = r;
+    tx = t;
+    verbose = 1'b1;
+    clear();
+  endfunction
+
+  function void clear();
+    cyc = 0;
+    state_q = dnb_pkg::LT_RESET;
+    state_entry_cyc = 0;
+    active_cyc = 0;
+    trace.delete();
+    foreach (err_count[i]) err_count[i] = 0;
+    held_msgs = 0;
+    ahead_taken = 0;
+    head_held = 0;
+    stale_pending = 0;
+    stale_taken = 0;
+    rate_changes = 0;
+    rate_q = 0;
+    rate_change_cyc = 0;
+    relock_checks = 0;
+    msgs_taken = 0;
+    msgs_sent = 0;
+  endfunction
+
+  static function bit is_train_state(state_e s);
+    return s >= dnb_pkg::LT_SBINIT && s <= dnb_pkg::LT_LINKINIT;
+  endfunction
+
+  // Position of the message's substate s relative to the current state c in the training
+  // order: -1 before (stale), 0 the same, +1 after (to be held).
+  static function int order(state_e c, state_e s);
+    if (s == c) return 0;
+    if (c == dnb_pkg::LT_RESET) return 1;
+    if (c inside {dnb_pkg::LT_MT_LINKSPEED, dnb_pkg::LT_MT_REPAIR} && s == dnb_pkg::LT_MT_SPEEDIDLE)
+      return 1;
+    if (c == dnb_pkg::LT_RETRAIN && s >= dnb_pkg::LT_MT_SPEEDIDLE && s <= dnb_pkg::LT_LINKINIT)
+      return 1;
+    if (c == dnb_pkg::LT_ACTIVE) return (s > dnb_pkg::LT_ACTIVE) ? 1 : -1;
+    // TRAINERROR goes on to RESET and SBINIT: a partner's SBINIT message is for a later state.
+    if (c == dnb_pkg::LT_TRAINERROR) return (s == dnb_pkg::LT_SBINIT) ? 1 : -1;
+    if (c inside {dnb_pkg::LT_L1, dnb_pkg::LT_L2}) return -1;
+    return (s > c) ? 1 : -1;
+  endfunction
+
+  function string sname(state_e s);
+    return s.name();
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge pif.lclk);
+      if (!pif.lrst_n) begin
+        state_q = dnb_pkg::LT_RESET;
+        continue;
+      end
+      cyc++;
+      sample ();
+    end
+  endtask
+
+  function void sample ();
+    state_e c = csr.ltsm_state;
+    logic [NE-1:0] errs = csr.ltsm_err | csr.phy_err | csr.sb_err;
+    // Error events.
+    for (int unsigned e = 1; e < NE; e++) begin
+      if (errs[e]) begin
+        err_count[e]++;
+        if (verbose) begin
+          rpt.info($sformatf("die %0d error event %s in %s", die, dnb_pkg::err_code_e'(e), sname(c)
+                   ));
+        end
+      end
+    end
+    if (errs[dnb_pkg::ERR_SB_STALE] && stale_pending > 0) stale_pending = 0;
+    if (stale_pending > 0) begin
+      stale_pending--;
+      if (stale_pending == 0) begin
+        rpt.error($sformatf("die %0d: stale training message taken without ERR_SB_STALE", die));
+      end
+    end
+    // State trace.
+    if (c != state_q) begin
+      trace.push_back(c);
+      if (verbose) rpt.info($sformatf("die %0d state %s -> %s", die, sname(state_q), sname(c)));
+      state_q = c;
+      state_entry_cyc = cyc;
+      if (c == dnb_pkg::LT_ACTIVE) active_cyc = cyc;
+    end
+    // Rate changes.
+    if (fe.rate !== rate_q) begin
+      rate_changes++;
+      rate_q = fe.rate;
+      rate_change_cyc = cyc;
+    end
+    // Training messages taken from the receive queue.
+    if (rx.valid && rx.msg.mclass == dnb_pkg::SBC_TRAIN) begin
+      state_e s = state_e'(rx.msg.opcode[5:1]);
+      bit is_rsp = rx.msg.opcode[0];
+      int o = order(c, s);
+      if (rx.ready) begin
+        msgs_taken++;
+        head_held = 1'b0;
+        if (s == dnb_pkg::LT_TRAINERROR || o == 0) begin
+          // Expected in every state, or for this state.
+        end else if (s == dnb_pkg::LT_RETRAIN && !is_rsp
+                     && c inside {dnb_pkg::LT_ACTIVE, dnb_pkg::LT_L1}) begin
+          // Partner's retrain request, acted on in ACTIVE and L1.
+        end else if (s == dnb_pkg::LT_MT_SPEEDIDLE && !is_rsp && c == dnb_pkg::LT_L1) begin
+          // Partner leaves L1.
+        end else if (o < 0) begin
+          stale_taken++;
+          stale_pending = STALE_WINDOW;
+        end else begin
+          ahead_taken++;
+          rpt.error($sformatf(
+                    "die %0d: %s %s taken in state %s (ahead of the local state)",
+                    die,
+                    sname(
+                        s
+                    ),
+                    is_rsp ? "response" : "request",
+                    sname(
+                        c
+                    )
+                    ));
+        end
+      end else if (o > 0 && !head_held) begin
+        head_held = 1'b1;
+        held_msgs++;
+        if (verbose) begin
+          rpt.info($sformatf(
+                   "die %0d: %s %s held in state %s",
+                   die,
+                   sname(
+                       s
+                   ),
+                   is_rsp ? "response" : "request",
+                   sname(
+                       c
+                   )
+                   ));
+        end
+      end
+    end
+    // PLL relock before the MB_CAL and MT_SPEEDIDLE responses.
+    if (tx.valid && tx.ready && tx.msg.mclass == dnb_pkg::SBC_TRAIN) begin
+      state_e s = state_e'(tx.msg.opcode[5:1]);
+      msgs_sent++;
+      if (tx.msg.opcode[0] && s inside {dnb_pkg::LT_MB_CAL, dnb_pkg::LT_MT_SPEEDIDLE}) begin
+        relock_checks++;
+        rpt.check(fe.pll_lock === 1'b1, $sformatf(
+                  "die %0d: %s response sent with pll_lock low", die, sname(s)));
+        rpt.check(cyc - rate_change_cyc >= 64'(pif.ctrl[die].relock_time), $sformatf(
+                  "die %0d: %s response %0d cycles after the rate change, %s %0d",
+                  die,
+                  sname(
+                      s
+                  ),
+                  cyc - rate_change_cyc,
+                  "relock_time",
+                  pif.ctrl[die].relock_time
+                  ));
+      end
+    end
+  endfunction
+
+  // Number of times state s was entered.
+  function int unsigned visits(state_e s);
+    int unsigned n = 0;
+    foreach (trace[i]) if (trace[i] == s) n++;
+    return n;
+  endfunction
+
+  function string trace_str();
+    string t = "";
+    foreach (trace[i]) t = {t, " ", trace[i].name()};
+    return t;
+  endfunction
+endclass

@@ -1,0 +1,60 @@
+// PHY pair tests at RF-control: two dies of dnb_phy, dnb_ltsm and dnb_sb_ctrl back to back
+// through the front-end device models. The scenario is chosen with +test=NAME (basic, mixed,
+// early, retrain, lanefail, recover; classes tb_pair_test_* of dv/tests/phy_common, whose
+// headers say what each checks). Prints TEST PASSED only if every check passed.
+module tb_phy_pair_rfctl;
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_RFCTL;
+
+  tb_phy_pair_bench #(
+      .CFG (CFG),
+      .NAME("phy_pair_rfctl")
+  ) u_bench ();
+
+  initial begin
+    int unsigned seed;
+    string test;
+    tb_phy_pair_pkg::tb_pair_test_base #(CFG) t;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    $display("INFO phy_pair_rfctl test=%s seed=%0d", test, seed);
+    wait (u_bench.env_ready);
+    case (test)
+      "basic": begin
+        tb_phy_pair_pkg::tb_pair_test_basic #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "mixed": begin
+        tb_phy_pair_pkg::tb_pair_test_mixed #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "early": begin
+        tb_phy_pair_pkg::tb_pair_test_early #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "retrain": begin
+        tb_phy_pair_pkg::tb_pair_test_retrain #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "lanefail": begin
+        tb_phy_pair_pkg::tb_pair_test_lanefail #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "recover": begin
+        tb_phy_pair_pkg::tb_pair_test_recover #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      default: dnb_dv_pkg::dnb_dv_report::abort("phy_pair_rfctl", {"unknown test ", test});
+    endcase
+    t.run();
+    u_bench.env.finish();
+    u_bench.done = 1'b1;
+    dnb_dv_pkg::dnb_dv_report::final_report("phy_pair_rfctl");
+    $finish;
+  end
+endmodule
