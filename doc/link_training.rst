@@ -70,11 +70,11 @@ Substate            Local work before sending the response            Exit (both
 ==================  ================================================  ==============================
 
 Lane masks: each direction of the link has its own failed-lane mask, found by the receiving
-die and sent in its response (``MB_REPAIRMB``, ``MT_DATATRAIN``). ``dnb_phy_ctrl_if`` has one
-``fail_mask`` for transmit and receive, so each die applies the union of the two directions'
-masks (indexed by link lane) to both; after the exchange both dies hold both masks, so the two
-ends of every direction apply the same map. A lane that fails in one direction therefore also
-takes the lane of the same link index in the other direction out of use. Width is link wide:
+die and sent in its response (``MB_REPAIRMB``, ``MT_DATATRAIN``). Each receiver applies the
+mask it found (``dnb_phy_ctrl_if.fail_mask``) and each transmitter the mask its partner
+reported (``tx_fail_mask``), so the two ends of every direction apply the same map and a lane
+that fails in one direction stays in use in the other. The repair and width decisions count
+the union of both directions' masks, so both dies take the same branch. Width is link wide:
 if either direction needs half width, both use it (``MT_REPAIR`` carries the choice both ways
 and both take the OR). The width and repair decisions count the failed lanes per module in a
 registered pipeline (failed lanes at most ``SPARES``: full width; at most ``SPARES+LANES/2``:

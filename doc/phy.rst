@@ -34,16 +34,16 @@ physical lanes; the transmitter maps onto them, applying reversal last. *Logical
 ``0 .. Lact-1`` (``Lact`` = ``LANES``, or ``LANES/2`` at half width) carry the striped data.
 
 * Map: logical lane ``i`` of module ``m`` uses link lane ``k = map(i)``, the ``i``-th lane (in
-  ascending order) whose bit is clear in ``fail_mask[m]``. Link lanes not used carry zeros.
+  ascending order) whose bit is clear in ``tx_fail_mask[m]``. Link lanes not used carry zeros.
 * Reversal (TX only): with ``reverse[m]``, link lane ``k`` is driven on TX physical lane
   ``PHY_LANES-1-k``, else on ``k``.
-* Unmap (RX): logical lane ``i`` reads link lane ``map(i)``, with the same ``fail_mask``.
+* Unmap (RX): logical lane ``i`` reads link lane ``map(i)`` of the receive direction's mask
+  ``fail_mask[m]``.
 
-``dnb_phy_ctrl_if`` carries one ``fail_mask``, which both the transmitter (map) and the receiver
-(unmap and deskew) use. The LTSM gives the union of the mask its partner reported for this
-transmitter and the mask this receiver found; both dies know both masks after the exchange, so
-both ends of each direction apply the same union. A lane that fails in one direction is
-therefore left unused in both.
+``dnb_phy_ctrl_if`` carries one mask per direction: ``tx_fail_mask`` (the lanes the partner's
+receiver reported, for the transmitter's map) and ``fail_mask`` (the lanes this receiver found,
+for its unmap and deskew). The partner's transmitter applies the mask this receiver reported,
+so both ends of each direction skip the same lanes.
 
 Lane map network
 ~~~~~~~~~~~~~~~~
@@ -173,8 +173,6 @@ Limitations
   other's ``PAT_VALID``, ``PAT_LANE_ID`` or deskew marker and such a pair does not train. Pairs
   that differ only in the ``CTRL`` rate and width caps are not affected. Patterns defined per
   byte in the formats section would remove this limit.
-* A lane that fails in one direction is left unused in both (one ``fail_mask``, see lane
-  numbering).
 * The track lane is not checked by the logical PHY.
 
 Errors

@@ -3,7 +3,9 @@ Registers
 
 APB4 port, 32-bit registers at 4-byte offsets, ``pclk`` domain; each access crosses to the link
 clock register file through ``dnb_handshake_sync`` and ``PREADY`` is low until it completes.
-Offsets outside the map give ``PSLVERR`` (reads return zero). Access types: RO read only, RW
+Offsets outside the map give ``PSLVERR`` (reads return zero), and so does a write with a
+``PSTRB`` other than all ones. ``PPROT`` is ignored: every register is open to every access
+type, and protection is left to the interconnect. Access types: RO read only, RW
 read/write, W1C write one to clear, W1P write one for a one-cycle pulse (reads zero).
 
 ==========  ===============  ======  ==========================================================
@@ -32,8 +34,10 @@ Offset      Register         Access  Fields (reset value)
                                      width, [12:11] format, [13] link up, [17:14] reversed per
                                      module, [25:18] retry buffer used
 ``0x044``   ``OUTSTANDING``  RO      [7:0] writes outstanding, [15:8] reads outstanding
-``0x048``   ``LANE_FAIL``    RO      failed-lane mask word: ``LANE_FAIL_SEL`` selects module
-                                     and 32-bit word
+``0x048``   ``LANE_FAIL``    RO      failed-lane mask word of the receive direction (the lanes
+                                     this die's receiver found failed; the partner's
+                                     ``LANE_FAIL`` gives the other direction):
+                                     ``LANE_FAIL_SEL`` selects module and 32-bit word
 ``0x04C``   ``LANE_FAIL_SEL`` RW     [1:0] word, [3:2] module (0)
 ``0x050``   ``LANE_SEL``     RW      [7:0] physical lane for ``LANE_ERR`` (0)
 ``0x054``   ``LANE_ERR``     RO      [15:0] error counter of the selected lane (last pattern

@@ -320,12 +320,11 @@ module dnb_retry_rx #(
     end
   end
 
-  assign ack.ack_seq     = last_good_q;
-  assign ack.ack_pending = (ack_cnt_q != '0) || dup_q;
-  assign ack.ack_due     = ack_due_q;
-  assign ack.nak_due     = nak_due_q;
-  assign crc_err_o       = crc_err_q;
-  assign seq_err_o       = seq_err_q;
-  assign flit_rx_o       = flit_rx_q;
+  assign ack.ack_seq = last_good_q;
+  assign ack.ack_due = ack_due_q;
+  assign ack.nak_due = nak_due_q;
+  assign crc_err_o   = crc_err_q;
+  assign seq_err_o   = seq_err_q;
+  assign flit_rx_o   = flit_rx_q;
 
 endmodule

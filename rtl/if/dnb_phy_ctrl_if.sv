@@ -9,42 +9,46 @@
 //    exceeds pattern_err_max, rev_detect/rev_err_mask give the reversal verdict of PAT_LANE_ID.
 //  - deskew_start: the receiver discards words until the deskew marker, then aligns all lanes of
 //    all modules on it; deskew_done or deskew_fail answers.
-//  - reverse, fail_mask, half_width, rate: the lane map and cadence used for data.
+//  - reverse, fail_mask, tx_fail_mask, half_width, rate: the lane map and cadence used for
+//    data. fail_mask is the receive direction's mask (the lanes this die's receiver found
+//    failed), tx_fail_mask the transmit direction's (the lanes the partner's receiver
+//    reported), so both ends of each direction skip the same lanes.
 //  - lfsr_reset: one-cycle pulse on entry to LINKINIT that resets every scrambler to its seed.
 interface dnb_phy_ctrl_if #(
-  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
   localparam int unsigned M = CFG.NUM_MODULES;
   localparam int unsigned PL = dnb_cfg_pkg::phy_lanes(CFG);
 
   // LTSM to PHY.
-  dnb_pkg::phy_tx_mode_e      tx_mode;
-  dnb_pkg::phy_pat_e          tx_pat;
-  dnb_pkg::phy_pat_e          rx_pat;
-  logic                       cmp_start;
-  logic                       deskew_start;
-  logic [M-1:0]               reverse;
-  logic [M-1:0][PL-1:0]       fail_mask;
-  logic                       half_width;
-  logic [1:0]                 rate;
-  logic                       lfsr_reset;
+  dnb_pkg::phy_tx_mode_e                 tx_mode;
+  dnb_pkg::phy_pat_e                     tx_pat;
+  dnb_pkg::phy_pat_e                     rx_pat;
+  logic                                  cmp_start;
+  logic                                  deskew_start;
+  logic                  [M-1:0]         reverse;
+  logic                  [M-1:0][PL-1:0] fail_mask;
+  logic                  [M-1:0][PL-1:0] tx_fail_mask;
+  logic                                  half_width;
+  logic                  [  1:0]         rate;
+  logic                                  lfsr_reset;
   // PHY to LTSM.
-  logic [15:0]                cmp_words;
-  logic [M-1:0][PL-1:0]       cmp_err_mask;
-  logic [M-1:0]               vld_ok;        // valid lane matched PAT_VALID / PAT_LFSR framing
-  logic [M-1:0]               rev_detect;
-  logic [M-1:0][PL-1:0]       rev_err_mask;  // lanes matching neither order
-  logic                       deskew_done;
-  logic                       deskew_fail;
+  logic                  [ 15:0]         cmp_words;
+  logic                  [M-1:0][PL-1:0] cmp_err_mask;
+  logic                  [M-1:0]         vld_ok;  // valid lane matched PAT_VALID / PAT_LFSR framing
+  logic                  [M-1:0]         rev_detect;
+  logic                  [M-1:0][PL-1:0] rev_err_mask;  // lanes matching neither order
+  logic                                  deskew_done;
+  logic                                  deskew_fail;
 
   modport ltsm(
-    output tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, half_width,
-    output rate, lfsr_reset,
-    input cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
+      output tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
+      output half_width, rate, lfsr_reset,
+      input cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
   modport phy(
-    input tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, half_width,
-    input rate, lfsr_reset,
-    output cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
+      input tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
+      input half_width, rate, lfsr_reset,
+      output cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
 endinterface

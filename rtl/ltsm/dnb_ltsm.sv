@@ -108,7 +108,6 @@ module dnb_ltsm #(
   logic                        train_expired;
   logic        [TimerBits-1:0] train_count;
   // Lane masks
-  mask_t                       fail_mask;
   mask_t                       rx_fail;
   mask_t                       tx_fail;
   logic                        local_good;
@@ -430,7 +429,6 @@ module dnb_ltsm #(
       .rsp_mod_i      (rsp_mod),
       .rsp_dt_i       (state_q == LT_MT_DATATRAIN),
       .rsp_mask_o     (rsp_mask),
-      .fail_mask_o    (fail_mask),
       .rx_fail_o      (rx_fail),
       .tx_fail_o      (tx_fail),
       .local_good_o   (local_good),
@@ -513,7 +511,8 @@ module dnb_ltsm #(
   end
 
   assign phy.deskew_start = deskew_start;
-  assign phy.fail_mask    = fail_mask;
+  assign phy.fail_mask    = rx_fail;
+  assign phy.tx_fail_mask = tx_fail;
   assign phy.half_width   = half_width;
   assign phy.rate         = fe_rate;
   assign phy.lfsr_reset   = lfsr_reset;
@@ -531,13 +530,13 @@ module dnb_ltsm #(
   assign csr.ltsm_rate       = cur_rate;
   assign csr.ltsm_half_width = half_width;
   assign csr.ltsm_reversed   = reverse;
-  assign csr.ltsm_lane_fail  = fail_mask;
+  assign csr.ltsm_lane_fail  = rx_fail;
   assign csr.ltsm_err        = err_q;
   assign csr.ltsm_cnt        = cnt_q;
 
   // Read by the bound checker only.
   logic unused_chk;
-  assign unused_chk = ^{train_count, head_state, head_hold, part_good, rx_fail, tx_fail,
+  assign unused_chk = ^{train_count, head_state, head_hold, part_good,
                         result_info, part_req_info, part_rsp_info, part_mask_ext};
 
 endmodule

@@ -4,12 +4,12 @@
 // Function: keeps, per module and indexed by link lane, the lanes the local receiver found
 //   failed (rx_fail) and the lanes the partner's receiver reported (tx_fail), plus the results
 //   of the current lane check: the local and partner findings of MB_REPAIRMB, and of
-//   MT_DATATRAIN. The logical PHY takes one mask for both directions, so the applied mask is
-//   the union of the two directions; both dies know both masks after the exchange, so both
-//   ends of each direction apply the same union. The candidate mask of the next decision (the
-//   MB_REPAIRMB findings, or the applied mask plus the DATATRAIN findings) is registered, its
-//   failed lanes are counted per module in two registered stages, and the counts are compared with
-//   SPARES (full width possible) and SPARES + LANES/2 (half width possible).
+//   MT_DATATRAIN. The logical PHY takes one mask per direction (rx_fail for its receiver,
+//   tx_fail for its transmitter); the repair and width decisions use the union of the two,
+//   which both dies know after the exchange, so both take the same branch. The candidate mask
+//   of the next decision (the MB_REPAIRMB findings, or the union plus the DATATRAIN findings)
+//   is registered, its failed lanes are counted per module in two registered stages, and the
+//   counts are compared with SPARES (full width possible) and SPARES + LANES/2 (half width).
 // Latency: full_ok_o and half_ok_o follow a mask change 3 cycles later (candidate, group
 //   count and sum registers); the LTSM takes its branch 3 cycles after the last mask load of
 //   a substate (its exit delay).
@@ -45,7 +45,6 @@ module dnb_ltsm_lanes #(
     input  logic                  rsp_dt_i,
     output logic [PL-1:0]         rsp_mask_o,
     // Applied masks
-    output logic [ M-1:0][PL-1:0] fail_mask_o,
     output logic [ M-1:0][PL-1:0] rx_fail_o,
     output logic [ M-1:0][PL-1:0] tx_fail_o,
     // DATATRAIN results: no new failed lane on the local / partner receiver
@@ -133,7 +132,6 @@ module dnb_ltsm_lanes #(
   end
 
   assign applied      = rx_fail_q | tx_fail_q;
-  assign fail_mask_o  = applied;
   assign rx_fail_o    = rx_fail_q;
   assign tx_fail_o    = tx_fail_q;
 

@@ -6,10 +6,9 @@
 //   dnb_rdi_if instance through modport ltsm. pc is the LTSM's control and the training
 //   results; fe the front end's mainband (rx_clk_lock and the rate and PLL signals are the
 //   LTSM's); csr gives pattern_err_max and lane_sel and takes the lane error readout.
-// Lane masks: dnb_phy_ctrl_if has one fail_mask, applied to both directions: the transmitter's
-//   map and the receiver's unmap and deskew. The LTSM therefore gives the union of the mask the
-//   partner reported for this transmitter and the mask this receiver found; both dies then skip
-//   the same lanes in each direction.
+// Lane masks: the transmitter's map takes tx_fail_mask (the lanes the partner's receiver
+//   reported), the receiver's unmap and deskew take fail_mask (the lanes this receiver found),
+//   so both ends of each direction skip the same lanes.
 // Data mode of the receiver: pc.tx_mode = TXM_DATA (the LTSM switches both directions to data
 //   mode together on entry to LINKINIT).
 // Latency: transmit one cycle (RDI chunk to front-end words), receive two cycles (front-end
@@ -46,7 +45,7 @@ module dnb_phy #(
       .tx_mode_i         (pc.tx_mode),
       .tx_pat_i          (pc.tx_pat),
       .reverse_i         (pc.reverse),
-      .fail_mask_i       (pc.fail_mask),
+      .fail_mask_i       (pc.tx_fail_mask),
       .half_width_i      (pc.half_width),
       .rate_i            (pc.rate),
       .lfsr_reset_i      (pc.lfsr_reset),

@@ -55,7 +55,6 @@ module tb_retry_bench #(
     assign side[s].dec_valid   = dec_if.valid;
     assign side[s].dec_deliver = dec_if.deliver;
 
-    assign side[s].ack_pending = ack_if.ack_pending;
     assign side[s].ack_due     = ack_if.ack_due;
     assign side[s].ack_seq     = ack_if.ack_seq;
     assign side[s].nak_due     = ack_if.nak_due;

@@ -25,7 +25,6 @@ interface tb_retry_side_if (
   logic                               dec_valid;
   logic                               dec_deliver;
   // Acknowledgements (dnb_ack_if); rx_* are driven by the unpacker model.
-  logic                               ack_pending;
   logic                               ack_due;
   logic          [         7:0]       ack_seq;
   logic                               nak_due;
