@@ -6,37 +6,37 @@
 // INT_STATUS collects error events and link up/down, ERR_FIRST holds the first error since
 // ERR_CLR. irq_o is a level: any enabled INT_STATUS bit.
 module dnb_regs_file #(
-  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  // Port A: local APB accesses.
-  input  logic                   a_valid_i,
-  output logic                   a_ready_o,
-  input  dnb_regs_pkg::reg_req_t a_req_i,
-  output logic                   a_rsp_valid_o,
-  output dnb_regs_pkg::reg_rsp_t a_rsp_o,
-  // Port B: the partner's accesses through the remote agent.
-  input  logic                   b_valid_i,
-  output logic                   b_ready_o,
-  input  dnb_regs_pkg::reg_req_t b_req_i,
-  output logic                   b_rsp_valid_o,
-  output dnb_regs_pkg::reg_rsp_t b_rsp_o,
-  // Local remote-access command to the remote agent, and its result.
-  output logic                   rr_start_o,
-  output logic                   rr_write_o,
-  output logic [15:0]            rr_addr_o,
-  output logic [31:0]            rr_wdata_o,
-  input  logic                   rr_busy_i,
-  input  logic                   rr_done_i,
-  input  logic                   rr_err_i,
-  input  logic [31:0]            rr_rdata_i,
-  input  logic [dnb_pkg::NUM_ERR-1:0] rr_evt_i,
-  // Units.
-  dnb_csr_if.regs                csr,
-  input  logic                   link_up_i,
-  // Interrupt (level, link clock).
-  output logic                   irq_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // Port A: local APB accesses.
+    input  logic                                          a_valid_i,
+    output logic                                          a_ready_o,
+    input  dnb_regs_pkg::reg_req_t                        a_req_i,
+    output logic                                          a_rsp_valid_o,
+    output dnb_regs_pkg::reg_rsp_t                        a_rsp_o,
+    // Port B: the partner's accesses through the remote agent.
+    input  logic                                          b_valid_i,
+    output logic                                          b_ready_o,
+    input  dnb_regs_pkg::reg_req_t                        b_req_i,
+    output logic                                          b_rsp_valid_o,
+    output dnb_regs_pkg::reg_rsp_t                        b_rsp_o,
+    // Local remote-access command to the remote agent, and its result.
+    output logic                                          rr_start_o,
+    output logic                                          rr_write_o,
+    output logic                   [                15:0] rr_addr_o,
+    output logic                   [                31:0] rr_wdata_o,
+    input  logic                                          rr_busy_i,
+    input  logic                                          rr_done_i,
+    input  logic                                          rr_err_i,
+    input  logic                   [                31:0] rr_rdata_i,
+    input  logic                   [dnb_pkg::NUM_ERR-1:0] rr_evt_i,
+    // Units.
+           dnb_csr_if.regs                                csr,
+    input  logic                                          link_up_i,
+    // Interrupt (level, link clock).
+    output logic                                          irq_o
 );
   import dnb_pkg::*;
   import dnb_regs_pkg::*;
@@ -75,9 +75,9 @@ module dnb_regs_file #(
   logic [23:0] relock_q;
   logic [23:0] pattern_q;
   logic [15:0] sb_tmo_q;
-  logic [7:0]  eq_q;
-  logic [3:0]  lane_fail_sel_q;
-  logic [7:0]  lane_sel_q;
+  logic [7:0] eq_q;
+  logic [3:0] lane_fail_sel_q;
+  logic [7:0] lane_sel_q;
   logic [31:0] int_enable_q;
   logic [15:0] rr_addr_q;
   logic [31:0] rr_wdata_q;
@@ -143,7 +143,7 @@ module dnb_regs_file #(
 
   assign rr_start_o = (rr_cmd_pulse != 2'd0) && !rr_busy_i;
   assign rr_write_o = rr_cmd_pulse[1];
-  assign rr_addr_o = rr_addr_q;
+  assign rr_addr_o  = rr_addr_q;
   assign rr_wdata_o = rr_wdata_q;
 
   // Control fields to the units ---------------------------------------------------------------
@@ -177,8 +177,7 @@ module dnb_regs_file #(
   // Events, counters, interrupts and first error ---------------------------------------------
   logic [NUM_ERR-1:0] err_evt;
   logic [NUM_CNT-1:0] cnt_evt;
-  assign err_evt = csr.ltsm_err | csr.adp_err | csr.phy_err | csr.sb_err | csr.prot_err |
-                   rr_evt_i;
+  assign err_evt = csr.ltsm_err | csr.adp_err | csr.phy_err | csr.sb_err | csr.prot_err | rr_evt_i;
   assign cnt_evt = csr.ltsm_cnt | csr.adp_cnt | csr.sb_cnt;
 
   logic link_up_q;
@@ -262,15 +261,15 @@ module dnb_regs_file #(
   logic        rr_err_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rr_done_q <= 1'b0;
-      rr_err_q <= 1'b0;
+      rr_done_q  <= 1'b0;
+      rr_err_q   <= 1'b0;
       rr_rdata_q <= 32'd0;
     end else if (rr_start_o) begin
       rr_done_q <= 1'b0;
-      rr_err_q <= 1'b0;
+      rr_err_q  <= 1'b0;
     end else if (rr_done_i) begin
-      rr_done_q <= 1'b1;
-      rr_err_q <= rr_err_i;
+      rr_done_q  <= 1'b1;
+      rr_err_q   <= rr_err_i;
       rr_rdata_q <= rr_rdata_i;
     end
   end
@@ -280,15 +279,32 @@ module dnb_regs_file #(
   logic [31:0] cap1;
   logic [31:0] status;
   logic [31:0] lane_fail_word;
-  logic [2:0]  fmt_cap;
+  logic [ 2:0] fmt_cap;
 
   assign fmt_cap = dnb_cfg_pkg::fmt256_supported(CFG) ? 3'b111 : 3'b011;
-  assign cap0 = {8'd0, 5'(CFG.LANE_WORD_BITS), fmt_cap, 2'(CFG.MAX_RATE), 4'(CFG.SPARES),
-                 7'(CFG.LANES), 3'(CFG.NUM_MODULES)};
-  assign cap1 = {4'($clog2(CFG.DESKEW_DEPTH)), 12'(CFG.CREDIT_SLOTS), 8'(CFG.OUTSTANDING),
-                 8'(CFG.RETRY_DEPTH)};
-  assign status = {6'd0, csr.adp_retry_used, 4'(csr.ltsm_reversed), link_up_i, csr.adp_fmt,
-                   csr.ltsm_half_width, csr.ltsm_rate, csr.lsm_state, csr.ltsm_state};
+  assign cap0 = {
+    8'd0,
+    5'(CFG.LANE_WORD_BITS),
+    fmt_cap,
+    2'(CFG.MAX_RATE),
+    4'(CFG.SPARES),
+    7'(CFG.LANES),
+    3'(CFG.NUM_MODULES)
+  };
+  assign cap1 = {
+    4'($clog2(CFG.DESKEW_DEPTH)), 12'(CFG.CREDIT_SLOTS), 8'(CFG.OUTSTANDING), 8'(CFG.RETRY_DEPTH)
+  };
+  assign status = {
+    6'd0,
+    csr.adp_retry_used,
+    4'(csr.ltsm_reversed),
+    link_up_i,
+    csr.adp_fmt,
+    csr.ltsm_half_width,
+    csr.ltsm_rate,
+    csr.lsm_state,
+    csr.ltsm_state
+  };
 
   // Failed-lane mask word: module LANE_FAIL_SEL[3:2], 32-bit word LANE_FAIL_SEL[1:0].
   logic [M-1:0][FAIL_WORDS*32-1:0] fail_padded;
@@ -311,7 +327,7 @@ module dnb_regs_file #(
   logic        rerr;
   always_comb begin
     rdata = 32'd0;
-    rerr = 1'b0;
+    rerr  = 1'b0;
     unique case (acc_req.addr)
       R_ID: rdata = ID_VALUE;
       R_CAP0: rdata = cap0;

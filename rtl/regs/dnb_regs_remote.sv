@@ -7,28 +7,28 @@
 // answered with RR_RD_CPL/RR_WR_CPL carrying the request's tag; one at a time, in order.
 // Completions to the partner have priority over local requests on the transmit queue.
 module dnb_regs_remote (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  // Sideband register-access class.
-  dnb_sb_msg_if.src              sb_tx,
-  dnb_sb_msg_if.dst              sb_rx,
-  // Local remote-access command and result.
-  input  logic                   rr_start_i,
-  input  logic                   rr_write_i,
-  input  logic [15:0]            rr_addr_i,
-  input  logic [31:0]            rr_wdata_i,
-  input  logic [15:0]            sb_timeout_i,
-  output logic                   rr_busy_o,
-  output logic                   rr_done_o,
-  output logic                   rr_err_o,
-  output logic [31:0]            rr_rdata_o,
-  output logic [dnb_pkg::NUM_ERR-1:0] err_o,
-  // Register file port B.
-  output logic                   b_valid_o,
-  input  logic                   b_ready_i,
-  output dnb_regs_pkg::reg_req_t b_req_o,
-  input  logic                   b_rsp_valid_i,
-  input  dnb_regs_pkg::reg_rsp_t b_rsp_i
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // Sideband register-access class.
+           dnb_sb_msg_if.src                              sb_tx,
+           dnb_sb_msg_if.dst                              sb_rx,
+    // Local remote-access command and result.
+    input  logic                                          rr_start_i,
+    input  logic                                          rr_write_i,
+    input  logic                   [                15:0] rr_addr_i,
+    input  logic                   [                31:0] rr_wdata_i,
+    input  logic                   [                15:0] sb_timeout_i,
+    output logic                                          rr_busy_o,
+    output logic                                          rr_done_o,
+    output logic                                          rr_err_o,
+    output logic                   [                31:0] rr_rdata_o,
+    output logic                   [dnb_pkg::NUM_ERR-1:0] err_o,
+    // Register file port B.
+    output logic                                          b_valid_o,
+    input  logic                                          b_ready_i,
+    output dnb_regs_pkg::reg_req_t                        b_req_o,
+    input  logic                                          b_rsp_valid_i,
+    input  dnb_regs_pkg::reg_rsp_t                        b_rsp_i
 );
   import dnb_pkg::*;
   import dnb_regs_pkg::*;
@@ -40,16 +40,16 @@ module dnb_regs_remote (
     LOC_WAIT = 2'd2
   } loc_state_e;
 
-  loc_state_e  loc_q;
-  loc_state_e  loc_d;
-  logic [4:0]  tag_q;
-  logic        write_q;
-  logic [15:0] addr_q;
-  logic [31:0] wdata_q;
-  logic [15:0] timer_q;
-  logic        cpl_match;
-  logic        timeout;
-  logic        loc_send_ok;
+  loc_state_e        loc_q;
+  loc_state_e        loc_d;
+  logic       [ 4:0] tag_q;
+  logic              write_q;
+  logic       [15:0] addr_q;
+  logic       [31:0] wdata_q;
+  logic       [15:0] timer_q;
+  logic              cpl_match;
+  logic              timeout;
+  logic              loc_send_ok;
 
   // Partner requests ------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -59,15 +59,15 @@ module dnb_regs_remote (
     SRV_SEND   = 2'd3
   } srv_state_e;
 
-  srv_state_e  srv_q;
-  srv_state_e  srv_d;
-  logic [7:0]  srv_opcode_q;
-  logic [4:0]  srv_tag_q;
-  logic [dnb_regs_pkg::REG_ADDR_BITS-1:0] srv_addr_q;
-  logic [31:0] srv_wdata_q;
-  reg_rsp_t    srv_rsp_q;
-  logic        rx_is_req;
-  logic        rx_is_cpl;
+  srv_state_e                                   srv_q;
+  srv_state_e                                   srv_d;
+  logic       [                            7:0] srv_opcode_q;
+  logic       [                            4:0] srv_tag_q;
+  logic       [dnb_regs_pkg::REG_ADDR_BITS-1:0] srv_addr_q;
+  logic       [                           31:0] srv_wdata_q;
+  reg_rsp_t                                     srv_rsp_q;
+  logic                                         rx_is_req;
+  logic                                         rx_is_cpl;
 
   assign rx_is_req = sb_rx.valid && (sb_rx.msg.opcode == RR_RD_REQ ||
                                      sb_rx.msg.opcode == RR_WR_REQ);
@@ -109,14 +109,14 @@ module dnb_regs_remote (
       LOC_IDLE: if (rr_start_i) loc_d = LOC_SEND;
       LOC_SEND: if (loc_send_ok && sb_tx.ready) loc_d = LOC_WAIT;
       LOC_WAIT: if (cpl_match || timeout) loc_d = LOC_IDLE;
-      default: loc_d = LOC_IDLE;
+      default:  loc_d = LOC_IDLE;
     endcase
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      loc_q <= LOC_IDLE;
-      tag_q <= 5'd0;
+      loc_q   <= LOC_IDLE;
+      tag_q   <= 5'd0;
       timer_q <= 16'd0;
     end else begin
       loc_q <= loc_d;
@@ -128,14 +128,14 @@ module dnb_regs_remote (
   always_ff @(posedge clk_i) begin
     if (loc_q == LOC_IDLE && rr_start_i) begin
       write_q <= rr_write_i;
-      addr_q <= rr_addr_i;
+      addr_q  <= rr_addr_i;
       wdata_q <= rr_wdata_i;
     end
   end
 
-  assign rr_busy_o = (loc_q != LOC_IDLE);
-  assign rr_done_o = cpl_match || timeout;
-  assign rr_err_o = timeout || (cpl_match && sb_rx.msg.info[0]);
+  assign rr_busy_o  = (loc_q != LOC_IDLE);
+  assign rr_done_o  = cpl_match || timeout;
+  assign rr_err_o   = timeout || (cpl_match && sb_rx.msg.info[0]);
   assign rr_rdata_o = sb_rx.msg.data[31:0];
 
   always_comb begin
@@ -174,10 +174,6 @@ module dnb_regs_remote (
   end
 
   assign b_valid_o = (srv_q == SRV_ACCESS);
-  assign b_req_o = '{
-      addr: srv_addr_q,
-      write: (srv_opcode_q == RR_WR_REQ),
-      wdata: srv_wdata_q
-  };
+  assign b_req_o   = '{addr: srv_addr_q, write: (srv_opcode_q == RR_WR_REQ), wdata: srv_wdata_q};
 
 endmodule

@@ -1,0 +1,67 @@
+// dnb_apb_master: APB4 requester (part of dnb_env_pkg). One access at a time: the setup phase,
+// then the access phase held until PREADY (the AMBA APB protocol, sections on write and read
+// transfers). A PSLVERR on an access the caller expects to succeed is an error of the report.
+class dnb_apb_master;
+  typedef virtual dnb_apb_vif vif_t;
+
+  vif_t                     vif;
+  dnb_dv_pkg::dnb_dv_report rpt;
+  string                    name;
+  int unsigned              max_wait;  // PREADY wait bound in pclk cycles (watchdog)
+
+  function new(vif_t v, dnb_dv_pkg::dnb_dv_report r, string n);
+    vif = v;
+    rpt = r;
+    name = n;
+    max_wait = 2000;
+  endfunction
+
+  function void idle();
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+    vif.pwrite <= 1'b0;
+    vif.paddr <= '0;
+    vif.pwdata <= '0;
+    vif.pstrb <= '0;
+    vif.pprot <= '0;
+  endfunction
+
+  // One access; returns read data and PSLVERR.
+  task access (bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+               output bit slverr);
+    int unsigned waited;
+    @(posedge vif.clk_i);
+    vif.psel <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite <= write;
+    vif.paddr <= addr;
+    vif.pwdata <= wdata;
+    vif.pstrb <= write ? 4'hF : 4'h0;
+    vif.pprot <= 3'b000;
+    @(posedge vif.clk_i);
+    vif.penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge vif.clk_i);
+      waited++;
+    end while (!vif.pready && waited < max_wait);
+    rpt.check(vif.pready == 1'b1, $sformatf(
+              "%s: no PREADY within %0d cycles at 0x%03h", name, max_wait, addr));
+    rdata  = vif.prdata;
+    slverr = vif.pslverr;
+    idle();
+  endtask
+
+  task write(bit [11:0] addr, bit [31:0] data);
+    bit [31:0] unused_rdata;
+    bit        err;
+    access (1'b1, addr, data, unused_rdata, err);
+    rpt.check(!err, $sformatf("%s: PSLVERR on write 0x%03h", name, addr));
+  endtask
+
+  task read(bit [11:0] addr, output bit [31:0] data);
+    bit err;
+    access (1'b0, addr, 32'h0, data, err);
+    rpt.check(!err, $sformatf("%s: PSLVERR on read 0x%03h", name, addr));
+  endtask
+endclass

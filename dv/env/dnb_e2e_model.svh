@@ -1,0 +1,355 @@
+// dnb_e2e_model: transaction-level reference model of one direction of a die pair (part of
+// dnb_env_pkg), written from the protocol section of the specification: what the destination
+// die's manager port and stream output must show, given what the source die's subordinate port
+// and stream input were given, and what the source's subordinate port must answer, given what
+// the destination's manager port was answered.
+// Rules modelled:
+//  - AW and AR reach the destination manager port in source order per channel (one request
+//    class, in order), with every request field unchanged except the ID, which is the tag:
+//    outstanding requests of one source ID share one tag, and one tag serves one source ID at a
+//    time (separate write and read tables);
+//  - W beats arrive with the source's strobes and the data of every strobed byte;
+//  - a B or R beat from the destination SoC for tag t answers the oldest request of t; the
+//    source subordinate port gives it with the original ID, per ID in request order; RLAST on
+//    the request's last beat;
+//  - after a link loss, every request still unanswered is answered with SLVERR, once;
+//  - stream beats arrive in order with TDATA (kept bytes), TDEST and TUSER unchanged, TLAST,
+//    and TKEEP all ones, or on a TLAST beat the first bytes when the source TKEEP was
+//    contiguous from byte 0 (any other pattern is carried as all ones).
+// The model only predicts; dnb_e2e_scoreboard feeds it from the monitors and counts checks.
+class dnb_e2e_model;
+  string name;
+  int unsigned bus_bytes;
+  dnb_dv_pkg::dnb_dv_report rpt;
+
+  // Requests taken on the source subordinate port, waiting for the destination manager port.
+  dnb_axi_txn wr_to_dst[$];
+  dnb_axi_txn rd_to_dst[$];
+  // Requests at the destination, per tag, waiting for their responses.
+  dnb_axi_txn wr_at_tag[int unsigned][$];
+  dnb_axi_txn rd_at_tag[int unsigned][$];
+  int unsigned wr_tag_id[int unsigned];  // tag -> source ID while in use
+  int unsigned rd_tag_id[int unsigned];
+  // Requests outstanding on the source subordinate port, per source ID, in request order.
+  dnb_axi_txn wr_open[int unsigned][$];
+  dnb_axi_txn rd_open[int unsigned][$];
+  int unsigned rd_src_beat[int unsigned];  // beats given for the head read of an ID
+  // Beats of each read as the destination SoC answered them (by request serial).
+  bit [MAX_DATA_BITS-1:0] rd_data[int unsigned][$];
+  bit [1:0] rd_resp[int unsigned][$];
+  bit b_seen[int unsigned];
+  bit [1:0] b_resp[int unsigned];
+  // Stream beats in flight.
+  dnb_axis_beat s_q[$];
+  // Link state: set by the test when the link was lost with requests outstanding.
+  bit link_lost;
+  // Counters for the reports.
+  int unsigned n_wr;
+  int unsigned n_rd;
+  int unsigned n_b;
+  int unsigned n_r;
+  int unsigned n_s;
+  int unsigned n_slverr;
+  int unsigned serial;
+
+  function new(string n, int unsigned bus_bytes_i, dnb_dv_pkg::dnb_dv_report r);
+    name = n;
+    bus_bytes = bus_bytes_i;
+    rpt = r;
+    link_lost = 0;
+    n_wr = 0;
+    n_rd = 0;
+    n_b = 0;
+    n_r = 0;
+    n_s = 0;
+    n_slverr = 0;
+    serial = 0;
+  endfunction
+
+  // Everything in flight is forgotten (both dies were reset).
+  function void flush();
+    wr_to_dst.delete();
+    rd_to_dst.delete();
+    wr_at_tag.delete();
+    rd_at_tag.delete();
+    wr_tag_id.delete();
+    rd_tag_id.delete();
+    wr_open.delete();
+    rd_open.delete();
+    rd_src_beat.delete();
+    rd_data.delete();
+    rd_resp.delete();
+    b_seen.delete();
+    b_resp.delete();
+    s_q.delete();
+    link_lost = 0;
+  endfunction
+
+  function int unsigned outstanding();
+    int unsigned n = 0;
+    foreach (wr_open[id]) n += wr_open[id].size();
+    foreach (rd_open[id]) n += rd_open[id].size();
+    return n;
+  endfunction
+
+  // ---- source subordinate port: requests ----
+  function void src_write(dnb_axi_txn t);
+    t.serial = serial++;
+    wr_to_dst.push_back(t);
+    wr_open[int'(t.id)].push_back(t);
+    n_wr++;
+  endfunction
+
+  function void src_read(dnb_axi_txn t);
+    t.serial = serial++;
+    rd_to_dst.push_back(t);
+    rd_open[int'(t.id)].push_back(t);
+    rd_data[t.serial] = {};
+    rd_resp[t.serial] = {};
+    n_rd++;
+  endfunction
+
+  // Tag rules for a request of source ID id arriving with tag tag (write or read table).
+  function void check_tag(bit is_write, int unsigned tag, int unsigned id);
+    string kind = is_write ? "write" : "read";
+    int unsigned n_at_tag[int unsigned];
+    int unsigned ids[int unsigned];
+    if (is_write) begin
+      foreach (wr_at_tag[t]) n_at_tag[t] = wr_at_tag[t].size();
+      ids = wr_tag_id;
+    end else begin
+      foreach (rd_at_tag[t]) n_at_tag[t] = rd_at_tag[t].size();
+      ids = rd_tag_id;
+    end
+    if (n_at_tag.exists(tag) && n_at_tag[tag] != 0) begin
+      rpt.check(ids[tag] == id, $sformatf(
+                "%s: %s tag %0d serves ID %0h and ID %0h at once", name, kind, tag, ids[tag], id));
+    end
+    foreach (n_at_tag[t]) begin
+      if (t != tag && n_at_tag[t] != 0 && ids[t] == id) begin
+        rpt.error(
+            $sformatf(
+            "%s: %s ID %0h on tags %0d and %0d at once (same ID, one tag)", name, kind, id, t, tag
+            ));
+      end
+    end
+    if (is_write) wr_tag_id[tag] = id;
+    else rd_tag_id[tag] = id;
+  endfunction
+
+  // ---- destination manager port: requests ----
+  function void dst_write(dnb_axi_txn d);
+    dnb_axi_txn  s;
+    int unsigned tag;
+    if (wr_to_dst.size() == 0) begin
+      rpt.error($sformatf(
+                "%s: write %s at the destination that no source request explains", name, d.req_str()
+                ));
+      return;
+    end
+    s   = wr_to_dst.pop_front();
+    tag = int'(d.id);
+    rpt.check(s.same_req(d), $sformatf(
+              "%s: write fields: sent %s, arrived %s", name, s.req_str(), d.req_str()));
+    for (int unsigned k = 0; k < s.beats() && k < d.beats(); k++) begin
+      bit [MAX_DATA_BITS-1:0] m;
+      m = '0;
+      for (int unsigned b = 0; b < bus_bytes; b++) if (s.strb[k][b]) m[8*b+:8] = 8'hFF;
+      rpt.check(
+          d.strb[k] == s.strb[k], $sformatf(
+          "%s: write %s beat %0d strobes %0h, sent %0h", name, s.req_str(), k, d.strb[k], s.strb[k]
+          ));
+      rpt.check((d.data[k] & m) == (s.data[k] & m), $sformatf(
+                "%s: write %s beat %0d data differs on strobed bytes", name, s.req_str(), k));
+      rpt.check(d.last[k] == (k + 1 == d.beats()), $sformatf(
+                "%s: write %s WLAST on beat %0d", name, s.req_str(), k));
+    end
+    check_tag(1, tag, int'(s.id));
+    wr_at_tag[tag].push_back(s);
+  endfunction
+
+  function void dst_read(dnb_axi_txn d);
+    dnb_axi_txn  s;
+    int unsigned tag;
+    if (rd_to_dst.size() == 0) begin
+      rpt.error($sformatf(
+                "%s: read %s at the destination that no source request explains", name, d.req_str()
+                ));
+      return;
+    end
+    s   = rd_to_dst.pop_front();
+    tag = int'(d.id);
+    rpt.check(s.same_req(d), $sformatf(
+              "%s: read fields: sent %s, arrived %s", name, s.req_str(), d.req_str()));
+    check_tag(0, tag, int'(s.id));
+    rd_at_tag[tag].push_back(s);
+  endfunction
+
+  // ---- destination manager port: responses from the destination SoC ----
+  function void dst_b(int unsigned tag, bit [1:0] resp);
+    dnb_axi_txn s;
+    if (!wr_at_tag.exists(tag) || wr_at_tag[tag].size() == 0) begin
+      rpt.error($sformatf("%s: B for tag %0d with no write of that tag", name, tag));
+      return;
+    end
+    s = wr_at_tag[tag].pop_front();
+    b_seen[s.serial] = 1;
+    b_resp[s.serial] = resp;
+  endfunction
+
+  function void dst_r(int unsigned tag, bit [MAX_DATA_BITS-1:0] data, bit [1:0] resp, bit last);
+    dnb_axi_txn s;
+    if (!rd_at_tag.exists(tag) || rd_at_tag[tag].size() == 0) begin
+      rpt.error($sformatf("%s: R beat for tag %0d with no read of that tag", name, tag));
+      return;
+    end
+    s = rd_at_tag[tag][0];
+    rd_data[s.serial].push_back(data);
+    rd_resp[s.serial].push_back(resp);
+    if (rd_data[s.serial].size() == s.beats()) void'(rd_at_tag[tag].pop_front());
+  endfunction
+
+  // ---- source subordinate port: responses ----
+  function void src_b(int unsigned id, bit [1:0] resp);
+    dnb_axi_txn s;
+    n_b++;
+    if (!wr_open.exists(id) || wr_open[id].size() == 0) begin
+      rpt.error($sformatf("%s: B for ID %0h with no write outstanding", name, id));
+      return;
+    end
+    s = wr_open[id].pop_front();
+    if (b_seen.exists(s.serial)) begin
+      rpt.check(resp == b_resp[s.serial], $sformatf(
+                "%s: B of %s is %0d, the destination answered %0d",
+                name,
+                s.req_str(),
+                resp,
+                b_resp[s.serial]
+                ));
+      b_seen.delete(s.serial);
+      b_resp.delete(s.serial);
+    end else begin
+      rpt.check(link_lost && resp == RESP_SLVERR, $sformatf(
+                "%s: B of %s (resp %0d) before the destination answered it%s",
+                name,
+                s.req_str(),
+                resp,
+                link_lost ? "" : " (link up)"
+                ));
+      n_slverr++;
+      drop_request(s);
+    end
+  endfunction
+
+  function void src_r(int unsigned id, bit [MAX_DATA_BITS-1:0] data, bit [1:0] resp, bit last);
+    dnb_axi_txn s;
+    int unsigned k;
+    bit [MAX_DATA_BITS-1:0] m;
+    n_r++;
+    if (!rd_open.exists(id) || rd_open[id].size() == 0) begin
+      rpt.error($sformatf("%s: R beat for ID %0h with no read outstanding", name, id));
+      return;
+    end
+    s = rd_open[id][0];
+    k = rd_src_beat.exists(id) ? rd_src_beat[id] : 0;
+    rpt.check(last == (k + 1 == s.beats()), $sformatf(
+              "%s: RLAST=%0b on beat %0d of %s", name, last, k, s.req_str()));
+    if (k < rd_data[s.serial].size()) begin
+      m = lane_bits(s.lane_mask(k, bus_bytes));
+      rpt.check(resp == rd_resp[s.serial][k], $sformatf(
+                "%s: RRESP of %s beat %0d", name, s.req_str(), k));
+      rpt.check((data & m) == (rd_data[s.serial][k] & m), $sformatf(
+                "%s: R data of %s beat %0d differs from the destination's", name, s.req_str(), k));
+    end else begin
+      rpt.check(link_lost && resp == RESP_SLVERR, $sformatf(
+                "%s: R beat %0d of %s (resp %0d) before the destination gave it%s",
+                name,
+                k,
+                s.req_str(),
+                resp,
+                link_lost ? "" : " (link up)"
+                ));
+      if (k == 0) n_slverr++;
+    end
+    if (k + 1 == s.beats() || last) begin
+      void'(rd_open[id].pop_front());
+      rd_src_beat[id] = 0;
+      if (k + 1 > rd_data[s.serial].size()) drop_request(s);
+      rd_data.delete(s.serial);
+      rd_resp.delete(s.serial);
+    end else begin
+      rd_src_beat[id] = k + 1;
+    end
+  endfunction
+
+  // A request answered with SLVERR after link loss may never reach the destination, or may
+  // have reached it without an answer: it leaves the model's queues.
+  function void drop_request(dnb_axi_txn s);
+    if (s.is_write) begin
+      foreach (wr_to_dst[i])
+      if (wr_to_dst[i] == s) begin
+        wr_to_dst.delete(i);
+        return;
+      end
+      foreach (wr_at_tag[t])
+      foreach (wr_at_tag[t][i])
+      if (wr_at_tag[t][i] == s) begin
+        wr_at_tag[t].delete(i);
+        return;
+      end
+    end else begin
+      foreach (rd_to_dst[i])
+      if (rd_to_dst[i] == s) begin
+        rd_to_dst.delete(i);
+        return;
+      end
+      foreach (rd_at_tag[t])
+      foreach (rd_at_tag[t][i])
+      if (rd_at_tag[t][i] == s) begin
+        rd_at_tag[t].delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  static function bit [MAX_DATA_BITS-1:0] lane_bits(bit [MAX_STRB_BITS-1:0] lanes);
+    bit [MAX_DATA_BITS-1:0] m = '0;
+    for (int unsigned b = 0; b < MAX_STRB_BITS; b++) if (lanes[b]) m[8*b+:8] = 8'hFF;
+    return m;
+  endfunction
+
+  // ---- stream ----
+  function void src_stream(dnb_axis_beat b);
+    s_q.push_back(b);
+  endfunction
+
+  // TKEEP the destination must show for a source beat (protocol section, TX bridge).
+  function bit [MAX_STRB_BITS-1:0] expected_keep(dnb_axis_beat b);
+    bit [MAX_STRB_BITS-1:0] all;
+    bit [MAX_STRB_BITS-1:0] k;
+    all = '0;
+    for (int unsigned i = 0; i < bus_bytes; i++) all[i] = 1'b1;
+    k = b.keep & all;
+    if (!b.last) return all;
+    if (k != '0 && ((k & (k + 1)) == '0)) return k;  // contiguous from byte 0
+    return all;
+  endfunction
+
+  function void dst_stream(dnb_axis_beat d, output longint unsigned sent_at);
+    dnb_axis_beat s;
+    bit [MAX_STRB_BITS-1:0] k;
+    n_s++;
+    sent_at = 0;
+    if (s_q.size() == 0) begin
+      rpt.error($sformatf("%s: stream %s with no beat sent", name, d.str()));
+      return;
+    end
+    s = s_q.pop_front();
+    sent_at = s.t_hs;
+    k = expected_keep(s);
+    rpt.check(d.keep == k && d.last == s.last && d.dest == s.dest && d.user == s.user, $sformatf(
+              "%s: stream beat: sent %s (keep expected %0h), got %s", name, s.str(), k, d.str()));
+    rpt.check((d.data & lane_bits(k)) == (s.data & lane_bits(k)), $sformatf(
+              "%s: stream %s data differs on kept bytes", name, s.str()));
+  endfunction
+endclass

@@ -1,0 +1,22 @@
+// dnb_e2e_probe_if: internal states of one die that the end-to-end covergroups and
+// measurements sample (dnb_e2e_cov, dnb_e2e_test). The test bench assigns every signal from
+// the die's hierarchy; nothing here drives the design.
+interface dnb_e2e_probe_if (
+    input logic clk_i  // link clock
+);
+  dnb_pkg::ltsm_state_e ltsm_state;
+  dnb_pkg::lsm_state_e lsm_state;
+  dnb_pkg::fmt_e fmt;
+  logic link_up;
+  logic replay;  // one-cycle pulse per replay started
+  logic crc_err;  // one-cycle pulse per flit received with a CRC error
+  logic [1:0] rate;
+  logic half_width;
+  logic reversed;  // any module reversed
+  logic [7:0] lanes_failed;  // lanes marked failed, over all modules
+  logic [2:0][11:0] credits;  // transmit credits held per class
+  logic [11:0] credit_pool;  // CREDIT_SLOTS
+  // FDI stream class, for the FDI-to-FDI latency of stream beats.
+  logic fdi_tx_beat;  // a stream data item handshake on this die's FDI
+  logic [4:0] fdi_rx_slots;  // stream data slots on this die's FDI receive side
+endinterface

@@ -1,0 +1,523 @@
+// tb_top_e2e: end-to-end bench: two dnb_d2d_top dies (die A = 0, die B = 1) back to back
+// through the front-end and channel device models (dnb_fe_pair, a 6-cycle channel), with AXI4,
+// AXI4-Stream and APB agents on both dies (dnb_env_pkg), AXI4 and AXI4-Stream protocol
+// checkers on every port, the FDI checker bound into both adapters (dnb_env_bind), and the
+// probes of the covergroups. CONFIG selects the shipped configuration ("BBDFE" or "RFCTL");
+// +scenario= selects the test (dnb_e2e_test).
+// Clocks: lclk and aclk 500 MHz (aclk offset in phase), pclk and sbclk 100 MHz; both dies
+// share them. A cycle watchdog on lclk ends a hung test.
+module tb_top_e2e #(
+    parameter string CONFIG = "BBDFE"
+);
+  import dnb_axi_agent_pkg::*;
+  import dnb_env_pkg::*;
+
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::cfg_by_name(CONFIG);
+  localparam int unsigned M = CFG.NUM_MODULES;
+  localparam int unsigned PL = dnb_cfg_pkg::phy_lanes(CFG);
+  localparam int unsigned W = CFG.LANE_WORD_BITS;
+  localparam int unsigned IDW = CFG.AXI_ID_BITS;
+  localparam int unsigned AW = CFG.AXI_ADDR_BITS;
+  localparam int unsigned DW = CFG.AXI_DATA_BITS;
+  localparam int unsigned DESTW = CFG.STREAM_DEST_BITS;
+  localparam int unsigned USERW = CFG.STREAM_USER_BITS;
+  localparam int unsigned MIDW = dnb_cfg_pkg::tag_bits(CFG);
+  localparam int unsigned BS = dnb_cfg_pkg::beat_slots(CFG);
+  localparam int unsigned RAW_BYTES = M * CFG.LANES * W / 8;
+  localparam int unsigned WATCHDOG_CYCLES = 1500000;
+
+  typedef dnb_e2e_env#(
+      .IDW(IDW),
+      .AW(AW),
+      .DW(DW),
+      .MIDW(MIDW),
+      .DESTW(DESTW),
+      .USERW(USERW)
+  ) env_t;
+  typedef dnb_e2e_test#(
+      .IDW(IDW),
+      .AW(AW),
+      .DW(DW),
+      .MIDW(MIDW),
+      .DESTW(DESTW),
+      .USERW(USERW)
+  ) test_t;
+
+  // Clocks ------------------------------------------------------------------------------------
+  logic lclk;
+  logic aclk;
+  logic pclk;
+  logic sbclk;
+
+  initial begin
+    lclk = 1'b0;
+    forever #1ns lclk = ~lclk;
+  end
+  initial begin
+    aclk = 1'b0;
+    #600ps;
+    forever #1ns aclk = ~aclk;
+  end
+  initial begin
+    pclk = 1'b0;
+    forever #5ns pclk = ~pclk;
+  end
+  initial begin
+    sbclk = 1'b0;
+    #3ns;
+    forever #5ns sbclk = ~sbclk;
+  end
+
+  dnb_e2e_ctrl_if ctrl (.clk_i(lclk));
+
+  // Front-end ports of both dies
+  logic [1:0]             irq;
+  logic [1:0]             fe_tx_word_valid;
+  logic [1:0][M*PL*W-1:0] fe_tx_lane;
+  logic [1:0][   M*W-1:0] fe_tx_vld;
+  logic [1:0][   M*W-1:0] fe_tx_trk;
+  logic [1:0][     M-1:0] fe_tx_en;
+  logic [1:0][     M-1:0] fe_rx_word_valid;
+  logic [1:0][M*PL*W-1:0] fe_rx_lane;
+  logic [1:0][   M*W-1:0] fe_rx_vld;
+  logic [1:0][   M*W-1:0] fe_rx_trk;
+  logic [1:0][     M-1:0] fe_rx_clk_lock;
+  logic [1:0][       1:0] fe_rate;
+  logic [1:0]             fe_pll_lock;
+  logic [1:0][   M*4-1:0] fe_tx_eq;
+  logic [1:0][   M*4-1:0] fe_rx_eq;
+  logic [1:0][      31:0] fe_sb_tx_word;
+  logic [1:0]             fe_sb_tx_valid;
+  logic [1:0][      31:0] fe_sb_rx_word;
+  logic [1:0]             fe_sb_rx_valid;
+
+  // The two dies ------------------------------------------------------------------------------
+  for (genvar d = 0; d < 2; d++) begin : g_die
+    // Agent-side interfaces of the die, on the die's synchronized resets (the reset the
+    // design's ports obey).
+    dnb_axi_vif #(
+      .ID_BITS  (IDW),
+      .ADDR_BITS(AW),
+      .DATA_BITS(DW)
+    ) s_axi (
+      .clk_i (aclk),
+      .rst_ni(u_dut.arst_n)
+    );
+    dnb_axi_vif #(
+      .ID_BITS  (MIDW),
+      .ADDR_BITS(AW),
+      .DATA_BITS(DW)
+    ) m_axi (
+      .clk_i (aclk),
+      .rst_ni(u_dut.arst_n)
+    );
+    dnb_axis_vif #(
+      .DATA_BITS(DW),
+      .DEST_BITS(DESTW),
+      .USER_BITS(USERW)
+    ) s_axis (
+      .clk_i (aclk),
+      .rst_ni(u_dut.arst_n)
+    );
+    dnb_axis_vif #(
+      .DATA_BITS(DW),
+      .DEST_BITS(DESTW),
+      .USER_BITS(USERW)
+    ) m_axis (
+      .clk_i (aclk),
+      .rst_ni(u_dut.arst_n)
+    );
+    dnb_apb_vif apb (
+      .clk_i (pclk),
+      .rst_ni(u_dut.prst_n)
+    );
+    dnb_e2e_probe_if probe (.clk_i(lclk));
+
+    dnb_d2d_top #(
+        .CONFIG(CONFIG)
+    ) u_dut (
+        .lclk_i            (lclk),
+        .lrst_ni           (ctrl.rst_n),
+        .aclk_i            (aclk),
+        .arst_ni           (ctrl.rst_n),
+        .pclk_i            (pclk),
+        .prst_ni           (ctrl.rst_n),
+        .sbclk_i           (sbclk),
+        .sbrst_ni          (ctrl.rst_n),
+        .s_axi_awid        (s_axi.aw_id),
+        .s_axi_awaddr      (s_axi.aw_addr),
+        .s_axi_awlen       (s_axi.aw_len),
+        .s_axi_awsize      (s_axi.aw_size),
+        .s_axi_awburst     (s_axi.aw_burst),
+        .s_axi_awlock      (s_axi.aw_lock),
+        .s_axi_awcache     (s_axi.aw_cache),
+        .s_axi_awprot      (s_axi.aw_prot),
+        .s_axi_awqos       (s_axi.aw_qos),
+        .s_axi_awregion    (s_axi.aw_region),
+        .s_axi_awvalid     (s_axi.aw_valid),
+        .s_axi_awready     (s_axi.aw_ready),
+        .s_axi_wdata       (s_axi.w_data),
+        .s_axi_wstrb       (s_axi.w_strb),
+        .s_axi_wlast       (s_axi.w_last),
+        .s_axi_wvalid      (s_axi.w_valid),
+        .s_axi_wready      (s_axi.w_ready),
+        .s_axi_bid         (s_axi.b_id),
+        .s_axi_bresp       (s_axi.b_resp),
+        .s_axi_bvalid      (s_axi.b_valid),
+        .s_axi_bready      (s_axi.b_ready),
+        .s_axi_arid        (s_axi.ar_id),
+        .s_axi_araddr      (s_axi.ar_addr),
+        .s_axi_arlen       (s_axi.ar_len),
+        .s_axi_arsize      (s_axi.ar_size),
+        .s_axi_arburst     (s_axi.ar_burst),
+        .s_axi_arlock      (s_axi.ar_lock),
+        .s_axi_arcache     (s_axi.ar_cache),
+        .s_axi_arprot      (s_axi.ar_prot),
+        .s_axi_arqos       (s_axi.ar_qos),
+        .s_axi_arregion    (s_axi.ar_region),
+        .s_axi_arvalid     (s_axi.ar_valid),
+        .s_axi_arready     (s_axi.ar_ready),
+        .s_axi_rid         (s_axi.r_id),
+        .s_axi_rdata       (s_axi.r_data),
+        .s_axi_rresp       (s_axi.r_resp),
+        .s_axi_rlast       (s_axi.r_last),
+        .s_axi_rvalid      (s_axi.r_valid),
+        .s_axi_rready      (s_axi.r_ready),
+        .m_axi_awid        (m_axi.aw_id),
+        .m_axi_awaddr      (m_axi.aw_addr),
+        .m_axi_awlen       (m_axi.aw_len),
+        .m_axi_awsize      (m_axi.aw_size),
+        .m_axi_awburst     (m_axi.aw_burst),
+        .m_axi_awlock      (m_axi.aw_lock),
+        .m_axi_awcache     (m_axi.aw_cache),
+        .m_axi_awprot      (m_axi.aw_prot),
+        .m_axi_awqos       (m_axi.aw_qos),
+        .m_axi_awregion    (m_axi.aw_region),
+        .m_axi_awvalid     (m_axi.aw_valid),
+        .m_axi_awready     (m_axi.aw_ready),
+        .m_axi_wdata       (m_axi.w_data),
+        .m_axi_wstrb       (m_axi.w_strb),
+        .m_axi_wlast       (m_axi.w_last),
+        .m_axi_wvalid      (m_axi.w_valid),
+        .m_axi_wready      (m_axi.w_ready),
+        .m_axi_bid         (m_axi.b_id),
+        .m_axi_bresp       (m_axi.b_resp),
+        .m_axi_bvalid      (m_axi.b_valid),
+        .m_axi_bready      (m_axi.b_ready),
+        .m_axi_arid        (m_axi.ar_id),
+        .m_axi_araddr      (m_axi.ar_addr),
+        .m_axi_arlen       (m_axi.ar_len),
+        .m_axi_arsize      (m_axi.ar_size),
+        .m_axi_arburst     (m_axi.ar_burst),
+        .m_axi_arlock      (m_axi.ar_lock),
+        .m_axi_arcache     (m_axi.ar_cache),
+        .m_axi_arprot      (m_axi.ar_prot),
+        .m_axi_arqos       (m_axi.ar_qos),
+        .m_axi_arregion    (m_axi.ar_region),
+        .m_axi_arvalid     (m_axi.ar_valid),
+        .m_axi_arready     (m_axi.ar_ready),
+        .m_axi_rid         (m_axi.r_id),
+        .m_axi_rdata       (m_axi.r_data),
+        .m_axi_rresp       (m_axi.r_resp),
+        .m_axi_rlast       (m_axi.r_last),
+        .m_axi_rvalid      (m_axi.r_valid),
+        .m_axi_rready      (m_axi.r_ready),
+        .s_axis_tdata      (s_axis.t_data),
+        .s_axis_tkeep      (s_axis.t_keep),
+        .s_axis_tlast      (s_axis.t_last),
+        .s_axis_tdest      (s_axis.t_dest),
+        .s_axis_tuser      (s_axis.t_user),
+        .s_axis_tvalid     (s_axis.t_valid),
+        .s_axis_tready     (s_axis.t_ready),
+        .m_axis_tdata      (m_axis.t_data),
+        .m_axis_tkeep      (m_axis.t_keep),
+        .m_axis_tlast      (m_axis.t_last),
+        .m_axis_tdest      (m_axis.t_dest),
+        .m_axis_tuser      (m_axis.t_user),
+        .m_axis_tvalid     (m_axis.t_valid),
+        .m_axis_tready     (m_axis.t_ready),
+        .paddr             (apb.paddr),
+        .psel              (apb.psel),
+        .penable           (apb.penable),
+        .pwrite            (apb.pwrite),
+        .pwdata            (apb.pwdata),
+        .pstrb             (apb.pstrb),
+        .pprot             (apb.pprot),
+        .prdata            (apb.prdata),
+        .pready            (apb.pready),
+        .pslverr           (apb.pslverr),
+        .irq_o             (irq[d]),
+        .fe_tx_word_valid_o(fe_tx_word_valid[d]),
+        .fe_tx_lane_o      (fe_tx_lane[d]),
+        .fe_tx_vld_o       (fe_tx_vld[d]),
+        .fe_tx_trk_o       (fe_tx_trk[d]),
+        .fe_tx_en_o        (fe_tx_en[d]),
+        .fe_rx_word_valid_i(fe_rx_word_valid[d]),
+        .fe_rx_lane_i      (fe_rx_lane[d]),
+        .fe_rx_vld_i       (fe_rx_vld[d]),
+        .fe_rx_trk_i       (fe_rx_trk[d]),
+        .fe_rx_clk_lock_i  (fe_rx_clk_lock[d]),
+        .fe_rate_o         (fe_rate[d]),
+        .fe_pll_lock_i     (fe_pll_lock[d]),
+        .fe_tx_eq_o        (fe_tx_eq[d]),
+        .fe_rx_eq_o        (fe_rx_eq[d]),
+        .fe_sb_tx_word_o   (fe_sb_tx_word[d]),
+        .fe_sb_tx_valid_o  (fe_sb_tx_valid[d]),
+        .fe_sb_rx_word_i   (fe_sb_rx_word[d]),
+        .fe_sb_rx_valid_i  (fe_sb_rx_valid[d])
+    );
+
+    // Protocol checkers on every AXI4 and AXI4-Stream port.
+    dnb_axi_chk #(
+        .ID_BITS  (IDW),
+        .ADDR_BITS(AW),
+        .DATA_BITS(DW),
+        .END_CHECK(1'b0),
+        .NAME     (d == 0 ? "A.s_axi" : "B.s_axi")
+    ) u_chk_s_axi (
+        .clk_i    (aclk),
+        .rst_ni   (u_dut.arst_n),
+        .aw_id    (s_axi.aw_id),
+        .aw_addr  (s_axi.aw_addr),
+        .aw_len   (s_axi.aw_len),
+        .aw_size  (s_axi.aw_size),
+        .aw_burst (s_axi.aw_burst),
+        .aw_lock  (s_axi.aw_lock),
+        .aw_cache (s_axi.aw_cache),
+        .aw_prot  (s_axi.aw_prot),
+        .aw_qos   (s_axi.aw_qos),
+        .aw_region(s_axi.aw_region),
+        .aw_valid (s_axi.aw_valid),
+        .aw_ready (s_axi.aw_ready),
+        .w_data   (s_axi.w_data),
+        .w_strb   (s_axi.w_strb),
+        .w_last   (s_axi.w_last),
+        .w_valid  (s_axi.w_valid),
+        .w_ready  (s_axi.w_ready),
+        .b_id     (s_axi.b_id),
+        .b_resp   (s_axi.b_resp),
+        .b_valid  (s_axi.b_valid),
+        .b_ready  (s_axi.b_ready),
+        .ar_id    (s_axi.ar_id),
+        .ar_addr  (s_axi.ar_addr),
+        .ar_len   (s_axi.ar_len),
+        .ar_size  (s_axi.ar_size),
+        .ar_burst (s_axi.ar_burst),
+        .ar_lock  (s_axi.ar_lock),
+        .ar_cache (s_axi.ar_cache),
+        .ar_prot  (s_axi.ar_prot),
+        .ar_qos   (s_axi.ar_qos),
+        .ar_region(s_axi.ar_region),
+        .ar_valid (s_axi.ar_valid),
+        .ar_ready (s_axi.ar_ready),
+        .r_id     (s_axi.r_id),
+        .r_data   (s_axi.r_data),
+        .r_resp   (s_axi.r_resp),
+        .r_last   (s_axi.r_last),
+        .r_valid  (s_axi.r_valid),
+        .r_ready  (s_axi.r_ready)
+    );
+
+    dnb_axi_chk #(
+        .ID_BITS  (MIDW),
+        .ADDR_BITS(AW),
+        .DATA_BITS(DW),
+        .END_CHECK(1'b0),
+        .NAME     (d == 0 ? "A.m_axi" : "B.m_axi")
+    ) u_chk_m_axi (
+        .clk_i    (aclk),
+        .rst_ni   (u_dut.arst_n),
+        .aw_id    (m_axi.aw_id),
+        .aw_addr  (m_axi.aw_addr),
+        .aw_len   (m_axi.aw_len),
+        .aw_size  (m_axi.aw_size),
+        .aw_burst (m_axi.aw_burst),
+        .aw_lock  (m_axi.aw_lock),
+        .aw_cache (m_axi.aw_cache),
+        .aw_prot  (m_axi.aw_prot),
+        .aw_qos   (m_axi.aw_qos),
+        .aw_region(m_axi.aw_region),
+        .aw_valid (m_axi.aw_valid),
+        .aw_ready (m_axi.aw_ready),
+        .w_data   (m_axi.w_data),
+        .w_strb   (m_axi.w_strb),
+        .w_last   (m_axi.w_last),
+        .w_valid  (m_axi.w_valid),
+        .w_ready  (m_axi.w_ready),
+        .b_id     (m_axi.b_id),
+        .b_resp   (m_axi.b_resp),
+        .b_valid  (m_axi.b_valid),
+        .b_ready  (m_axi.b_ready),
+        .ar_id    (m_axi.ar_id),
+        .ar_addr  (m_axi.ar_addr),
+        .ar_len   (m_axi.ar_len),
+        .ar_size  (m_axi.ar_size),
+        .ar_burst (m_axi.ar_burst),
+        .ar_lock  (m_axi.ar_lock),
+        .ar_cache (m_axi.ar_cache),
+        .ar_prot  (m_axi.ar_prot),
+        .ar_qos   (m_axi.ar_qos),
+        .ar_region(m_axi.ar_region),
+        .ar_valid (m_axi.ar_valid),
+        .ar_ready (m_axi.ar_ready),
+        .r_id     (m_axi.r_id),
+        .r_data   (m_axi.r_data),
+        .r_resp   (m_axi.r_resp),
+        .r_last   (m_axi.r_last),
+        .r_valid  (m_axi.r_valid),
+        .r_ready  (m_axi.r_ready)
+    );
+
+    dnb_axis_chk #(
+        .DATA_BITS (DW),
+        .DEST_BITS (DESTW),
+        .USER_BITS (USERW),
+        .CHECK_KEEP(1'b0),
+        .NAME      (d == 0 ? "A.s_axis" : "B.s_axis")
+    ) u_chk_s_axis (
+        .clk_i  (aclk),
+        .rst_ni (u_dut.arst_n),
+        .t_data (s_axis.t_data),
+        .t_keep (s_axis.t_keep),
+        .t_last (s_axis.t_last),
+        .t_dest (s_axis.t_dest),
+        .t_user (s_axis.t_user),
+        .t_valid(s_axis.t_valid),
+        .t_ready(s_axis.t_ready)
+    );
+
+    dnb_axis_chk #(
+        .DATA_BITS (DW),
+        .DEST_BITS (DESTW),
+        .USER_BITS (USERW),
+        .CHECK_KEEP(1'b1),
+        .NAME      (d == 0 ? "A.m_axis" : "B.m_axis")
+    ) u_chk_m_axis (
+        .clk_i  (aclk),
+        .rst_ni (u_dut.arst_n),
+        .t_data (m_axis.t_data),
+        .t_keep (m_axis.t_keep),
+        .t_last (m_axis.t_last),
+        .t_dest (m_axis.t_dest),
+        .t_user (m_axis.t_user),
+        .t_valid(m_axis.t_valid),
+        .t_ready(m_axis.t_ready)
+    );
+
+    // Probes of the die's internal state for the covergroups and the FDI latency.
+    assign probe.ltsm_state = u_dut.csr.ltsm_state;
+    assign probe.lsm_state = u_dut.csr.lsm_state;
+    assign probe.fmt = u_dut.csr.adp_fmt;
+    assign probe.link_up = u_dut.fdi.link_up;
+    assign probe.replay = u_dut.csr.adp_cnt[dnb_pkg::CNT_REPLAY];
+    assign probe.crc_err = u_dut.csr.adp_cnt[dnb_pkg::CNT_CRC_ERR];
+    assign probe.rate = u_dut.csr.ltsm_rate;
+    assign probe.half_width = u_dut.csr.ltsm_half_width;
+    assign probe.reversed = |u_dut.csr.ltsm_reversed;
+    assign probe.lanes_failed = 8'($countones(u_dut.csr.ltsm_lane_fail));
+    for (genvar c = 0; c < 3; c++) begin : g_credit
+      assign probe.credits[c] = 12'(u_dut.u_prot_tx.u_gate.avail[c]);
+    end
+    assign probe.credit_pool = 12'(CFG.CREDIT_SLOTS);
+    assign probe.fdi_tx_beat = u_dut.fdi.tx_valid[dnb_pkg::CL_STR] &&
+        u_dut.fdi.tx_ready[dnb_pkg::CL_STR] && !u_dut.fdi.tx_hdr[dnb_pkg::CL_STR];
+    assign probe.fdi_rx_slots = 5'(u_dut.fdi.rx_count[dnb_pkg::CL_STR]) - 5'($countones(
+        u_dut.fdi.rx_hdr[dnb_pkg::CL_STR]
+    ));
+  end
+
+  // Front end and channel models between the dies.
+  dnb_fe_pair #(
+      .CFG(CFG)
+  ) u_fe (
+      .lclk_i           (lclk),
+      .lrst_ni          (ctrl.rst_n),
+      .sbclk_i          (sbclk),
+      .sbrst_ni         (ctrl.rst_n),
+      .a_tx_word_valid_i(fe_tx_word_valid[0]),
+      .a_tx_lane_i      (fe_tx_lane[0]),
+      .a_tx_vld_i       (fe_tx_vld[0]),
+      .a_tx_trk_i       (fe_tx_trk[0]),
+      .a_tx_en_i        (fe_tx_en[0]),
+      .a_rx_word_valid_o(fe_rx_word_valid[0]),
+      .a_rx_lane_o      (fe_rx_lane[0]),
+      .a_rx_vld_o       (fe_rx_vld[0]),
+      .a_rx_trk_o       (fe_rx_trk[0]),
+      .a_rx_clk_lock_o  (fe_rx_clk_lock[0]),
+      .a_rate_i         (fe_rate[0]),
+      .a_pll_lock_o     (fe_pll_lock[0]),
+      .a_tx_eq_i        (fe_tx_eq[0]),
+      .a_rx_eq_i        (fe_rx_eq[0]),
+      .a_sb_tx_word_i   (fe_sb_tx_word[0]),
+      .a_sb_tx_valid_i  (fe_sb_tx_valid[0]),
+      .a_sb_rx_word_o   (fe_sb_rx_word[0]),
+      .a_sb_rx_valid_o  (fe_sb_rx_valid[0]),
+      .b_tx_word_valid_i(fe_tx_word_valid[1]),
+      .b_tx_lane_i      (fe_tx_lane[1]),
+      .b_tx_vld_i       (fe_tx_vld[1]),
+      .b_tx_trk_i       (fe_tx_trk[1]),
+      .b_tx_en_i        (fe_tx_en[1]),
+      .b_rx_word_valid_o(fe_rx_word_valid[1]),
+      .b_rx_lane_o      (fe_rx_lane[1]),
+      .b_rx_vld_o       (fe_rx_vld[1]),
+      .b_rx_trk_o       (fe_rx_trk[1]),
+      .b_rx_clk_lock_o  (fe_rx_clk_lock[1]),
+      .b_rate_i         (fe_rate[1]),
+      .b_pll_lock_o     (fe_pll_lock[1]),
+      .b_tx_eq_i        (fe_tx_eq[1]),
+      .b_rx_eq_i        (fe_rx_eq[1]),
+      .b_sb_tx_word_i   (fe_sb_tx_word[1]),
+      .b_sb_tx_valid_i  (fe_sb_tx_valid[1]),
+      .b_sb_rx_word_o   (fe_sb_rx_word[1]),
+      .b_sb_rx_valid_o  (fe_sb_rx_valid[1])
+  );
+
+  dnb_dv_watchdog #(
+      .MAX_CYCLES(WATCHDOG_CYCLES),
+      .NAME      ("top_e2e")
+  ) u_watchdog (
+      .clk_i (lclk),
+      .done_i(ctrl.done)
+  );
+
+  // Assertions start once the first reset has reached every domain: from a random initial
+  // state, a reset synchronizer's output is unknown for its first cycles (the test holds the
+  // reset for 100 link cycles, 20 cycles of the slowest clock).
+  initial begin
+    $assertoff;
+    repeat (60) @(posedge lclk);
+    $asserton;
+  end
+
+  // The test -----------------------------------------------------------------------------------
+  initial begin
+    dnb_dv_pkg::dnb_dv_report rpt;
+    env_t env;
+    test_t test;
+    env_t::sub_vif_t s_vifs[2];
+    env_t::mgr_vif_t m_vifs[2];
+    env_t::axis_vif_t s_axis_vifs[2];
+    env_t::axis_vif_t m_axis_vifs[2];
+    env_t::apb_vif_t apb_vifs[2];
+    env_t::probe_t probes[2];
+    s_vifs[0] = g_die[0].s_axi;
+    s_vifs[1] = g_die[1].s_axi;
+    m_vifs[0] = g_die[0].m_axi;
+    m_vifs[1] = g_die[1].m_axi;
+    s_axis_vifs[0] = g_die[0].s_axis;
+    s_axis_vifs[1] = g_die[1].s_axis;
+    m_axis_vifs[0] = g_die[0].m_axis;
+    m_axis_vifs[1] = g_die[1].m_axis;
+    apb_vifs[0] = g_die[0].apb;
+    apb_vifs[1] = g_die[1].apb;
+    probes[0] = g_die[0].probe;
+    probes[1] = g_die[1].probe;
+    rpt = new({"top_e2e ", CONFIG});
+    env = new(rpt, s_vifs, m_vifs, s_axis_vifs, m_axis_vifs, apb_vifs, probes);
+    test = new(env, ctrl, rpt, CONFIG, BS, RAW_BYTES, CFG.OUTSTANDING);
+    test.run();
+    rpt.summary();
+    dnb_dv_pkg::dnb_dv_report::final_report("top_e2e");
+    $finish;
+  end
+endmodule
