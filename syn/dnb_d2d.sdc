@@ -20,13 +20,12 @@ proc dnb_io_delays {clk period ports_in ports_out} {
 }
 
 dnb_io_delays lclk $lclk_period \
-  [concat [get_ports lrst_ni] [get_ports fe_rx_*] [get_ports fe_pll_lock_i]] \
-  [concat [get_ports fe_tx_*] [get_ports fe_rate_o] [get_ports fe_tx_eq_o] \
-     [get_ports fe_rx_eq_o]]
+  [concat [get_ports lrst_ni] [get_ports -filter "direction == input" {fe_rx_* fe_pll_lock_i}]] \
+  [get_ports -filter "direction == output" {fe_tx_* fe_rx_* fe_rate_o}]
 dnb_io_delays aclk $aclk_period \
-  [concat [get_ports arst_ni] [get_ports s_axi_*] [get_ports m_axi_*] [get_ports s_axis_*] \
-     [get_ports m_axis_*]] \
-  [list]
+  [concat [get_ports arst_ni] \
+     [get_ports -filter "direction == input" {s_axi_* m_axi_* s_axis_* m_axis_*}]] \
+  [get_ports -filter "direction == output" {s_axi_* m_axi_* s_axis_* m_axis_*}]
 dnb_io_delays pclk $pclk_period \
   [concat [get_ports prst_ni] [get_ports paddr] [get_ports psel] [get_ports penable] \
      [get_ports pwrite] [get_ports pwdata] [get_ports pstrb] [get_ports pprot]] \
@@ -34,6 +33,3 @@ dnb_io_delays pclk $pclk_period \
 dnb_io_delays sbclk $sbclk_period \
   [concat [get_ports sbrst_ni] [get_ports fe_sb_rx_*]] \
   [get_ports fe_sb_tx_*]
-# AXI outputs: the bridges' ready and response signals.
-set_output_delay [expr {0.3 * $aclk_period}] -clock aclk \
-  [get_ports -filter "direction == output" {s_axi_* m_axi_* s_axis_* m_axis_*}]

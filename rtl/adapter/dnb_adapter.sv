@@ -218,7 +218,7 @@ module dnb_adapter #(
       .err_o        (lsm_err)
   );
 
-  assign fdi.link_up        = link_up;
+  assign fdi.link_up           = link_up;
 
   // FDI and RDI ports to the internal copies.
   assign fdi_int.tx_valid      = fdi.tx_valid;
@@ -242,17 +242,17 @@ module dnb_adapter #(
 
   // The gearboxes start empty in every ACTIVE period: a chunk cut short by a retrain or a
   // PM entry is never completed after it, so both sides restart at a chunk boundary.
-  assign tx_flush           = tx_reset || gb_flush;
-  assign rx_flush           = link_reset || gb_flush;
+  assign tx_flush              = tx_reset || gb_flush;
+  assign rx_flush              = link_reset || gb_flush;
   // A flush while the link holds (retrain, L1) in a CRC format ends with a replay; the TX
   // gearbox then discards everything up to the replay-start flit.
-  assign tx_resync          = !tx_reset && (fmt != FMT_RAW);
+  assign tx_resync             = !tx_reset && (fmt != FMT_RAW);
 
   // ---------------------------------------------------------------------------------------
   // Status, error events and counters
   // ---------------------------------------------------------------------------------------
-  assign csr.adp_fmt        = fmt;
-  assign csr.adp_retry_used = retry_used;
+  assign csr.adp_fmt           = fmt;
+  assign csr.adp_retry_used    = retry_used;
 
   always_comb begin
     csr.adp_err                 = lsm_err;

@@ -21,23 +21,23 @@ module dnb_flit_packer #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // FDI: transmit items and the local released credit counts
-           dnb_fdi_if.adapter_tx        fdi,
+    dnb_fdi_if.adapter_tx fdi,
     // Flits to the retry transmitter
-           dnb_flit_if.src           out,
+    dnb_flit_if.src out,
     // Control fields
-    input  logic              [15:0] arb_weight_i,       // 4 bits each: REQ, RSP, STREAM, credits
-    input  logic              [ 7:0] partial_timeout_i,  // cycles a partial flit may wait
-    input  logic              [15:0] credit_timeout_i,   // cycles a changed count may stay unsent
-    input  dnb_pkg::fmt_e            fmt_i,              // format in force
-    input  logic                     idle_fill_i,        // send IDLE flits when nothing is ready
+    input logic [15:0] arb_weight_i,  // 4 bits each: REQ, RSP, STREAM, credits
+    input logic [7:0] partial_timeout_i,  // cycles a partial flit may wait
+    input logic [15:0] credit_timeout_i,  // cycles a changed count may stay unsent
+    input dnb_pkg::fmt_e fmt_i,  // format in force
+    input logic idle_fill_i,  // send IDLE flits when nothing is ready
     // From the link state manager
-    input  logic                     stop_i,             // level: take no FDI item, drain buffers
-    input  logic                     link_reset_i,       // level: link down, empty everything
+    input logic stop_i,  // level: take no FDI item, drain buffers
+    input logic link_reset_i,  // level: link down, empty everything
     // Status
-    output logic                     idle_o              // no slot buffered, no DATA flit waiting
+    output logic idle_o  // no slot buffered, no DATA flit waiting
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;

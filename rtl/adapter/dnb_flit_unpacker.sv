@@ -28,7 +28,7 @@ module dnb_flit_unpacker #(
     // Retry receiver decision for the flit in stage 1
            dnb_rxdec_if.unpacker dec,
     // FDI: receive slots and partner credit counts
-           dnb_fdi_if.adapter_rx    fdi,
+           dnb_fdi_if.adapter_rx fdi,
     // Partner acks and naks to the retry transmitter
            dnb_ack_if.unpacker   ack,
     // Protocol error event (reserved slot type, stack or protocol ID)

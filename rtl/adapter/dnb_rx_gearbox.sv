@@ -18,16 +18,16 @@ module dnb_rx_gearbox #(
     parameter int unsigned CHUNKS = 4
 ) (
     // Clock and reset
-    input logic              clk_i,
-    input logic              rst_ni,
+    input logic                 clk_i,
+    input logic                 rst_ni,
     // Link reset: empty the accumulator or queue
-    input logic              flush_i,
+    input logic                 flush_i,
     // Format in force
-    input dnb_pkg::fmt_e     fmt_i,
+    input dnb_pkg::fmt_e        fmt_i,
     // RDI receive chunks, rate and width
           dnb_rdi_if.adapter_rx rdi,
     // Flits to the CRC checker and the unpacker
-          dnb_flit_if.src    out
+          dnb_flit_if.src       out
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;

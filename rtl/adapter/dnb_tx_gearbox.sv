@@ -20,16 +20,16 @@ module dnb_tx_gearbox #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset
-    input logic              clk_i,
-    input logic              rst_ni,
+    input logic                 clk_i,
+    input logic                 rst_ni,
     // Empty the accumulator and send nothing (level); resync_i (sampled during flush_i): throw
     // away the input during the flush and after it until a replay-start CTRL flit, else hold it
-    input logic              flush_i,
-    input logic              resync_i,
+    input logic                 flush_i,
+    input logic                 resync_i,
     // Format in force
-    input dnb_pkg::fmt_e     fmt_i,
+    input dnb_pkg::fmt_e        fmt_i,
     // Flits from the retry transmitter
-          dnb_flit_if.dst    in,
+          dnb_flit_if.dst       in,
     // RDI transmit chunks
           dnb_rdi_if.adapter_tx rdi
 );

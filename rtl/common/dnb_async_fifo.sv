@@ -15,22 +15,22 @@
 //   are gated by it, so the other side never acts on a pointer sampled mid-clear. Both resets
 //   come from one source (two dnb_reset_sync) held for STAGES+2 cycles of the slower clock.
 module dnb_async_fifo #(
-  parameter int unsigned WIDTH       = 32,
-  parameter int unsigned DEPTH       = 8,
-  parameter int unsigned SYNC_STAGES = 2
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned DEPTH       = 8,
+    parameter int unsigned SYNC_STAGES = 2
 ) (
-  // Write side
-  input  logic             wr_clk_i,
-  input  logic             wr_rst_ni,
-  input  logic             wr_valid_i,
-  output logic             wr_ready_o,
-  input  logic [WIDTH-1:0] wr_data_i,
-  // Read side
-  input  logic             rd_clk_i,
-  input  logic             rd_rst_ni,
-  output logic             rd_valid_o,
-  input  logic             rd_ready_i,
-  output logic [WIDTH-1:0] rd_data_o
+    // Write side
+    input  logic             wr_clk_i,
+    input  logic             wr_rst_ni,
+    input  logic             wr_valid_i,
+    output logic             wr_ready_o,
+    input  logic [WIDTH-1:0] wr_data_i,
+    // Read side
+    input  logic             rd_clk_i,
+    input  logic             rd_rst_ni,
+    output logic             rd_valid_o,
+    input  logic             rd_ready_i,
+    output logic [WIDTH-1:0] rd_data_o
 );
 
   if (WIDTH < 1) begin : g_chk_width
@@ -94,27 +94,27 @@ module dnb_async_fifo #(
   end
 
   dnb_tech_sync #(
-    .STAGES     (SYNC_STAGES),
-    .RESET_VALUE(1'b0)
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
   ) u_sync_rd_rst (
-    .clk_i (wr_clk_i),
-    .rst_ni(wr_rst_ni),
-    .d_i   (rd_rst_q),
-    .q_o   (rd_rst_seen_wr)
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   (rd_rst_q),
+      .q_o   (rd_rst_seen_wr)
   );
 
   dnb_tech_sync #(
-    .STAGES     (SYNC_STAGES),
-    .RESET_VALUE(1'b0)
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
   ) u_sync_wr_rst (
-    .clk_i (rd_clk_i),
-    .rst_ni(rd_rst_ni),
-    .d_i   (wr_rst_q),
-    .q_o   (wr_rst_seen_rd)
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_ni),
+      .d_i   (wr_rst_q),
+      .q_o   (wr_rst_seen_rd)
   );
 
-  assign wr_clear = !wr_rst_q || !rd_rst_seen_wr;
-  assign rd_clear = !rd_rst_q || !wr_rst_seen_rd;
+  assign wr_clear     = !wr_rst_q || !rd_rst_seen_wr;
+  assign rd_clear     = !rd_rst_q || !wr_rst_seen_rd;
 
   // ---------------------------------------------------------------------------------------
   // Write side
@@ -142,13 +142,13 @@ module dnb_async_fifo #(
 
   for (genvar bit_idx = 0; bit_idx < PtrBits; bit_idx++) begin : g_sync_rd_ptr
     dnb_tech_sync #(
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
+        .STAGES     (SYNC_STAGES),
+        .RESET_VALUE(1'b0)
     ) u_sync (
-      .clk_i (wr_clk_i),
-      .rst_ni(!wr_clear),
-      .d_i   (rd_gray_q[bit_idx]),
-      .q_o   (rd_gray_sync_wr[bit_idx])
+        .clk_i (wr_clk_i),
+        .rst_ni(!wr_clear),
+        .d_i   (rd_gray_q[bit_idx]),
+        .q_o   (rd_gray_sync_wr[bit_idx])
     );
   end
 
@@ -185,13 +185,13 @@ module dnb_async_fifo #(
 
   for (genvar bit_idx = 0; bit_idx < PtrBits; bit_idx++) begin : g_sync_wr_ptr
     dnb_tech_sync #(
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
+        .STAGES     (SYNC_STAGES),
+        .RESET_VALUE(1'b0)
     ) u_sync (
-      .clk_i (rd_clk_i),
-      .rst_ni(!rd_clear),
-      .d_i   (wr_gray_q[bit_idx]),
-      .q_o   (wr_gray_sync_rd[bit_idx])
+        .clk_i (rd_clk_i),
+        .rst_ni(!rd_clear),
+        .d_i   (wr_gray_q[bit_idx]),
+        .q_o   (wr_gray_sync_rd[bit_idx])
     );
   end
 

@@ -8,27 +8,27 @@
 //   side is cleared by a reset, when the pointers are being zeroed at different times, and all
 //   checks start once each side has been reset.
 module dnb_async_fifo_chk #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 8,
-  localparam int unsigned PtrBits = $clog2(DEPTH) + 1
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 8,
+    localparam int unsigned PtrBits = $clog2(DEPTH) + 1
 ) (
-  // Write side
-  input logic               wr_clk_i,
-  input logic               wr_rst_ni,
-  input logic               wr_valid_i,
-  input logic               wr_ready_o,
-  input logic [WIDTH-1:0]   wr_data_i,
-  // Read side
-  input logic               rd_clk_i,
-  input logic               rd_rst_ni,
-  input logic               rd_valid_o,
-  input logic               rd_ready_i,
-  input logic [WIDTH-1:0]   rd_data_o,
-  // Internal state of the checked FIFO
-  input logic               wr_clear,
-  input logic               rd_clear,
-  input logic [PtrBits-1:0] wr_bin_q,
-  input logic [PtrBits-1:0] rd_bin_q
+    // Write side
+    input logic               wr_clk_i,
+    input logic               wr_rst_ni,
+    input logic               wr_valid_i,
+    input logic               wr_ready_o,
+    input logic [  WIDTH-1:0] wr_data_i,
+    // Read side
+    input logic               rd_clk_i,
+    input logic               rd_rst_ni,
+    input logic               rd_valid_o,
+    input logic               rd_ready_i,
+    input logic [  WIDTH-1:0] rd_data_o,
+    // Internal state of the checked FIFO
+    input logic               wr_clear,
+    input logic               rd_clear,
+    input logic [PtrBits-1:0] wr_bin_q,
+    input logic [PtrBits-1:0] rd_bin_q
 );
 
   logic [PtrBits-1:0] occupancy;
@@ -60,12 +60,16 @@ module dnb_async_fifo_chk #(
 
   a_wr_valid_held :
   assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !wr_reset_seen)
-    wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(wr_data_i))
+    wr_valid_i && !wr_ready_o |=> wr_valid_i && $stable(
+      wr_data_i
+  ))
   else $error("dnb_async_fifo: wr_valid_i dropped or wr_data_i changed before ready");
 
   a_rd_valid_held :
   assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni || !rd_reset_seen)
-    rd_valid_o && !rd_ready_i |=> rd_clear || (rd_valid_o && $stable(rd_data_o)))
+    rd_valid_o && !rd_ready_i |=> rd_clear || (rd_valid_o && $stable(
+      rd_data_o
+  )))
   else $error("dnb_async_fifo: rd_valid_o dropped or rd_data_o changed before ready");
 
   a_no_write_when_full :

@@ -10,23 +10,23 @@
 //   over take_i and give_i in its cycle.
 // Reset: synchronous; count POOL, full_o high.
 module dnb_credit_counter #(
-  parameter int unsigned POOL        = 8,
-  parameter int unsigned COUNT_BITS  = $clog2(POOL + 1),
-  parameter int unsigned TAKE_BITS   = 1,
-  parameter int unsigned RETURN_BITS = COUNT_BITS
+    parameter int unsigned POOL        = 8,
+    parameter int unsigned COUNT_BITS  = $clog2(POOL + 1),
+    parameter int unsigned TAKE_BITS   = 1,
+    parameter int unsigned RETURN_BITS = COUNT_BITS
 ) (
-  // Clock and reset
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  // Return the count to POOL (the partner's buffers are empty again)
-  input  logic                   clear_i,
-  // Credits used this cycle (may be 0)
-  input  logic [  TAKE_BITS-1:0] take_i,
-  // Credits returned this cycle (may be 0)
-  input  logic [RETURN_BITS-1:0] give_i,
-  // Credits held, all held
-  output logic [ COUNT_BITS-1:0] avail_o,
-  output logic                   full_o
+    // Clock and reset
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Return the count to POOL (the partner's buffers are empty again)
+    input  logic                   clear_i,
+    // Credits used this cycle (may be 0)
+    input  logic [  TAKE_BITS-1:0] take_i,
+    // Credits returned this cycle (may be 0)
+    input  logic [RETURN_BITS-1:0] give_i,
+    // Credits held, all held
+    output logic [ COUNT_BITS-1:0] avail_o,
+    output logic                   full_o
 );
 
   if (POOL < 1) begin : g_chk_pool
@@ -46,10 +46,10 @@ module dnb_credit_counter #(
   localparam int unsigned SumBits = ((COUNT_BITS > RETURN_BITS) ? COUNT_BITS : RETURN_BITS) + 1;
   localparam logic [COUNT_BITS-1:0] PoolCount = COUNT_BITS'(POOL);
 
-  logic [COUNT_BITS-1:0]         count_q;
-  logic [   SumBits-1:0]         count_sum;
+  logic [        COUNT_BITS-1:0] count_q;
+  logic [           SumBits-1:0] count_sum;
   logic [SumBits-COUNT_BITS-1:0] count_sum_unused;
-  logic [COUNT_BITS-1:0]         count_next;
+  logic [        COUNT_BITS-1:0] count_next;
   logic                          full_q;
 
   assign count_sum = SumBits'(count_q) + SumBits'(give_i) - SumBits'(take_i);

@@ -5,19 +5,19 @@
 //   (or returns to POOL after clear_i); full_o matches the count.
 // Latency and handshakes: none; input-only module.
 module dnb_credit_counter_chk #(
-  parameter int unsigned POOL        = 8,
-  parameter int unsigned COUNT_BITS  = $clog2(POOL + 1),
-  parameter int unsigned TAKE_BITS   = 1,
-  parameter int unsigned RETURN_BITS = COUNT_BITS
+    parameter int unsigned POOL        = 8,
+    parameter int unsigned COUNT_BITS  = $clog2(POOL + 1),
+    parameter int unsigned TAKE_BITS   = 1,
+    parameter int unsigned RETURN_BITS = COUNT_BITS
 ) (
-  // Ports of the checked counter
-  input logic                   clk_i,
-  input logic                   rst_ni,
-  input logic                   clear_i,
-  input logic [  TAKE_BITS-1:0] take_i,
-  input logic [RETURN_BITS-1:0] give_i,
-  input logic [ COUNT_BITS-1:0] avail_o,
-  input logic                   full_o
+    // Ports of the checked counter
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   clear_i,
+    input logic [  TAKE_BITS-1:0] take_i,
+    input logic [RETURN_BITS-1:0] give_i,
+    input logic [ COUNT_BITS-1:0] avail_o,
+    input logic                   full_o
 );
 
   // The update in wide signed arithmetic, so that an overflow or underflow is visible.
@@ -44,8 +44,9 @@ module dnb_credit_counter_chk #(
   else $error("dnb_credit_counter: count would go above POOL (give_i %0d)", give_i);
 
   a_count_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    1'b1 |=> (longint'(avail_o) == $past(next_count)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> (longint'(avail_o) == $past(
+      next_count
+  )))
   else $error("dnb_credit_counter: count does not follow count - take + give");
 
   a_full_flag :

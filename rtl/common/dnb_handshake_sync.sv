@@ -12,21 +12,21 @@
 // Handshakes: valid/ready on both sides; dst_valid_o and dst_data_o hold until dst_ready_i.
 // Reset: both resets are applied together (from one source through two dnb_reset_sync).
 module dnb_handshake_sync #(
-  parameter int unsigned WIDTH  = 32,
-  parameter int unsigned STAGES = 2
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned STAGES = 2
 ) (
-  // Source domain
-  input  logic             src_clk_i,
-  input  logic             src_rst_ni,
-  input  logic             src_valid_i,
-  output logic             src_ready_o,
-  input  logic [WIDTH-1:0] src_data_i,
-  // Destination domain
-  input  logic             dst_clk_i,
-  input  logic             dst_rst_ni,
-  output logic             dst_valid_o,
-  input  logic             dst_ready_i,
-  output logic [WIDTH-1:0] dst_data_o
+    // Source domain
+    input  logic             src_clk_i,
+    input  logic             src_rst_ni,
+    input  logic             src_valid_i,
+    output logic             src_ready_o,
+    input  logic [WIDTH-1:0] src_data_i,
+    // Destination domain
+    input  logic             dst_clk_i,
+    input  logic             dst_rst_ni,
+    output logic             dst_valid_o,
+    input  logic             dst_ready_i,
+    output logic [WIDTH-1:0] dst_data_o
 );
 
   if (WIDTH < 1) begin : g_chk_width
@@ -70,26 +70,26 @@ module dnb_handshake_sync #(
   end
 
   dnb_tech_sync #(
-    .STAGES     (STAGES),
-    .RESET_VALUE(1'b0)
+      .STAGES     (STAGES),
+      .RESET_VALUE(1'b0)
   ) u_sync_ack (
-    .clk_i (src_clk_i),
-    .rst_ni(src_rst_ni),
-    .d_i   (dst_ack_q),
-    .q_o   (src_ack_sync)
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .d_i   (dst_ack_q),
+      .q_o   (src_ack_sync)
   );
 
   // ---------------------------------------------------------------------------------------
   // Destination domain
   // ---------------------------------------------------------------------------------------
   dnb_tech_sync #(
-    .STAGES     (STAGES),
-    .RESET_VALUE(1'b0)
+      .STAGES     (STAGES),
+      .RESET_VALUE(1'b0)
   ) u_sync_req (
-    .clk_i (dst_clk_i),
-    .rst_ni(dst_rst_ni),
-    .d_i   (src_req_q),
-    .q_o   (dst_req_sync)
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .d_i   (src_req_q),
+      .q_o   (dst_req_sync)
   );
 
   // Copy a new request once: not while acknowledging the previous one, and not while the

@@ -13,17 +13,17 @@
 //   together (from one source through two dnb_reset_sync); a pulse in flight during a reset is
 //   lost.
 module dnb_pulse_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  // Source domain
-  input  logic src_clk_i,
-  input  logic src_rst_ni,
-  input  logic src_pulse_i,
-  output logic src_busy_o,
-  // Destination domain
-  input  logic dst_clk_i,
-  input  logic dst_rst_ni,
-  output logic dst_pulse_o
+    // Source domain
+    input  logic src_clk_i,
+    input  logic src_rst_ni,
+    input  logic src_pulse_i,
+    output logic src_busy_o,
+    // Destination domain
+    input  logic dst_clk_i,
+    input  logic dst_rst_ni,
+    output logic dst_pulse_o
 );
 
   if (STAGES < 2) begin : g_chk_stages
@@ -47,13 +47,13 @@ module dnb_pulse_sync #(
   end
 
   dnb_tech_sync #(
-    .STAGES     (STAGES),
-    .RESET_VALUE(1'b0)
+      .STAGES     (STAGES),
+      .RESET_VALUE(1'b0)
   ) u_sync_ack (
-    .clk_i (src_clk_i),
-    .rst_ni(src_rst_ni),
-    .d_i   (dst_toggle_q),
-    .q_o   (src_ack_sync)
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni),
+      .d_i   (dst_toggle_q),
+      .q_o   (src_ack_sync)
   );
 
   assign src_busy_o = src_toggle_q ^ src_ack_sync;
@@ -65,13 +65,13 @@ module dnb_pulse_sync #(
   // a false pulse on leaving reset. The source flag is reset, so the chain holds a known value
   // after STAGES cycles of a reset applied to both sides.
   dnb_tech_sync #(
-    .STAGES     (STAGES),
-    .RESET_VALUE(1'b0)
+      .STAGES     (STAGES),
+      .RESET_VALUE(1'b0)
   ) u_sync_toggle (
-    .clk_i (dst_clk_i),
-    .rst_ni(1'b1),
-    .d_i   (src_toggle_q),
-    .q_o   (dst_toggle_sync)
+      .clk_i (dst_clk_i),
+      .rst_ni(1'b1),
+      .d_i   (src_toggle_q),
+      .q_o   (dst_toggle_sync)
   );
 
   // Loaded in reset too, so that the copy equals the chain when reset is released.

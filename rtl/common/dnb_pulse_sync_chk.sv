@@ -4,15 +4,15 @@
 //   one cycle.
 // Latency and handshakes: none; input-only module.
 module dnb_pulse_sync_chk (
-  // Source domain
-  input logic src_clk_i,
-  input logic src_rst_ni,
-  input logic src_pulse_i,
-  input logic src_busy_o,
-  // Destination domain
-  input logic dst_clk_i,
-  input logic dst_rst_ni,
-  input logic dst_pulse_o
+    // Source domain
+    input logic src_clk_i,
+    input logic src_rst_ni,
+    input logic src_pulse_i,
+    input logic src_busy_o,
+    // Destination domain
+    input logic dst_clk_i,
+    input logic dst_rst_ni,
+    input logic dst_pulse_o
 );
 
   logic src_reset_seen;
@@ -38,15 +38,18 @@ module dnb_pulse_sync_chk (
   end
 
   a_no_pulse_while_busy :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_reset_seen) src_pulse_i |-> !src_busy_o)
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_reset_seen)
+    src_pulse_i |-> !src_busy_o)
   else $error("dnb_pulse_sync: src_pulse_i while src_busy_o");
 
   a_busy_after_pulse :
-  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_reset_seen) src_pulse_i |=> src_busy_o)
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni || !src_reset_seen)
+    src_pulse_i |=> src_busy_o)
   else $error("dnb_pulse_sync: src_busy_o not set after a pulse");
 
   a_single_cycle_pulse :
-  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_reset_seen) dst_pulse_o |=> !dst_pulse_o)
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni || !dst_reset_seen)
+    dst_pulse_o |=> !dst_pulse_o)
   else $error("dnb_pulse_sync: dst_pulse_o longer than one cycle");
 
 endmodule

@@ -11,14 +11,14 @@
 //   unknown initial state.
 // Handshakes: none.
 module dnb_reset_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  // Clock of the domain being reset
-  input  logic clk_i,
-  // Reset request from another domain (active low, asynchronous to clk_i)
-  input  logic rst_ni,
-  // Reset for this domain (active low, synchronous to clk_i)
-  output logic rst_no
+    // Clock of the domain being reset
+    input  logic clk_i,
+    // Reset request from another domain (active low, asynchronous to clk_i)
+    input  logic rst_ni,
+    // Reset for this domain (active low, synchronous to clk_i)
+    output logic rst_no
 );
 
   if (STAGES < 2) begin : g_chk_stages
@@ -28,13 +28,13 @@ module dnb_reset_sync #(
   // The chain's own reset is not used: the request travels on the data input, and holding it
   // low for STAGES cycles fills the chain with zeros. The chain's reset value is 0 (in reset).
   dnb_tech_sync #(
-    .STAGES     (STAGES),
-    .RESET_VALUE(1'b0)
+      .STAGES     (STAGES),
+      .RESET_VALUE(1'b0)
   ) u_sync (
-    .clk_i (clk_i),
-    .rst_ni(1'b1),
-    .d_i   (rst_ni),
-    .q_o   (rst_no)
+      .clk_i (clk_i),
+      .rst_ni(1'b1),
+      .d_i   (rst_ni),
+      .q_o   (rst_no)
   );
 
 endmodule

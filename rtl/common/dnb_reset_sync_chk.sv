@@ -4,12 +4,12 @@
 //   the request has been high for STAGES cycles (the bounds of the specified latency).
 // Latency and handshakes: none; input-only module.
 module dnb_reset_sync_chk #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  // Signals of the checked reset synchronizer
-  input logic clk_i,
-  input logic rst_ni,
-  input logic rst_no
+    // Signals of the checked reset synchronizer
+    input logic clk_i,
+    input logic rst_ni,
+    input logic rst_no
 );
 
   a_assert_latency :

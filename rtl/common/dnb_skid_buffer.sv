@@ -8,19 +8,19 @@
 // Handshakes: valid/ready on both sides; out_valid_o and out_data_o hold until out_ready_i.
 // Reset: synchronous; both entries empty. The data registers are not reset.
 module dnb_skid_buffer #(
-  parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32
 ) (
-  // Clock and reset
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  // Input side
-  input  logic             in_valid_i,
-  output logic             in_ready_o,
-  input  logic [WIDTH-1:0] in_data_i,
-  // Output side
-  output logic             out_valid_o,
-  input  logic             out_ready_i,
-  output logic [WIDTH-1:0] out_data_o
+    // Clock and reset
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // Input side
+    input  logic             in_valid_i,
+    output logic             in_ready_o,
+    input  logic [WIDTH-1:0] in_data_i,
+    // Output side
+    output logic             out_valid_o,
+    input  logic             out_ready_i,
+    output logic [WIDTH-1:0] out_data_o
 );
 
   if (WIDTH < 1) begin : g_chk_width
@@ -37,10 +37,10 @@ module dnb_skid_buffer #(
   logic             load_out_from_skid;
   logic             load_skid;
 
-  assign in_ready_o  = !skid_valid_q;
-  assign in_accept   = in_valid_i && in_ready_o;
+  assign in_ready_o         = !skid_valid_q;
+  assign in_accept          = in_valid_i && in_ready_o;
   // The output register can take a word this cycle when it is empty or being read.
-  assign out_free    = !out_valid_q || out_ready_i;
+  assign out_free           = !out_valid_q || out_ready_i;
 
   // While the skid register is full, in_ready_o is low, so only one source loads the output.
   assign load_out_from_skid = skid_valid_q && out_free;

@@ -12,26 +12,26 @@
 //   (or flush_i).
 // Reset: synchronous; pointers and count go to zero. The array is not reset.
 module dnb_sync_fifo #(
-  parameter int unsigned WIDTH        = 32,
-  parameter int unsigned DEPTH        = 4,
-  parameter bit          FALL_THROUGH = 1'b0,
-  localparam int unsigned CountBits = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned DEPTH        = 4,
+    parameter  bit          FALL_THROUGH = 1'b0,
+    localparam int unsigned CountBits    = $clog2(DEPTH + 1)
 ) (
-  // Clock and reset
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  // Synchronous flush
-  input  logic                 flush_i,
-  // Input side
-  input  logic                 in_valid_i,
-  output logic                 in_ready_o,
-  input  logic [WIDTH-1:0]     in_data_i,
-  // Output side
-  output logic                 out_valid_o,
-  input  logic                 out_ready_i,
-  output logic [WIDTH-1:0]     out_data_o,
-  // Occupancy (words held in the array)
-  output logic [CountBits-1:0] count_o
+    // Clock and reset
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // Synchronous flush
+    input  logic                 flush_i,
+    // Input side
+    input  logic                 in_valid_i,
+    output logic                 in_ready_o,
+    input  logic [    WIDTH-1:0] in_data_i,
+    // Output side
+    output logic                 out_valid_o,
+    input  logic                 out_ready_i,
+    output logic [    WIDTH-1:0] out_data_o,
+    // Occupancy (words held in the array)
+    output logic [CountBits-1:0] count_o
 );
 
   if (WIDTH < 1) begin : g_chk_width
@@ -45,9 +45,9 @@ module dnb_sync_fifo #(
   localparam logic [PtrBits-1:0] LastPtr = PtrBits'(DEPTH - 1);
   localparam logic [CountBits-1:0] FullCount = CountBits'(DEPTH);
 
-  logic [WIDTH-1:0]     mem_q[DEPTH];
-  logic [PtrBits-1:0]   wr_ptr_q;
-  logic [PtrBits-1:0]   rd_ptr_q;
+  logic [    WIDTH-1:0] mem_q    [DEPTH];
+  logic [  PtrBits-1:0] wr_ptr_q;
+  logic [  PtrBits-1:0] rd_ptr_q;
   logic [CountBits-1:0] count_q;
   logic                 empty;
   logic                 full;

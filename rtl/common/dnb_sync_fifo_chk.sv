@@ -7,35 +7,39 @@
 //   in_ready_o follow the count.
 // Latency and handshakes: none; input-only module.
 module dnb_sync_fifo_chk #(
-  parameter int unsigned WIDTH        = 32,
-  parameter int unsigned DEPTH        = 4,
-  parameter bit          FALL_THROUGH = 1'b0,
-  localparam int unsigned CountBits = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned DEPTH        = 4,
+    parameter  bit          FALL_THROUGH = 1'b0,
+    localparam int unsigned CountBits    = $clog2(DEPTH + 1)
 ) (
-  // Ports of the checked FIFO
-  input logic                 clk_i,
-  input logic                 rst_ni,
-  input logic                 flush_i,
-  input logic                 in_valid_i,
-  input logic                 in_ready_o,
-  input logic [WIDTH-1:0]     in_data_i,
-  input logic                 out_valid_o,
-  input logic                 out_ready_i,
-  input logic [WIDTH-1:0]     out_data_o,
-  input logic [CountBits-1:0] count_o,
-  // Internal array write and read strobes
-  input logic                 store,
-  input logic                 unload
+    // Ports of the checked FIFO
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 flush_i,
+    input logic                 in_valid_i,
+    input logic                 in_ready_o,
+    input logic [    WIDTH-1:0] in_data_i,
+    input logic                 out_valid_o,
+    input logic                 out_ready_i,
+    input logic [    WIDTH-1:0] out_data_o,
+    input logic [CountBits-1:0] count_o,
+    // Internal array write and read strobes
+    input logic                 store,
+    input logic                 unload
 );
 
   a_in_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i))
+    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_data_i
+  ))
   else $error("dnb_sync_fifo: in_valid_i dropped or in_data_i changed before ready");
 
   a_out_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(out_data_o))
+    out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(
+      out_data_o
+  ))
   else $error("dnb_sync_fifo: out_valid_o dropped or out_data_o changed before ready");
 
   a_no_store_when_full :
@@ -52,8 +56,13 @@ module dnb_sync_fifo_chk #(
   else $error("dnb_sync_fifo: count_o %0d above DEPTH", count_o);
 
   a_count_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !flush_i |=> (32'(count_o) == 32'($past(count_o)) + 32'($past(store)) - 32'($past(unload))))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |=> (32'(count_o) == 32'($past(
+      count_o
+  )) + 32'($past(
+      store
+  )) - 32'($past(
+      unload
+  ))))
   else $error("dnb_sync_fifo: count_o does not follow the stores and unloads");
 
   a_flush_empties :

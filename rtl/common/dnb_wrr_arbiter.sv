@@ -12,21 +12,21 @@
 // Reset: synchronous; all budgets empty (the first decision starts a round) and requester 0
 //   first in round-robin order.
 module dnb_wrr_arbiter #(
-  parameter int unsigned N           = 4,
-  parameter int unsigned WEIGHT_BITS = 4,
-  localparam int unsigned IdxBits = (N > 1) ? $clog2(N) : 1
+    parameter  int unsigned N           = 4,
+    parameter  int unsigned WEIGHT_BITS = 4,
+    localparam int unsigned IdxBits     = (N > 1) ? $clog2(N) : 1
 ) (
-  // Clock and reset
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  // Requests and weights (weight w gives w+1 grants per round)
-  input  logic [N-1:0]                        req_i,
-  input  logic [N-1:0][WEIGHT_BITS-1:0]       weight_i,
-  // The current grant was used
-  input  logic                                advance_i,
-  // Grant, one-hot or zero, and its index (0 when there is no grant)
-  output logic [N-1:0]                        grant_o,
-  output logic [IdxBits-1:0]                  grant_idx_o
+    // Clock and reset
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // Requests and weights (weight w gives w+1 grants per round)
+    input  logic [      N-1:0]                  req_i,
+    input  logic [      N-1:0][WEIGHT_BITS-1:0] weight_i,
+    // The current grant was used
+    input  logic                                advance_i,
+    // Grant, one-hot or zero, and its index (0 when there is no grant)
+    output logic [      N-1:0]                  grant_o,
+    output logic [IdxBits-1:0]                  grant_idx_o
 );
 
   if (N < 2) begin : g_chk_n
@@ -40,15 +40,15 @@ module dnb_wrr_arbiter #(
   localparam int unsigned BudgetBits = WEIGHT_BITS + 1;
   localparam logic [IdxBits-1:0] LastIdx = IdxBits'(N - 1);
 
-  logic [N-1:0][BudgetBits-1:0] budget_q;
-  logic [IdxBits-1:0]           last_q;
-  logic [N-1:0]                 eligible;
-  logic                         new_round;
-  logic [N-1:0]                 candidates;
-  logic [N-1:0]                 after_last;
-  logic [N-1:0]                 candidates_after_last;
-  logic                         pick_found;
-  logic [IdxBits-1:0]           pick_idx;
+  logic [      N-1:0][BudgetBits-1:0] budget_q;
+  logic [IdxBits-1:0]                 last_q;
+  logic [      N-1:0]                 eligible;
+  logic                               new_round;
+  logic [      N-1:0]                 candidates;
+  logic [      N-1:0]                 after_last;
+  logic [      N-1:0]                 candidates_after_last;
+  logic                               pick_found;
+  logic [IdxBits-1:0]                 pick_idx;
 
   // ---------------------------------------------------------------------------------------
   // Decision
@@ -58,7 +58,7 @@ module dnb_wrr_arbiter #(
   end
 
   // Requesters with an index above the last grant come first in round-robin order.
-  assign after_last = {N{1'b1}} << last_q << 1;
+  assign after_last            = {N{1'b1}} << last_q << 1;
 
   assign new_round             = (eligible == '0);
   assign candidates            = new_round ? req_i : eligible;

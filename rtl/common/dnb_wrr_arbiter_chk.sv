@@ -5,16 +5,16 @@
 //   no advance the previous cycle and the same requests, the grant does not change.
 // Latency and handshakes: none; input-only module.
 module dnb_wrr_arbiter_chk #(
-  parameter int unsigned N = 4,
-  localparam int unsigned IdxBits = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 4,
+    localparam int unsigned IdxBits = (N > 1) ? $clog2(N) : 1
 ) (
-  // Ports of the checked arbiter
-  input logic               clk_i,
-  input logic               rst_ni,
-  input logic [N-1:0]       req_i,
-  input logic               advance_i,
-  input logic [N-1:0]       grant_o,
-  input logic [IdxBits-1:0] grant_idx_o
+    // Ports of the checked arbiter
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [      N-1:0] req_i,
+    input logic               advance_i,
+    input logic [      N-1:0] grant_o,
+    input logic [IdxBits-1:0] grant_idx_o
 );
 
   a_grant_onehot0 :
@@ -30,8 +30,7 @@ module dnb_wrr_arbiter_chk #(
   else $error("dnb_wrr_arbiter: requests but no grant");
 
   a_grant_idx :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (grant_o != '0) |-> grant_o[grant_idx_o])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o != '0) |-> grant_o[grant_idx_o])
   else $error("dnb_wrr_arbiter: grant_idx_o does not name the granted requester");
 
   a_advance_with_grant :
@@ -39,8 +38,15 @@ module dnb_wrr_arbiter_chk #(
   else $error("dnb_wrr_arbiter: advance_i without a grant");
 
   a_state_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) && !$past(advance_i) && $stable(req_i) |-> $stable(grant_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !$past(
+      advance_i
+  ) && $stable(
+      req_i
+  ) |-> $stable(
+      grant_o
+  ))
   else $error("dnb_wrr_arbiter: grant changed without advance_i or a request change");
 
 endmodule

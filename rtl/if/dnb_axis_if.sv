@@ -2,15 +2,15 @@
 // payload until ready. TKEEP is all ones except on a TLAST beat, where it is contiguous from
 // byte 0 (the protocol section of the specification).
 interface dnb_axis_if #(
-  parameter int unsigned DATA_BITS = 1024,
-  parameter int unsigned DEST_BITS = 8,
-  parameter int unsigned USER_BITS = 8
+    parameter int unsigned DATA_BITS = 1024,
+    parameter int unsigned DEST_BITS = 8,
+    parameter int unsigned USER_BITS = 8
 );
-  logic [DATA_BITS-1:0]   t_data;
+  logic [  DATA_BITS-1:0] t_data;
   logic [DATA_BITS/8-1:0] t_keep;
   logic                   t_last;
-  logic [DEST_BITS-1:0]   t_dest;
-  logic [USER_BITS-1:0]   t_user;
+  logic [  DEST_BITS-1:0] t_dest;
+  logic [  USER_BITS-1:0] t_user;
   logic                   t_valid;
   logic                   t_ready;
 

@@ -10,7 +10,7 @@
 // link_up is high while the adapter's link state is ACTIVE, L1 or RETRAIN (the logical link
 // holds); its fall means the link was lost and every outstanding request must be completed.
 interface dnb_fdi_if #(
-  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
   localparam int unsigned NCL = dnb_pkg::NUM_CLASSES;
   localparam int unsigned BEAT_BITS = CFG.AXI_DATA_BITS;
@@ -20,44 +20,33 @@ interface dnb_fdi_if #(
   localparam int unsigned CNTW = $clog2(FSLOTS + 1);
 
   // Transmit, protocol layer to adapter.
-  logic [NCL-1:0]                tx_valid;
-  logic [NCL-1:0]                tx_ready;
-  logic [NCL-1:0]                tx_hdr;
-  logic [NCL-1:0][BEAT_BITS-1:0] tx_data;
+  logic [NCL-1:0]                        tx_valid;
+  logic [NCL-1:0]                        tx_ready;
+  logic [NCL-1:0]                        tx_hdr;
+  logic [NCL-1:0][BEAT_BITS-1:0]         tx_data;
   // Receive, adapter to protocol layer.
-  logic [NCL-1:0][CNTW-1:0]          rx_count;
-  logic [NCL-1:0][FSLOTS-1:0]        rx_hdr;
-  logic [NCL-1:0][FSLOTS-1:0][SB-1:0] rx_slot;
+  logic [NCL-1:0][     CNTW-1:0]         rx_count;
+  logic [NCL-1:0][   FSLOTS-1:0]         rx_hdr;
+  logic [NCL-1:0][   FSLOTS-1:0][SB-1:0] rx_slot;
   // Credits.
-  logic [NCL-1:0][CB-1:0] cred_released;
-  logic [NCL-1:0][CB-1:0] cred_partner;
+  logic [NCL-1:0][       CB-1:0]         cred_released;
+  logic [NCL-1:0][       CB-1:0]         cred_partner;
   // Link status.
-  logic link_up;
+  logic                                  link_up;
 
   modport adapter(
-    input tx_valid, tx_hdr, tx_data, cred_released,
-    output tx_ready, rx_count, rx_hdr, rx_slot, cred_partner, link_up
+      input tx_valid, tx_hdr, tx_data, cred_released,
+      output tx_ready, rx_count, rx_hdr, rx_slot, cred_partner, link_up
   );
   // Inside the adapter: the packer's transmit side and the unpacker's receive side, each with
   // only the signals it drives as outputs (a unit given the whole adapter modport would leave
   // the other unit's outputs undriven in a hierarchical synthesis).
-  modport adapter_tx(
-    input tx_valid, tx_hdr, tx_data, cred_released,
-    output tx_ready
-  );
-  modport adapter_rx(
-    output rx_count, rx_hdr, rx_slot, cred_partner
-  );
-  modport tx_bridge(
-    output tx_valid, tx_hdr, tx_data,
-    input tx_ready, cred_partner, link_up
-  );
-  modport rx_bridge(
-    input rx_count, rx_hdr, rx_slot, link_up,
-    output cred_released
-  );
+  modport adapter_tx(input tx_valid, tx_hdr, tx_data, cred_released, output tx_ready);
+  modport adapter_rx(output rx_count, rx_hdr, rx_slot, cred_partner);
+  modport tx_bridge(output tx_valid, tx_hdr, tx_data, input tx_ready, cred_partner, link_up);
+  modport rx_bridge(input rx_count, rx_hdr, rx_slot, link_up, output cred_released);
   modport monitor(
-    input tx_valid, tx_ready, tx_hdr, tx_data, rx_count, rx_hdr, rx_slot, cred_released,
-    input cred_partner, link_up
+      input tx_valid, tx_ready, tx_hdr, tx_data, rx_count, rx_hdr, rx_slot, cred_released,
+      input cred_partner, link_up
   );
 endinterface

@@ -6,16 +6,16 @@
 //    consumed by the retry engine; never passed to the unpacker).
 //  - replay: transmit side only, the flit is a replay read from the retry buffer.
 interface dnb_flit_if #(
-  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
   localparam int unsigned FLIT_BITS = 8 * dnb_cfg_pkg::flit_max_bytes(CFG);
 
-  logic                 valid;
-  logic                 ready;
-  logic [FLIT_BITS-1:0] flit;
-  dnb_pkg::fmt_e        fmt;
-  logic                 bad;
-  logic                 replay;
+  logic                          valid;
+  logic                          ready;
+  logic          [FLIT_BITS-1:0] flit;
+  dnb_pkg::fmt_e                 fmt;
+  logic                          bad;
+  logic                          replay;
 
   modport src(output valid, flit, fmt, bad, replay, input ready);
   modport dst(input valid, flit, fmt, bad, replay, output ready);

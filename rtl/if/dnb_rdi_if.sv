@@ -8,51 +8,37 @@
 //  - rate and half_width: the trained rate index and width, valid in RDI_ACTIVE.
 // The logical PHY uses modport phy_data, the LTSM modport ltsm; modport phy is both together.
 interface dnb_rdi_if #(
-  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
   localparam int unsigned RDI_BITS = 8 * dnb_cfg_pkg::rdi_bytes(CFG);
 
-  logic                 tx_valid;
-  logic                 tx_ready;
-  logic [RDI_BITS-1:0]  tx_data;
-  logic                 rx_valid;
-  logic [RDI_BITS-1:0]  rx_data;
-  dnb_pkg::rdi_req_e    state_req;
-  dnb_pkg::rdi_state_e  state_sts;
-  logic [1:0]           rate;
-  logic                 half_width;
+  logic                               tx_valid;
+  logic                               tx_ready;
+  logic                [RDI_BITS-1:0] tx_data;
+  logic                               rx_valid;
+  logic                [RDI_BITS-1:0] rx_data;
+  dnb_pkg::rdi_req_e                  state_req;
+  dnb_pkg::rdi_state_e                state_sts;
+  logic                [         1:0] rate;
+  logic                               half_width;
 
   modport adapter(
-    output tx_valid, tx_data, state_req,
-    input tx_ready, rx_valid, rx_data, state_sts, rate, half_width
+      output tx_valid, tx_data, state_req,
+      input tx_ready, rx_valid, rx_data, state_sts, rate, half_width
   );
   // Inside the adapter: the TX gearbox, the RX gearbox and the link state manager, each with
   // only the signals it drives as outputs.
-  modport adapter_tx(
-    output tx_valid, tx_data,
-    input tx_ready
-  );
-  modport adapter_rx(
-    input rx_valid, rx_data, rate, half_width
-  );
-  modport adapter_state(
-    output state_req,
-    input state_sts, rate, half_width
-  );
+  modport adapter_tx(output tx_valid, tx_data, input tx_ready);
+  modport adapter_rx(input rx_valid, rx_data, rate, half_width);
+  modport adapter_state(output state_req, input state_sts, rate, half_width);
   modport phy(
-    input tx_valid, tx_data, state_req,
-    output tx_ready, rx_valid, rx_data, state_sts, rate, half_width
+      input tx_valid, tx_data, state_req,
+      output tx_ready, rx_valid, rx_data, state_sts, rate, half_width
   );
   // The logical PHY moves the data; the LTSM answers the state requests.
-  modport phy_data(
-    input tx_valid, tx_data,
-    output tx_ready, rx_valid, rx_data
-  );
-  modport ltsm(
-    input state_req,
-    output state_sts, rate, half_width
-  );
+  modport phy_data(input tx_valid, tx_data, output tx_ready, rx_valid, rx_data);
+  modport ltsm(input state_req, output state_sts, rate, half_width);
   modport monitor(
-    input tx_valid, tx_ready, tx_data, rx_valid, rx_data, state_req, state_sts, rate, half_width
+      input tx_valid, tx_ready, tx_data, rx_valid, rx_data, state_req, state_sts, rate, half_width
   );
 endinterface

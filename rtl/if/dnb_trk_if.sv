@@ -12,7 +12,7 @@
 //    drain_valid/drain_ready: drain_is_read, drain_id, drain_beats (remaining R beats, or 0 for a
 //    write); drain_empty is high once nothing is outstanding. wr_count/rd_count: outstanding.
 interface dnb_trk_if #(
-  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
   localparam int unsigned IDW = CFG.AXI_ID_BITS;
   localparam int unsigned TW = dnb_cfg_pkg::tag_bits(CFG);
@@ -20,42 +20,42 @@ interface dnb_trk_if #(
   logic           wr_alloc_valid;
   logic           wr_alloc_ready;
   logic [IDW-1:0] wr_alloc_id;
-  logic [TW-1:0]  wr_alloc_tag;
+  logic [ TW-1:0] wr_alloc_tag;
   logic           rd_alloc_valid;
   logic           rd_alloc_ready;
   logic [IDW-1:0] rd_alloc_id;
-  logic [7:0]     rd_alloc_len;
-  logic [TW-1:0]  rd_alloc_tag;
+  logic [    7:0] rd_alloc_len;
+  logic [ TW-1:0] rd_alloc_tag;
   logic           wr_done;
-  logic [TW-1:0]  wr_done_tag;
+  logic [ TW-1:0] wr_done_tag;
   logic [IDW-1:0] wr_done_id;
   logic           rd_beat;
-  logic [TW-1:0]  rd_beat_tag;
+  logic [ TW-1:0] rd_beat_tag;
   logic [IDW-1:0] rd_beat_id;
   logic           rd_beat_last;
   logic           drain_valid;
   logic           drain_ready;
   logic           drain_is_read;
   logic [IDW-1:0] drain_id;
-  logic [8:0]     drain_beats;
+  logic [    8:0] drain_beats;
   logic           drain_empty;
-  logic [7:0]     wr_count;
-  logic [7:0]     rd_count;
+  logic [    7:0] wr_count;
+  logic [    7:0] rd_count;
 
   modport tracker(
-    input wr_alloc_valid, wr_alloc_id, rd_alloc_valid, rd_alloc_id, rd_alloc_len,
-    input wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
-    output wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag, wr_done_id, rd_beat_id,
-    output rd_beat_last, drain_valid, drain_is_read, drain_id, drain_beats, drain_empty,
-    output wr_count, rd_count
+      input wr_alloc_valid, wr_alloc_id, rd_alloc_valid, rd_alloc_id, rd_alloc_len,
+      input wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
+      output wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag, wr_done_id, rd_beat_id,
+      output rd_beat_last, drain_valid, drain_is_read, drain_id, drain_beats, drain_empty,
+      output wr_count, rd_count
   );
   modport tx_bridge(
-    output wr_alloc_valid, wr_alloc_id, rd_alloc_valid, rd_alloc_id, rd_alloc_len,
-    input wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag
+      output wr_alloc_valid, wr_alloc_id, rd_alloc_valid, rd_alloc_id, rd_alloc_len,
+      input wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag
   );
   modport rx_bridge(
-    output wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
-    input wr_done_id, rd_beat_id, rd_beat_last, drain_valid, drain_is_read, drain_id,
-    input drain_beats, drain_empty, wr_count, rd_count
+      output wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
+      input wr_done_id, rd_beat_id, rd_beat_last, drain_valid, drain_is_read, drain_id,
+      input drain_beats, drain_empty, wr_count, rd_count
   );
 endinterface

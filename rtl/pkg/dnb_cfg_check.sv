@@ -2,7 +2,7 @@
 // Instantiated (with no ports) by every unit's top module and by dnb_d2d_top.
 // No logic, no latency.
 module dnb_cfg_check #(
-  parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) ();
   import dnb_cfg_pkg::*;
 

@@ -29,44 +29,44 @@ package dnb_cfg_pkg;
 
   // Baseband-DFE: two modules of 64 lanes plus 4 spares at 8 GT/s, 256-byte flits.
   localparam dnb_cfg_t DNB_CFG_BBDFE = '{
-    PKG_ADVANCED: 1,
-    NUM_MODULES: 2,
-    LANES: 64,
-    SPARES: 4,
-    MAX_RATE: 2,
-    LANE_WORD_BITS: 16,
-    FDI_BYTES: 256,
-    AXI_DATA_BITS: 1024,
-    AXI_ADDR_BITS: 48,
-    AXI_ID_BITS: 8,
-    STREAM_DATA_BITS: 1024,
-    STREAM_DEST_BITS: 8,
-    STREAM_USER_BITS: 8,
-    RETRY_DEPTH: 64,
-    OUTSTANDING: 64,
-    DESKEW_DEPTH: 16,
-    CREDIT_SLOTS: 512
+      PKG_ADVANCED: 1,
+      NUM_MODULES: 2,
+      LANES: 64,
+      SPARES: 4,
+      MAX_RATE: 2,
+      LANE_WORD_BITS: 16,
+      FDI_BYTES: 256,
+      AXI_DATA_BITS: 1024,
+      AXI_ADDR_BITS: 48,
+      AXI_ID_BITS: 8,
+      STREAM_DATA_BITS: 1024,
+      STREAM_DEST_BITS: 8,
+      STREAM_USER_BITS: 8,
+      RETRY_DEPTH: 64,
+      OUTSTANDING: 64,
+      DESKEW_DEPTH: 16,
+      CREDIT_SLOTS: 512
   };
 
   // RF-control: one module of 16 lanes plus 2 spares at 4 GT/s, 64-byte flit datapath.
   localparam dnb_cfg_t DNB_CFG_RFCTL = '{
-    PKG_ADVANCED: 0,
-    NUM_MODULES: 1,
-    LANES: 16,
-    SPARES: 2,
-    MAX_RATE: 1,
-    LANE_WORD_BITS: 8,
-    FDI_BYTES: 64,
-    AXI_DATA_BITS: 256,
-    AXI_ADDR_BITS: 48,
-    AXI_ID_BITS: 8,
-    STREAM_DATA_BITS: 256,
-    STREAM_DEST_BITS: 8,
-    STREAM_USER_BITS: 8,
-    RETRY_DEPTH: 16,
-    OUTSTANDING: 8,
-    DESKEW_DEPTH: 8,
-    CREDIT_SLOTS: 64
+      PKG_ADVANCED: 0,
+      NUM_MODULES: 1,
+      LANES: 16,
+      SPARES: 2,
+      MAX_RATE: 1,
+      LANE_WORD_BITS: 8,
+      FDI_BYTES: 64,
+      AXI_DATA_BITS: 256,
+      AXI_ADDR_BITS: 48,
+      AXI_ID_BITS: 8,
+      STREAM_DATA_BITS: 256,
+      STREAM_DEST_BITS: 8,
+      STREAM_USER_BITS: 8,
+      RETRY_DEPTH: 16,
+      OUTSTANDING: 8,
+      DESKEW_DEPTH: 8,
+      CREDIT_SLOTS: 64
   };
 
   // Shipped configuration by name, for tools that set a top-level parameter from the command
@@ -143,14 +143,19 @@ package dnb_cfg_pkg;
       5: return c.LANE_WORD_BITS == (4 << c.MAX_RATE);
       6: return c.FDI_BYTES inside {64, 256};
       7: return (rdi_bytes(c) % 4 == 0) && (rdi_bytes(c) <= c.FDI_BYTES);
-      8: return (c.AXI_DATA_BITS == c.STREAM_DATA_BITS) && (c.AXI_DATA_BITS inside {256, 512, 1024})
+      8:
+      return (c.AXI_DATA_BITS == c.STREAM_DATA_BITS) && (c.AXI_DATA_BITS inside {256, 512, 1024})
                 && (c.AXI_DATA_BITS / 8 <= c.FDI_BYTES);
       9: return c.AXI_ADDR_BITS >= 32 && c.AXI_ADDR_BITS <= 48;
       10: return is_pow2(c.RETRY_DEPTH) && c.RETRY_DEPTH >= 8 && c.RETRY_DEPTH <= 64;
       11: return is_pow2(c.OUTSTANDING) && c.OUTSTANDING >= 4 && c.OUTSTANDING <= 64;
       12: return is_pow2(c.DESKEW_DEPTH) && c.DESKEW_DEPTH >= 4 && c.DESKEW_DEPTH <= 32;
-      13: return is_pow2(c.CREDIT_SLOTS) && c.CREDIT_SLOTS >= 4 * beat_slots(c) + 16
-                 && c.CREDIT_SLOTS <= 2048;
+      13:
+      return is_pow2(
+          c.CREDIT_SLOTS
+      ) && c.CREDIT_SLOTS >= 4 * beat_slots(
+          c
+      ) + 16 && c.CREDIT_SLOTS <= 2048;
       default: return 1'b1;
     endcase
   endfunction

@@ -9,21 +9,21 @@
 // Simulation: a latch and an AND gate.
 // Synthesis (SYNTHESIS defined): the ASAP7 ICGx1_ASAP7_75t_R cell (pins CLK, ENA, SE, GCLK).
 module dnb_tech_clkgate (
-  // Free-running clock in
-  input  logic clk_i,
-  // Functional enable and scan/test enable; either one opens the gate
-  input  logic en_i,
-  input  logic test_en_i,
-  // Gated clock out
-  output logic clk_o
+    // Free-running clock in
+    input  logic clk_i,
+    // Functional enable and scan/test enable; either one opens the gate
+    input  logic en_i,
+    input  logic test_en_i,
+    // Gated clock out
+    output logic clk_o
 );
 
 `ifdef SYNTHESIS
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK (clk_i),
-    .ENA (en_i),
-    .SE  (test_en_i),
-    .GCLK(clk_o)
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (test_en_i),
+      .GCLK(clk_o)
   );
 `else
   logic en_latched;

@@ -12,18 +12,18 @@
 //   is COLS macros wide and ROWS macros deep, and the upper address bits select the row (the
 //   row of a read is registered to steer the read data one cycle later).
 module dnb_tech_ram_1p #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  // Clock
-  input  logic                clk_i,
-  // Access port: enable, write enable, address, write data, read data
-  input  logic                req_i,
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] addr_i,
-  input  logic [   WIDTH-1:0] wdata_i,
-  output logic [   WIDTH-1:0] rdata_o
+    // Clock
+    input  logic                clk_i,
+    // Access port: enable, write enable, address, write data, read data
+    input  logic                req_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] addr_i,
+    input  logic [   WIDTH-1:0] wdata_i,
+    output logic [   WIDTH-1:0] rdata_o
 );
 
   if (WIDTH < 1) begin : g_chk_width
@@ -81,9 +81,19 @@ module dnb_tech_ram_1p #(
     int unsigned best;
     best = 0;
     for (int unsigned idx = 1; idx < NumMacros; idx++) begin
-      if ((macro_total_bits(idx) < macro_total_bits(best)) ||
-          ((macro_total_bits(idx) == macro_total_bits(best)) &&
-           (macro_count(idx) < macro_count(best)))) begin
+      if ((macro_total_bits(
+              idx
+          ) < macro_total_bits(
+              best
+          )) || ((macro_total_bits(
+              idx
+          ) == macro_total_bits(
+              best
+          )) && (macro_count(
+              idx
+          ) < macro_count(
+              best
+          )))) begin
         best = idx;
       end
     end
@@ -108,11 +118,11 @@ module dnb_tech_ram_1p #(
     localparam int unsigned PadBits = Cols * MacroBits - WIDTH;
     localparam int unsigned RowBits = (Rows > 1) ? AddrBits - MacroAddrBits : 1;
 
-    logic [Cols*MacroBits-1:0]             wdata_padded;
-    logic [Rows-1:0][Cols*MacroBits-1:0]   row_rdata;
-    logic [MacroAddrBits-1:0]              macro_addr;
-    logic [RowBits-1:0]                    row_sel;
-    logic [RowBits-1:0]                    rd_row_q;
+    logic [Cols*MacroBits-1:0]                     wdata_padded;
+    logic [          Rows-1:0][Cols*MacroBits-1:0] row_rdata;
+    logic [ MacroAddrBits-1:0]                     macro_addr;
+    logic [       RowBits-1:0]                     row_sel;
+    logic [       RowBits-1:0]                     rd_row_q;
 
     if (PadBits > 0) begin : g_pad
       logic [PadBits-1:0] rdata_pad_unused;
@@ -150,15 +160,15 @@ module dnb_tech_ram_1p #(
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         dnb_tech_ram_1p_macro #(
-          .WORDS(MacroWords),
-          .BITS (MacroBits)
+            .WORDS(MacroWords),
+            .BITS (MacroBits)
         ) u_tile (
-          .clk_i  (clk_i),
-          .ce_i   (row_ce),
-          .we_i   (we_i),
-          .addr_i (macro_addr),
-          .wdata_i(wdata_padded[col*MacroBits+:MacroBits]),
-          .rdata_o(row_rdata[row][col*MacroBits+:MacroBits])
+            .clk_i  (clk_i),
+            .ce_i   (row_ce),
+            .we_i   (we_i),
+            .addr_i (macro_addr),
+            .wdata_i(wdata_padded[col*MacroBits+:MacroBits]),
+            .rdata_o(row_rdata[row][col*MacroBits+:MacroBits])
         );
       end
     end
@@ -172,15 +182,20 @@ module dnb_tech_ram_1p #(
       end
     end
 
+    // The macros have no write-through: after a write the read data is undefined, and the
+    // simulation model shows it as X so that a design relying on it fails in simulation.
+`ifdef SYNTHESIS
+    localparam bit XAfterWrite = 1'b0;
+`else
+    localparam bit XAfterWrite = 1'b1;
+`endif
+
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
         rdata_q <= mem_q[addr_i];
-      end
-`ifndef SYNTHESIS
-      else if (req_i && we_i) begin
+      end else if (XAfterWrite && req_i && we_i) begin
         rdata_q <= 'x;
       end
-`endif
     end
 
     assign rdata_o = rdata_q;

@@ -4,14 +4,14 @@
 //   unknown (in simulators with four-state values).
 // Latency and handshakes: none; input-only module.
 module dnb_tech_ram_1p_chk #(
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  // Signals of the checked RAM
-  input logic                clk_i,
-  input logic                req_i,
-  input logic                we_i,
-  input logic [AddrBits-1:0] addr_i
+    // Signals of the checked RAM
+    input logic                clk_i,
+    input logic                req_i,
+    input logic                we_i,
+    input logic [AddrBits-1:0] addr_i
 );
 
   a_addr_in_range :

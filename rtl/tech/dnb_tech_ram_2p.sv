@@ -13,20 +13,20 @@
 //   select the row written, the upper read address bits select the row read, and the row of a
 //   read is registered to steer its data one cycle later.
 module dnb_tech_ram_2p #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  // Clock
-  input  logic                clk_i,
-  // Write port
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] waddr_i,
-  input  logic [   WIDTH-1:0] wdata_i,
-  // Read port
-  input  logic                re_i,
-  input  logic [AddrBits-1:0] raddr_i,
-  output logic [   WIDTH-1:0] rdata_o
+    // Clock
+    input  logic                clk_i,
+    // Write port
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] waddr_i,
+    input  logic [   WIDTH-1:0] wdata_i,
+    // Read port
+    input  logic                re_i,
+    input  logic [AddrBits-1:0] raddr_i,
+    output logic [   WIDTH-1:0] rdata_o
 );
 
   if (WIDTH < 1) begin : g_chk_width
@@ -73,9 +73,19 @@ module dnb_tech_ram_2p #(
     int unsigned best;
     best = 0;
     for (int unsigned idx = 1; idx < NumMacros; idx++) begin
-      if ((macro_total_bits(idx) < macro_total_bits(best)) ||
-          ((macro_total_bits(idx) == macro_total_bits(best)) &&
-           (macro_count(idx) < macro_count(best)))) begin
+      if ((macro_total_bits(
+              idx
+          ) < macro_total_bits(
+              best
+          )) || ((macro_total_bits(
+              idx
+          ) == macro_total_bits(
+              best
+          )) && (macro_count(
+              idx
+          ) < macro_count(
+              best
+          )))) begin
         best = idx;
       end
     end
@@ -100,13 +110,13 @@ module dnb_tech_ram_2p #(
     localparam int unsigned PadBits = Cols * MacroBits - WIDTH;
     localparam int unsigned RowBits = (Rows > 1) ? AddrBits - MacroAddrBits : 1;
 
-    logic [Cols*MacroBits-1:0]             wdata_padded;
-    logic [Rows-1:0][Cols*MacroBits-1:0]   row_rdata;
-    logic [MacroAddrBits-1:0]              macro_waddr;
-    logic [MacroAddrBits-1:0]              macro_raddr;
-    logic [RowBits-1:0]                    wr_row_sel;
-    logic [RowBits-1:0]                    rd_row_sel;
-    logic [RowBits-1:0]                    rd_row_q;
+    logic [Cols*MacroBits-1:0]                     wdata_padded;
+    logic [          Rows-1:0][Cols*MacroBits-1:0] row_rdata;
+    logic [ MacroAddrBits-1:0]                     macro_waddr;
+    logic [ MacroAddrBits-1:0]                     macro_raddr;
+    logic [       RowBits-1:0]                     wr_row_sel;
+    logic [       RowBits-1:0]                     rd_row_sel;
+    logic [       RowBits-1:0]                     rd_row_q;
 
     if (PadBits > 0) begin : g_pad
       logic [PadBits-1:0] rdata_pad_unused;
@@ -150,16 +160,16 @@ module dnb_tech_ram_2p #(
 
       for (genvar col = 0; col < Cols; col++) begin : g_col
         dnb_tech_ram_2p_macro #(
-          .WORDS(MacroWords),
-          .BITS (MacroBits)
+            .WORDS(MacroWords),
+            .BITS (MacroBits)
         ) u_tile (
-          .clk_i  (clk_i),
-          .we_i   (row_we),
-          .waddr_i(macro_waddr),
-          .wdata_i(wdata_padded[col*MacroBits+:MacroBits]),
-          .re_i   (row_re),
-          .raddr_i(macro_raddr),
-          .rdata_o(row_rdata[row][col*MacroBits+:MacroBits])
+            .clk_i  (clk_i),
+            .we_i   (row_we),
+            .waddr_i(macro_waddr),
+            .wdata_i(wdata_padded[col*MacroBits+:MacroBits]),
+            .re_i   (row_re),
+            .raddr_i(macro_raddr),
+            .rdata_o(row_rdata[row][col*MacroBits+:MacroBits])
         );
       end
     end

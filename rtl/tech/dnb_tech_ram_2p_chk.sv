@@ -4,15 +4,15 @@
 //   never unknown (in simulators with four-state values).
 // Latency and handshakes: none; input-only module.
 module dnb_tech_ram_2p_chk #(
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  // Signals of the checked RAM
-  input logic                clk_i,
-  input logic                we_i,
-  input logic [AddrBits-1:0] waddr_i,
-  input logic                re_i,
-  input logic [AddrBits-1:0] raddr_i
+    // Signals of the checked RAM
+    input logic                clk_i,
+    input logic                we_i,
+    input logic [AddrBits-1:0] waddr_i,
+    input logic                re_i,
+    input logic [AddrBits-1:0] raddr_i
 );
 
   a_waddr_in_range :

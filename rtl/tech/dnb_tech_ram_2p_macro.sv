@@ -7,20 +7,20 @@
 // Latency: read data on rdata_o one cycle after re_i.
 // Handshakes: none; we_i and re_i enable the accesses.
 module dnb_tech_ram_2p_macro #(
-  parameter int unsigned WORDS = 64,
-  parameter int unsigned BITS  = 64,
-  localparam int unsigned AddrBits = $clog2(WORDS)
+    parameter int unsigned WORDS = 64,
+    parameter int unsigned BITS = 64,
+    localparam int unsigned AddrBits = $clog2(WORDS)
 ) (
-  // Macro clock, shared by the write and read ports
-  input  logic                clk_i,
-  // Write port
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] waddr_i,
-  input  logic [BITS-1:0]     wdata_i,
-  // Read port
-  input  logic                re_i,
-  input  logic [AddrBits-1:0] raddr_i,
-  output logic [BITS-1:0]     rdata_o
+    // Macro clock, shared by the write and read ports
+    input  logic                clk_i,
+    // Write port
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] waddr_i,
+    input  logic [    BITS-1:0] wdata_i,
+    // Read port
+    input  logic                re_i,
+    input  logic [AddrBits-1:0] raddr_i,
+    output logic [    BITS-1:0] rdata_o
 );
 
   localparam int unsigned SizeKey = WORDS * 1000 + BITS;
@@ -29,44 +29,45 @@ module dnb_tech_ram_2p_macro #(
   case (SizeKey)
     32046: begin : g_32x46
       fakeregfile_32x46 u_macro (
-        .wclk     (clk_i),
-        .wen_in   (we_i),
-        .waddr_in (waddr_i),
-        .wdata_in (wdata_i),
-        .wmask_in (FullMask),
-        .rclk     (clk_i),
-        .ren_in   (re_i),
-        .raddr_in (raddr_i),
-        .rdata_out(rdata_o)
+          .wclk     (clk_i),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_i),
+          .wmask_in (FullMask),
+          .rclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_o)
       );
     end
     64064: begin : g_64x64
       fakeregfile_64x64 u_macro (
-        .wclk     (clk_i),
-        .wen_in   (we_i),
-        .waddr_in (waddr_i),
-        .wdata_in (wdata_i),
-        .wmask_in (FullMask),
-        .rclk     (clk_i),
-        .ren_in   (re_i),
-        .raddr_in (raddr_i),
-        .rdata_out(rdata_o)
+          .wclk     (clk_i),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_i),
+          .wmask_in (FullMask),
+          .rclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_o)
       );
     end
     128064: begin : g_128x64
       fakeregfile_128x64 u_macro (
-        .wclk     (clk_i),
-        .wen_in   (we_i),
-        .waddr_in (waddr_i),
-        .wdata_in (wdata_i),
-        .wmask_in (FullMask),
-        .rclk     (clk_i),
-        .ren_in   (re_i),
-        .raddr_in (raddr_i),
-        .rdata_out(rdata_o)
+          .wclk     (clk_i),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_i),
+          .wmask_in (FullMask),
+          .rclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_o)
       );
     end
-    default: begin : g_chk_size
+    default:
+    begin : g_chk_size
       $error("dnb_tech_ram_2p_macro: no ASAP7 two-port macro of this WORDS x BITS");
     end
   endcase

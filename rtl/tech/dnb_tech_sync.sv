@@ -11,15 +11,15 @@
 // Technology: ASAP7 has no dedicated synchronizer cell, so the chain is plain flops in both
 //   simulation and synthesis; this wrapper is the one place to change that.
 module dnb_tech_sync #(
-  parameter int unsigned STAGES      = 2,
-  parameter bit          RESET_VALUE = 1'b0
+    parameter int unsigned STAGES      = 2,
+    parameter bit          RESET_VALUE = 1'b0
 ) (
-  // Clock and reset of the destination domain
-  input  logic clk_i,
-  input  logic rst_ni,
-  // Asynchronous input and synchronized output
-  input  logic d_i,
-  output logic q_o
+    // Clock and reset of the destination domain
+    input  logic clk_i,
+    input  logic rst_ni,
+    // Asynchronous input and synchronized output
+    input  logic d_i,
+    output logic q_o
 );
 
   if (STAGES < 2) begin : g_chk_stages

@@ -6,14 +6,14 @@
 //   cycle early, which is within the specified latency); q_o is RESET_VALUE after a reset.
 // Latency and handshakes: none; input-only module.
 module dnb_tech_sync_chk #(
-  parameter int unsigned STAGES      = 2,
-  parameter bit          RESET_VALUE = 1'b0
+    parameter int unsigned STAGES      = 2,
+    parameter bit          RESET_VALUE = 1'b0
 ) (
-  // Signals of the checked synchronizer
-  input logic clk_i,
-  input logic rst_ni,
-  input logic d_i,
-  input logic q_o
+    // Signals of the checked synchronizer
+    input logic clk_i,
+    input logic rst_ni,
+    input logic d_i,
+    input logic q_o
 );
 
   // Cycles since reset (or since the start, for a chain whose reset is tied off), saturating
@@ -34,8 +34,13 @@ module dnb_tech_sync_chk #(
   end
 
   a_delay :
-  assert property (@(posedge clk_i) rst_ni && (cycles_q >= STAGES) && ($past(d_i, STAGES) == $past(d_i, STAGES - 1))
-    |-> (q_o == $past(d_i, STAGES)))
+  assert property (@(posedge clk_i) rst_ni && (cycles_q >= STAGES) && ($past(
+      d_i, STAGES
+  ) == $past(
+      d_i, STAGES - 1
+  )) |-> (q_o == $past(
+      d_i, STAGES
+  )))
   else $error("dnb_tech_sync: q_o is not d_i delayed by STAGES cycles");
 
   a_reset_value :

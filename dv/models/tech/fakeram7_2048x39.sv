@@ -7,14 +7,14 @@
 //   usual behaviour of a compiled SRAM; the platform gives no behaviour) and is X after a write.
 // Handshakes: none.
 module fakeram7_2048x39 (
-  // Clock
-  input  logic         clk,
-  // Access port
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [10:0]   addr_in,
-  input  logic [38:0] wd_in,
-  output logic [38:0] rd_out
+    // Clock
+    input  logic        clk,
+    // Access port
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
 );
 
   logic [38:0] mem[0:2047];

@@ -8,17 +8,17 @@
 //   low. With one clock on both ports, a read of the word being written returns the old word.
 // Handshakes: none.
 module fakeregfile_64x64 (
-  // Write port
-  input  logic        wclk,
-  input  logic        wen_in,
-  input  logic [5:0]  waddr_in,
-  input  logic [63:0] wdata_in,
-  input  logic [63:0] wmask_in,
-  // Read port
-  input  logic        rclk,
-  input  logic        ren_in,
-  input  logic [5:0]  raddr_in,
-  output logic [63:0] rdata_out
+    // Write port
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    // Read port
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out
 );
 
   logic [63:0] mem[0:63];
