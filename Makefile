@@ -1,5 +1,5 @@
-# Danube-D2D build: lint, test and elab run in CI; perf prints the measured figures; synth runs
-# Yosys on one configuration through the ASAP7 flow's synthesis step.
+# Danube-D2D build: lint, test and elab run in CI; perf runs the main scenario and prints the
+# measured figures against the specification's targets.
 SHELL := /bin/bash
 CONFIGS := BBDFE RFCTL
 BUILD ?= build
@@ -7,7 +7,7 @@ SV_FILES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab perf synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab perf clean
 
 all: lint test elab
 
@@ -27,28 +27,34 @@ lint-slang:
 	    || exit 1; \
 	done
 
+# --verify only reports the files that would change (with --inplace it takes many files and
+# still writes nothing).
 lint-format:
 	@echo "verible format check: $(words $(SV_FILES)) files"
-	@verible-verilog-format --verify $(VERIBLE_FLAGS) $(SV_FILES)
+	@verible-verilog-format --verify --inplace $(VERIBLE_FLAGS) $(SV_FILES)
 
 test:
 	@dv/bin/run_tests.sh
 
+# elab reads the synthesis view (SYNTHESIS defined: RAMs above 4,096 bits become the ASAP7
+# macros, whose simulation models in dv/models/tech stand in for them here), with the
+# hierarchy kept as the physical flow keeps it, so that an interface signal driven by two
+# units shows as a driver conflict (an error here).
 elab:
 	@for c in $(CONFIGS); do \
 	  echo "yosys elab: dnb_d2d_top CONFIG=$$c"; \
 	  mkdir -p $(BUILD)/elab; \
-	  yosys -q -l $(BUILD)/elab/$$c.log -p "read_slang -f rtl/dnb_rtl.f --top dnb_d2d_top \
-	    -G CONFIG=\"$$c\"; hierarchy -check -top dnb_d2d_top; proc; flatten; opt_clean; \
-	    check -assert -noinit; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
+	  yosys -q -l $(BUILD)/elab/$$c.log -e "Driver-driver conflict" -p "read_slang \
+	    --keep-hierarchy -D SYNTHESIS -f rtl/dnb_rtl.f \
+	    $(wildcard dv/models/tech/*.sv) --top dnb_d2d_top -G CONFIG=\"$$c\"; \
+	    hierarchy -check -top dnb_d2d_top; proc; flatten; \
+	    opt_clean; check -assert -noinit; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr" \
 	    || { echo "elab failed for $$c (see $(BUILD)/elab/$$c.log)"; exit 1; }; \
 	done
 
 perf:
-	@dv/bin/run_tests.sh top_perf
-
-synth:
-	@syn/run_synth.sh
+	@RUNS_ONLY=perf dv/bin/run_tests.sh top_e2e_bb
 
 clean:
 	rm -rf $(BUILD)

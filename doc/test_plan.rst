@@ -23,6 +23,10 @@ change, sideband link delay), each set by the test.
 Features and invariants to tests
 --------------------------------
 
+Test folders of ``dv/tests``; ``name/run`` is one named run of a folder (its ``RUNS``). The
+end-to-end runs are ``top_e2e_bb/*`` (Baseband-DFE) and ``top_e2e_rf/*`` (RF-control), with
+the scenarios ``writes``, ``mixed``, ``reset``, ``linkloss`` and (Baseband-DFE) ``perf``.
+
 =================================================  ========================================
 Feature or invariant                               Tests
 =================================================  ========================================
@@ -30,35 +34,39 @@ Common cells (FIFOs, synchronizers, arbiter,       ``common_*``
 credit counter, RAM wrappers)
 CRC generator and checker, error detection         ``adapter_crc``
 guarantees
-No flit lost, duplicated or reordered across a     ``adapter_retry``, ``adapter_loopback``,
-replay; nak during replay; corrupted flit with an  ``top_e2e_*``
-ack; buffer full; sequence wrap; replay timer;
+No flit lost, duplicated or reordered across a     ``adapter_retry``,
+replay; nak during replay; corrupted flit with an  ``adapter_loopback_bbdfe``,
+ack; buffer full; sequence wrap; replay timer;     ``adapter_loopback_rfctl``
 escalation
 The retry buffer never overwrites an               ``adapter_retry`` (assertion in
 unacknowledged flit                                ``dnb_retry_tx_chk``)
-Packing in Raw, 68B and 256B, PDS, one 256-byte    ``adapter_loopback``
-flit per cycle with no bubble
-Training to ACTIVE at full width, both             ``phy_pair``, ``top_e2e_*``
-configurations, lane skew, lane-accurate data
-Mixed pairs train to the lower rate and width      ``phy_pair``
-Sideband message ahead of the partner's state      ``ltsm``, ``phy_pair``
-Rate change waits for PLL relock                   ``ltsm``, ``phy_pair``
-Lane failing right after reversal detect; lane     ``phy_pair``, ``top_retrain``
-repair; retrain returns within 4,000 cycles
-AXI4 reads and writes, IDs, INCR/WRAP, narrow and  ``prot_loopback``, ``top_e2e_*``
-sparse strobes; same-ID order; one response each
-Stream beats by TDEST with TLAST, TKEEP, TUSER     ``prot_loopback``, ``top_e2e_*``
-64 outstanding writes at link loss get one SLVERR  ``prot_loopback``, ``top_linkloss``
+Packing in Raw, 68B and 256B, PDS, one 256-byte    ``adapter_loopback_bbdfe``,
+flit per cycle with no bubble                      ``adapter_loopback_rfctl``
+Training to ACTIVE at full width, both             ``phy_pair_bbdfe``, ``phy_pair_rfctl``,
+configurations, lane skew, lane-accurate data      ``top_e2e_*``
+Mixed pairs train to the lower rate and width      ``phy_pair_*/mixed``, ``ltsm_*``
+Sideband message ahead of the partner's state      ``ltsm_*/early``, ``phy_pair_*_faults``
+Rate change waits for PLL relock                   ``ltsm_*/speed``, the die monitor of
+                                                   ``phy_pair_*``
+Lane failing right after reversal detect; lane     ``ltsm_*/lanefail``,
+repair; retrain returns within 4,000 cycles        ``phy_pair_*_faults``
+AXI4 reads and writes, IDs, INCR/WRAP, narrow and  ``prot_loopback``, ``prot_loopback_rfctl``,
+sparse strobes; same-ID order; one response each   ``top_e2e_*/writes``, ``top_e2e_*/mixed``
+Stream beats by TDEST with TLAST, TKEEP, TUSER     ``prot_loopback``, ``top_e2e_*/mixed``
+Reset under traffic                                ``top_e2e_*/reset``
+64 outstanding writes at link loss get one SLVERR  ``prot_link_loss``, ``top_e2e_*/linkloss``
 each
-A full request queue does not block the response   ``prot_loopback``
+A full request queue does not block the response   ``prot_rsp_pool``
 that drains it (separate credit pools)
-No credit counter negative or above its pool       assertions in ``dnb_prot_tx_chk`` and
+No credit counter negative or above its pool       assertions in ``dnb_prot_tx_gate_chk`` and
                                                    ``dnb_credit_counter_chk``, all tests
-PM entry only with the retry buffer empty; PM      ``top_pm``
-request with flits unacknowledged
-Registers, interrupts, first error, remote         ``top_regs``
-register access
-Throughput and latency targets                     ``top_perf`` (``make perf``)
+PM entry only with the retry buffer empty; PM      ``top_e2e_*/linkloss`` (L2 requested
+request with flits unacknowledged                  while writes are in flight; assertion
+                                                   ``a_pm_entry_empty`` of ``dnb_lsm_chk``);
+                                                   L1 entry and exit: no test yet
+Registers, interrupts, first error, remote         not built as a test (``linkloss`` uses
+register access                                    the APB port for ``CMD`` and ``STATUS``)
+Throughput and latency targets                     ``top_e2e_bb/perf`` (``make perf``)
 =================================================  ========================================
 
 Cover points

@@ -6,6 +6,7 @@ Each folder here is one self-checking test. Its `test.cfg` is read by `dv/bin/ru
     FILES=dv/tests/common_async_fifo/files.f   # Verilator file list, paths from the repo root
     ARGS="+seed=1"                    # plusargs for the run
     SEEDS="1 2"                       # optional: one run per seed (+seed=N, Verilator's seed too)
+    RUNS="wr:+mode=wr rd:+mode=rd,+n=9"  # optional: named runs of one build, each per seed
     KNOWN_ISSUE=""                    # non-empty: a known failing test, listed in README's
                                       # known issues; its result is reported but does not fail CI
 
