@@ -46,10 +46,12 @@ Training to ACTIVE at full width, both             ``phy_pair_bbdfe``, ``phy_pai
 configurations, lane skew, lane-accurate data      ``top_e2e_*``
 Mixed pairs train to the lower rate and width      ``phy_pair_*/mixed``, ``ltsm_*``
 Sideband message ahead of the partner's state      ``ltsm_*/early``, ``phy_pair_*_faults``
+                                                   (``early``, ``recover``)
 Rate change waits for PLL relock                   ``ltsm_*/speed``, the die monitor of
                                                    ``phy_pair_*``
 Lane failing right after reversal detect; lane     ``ltsm_*/lanefail``,
-repair; retrain returns within 4,000 cycles        ``phy_pair_*_faults``
+repair; retrain returns within 4,000 cycles        ``phy_pair_*/lanefail``,
+                                                   ``phy_pair_*/retrain``
 AXI4 reads and writes, IDs, INCR/WRAP, narrow and  ``prot_loopback``, ``prot_loopback_rfctl``,
 sparse strobes; same-ID order; one response each   ``top_e2e_*/writes``, ``top_e2e_*/mixed``
 Stream beats by TDEST with TLAST, TKEEP, TUSER     ``prot_loopback``, ``top_e2e_*/mixed``
