@@ -96,40 +96,40 @@ module tb_top_e2e #(
     // Agent-side interfaces of the die, on the die's synchronized resets (the reset the
     // design's ports obey).
     dnb_axi_vif #(
-      .ID_BITS  (IDW),
-      .ADDR_BITS(AW),
-      .DATA_BITS(DW)
+        .ID_BITS  (IDW),
+        .ADDR_BITS(AW),
+        .DATA_BITS(DW)
     ) s_axi (
-      .clk_i (aclk),
-      .rst_ni(u_dut.arst_n)
+        .clk_i (aclk),
+        .rst_ni(u_dut.arst_n)
     );
     dnb_axi_vif #(
-      .ID_BITS  (MIDW),
-      .ADDR_BITS(AW),
-      .DATA_BITS(DW)
+        .ID_BITS  (MIDW),
+        .ADDR_BITS(AW),
+        .DATA_BITS(DW)
     ) m_axi (
-      .clk_i (aclk),
-      .rst_ni(u_dut.arst_n)
+        .clk_i (aclk),
+        .rst_ni(u_dut.arst_n)
     );
     dnb_axis_vif #(
-      .DATA_BITS(DW),
-      .DEST_BITS(DESTW),
-      .USER_BITS(USERW)
+        .DATA_BITS(DW),
+        .DEST_BITS(DESTW),
+        .USER_BITS(USERW)
     ) s_axis (
-      .clk_i (aclk),
-      .rst_ni(u_dut.arst_n)
+        .clk_i (aclk),
+        .rst_ni(u_dut.arst_n)
     );
     dnb_axis_vif #(
-      .DATA_BITS(DW),
-      .DEST_BITS(DESTW),
-      .USER_BITS(USERW)
+        .DATA_BITS(DW),
+        .DEST_BITS(DESTW),
+        .USER_BITS(USERW)
     ) m_axis (
-      .clk_i (aclk),
-      .rst_ni(u_dut.arst_n)
+        .clk_i (aclk),
+        .rst_ni(u_dut.arst_n)
     );
     dnb_apb_vif apb (
-      .clk_i (pclk),
-      .rst_ni(u_dut.prst_n)
+        .clk_i (pclk),
+        .rst_ni(u_dut.prst_n)
     );
     dnb_e2e_probe_if probe (.clk_i(lclk));
 
