@@ -1,0 +1,216 @@
+// dnb_axi_sub_driver: AXI4 subordinate driver with a memory model (part of
+// dnb_axi_agent_pkg). AWREADY, WREADY and ARREADY are random at knobs.ready_pct (each channel
+// independent, so W may be taken before its AW). A write is done when its AW and all its W
+// beats are in: the strobed bytes are written to the memory and its B is queued after a random
+// delay of 0 to knobs.rsp_delay_max cycles. A read is queued after such a delay when its AR is
+// taken; its data is read from the memory beat by beat as it is sent. Responses of one ID
+// leave in request order; among IDs with a response ready one is picked at random, and with
+// knobs.r_interleave_pct an R burst may be paused for another ID's. knobs.err_pct of the
+// responses are SLVERR; an exclusive access gets EXOKAY or OKAY at random.
+// Timing: cycle() per rising edge, sample then drive (nonblocking); valid holds until ready.
+class dnb_axi_sub_driver #(
+    parameter int unsigned IDW = 8,
+    parameter int unsigned AW  = 48,
+    parameter int unsigned DW  = 1024
+);
+  typedef virtual dnb_axi_vif #(
+      .ID_BITS  (IDW),
+      .ADDR_BITS(AW),
+      .DATA_BITS(DW)
+  ) vif_t;
+  localparam int unsigned SB = DW / 8;
+
+  vif_t vif;
+  dnb_axi_knobs knobs;
+  dnb_axi_mem mem;
+  longint unsigned cyc;
+  dnb_axi_txn aw_q[$];  // AWs waiting for their W beats, in order
+  bit [MAX_DATA_BITS-1:0] wd_q[$];  // W beats not yet matched to an AW
+  bit [MAX_STRB_BITS-1:0] ws_q[$];
+  dnb_axi_txn b_q[int unsigned][$];  // per ID: writes to answer, in order
+  dnb_axi_txn r_q[int unsigned][$];  // per ID: reads to answer, in order
+  int unsigned r_beat[int unsigned];  // per ID: next beat of the head read
+  bit b_busy;
+  bit r_busy;
+  int unsigned r_cur;  // ID of the R beat on the bus
+  int unsigned r_open;  // ID of the burst in progress
+  bit r_open_valid;
+  int unsigned n_wr;
+  int unsigned n_rd;
+  bit accept;  // take requests (else all readies low)
+  longint unsigned hold_until;  // no response before this cycle
+
+  function new(vif_t v, dnb_axi_knobs k, dnb_axi_mem m);
+    vif = v;
+    knobs = k;
+    mem = m;
+    cyc = 0;
+    b_busy = 0;
+    r_busy = 0;
+    r_open_valid = 0;
+    n_wr = 0;
+    n_rd = 0;
+    accept = 1;
+    hold_until = 0;
+  endfunction
+
+  function bit idle();
+    return aw_q.size() == 0 && wd_q.size() == 0 && b_q.size() == 0 && r_q.size() == 0 &&
+        !b_busy && !r_busy;
+  endfunction
+
+  function void reset_outputs();
+    vif.aw_ready <= 1'b0;
+    vif.w_ready  <= 1'b0;
+    vif.ar_ready <= 1'b0;
+    vif.b_valid  <= 1'b0;
+    vif.r_valid  <= 1'b0;
+    b_busy = 0;
+    r_busy = 0;
+  endfunction
+
+  function bit [1:0] pick_resp(dnb_axi_txn t);
+    if (dnb_axi_seq::pct(knobs.err_pct) != 0) return RESP_SLVERR;
+    if (t.lock && $urandom_range(1) == 0) return RESP_EXOKAY;
+    return RESP_OKAY;
+  endfunction
+
+  function void sample_req();
+    dnb_axi_txn t;
+    if (vif.aw_valid && vif.aw_ready) begin
+      t = new();
+      t.is_write = 1;
+      t.id = MAX_ID_BITS'(vif.aw_id);
+      t.addr = MAX_ADDR_BITS'(vif.aw_addr);
+      t.len = vif.aw_len;
+      t.size = vif.aw_size;
+      t.burst = vif.aw_burst;
+      t.lock = vif.aw_lock;
+      t.serial = n_wr++;
+      aw_q.push_back(t);
+    end
+    if (vif.w_valid && vif.w_ready) begin
+      wd_q.push_back(MAX_DATA_BITS'(vif.w_data));
+      ws_q.push_back(MAX_STRB_BITS'(vif.w_strb));
+    end
+    if (vif.ar_valid && vif.ar_ready) begin
+      t = new();
+      t.is_write = 0;
+      t.id = MAX_ID_BITS'(vif.ar_id);
+      t.addr = MAX_ADDR_BITS'(vif.ar_addr);
+      t.len = vif.ar_len;
+      t.size = vif.ar_size;
+      t.burst = vif.ar_burst;
+      t.lock = vif.ar_lock;
+      t.serial = n_rd++;
+      t.t_start = cyc + longint'($urandom_range(knobs.rsp_delay_max));
+      t.resp.push_back(pick_resp(t));
+      r_q[int'(t.id)].push_back(t);
+    end
+    // A write whose beats are all in is written and answered.
+    while (aw_q.size() != 0 && wd_q.size() >= aw_q[0].beats()) begin
+      t = aw_q.pop_front();
+      for (int unsigned k = 0; k < t.beats(); k++) begin
+        t.data.push_back(wd_q.pop_front());
+        t.strb.push_back(ws_q.pop_front());
+        mem.write_beat(t, k, SB);
+      end
+      t.t_start = cyc + longint'($urandom_range(knobs.rsp_delay_max));
+      t.resp.push_back(pick_resp(t));
+      b_q[int'(t.id)].push_back(t);
+    end
+  endfunction
+
+  function void sample_rsp();
+    if (vif.b_valid && vif.b_ready) begin
+      void'(b_q[r_id_b].pop_front());
+      if (b_q[r_id_b].size() == 0) b_q.delete(r_id_b);
+      b_busy = 0;
+    end
+    if (vif.r_valid && vif.r_ready) begin
+      r_busy = 0;
+      r_beat[r_cur]++;
+      if (r_beat[r_cur] == r_q[r_cur][0].beats()) begin
+        void'(r_q[r_cur].pop_front());
+        if (r_q[r_cur].size() == 0) r_q.delete(r_cur);
+        r_beat[r_cur] = 0;
+        r_open_valid  = 0;
+      end
+    end
+  endfunction
+
+  int unsigned r_id_b;  // ID of the B on the bus
+
+  // IDs whose head response is due.
+  function void ready_ids(ref dnb_axi_txn q[int unsigned][$], output int unsigned ids[$]);
+    ids.delete();
+    foreach (q[i]) begin
+      if (q[i].size() != 0 && q[i][0].t_start <= cyc) ids.push_back(i);
+    end
+  endfunction
+
+  function void drive_b();
+    int unsigned ids[$];
+    dnb_axi_txn  t;
+    if (b_busy) return;
+    ready_ids(b_q, ids);
+    if (ids.size() == 0 || cyc < hold_until || dnb_axi_seq::pct(knobs.valid_gap_pct) != 0) begin
+      vif.b_valid <= 1'b0;
+      return;
+    end
+    r_id_b = ids[$urandom_range(ids.size()-1)];
+    t = b_q[r_id_b][0];
+    vif.b_valid <= 1'b1;
+    vif.b_id <= IDW'(t.id);
+    vif.b_resp <= t.resp[0];
+    b_busy = 1;
+  endfunction
+
+  function void drive_r();
+    int unsigned ids[$];
+    dnb_axi_txn  t;
+    int unsigned k;
+    if (r_busy) return;
+    ready_ids(r_q, ids);
+    if (ids.size() == 0 || cyc < hold_until || dnb_axi_seq::pct(knobs.valid_gap_pct) != 0) begin
+      vif.r_valid <= 1'b0;
+      return;
+    end
+    if (!r_open_valid || dnb_axi_seq::pct(knobs.r_interleave_pct) != 0) begin
+      r_open = ids[$urandom_range(ids.size()-1)];
+      r_open_valid = 1;
+    end
+    r_cur = r_open;
+    t = r_q[r_cur][0];
+    if (!r_beat.exists(r_cur)) r_beat[r_cur] = 0;
+    k = r_beat[r_cur];
+    vif.r_valid <= 1'b1;
+    vif.r_id <= IDW'(t.id);
+    vif.r_data <= DW'(mem.read_beat(t, k, SB));
+    vif.r_resp <= t.resp[0];
+    vif.r_last <= (k + 1 == t.beats());
+    r_busy = 1;
+  endfunction
+
+  function void cycle();
+    cyc++;
+    if (!vif.rst_ni) begin
+      reset_outputs();
+      return;
+    end
+    sample_req();
+    sample_rsp();
+    drive_b();
+    drive_r();
+    vif.aw_ready <= accept && 1'(dnb_axi_seq::pct(knobs.ready_pct));
+    vif.w_ready  <= accept && 1'(dnb_axi_seq::pct(knobs.ready_pct));
+    vif.ar_ready <= accept && 1'(dnb_axi_seq::pct(knobs.ready_pct));
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk_i);
+      cycle();
+    end
+  endtask
+endclass

@@ -1,0 +1,287 @@
+// tb_prot_axi_sb: AXI4 scoreboard of one direction of the protocol layer (part of
+// tb_prot_pkg): the requesting die's subordinate port against the partner die's manager port.
+// Reference model, from the protocol and formats sections of the specification:
+//  - the partner's manager port replays every write and read of the subordinate port, per
+//    channel in the same order, with the same ADDR, LEN, SIZE, BURST, LOCK, CACHE, PROT, QOS,
+//    REGION, the same WSTRB and the same data on every strobed byte; its ID is a tag below
+//    OUTSTANDING; requests of one ID in flight at the partner share one tag, and a tag in flight
+//    belongs to one ID;
+//  - each request gets exactly one response on the subordinate port, with its original ID, in
+//    request order per ID: the B's BRESP is the partner's BRESP for that request; R beats carry
+//    the partner's RDATA and RRESP beat by beat with RLAST on beat LEN+1;
+//  - after link loss (link_lost set by the test), any response may be SLVERR (the partner's
+//    answer may be lost), a replayed W beat may have WSTRB zero (the partner completes bursts
+//    cut by the loss), and every request is still answered exactly once.
+// The environment feeds it from the monitors once per AXI clock cycle.
+class tb_prot_axi_sb;
+  dnb_dv_report rpt;
+  int unsigned bus_bytes;
+  int unsigned outstanding;
+  bit link_lost;
+  // Requesting side, in subordinate-port order
+  dnb_axi_txn a_wr[$];
+  dnb_axi_txn a_rd[$];
+  int unsigned a_wr_by_id[int unsigned][$];  // original ID -> write indexes unanswered
+  int unsigned a_rd_by_id[int unsigned][$];
+  int unsigned a_rbeat[int unsigned];  // read index -> beats answered
+  // Partner side
+  int unsigned n_b_wr;  // writes replayed so far
+  int unsigned n_b_rd;
+  int unsigned wr_tag_q[int unsigned][$];  // tag -> write indexes unanswered by partner
+  int unsigned rd_tag_q[int unsigned][$];
+  bit [1:0] b_exp[int unsigned];  // write index -> partner's BRESP
+  dnb_axi_txn r_exp[int unsigned];  // read index -> partner's beats so far
+  dnb_axi_txn wr_pend[int unsigned];  // write index -> partner's write awaiting the requester's
+  // Counts
+  int unsigned n_b;
+  int unsigned n_r;
+  int unsigned n_slverr_b;
+  int unsigned n_slverr_r;
+
+  function new(string name, int unsigned bus_bytes_i, int unsigned outstanding_i);
+    rpt = new(name);
+    bus_bytes = bus_bytes_i;
+    outstanding = outstanding_i;
+    link_lost = 0;
+    n_b_wr = 0;
+    n_b_rd = 0;
+    n_b = 0;
+    n_r = 0;
+    n_slverr_b = 0;
+    n_slverr_r = 0;
+  endfunction
+
+  // Requesting side --------------------------------------------------------------------------
+  function void req_write(dnb_axi_txn t);
+    int unsigned n = a_wr.size();
+    a_wr_by_id[int'(t.id)].push_back(n);
+    a_wr.push_back(t);
+    if (wr_pend.exists(n)) begin
+      compare_write(n, wr_pend[n]);
+      wr_pend.delete(n);
+    end
+  endfunction
+
+  function void req_read(dnb_axi_txn t);
+    a_rd_by_id[int'(t.id)].push_back(a_rd.size());
+    a_rbeat[a_rd.size()] = 0;
+    a_rd.push_back(t);
+  endfunction
+
+  // Tag rules at the partner: the tag is in range, tag t's requests in flight have one
+  // original ID, and that ID has no request in flight under another tag.
+  function void check_tag(int unsigned tag_q[int unsigned][$], dnb_axi_txn req[$], int unsigned tag,
+                          int unsigned n, string what);
+    int unsigned id;
+    rpt.check(tag < outstanding, $sformatf(
+              "%s #%0d: tag %0d not below %0d", what, n, tag, outstanding));
+    if (n >= req.size()) return;
+    id = int'(req[n].id);
+    if (tag_q.exists(tag) && tag_q[tag].size() != 0 && tag_q[tag][0] < req.size()) begin
+      rpt.check(int'(req[tag_q[tag][0]].id) == id, $sformatf(
+                "%s #%0d: tag %0d in flight for ID %0h, now given to ID %0h",
+                what,
+                n,
+                tag,
+                req[tag_q[tag][0]].id,
+                id
+                ));
+    end
+    foreach (tag_q[u]) begin
+      if (u != tag && tag_q[u].size() != 0 && tag_q[u][0] < req.size() &&
+          int'(req[tag_q[u][0]].id) == id) begin
+        rpt.error($sformatf(
+                  "%s #%0d: ID %0h in flight under tag %0d and now tag %0d", what, n, id, u, tag));
+      end
+    end
+  endfunction
+
+  // A replayed write at the partner's manager port. After link loss the partner completes a
+  // cut burst with WSTRB zero beats, possibly before the requesting side has sent its last W
+  // beat: the comparison then waits for the requesting side's write.
+  function void rsp_write(dnb_axi_txn t);
+    int unsigned n = n_b_wr++;
+    if (n >= a_wr.size()) begin
+      if (link_lost) wr_pend[n] = t;
+      else rpt.error($sformatf("partner write #%0d %s was never requested", n, t.req_str()));
+    end else begin
+      compare_write(n, t);
+    end
+    check_tag(wr_tag_q, a_wr, int'(t.id), n, "write");
+    wr_tag_q[int'(t.id)].push_back(n);
+  endfunction
+
+  function void compare_write(int unsigned n, dnb_axi_txn t);
+    dnb_axi_txn a = a_wr[n];
+    rpt.check(a.same_req(t), $sformatf(
+              "write #%0d replayed as %s, requested %s", n, t.req_str(), a.req_str()));
+    for (int unsigned k = 0; k < a.beats() && k < t.beats(); k++) begin
+      bit [MAX_STRB_BITS-1:0] m = a.strb[k];
+      bit ok = (t.strb[k] == m);
+      for (int unsigned b = 0; b < bus_bytes; b++) begin
+        if (m[b] && t.strb[k][b] && t.data[k][8*b+:8] != a.data[k][8*b+:8]) ok = 0;
+      end
+      if (link_lost && t.strb[k] == '0) ok = 1;
+      rpt.check(ok, $sformatf(
+                "write #%0d beat %0d: strobes %h or data differ (requested %h)", n, k, t.strb[k], m
+                ));
+    end
+  endfunction
+
+  function void rsp_read(dnb_axi_txn t);
+    dnb_axi_txn  a;
+    int unsigned n = n_b_rd++;
+    if (n >= a_rd.size()) begin
+      rpt.error($sformatf("partner read #%0d %s was never requested", n, t.req_str()));
+      return;
+    end
+    a = a_rd[n];
+    rpt.check(a.same_req(t), $sformatf(
+              "read #%0d replayed as %s, requested %s", n, t.req_str(), a.req_str()));
+    check_tag(rd_tag_q, a_rd, int'(t.id), n, "read");
+    rd_tag_q[int'(t.id)].push_back(n);
+    r_exp[n] = new();
+  endfunction
+
+  // The partner's B (tag in b.id).
+  function void rsp_b(dnb_axi_txn b);
+    int unsigned tag = int'(b.id);
+    int unsigned n;
+    if (!wr_tag_q.exists(tag) || wr_tag_q[tag].size() == 0) begin
+      rpt.error($sformatf("partner B for tag %0d with no write in flight", tag));
+      return;
+    end
+    n = wr_tag_q[tag].pop_front();
+    b_exp[n] = b.resp[0];
+  endfunction
+
+  function void rsp_r(dnb_axi_txn r);
+    int unsigned tag = int'(r.id);
+    int unsigned n;
+    if (!rd_tag_q.exists(tag) || rd_tag_q[tag].size() == 0) begin
+      rpt.error($sformatf("partner R for tag %0d with no read in flight", tag));
+      return;
+    end
+    n = rd_tag_q[tag][0];
+    // After link loss the requesting side may have finished the read with SLVERR already.
+    if (!r_exp.exists(n)) r_exp[n] = new();
+    r_exp[n].data.push_back(r.data[0]);
+    r_exp[n].resp.push_back(r.resp[0]);
+    if (r.last[0] || r_exp[n].data.size() == a_rd[n].beats()) void'(rd_tag_q[tag].pop_front());
+  endfunction
+
+  // Responses on the requesting side ---------------------------------------------------------
+  function void req_b(dnb_axi_txn b);
+    int unsigned id = int'(b.id);
+    int unsigned n;
+    n_b++;
+    if (!a_wr_by_id.exists(id) || a_wr_by_id[id].size() == 0) begin
+      rpt.error($sformatf("B for ID %0h with no write outstanding", id));
+      return;
+    end
+    n = a_wr_by_id[id].pop_front();
+    if (b.resp[0] == RESP_SLVERR) n_slverr_b++;
+    if (link_lost && b.resp[0] == RESP_SLVERR) begin
+      rpt.check(1'b1, "link-loss SLVERR B");
+    end else if (b_exp.exists(n)) begin
+      rpt.check(b.resp[0] == b_exp[n], $sformatf(
+                "write #%0d (ID %0h): BRESP %0d, partner %0d", n, id, b.resp[0], b_exp[n]));
+    end else begin
+      rpt.error($sformatf(
+                "write #%0d (ID %0h): BRESP %0d before the partner answered (%0d replayed)",
+                n,
+                id,
+                b.resp[0],
+                n_b_wr
+                ));
+    end
+    if (b_exp.exists(n)) b_exp.delete(n);
+  endfunction
+
+  function void req_r(dnb_axi_txn r);
+    int unsigned id = int'(r.id);
+    int unsigned n;
+    int unsigned k;
+    bit have;
+    n_r++;
+    if (!a_rd_by_id.exists(id) || a_rd_by_id[id].size() == 0) begin
+      rpt.error($sformatf("R for ID %0h with no read outstanding", id));
+      return;
+    end
+    n = a_rd_by_id[id][0];
+    k = a_rbeat[n]++;
+    rpt.check(r.last[0] == (k + 1 == a_rd[n].beats()), $sformatf(
+              "read #%0d (ID %0h) beat %0d of %0d: RLAST %0b", n, id, k, a_rd[n].beats(), r.last[0]
+              ));
+    have = r_exp.exists(n) && r_exp[n].data.size() > k;
+    if (r.resp[0] == RESP_SLVERR) n_slverr_r++;
+    if (link_lost && r.resp[0] == RESP_SLVERR) begin
+      rpt.check(1'b1, "link-loss SLVERR beat");
+    end else if (have) begin
+      rpt.check(r.resp[0] == r_exp[n].resp[k] && r.data[0] == r_exp[n].data[k], $sformatf(
+                "read #%0d (ID %0h) beat %0d: RRESP %0d data %h, partner gave %0d %h%s",
+                n,
+                id,
+                k,
+                r.resp[0],
+                r.data[0][63:0],
+                r_exp[n].resp[k],
+                r_exp[n].data[k][63:0],
+                find_beat(
+                    r.data[0]
+                )
+                ));
+    end else begin
+      rpt.error(
+          $sformatf(
+          "read #%0d (ID %0h) beat %0d: RRESP %0d before the partner sent it", n, id, k, r.resp[0]
+          ));
+    end
+    if (k + 1 >= a_rd[n].beats() || r.last[0]) begin
+      void'(a_rd_by_id[id].pop_front());
+      if (r_exp.exists(n)) r_exp.delete(n);
+    end
+  endfunction
+
+  // Diagnosis of a data mismatch: which partner beat, if any, carried this data.
+  function string find_beat(bit [MAX_DATA_BITS-1:0] d);
+    foreach (r_exp[m]) begin
+      foreach (r_exp[m].data[j]) begin
+        if (r_exp[m].data[j] == d) return $sformatf(" (data of read #%0d beat %0d)", m, j);
+      end
+    end
+    return " (no partner beat in flight has this data)";
+  endfunction
+
+  // Requests of the subordinate port without their response yet.
+  function int unsigned unanswered();
+    int unsigned u = 0;
+    foreach (a_wr_by_id[i]) u += a_wr_by_id[i].size();
+    foreach (a_rd_by_id[i]) u += a_rd_by_id[i].size();
+    return u;
+  endfunction
+
+  function void final_check();
+    rpt.check(unanswered() == 0, $sformatf("%0d requests without a response", unanswered()));
+    rpt.check(wr_pend.size() == 0, $sformatf("%0d partner writes never requested", wr_pend.size()));
+    if (!link_lost) begin
+      rpt.check(n_b_wr == a_wr.size() && n_b_rd == a_rd.size(), $sformatf(
+                "partner saw %0d of %0d writes, %0d of %0d reads",
+                n_b_wr,
+                a_wr.size(),
+                n_b_rd,
+                a_rd.size()
+                ));
+    end
+    rpt.info($sformatf(
+             "writes %0d reads %0d B %0d R beats %0d SLVERR B %0d R %0d",
+             a_wr.size(),
+             a_rd.size(),
+             n_b,
+             n_r,
+             n_slverr_b,
+             n_slverr_r
+             ));
+    rpt.summary();
+  endfunction
+endclass

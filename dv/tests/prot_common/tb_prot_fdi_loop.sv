@@ -1,0 +1,246 @@
+// tb_prot_fdi_loop: flit-level model of two dies' adapters and PHYs joined back to back, for
+// the protocol layer tests. Written from the interfaces section (FDI) and the formats section
+// (credits) of the specification; it has no CRC, retry or lanes.
+//
+// Per direction (die A to die B and B to A), link clock:
+//  - transmit: per class, the sender's FDI items (a header: 1 slot, tx_data[127:0]; a beat:
+//    BEAT_SLOTS slots, slot k = tx_data[128k +: 128]) are taken with valid/ready into a class
+//    slot buffer; tx_ready is registered and random at ready_pct, and low when the buffer could
+//    not take a beat;
+//  - flits: every FLIT_EVERY cycles (unless a random idle flit is sent, idle_pct) one flit of up
+//    to FLIT_SLOTS slots is built from the class buffers, the first class rotating per flit and
+//    each class giving as many slots as remain (so messages span flits and classes interleave);
+//  - receive: DELAY cycles after it was built, the flit's slots appear on the receiver's rx_slot
+//    per class, compacted and in order, with rx_hdr, for one cycle;
+//  - credits: the receiver's cred_released counts, delayed by DELAY cycles, are copied to the
+//    sender's cred_partner one class per cycle in rotation (as flit headers carry them);
+//  - check (rpt): per class and direction, the slots taken from the sender since link up minus
+//    the count last given to its cred_partner (modulo 4096) never exceed CREDIT_SLOTS: the
+//    sender only sends with credits, so the receiver's pool never overflows.
+//  - link loss: while link_up_i is low both fdi.link_up are low, every buffer and flit in
+//    flight is dropped, cred_partner is zero and the credit check restarts.
+// Counters for the tests: slots per class and direction, flits, busy slots.
+module tb_prot_fdi_loop #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter int unsigned DELAY = 14,
+    parameter int unsigned FLIT_EVERY = 1
+) (
+    // Link clock and reset
+    input logic              clk_i,
+    input logic              rst_ni,
+    // Link state set by the test
+    input logic              link_up_i,
+    // The two dies' FDIs (this model is their adapter)
+          dnb_fdi_if.adapter fdi_a,
+          dnb_fdi_if.adapter fdi_b
+);
+  import dnb_pkg::*;
+  import dnb_cfg_pkg::*;
+  import dnb_dv_pkg::*;
+
+  localparam int unsigned NCL = NUM_CLASSES;
+  localparam int unsigned BS = beat_slots(CFG);
+  localparam int unsigned FS = flit_slots(CFG);
+  localparam int unsigned POOL = CFG.CREDIT_SLOTS;
+  localparam int unsigned BUF_LIMIT = 2 * FS + BS;
+  localparam int unsigned CNTW = $clog2(FS + 1);
+
+  typedef struct {
+    bit hdr;
+    bit [SLOT_BITS-1:0] slot;
+  } slot_t;
+
+  typedef struct {
+    longint unsigned due;
+    slot_t s[NCL][$];
+  } flit_t;
+
+  dnb_dv_report rpt;
+
+  // Knobs, set by the test through the hierarchy.
+  int unsigned ready_pct;
+  int unsigned idle_pct;
+
+  // State per direction d: 0 is A to B, 1 is B to A.
+  slot_t buf_q[2][NCL][$];
+  flit_t fly_q[2][$];
+  bit [11:0] cred_dly[2][$];  // {class counts} per cycle, flattened below
+  bit [11:0] cred_hist[2][NCL][$];  // receiver's cred_released history per class
+  bit [11:0] sent_cnt[2][NCL];  // slots taken from the sender since link up, mod 4096
+  bit [11:0] given[2][NCL];  // count last given to the sender's cred_partner
+  longint unsigned slots_tx[2][NCL];
+  longint unsigned flits[2];
+  longint unsigned cyc;
+  int unsigned first_cl[2];
+  int unsigned rot;
+  int unsigned flit_wait;
+
+  initial begin
+    rpt = new("fdi_loop");
+    ready_pct = 100;
+    idle_pct = 0;
+    cyc = 0;
+    rot = 0;
+    flit_wait = 0;
+    for (int d = 0; d < 2; d++) begin
+      first_cl[d] = 0;
+      flits[d] = 0;
+      for (int c = 0; c < NCL; c++) begin
+        sent_cnt[d][c] = 0;
+        given[d][c] = 0;
+        slots_tx[d][c] = 0;
+      end
+    end
+  end
+
+  // Drop every buffered and flying slot of both directions.
+  function automatic void flush();
+    for (int d = 0; d < 2; d++) begin
+      fly_q[d].delete();
+      for (int c = 0; c < NCL; c++) begin
+        buf_q[d][c].delete();
+        cred_hist[d][c].delete();
+        sent_cnt[d][c] = 0;
+        given[d][c] = 0;
+      end
+    end
+  endfunction
+
+  // Take one sender's accepted items (handshakes of this edge) into its class buffers and
+  // check that it held credits for them.
+  function automatic void take(int d, logic [NCL-1:0] valid, logic [NCL-1:0] ready,
+                               logic [NCL-1:0] hdr, logic [NCL-1:0][CFG.AXI_DATA_BITS-1:0] data);
+    for (int c = 0; c < NCL; c++) begin
+      if (valid[c] && ready[c]) begin
+        int unsigned n = hdr[c] ? 1 : BS;
+        for (int unsigned k = 0; k < n; k++) begin
+          slot_t s;
+          s.hdr  = hdr[c];
+          s.slot = data[c][SLOT_BITS*k+:SLOT_BITS];
+          buf_q[d][c].push_back(s);
+        end
+        sent_cnt[d][c] += 12'(n);
+        slots_tx[d][c] += n;
+        rpt.check(12'(sent_cnt[d][c] - given[d][c]) <= 12'(POOL), $sformatf(
+                  "dir %0d class %0d: %0d slots unreturned, pool %0d",
+                  d,
+                  c,
+                  12'(sent_cnt[d][c] - given[d][c]),
+                  POOL
+                  ));
+      end
+    end
+  endfunction
+
+  // Build one flit of direction d from the class buffers.
+  function automatic void build(int d);
+    flit_t f;
+    int unsigned room = FS;
+    f.due = cyc + DELAY;
+    for (int i = 0; i < NCL; i++) begin
+      int c = (first_cl[d] + i) % NCL;
+      while (room != 0 && buf_q[d][c].size() != 0) begin
+        f.s[c].push_back(buf_q[d][c].pop_front());
+        room--;
+      end
+    end
+    first_cl[d] = (first_cl[d] + 1) % NCL;
+    if (room != FS) begin
+      fly_q[d].push_back(f);
+      flits[d]++;
+    end
+  endfunction
+
+  // Drive the receiver's rx_* of direction d (the flit due now, or nothing).
+  function automatic void deliver_b(flit_t f, bit have);
+    for (int c = 0; c < NCL; c++) begin
+      logic [FS-1:0] h = '0;
+      int unsigned n = have ? f.s[c].size() : 0;
+      for (int unsigned i = 0; i < n; i++) begin
+        h[i] = f.s[c][i].hdr;
+        fdi_b.rx_slot[c][i] <= f.s[c][i].slot;
+      end
+      fdi_b.rx_count[c] <= CNTW'(n);
+      fdi_b.rx_hdr[c]   <= h;
+    end
+  endfunction
+
+  function automatic void deliver_a(flit_t f, bit have);
+    for (int c = 0; c < NCL; c++) begin
+      logic [FS-1:0] h = '0;
+      int unsigned n = have ? f.s[c].size() : 0;
+      for (int unsigned i = 0; i < n; i++) begin
+        h[i] = f.s[c][i].hdr;
+        fdi_a.rx_slot[c][i] <= f.s[c][i].slot;
+      end
+      fdi_a.rx_count[c] <= CNTW'(n);
+      fdi_a.rx_hdr[c]   <= h;
+    end
+  endfunction
+
+  function automatic bit buf_room(int d, int c);
+    return buf_q[d][c].size() + BS <= BUF_LIMIT && $urandom_range(99) < ready_pct;
+  endfunction
+
+  // One rising edge of the model (a function: its queue updates are blocking by design).
+  function automatic void step();
+    flit_t f;
+    bit have;
+    cyc++;
+    if (!rst_ni || !link_up_i) begin
+      flush();
+      fdi_a.link_up <= 1'b0;
+      fdi_b.link_up <= 1'b0;
+      fdi_a.tx_ready <= '0;
+      fdi_b.tx_ready <= '0;
+      fdi_a.rx_count <= '0;
+      fdi_b.rx_count <= '0;
+      fdi_a.cred_partner <= '0;
+      fdi_b.cred_partner <= '0;
+    end else begin
+      fdi_a.link_up <= 1'b1;
+      fdi_b.link_up <= 1'b1;
+      take(0, fdi_a.tx_valid, fdi_a.tx_ready, fdi_a.tx_hdr, fdi_a.tx_data);
+      take(1, fdi_b.tx_valid, fdi_b.tx_ready, fdi_b.tx_hdr, fdi_b.tx_data);
+      // Flits.
+      if (flit_wait != 0) begin
+        flit_wait--;
+      end else begin
+        flit_wait = FLIT_EVERY - 1;
+        if ($urandom_range(99) >= idle_pct) begin
+          build(0);
+          build(1);
+        end
+      end
+      // Delivery: A to B on fdi_b, B to A on fdi_a.
+      have = fly_q[0].size() != 0 && fly_q[0][0].due <= cyc;
+      if (have) f = fly_q[0].pop_front();
+      deliver_b(f, have);
+      have = fly_q[1].size() != 0 && fly_q[1][0].due <= cyc;
+      if (have) f = fly_q[1].pop_front();
+      deliver_a(f, have);
+      // Credits: B's released counts go back to A (direction 0), A's to B (direction 1).
+      for (int c = 0; c < NCL; c++) begin
+        cred_hist[0][c].push_back(fdi_b.cred_released[c]);
+        cred_hist[1][c].push_back(fdi_a.cred_released[c]);
+      end
+      rot = (rot + 1) % NCL;
+      for (int c = 0; c < NCL; c++) begin
+        for (int d = 0; d < 2; d++) begin
+          bit [11:0] v;
+          if (cred_hist[d][c].size() > DELAY) v = cred_hist[d][c].pop_front();
+          else v = given[d][c];
+          if (c == rot) given[d][c] = v;
+        end
+      end
+      fdi_a.cred_partner <= {given[0][2], given[0][1], given[0][0]};
+      fdi_b.cred_partner <= {given[1][2], given[1][1], given[1][0]};
+      for (int c = 0; c < NCL; c++) begin
+        fdi_a.tx_ready[c] <= buf_room(0, c);
+        fdi_b.tx_ready[c] <= buf_room(1, c);
+      end
+    end
+  endfunction
+
+  always @(posedge clk_i) step();
+endmodule
