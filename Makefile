@@ -7,11 +7,11 @@ SV_FILES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab perf clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab perf clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sw
 
 lint-verilator:
 	@for c in $(CONFIGS); do \
@@ -32,6 +32,11 @@ lint-slang:
 lint-format:
 	@echo "verible format check: $(words $(SV_FILES)) files"
 	@verible-verilog-format --verify --inplace $(VERIBLE_FLAGS) $(SV_FILES)
+
+# The register header and driver compile cleanly (they are not run here).
+lint-sw:
+	@echo "gcc syntax check: sw/dnb_drv.c"
+	@gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only sw/dnb_drv.c
 
 test:
 	@dv/bin/run_tests.sh
