@@ -50,7 +50,11 @@ RDI (raw boundary)
 ------------------
 
 One RDI chunk (``RDI_BYTES``) per transfer. Transmit is valid/ready with the PHY's ready
-following the front end's lane cadence and the link width; receive has no backpressure. The
+following the front end's lane cadence and the link width: an offered chunk stays offered,
+unchanged, until it is taken while the PHY is in ``RDI_ACTIVE`` (the adapter holds a flush for
+a retrain or PM entry until then); out of ``RDI_ACTIVE`` the PHY takes no chunk and the
+adapter withdraws it, and the retry engine's replay after the retrain resends its flits.
+Receive has no backpressure. The
 adapter requests link states through ``state_req`` and the PHY reports ``state_sts``; the
 request-to-status rules are in the link training section.
 

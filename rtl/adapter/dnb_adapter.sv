@@ -55,6 +55,7 @@ module dnb_adapter #(
   logic               link_reset;
   logic               tx_reset;
   logic               gb_flush;
+  logic               rdi_hold_q;
   logic               tx_flush;
   logic               rx_flush;
   logic               tx_resync;
@@ -242,17 +243,29 @@ module dnb_adapter #(
 
   // The gearboxes start empty in every ACTIVE period: a chunk cut short by a retrain or a
   // PM entry is never completed after it, so both sides restart at a chunk boundary.
-  assign tx_flush              = tx_reset || gb_flush;
-  assign rx_flush              = link_reset || gb_flush;
+  // RDI hold rule: a chunk offered to an ACTIVE PHY stays offered until it is taken, so a
+  // flush that starts while one is pending waits for its handshake (or for the PHY to leave
+  // ACTIVE, after which it takes no chunk). The pending state is registered, which keeps the
+  // flush off the combinational path from the gearbox's own tx_valid.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rdi_hold_q <= 1'b0;
+    end else begin
+      rdi_hold_q <= rdi_int.tx_valid && !rdi_int.tx_ready && (rdi_int.state_sts == RDI_ACTIVE);
+    end
+  end
+
+  assign tx_flush = (tx_reset || gb_flush) && !(rdi_hold_q && (rdi_int.state_sts == RDI_ACTIVE));
+  assign rx_flush = link_reset || gb_flush;
   // A flush while the link holds (retrain, L1) in a CRC format ends with a replay; the TX
   // gearbox then discards everything up to the replay-start flit.
-  assign tx_resync             = !tx_reset && (fmt != FMT_RAW);
+  assign tx_resync = !tx_reset && (fmt != FMT_RAW);
 
   // ---------------------------------------------------------------------------------------
   // Status, error events and counters
   // ---------------------------------------------------------------------------------------
-  assign csr.adp_fmt           = fmt;
-  assign csr.adp_retry_used    = retry_used;
+  assign csr.adp_fmt = fmt;
+  assign csr.adp_retry_used = retry_used;
 
   always_comb begin
     csr.adp_err                 = lsm_err;

@@ -1,7 +1,8 @@
 // dnb_rdi_if: raw die-to-die boundary (RDI) between the adapter and the logical PHY, link clock.
 //  - tx: one chunk of RDI_BYTES per transfer, valid/ready; valid holds with stable data until
-//    ready. The PHY's ready follows the lane cadence (rate) and the width (a half-width link
-//    takes a chunk every second lane word).
+//    ready while state_sts is RDI_ACTIVE. The PHY's ready follows the lane cadence (rate) and
+//    the width (a half-width link takes a chunk every second lane word); out of RDI_ACTIVE it
+//    takes no chunk, and an offered one is withdrawn (the retry engine replays it).
 //  - rx: one chunk per rx_valid cycle, no backpressure.
 //  - state_req: the adapter's request (dnb_pkg::rdi_req_e), a level held until state_sts
 //    answers; state_sts: the PHY's state (dnb_pkg::rdi_state_e).
