@@ -8,7 +8,7 @@
 // Handshakes: none; the caller keeps addr_i below DEPTH (asserted in the checker).
 // Implementation: in simulation, and in synthesis for WIDTH*DEPTH <= 4096 bits, a flop array.
 //   In synthesis above 4096 bits, a grid of ASAP7 fakeram7 one-port macros: the macro size is
-//   chosen by constant functions to waste the fewest bits (then the fewest macros), the grid
+//   chosen by dnb_tech_pkg to waste the fewest bits (then the fewest macros), the grid
 //   is COLS macros wide and ROWS macros deep, and the upper address bits select the row (the
 //   row of a read is registered to steer the read data one cycle later).
 module dnb_tech_ram_1p #(
@@ -33,85 +33,17 @@ module dnb_tech_ram_1p #(
     $error("dnb_tech_ram_1p: DEPTH must be at least 2");
   end
 
-  localparam int unsigned NumMacros = 9;
-
-  // ASAP7 one-port macro table (words x bits), indexed 0 .. NumMacros-1.
-  function automatic int unsigned macro_words(int unsigned idx);
-    case (idx)
-      0: return 64;
-      1: return 256;
-      2: return 128;
-      3: return 256;
-      4: return 256;
-      5: return 2048;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned idx);
-    case (idx)
-      0: return 256;
-      1: return 256;
-      2: return 64;
-      3: return 32;
-      4: return 34;
-      5: return 39;
-      6: return 21;
-      7: return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  // Number of macros needed with macro idx: columns times rows, both rounded up.
-  function automatic int unsigned macro_count(int unsigned idx);
-    int unsigned cols;
-    int unsigned rows;
-    cols = (WIDTH + macro_bits(idx) - 1) / macro_bits(idx);
-    rows = (DEPTH + macro_words(idx) - 1) / macro_words(idx);
-    return cols * rows;
-  endfunction
-
-  // Bits instantiated with macro idx (the array's own bits plus the waste).
-  function automatic int unsigned macro_total_bits(int unsigned idx);
-    return macro_count(idx) * macro_words(idx) * macro_bits(idx);
-  endfunction
-
-  // Macro that wastes the fewest bits; on a tie, the one that needs fewer macros.
-  function automatic int unsigned best_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned idx = 1; idx < NumMacros; idx++) begin
-      if ((macro_total_bits(
-              idx
-          ) < macro_total_bits(
-              best
-          )) || ((macro_total_bits(
-              idx
-          ) == macro_total_bits(
-              best
-          )) && (macro_count(
-              idx
-          ) < macro_count(
-              best
-          )))) begin
-        best = idx;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef SYNTHESIS
-  // Largest array kept as flops in synthesis; the physical flow refuses larger plain memories.
-  localparam int unsigned FlopArrayMaxBits = 4096;
-  localparam bit UseMacros = (WIDTH * DEPTH > FlopArrayMaxBits);
+  // The physical flow refuses plain memories above FLOP_ARRAY_MAX_BITS.
+  localparam bit UseMacros = (WIDTH * DEPTH > dnb_tech_pkg::FLOP_ARRAY_MAX_BITS);
 `else
   localparam bit UseMacros = 1'b0;
 `endif
 
   if (UseMacros) begin : g_macro
-    localparam int unsigned MacroSel = best_macro();
-    localparam int unsigned MacroWords = macro_words(MacroSel);
-    localparam int unsigned MacroBits = macro_bits(MacroSel);
+    localparam int unsigned MacroSel = dnb_tech_pkg::best_macro(1'b0, WIDTH, DEPTH);
+    localparam int unsigned MacroWords = dnb_tech_pkg::macro_words(1'b0, MacroSel);
+    localparam int unsigned MacroBits = dnb_tech_pkg::macro_bits(1'b0, MacroSel);
     localparam int unsigned MacroAddrBits = $clog2(MacroWords);
     localparam int unsigned Cols = (WIDTH + MacroBits - 1) / MacroBits;
     localparam int unsigned Rows = (DEPTH + MacroWords - 1) / MacroWords;

@@ -36,74 +36,17 @@ module dnb_tech_ram_2p #(
     $error("dnb_tech_ram_2p: DEPTH must be at least 2");
   end
 
-  localparam int unsigned NumMacros = 3;
-
-  // ASAP7 two-port macro table (words x bits), indexed 0 .. NumMacros-1.
-  function automatic int unsigned macro_words(int unsigned idx);
-    case (idx)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_bits(int unsigned idx);
-    case (idx)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  // Number of macros needed with macro idx: columns times rows, both rounded up.
-  function automatic int unsigned macro_count(int unsigned idx);
-    int unsigned cols;
-    int unsigned rows;
-    cols = (WIDTH + macro_bits(idx) - 1) / macro_bits(idx);
-    rows = (DEPTH + macro_words(idx) - 1) / macro_words(idx);
-    return cols * rows;
-  endfunction
-
-  // Bits instantiated with macro idx (the array's own bits plus the waste).
-  function automatic int unsigned macro_total_bits(int unsigned idx);
-    return macro_count(idx) * macro_words(idx) * macro_bits(idx);
-  endfunction
-
-  // Macro that wastes the fewest bits; on a tie, the one that needs fewer macros.
-  function automatic int unsigned best_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned idx = 1; idx < NumMacros; idx++) begin
-      if ((macro_total_bits(
-              idx
-          ) < macro_total_bits(
-              best
-          )) || ((macro_total_bits(
-              idx
-          ) == macro_total_bits(
-              best
-          )) && (macro_count(
-              idx
-          ) < macro_count(
-              best
-          )))) begin
-        best = idx;
-      end
-    end
-    return best;
-  endfunction
-
 `ifdef SYNTHESIS
-  // Largest array kept as flops in synthesis; the physical flow refuses larger plain memories.
-  localparam int unsigned FlopArrayMaxBits = 4096;
-  localparam bit UseMacros = (WIDTH * DEPTH > FlopArrayMaxBits);
+  // The physical flow refuses plain memories above FLOP_ARRAY_MAX_BITS.
+  localparam bit UseMacros = (WIDTH * DEPTH > dnb_tech_pkg::FLOP_ARRAY_MAX_BITS);
 `else
   localparam bit UseMacros = 1'b0;
 `endif
 
   if (UseMacros) begin : g_macro
-    localparam int unsigned MacroSel = best_macro();
-    localparam int unsigned MacroWords = macro_words(MacroSel);
-    localparam int unsigned MacroBits = macro_bits(MacroSel);
+    localparam int unsigned MacroSel = dnb_tech_pkg::best_macro(1'b1, WIDTH, DEPTH);
+    localparam int unsigned MacroWords = dnb_tech_pkg::macro_words(1'b1, MacroSel);
+    localparam int unsigned MacroBits = dnb_tech_pkg::macro_bits(1'b1, MacroSel);
     localparam int unsigned MacroAddrBits = $clog2(MacroWords);
     localparam int unsigned Cols = (WIDTH + MacroBits - 1) / MacroBits;
     localparam int unsigned Rows = (DEPTH + MacroWords - 1) / MacroWords;

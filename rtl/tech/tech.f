@@ -1,4 +1,6 @@
 // Technology wrappers, synthesis and simulation; paths from the repository root.
+// Package: the RAM macro tables.
+rtl/tech/dnb_tech_pkg.sv
 // Level 0: macro selectors (instantiated only when SYNTHESIS is defined; the macros are black
 // boxes from the platform's LEF and Liberty files in synthesis, and dv/models/tech in netlist
 // simulation).
