@@ -1,2 +1,2 @@
 -f dv/tests/ltsm_common/ltsm_common.f
-dv/tests/ltsm_bbdfe/tb_ltsm_bbdfe.sv
+dv/tests/ltsm_common/tb_ltsm.sv

@@ -1,2 +1,2 @@
 -f dv/tests/phy_common/phy_common.f
-dv/tests/phy_pair_rfctl/tb_phy_pair_rfctl.sv
+dv/tests/phy_common/tb_phy_pair.sv

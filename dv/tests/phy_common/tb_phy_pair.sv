@@ -1,13 +1,17 @@
-// PHY pair tests at Baseband-DFE: two dies of dnb_phy, dnb_ltsm and dnb_sb_ctrl back to back
-// through the front-end device models. The scenario is chosen with +test=NAME (basic, mixed,
-// early, retrain, lanefail, recover; classes tb_pair_test_* of dv/tests/phy_common, whose
-// headers say what each checks). Prints TEST PASSED only if every check passed.
-module tb_phy_pair_bbdfe;
-  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE;
+// PHY pair tests in the shipped configuration CONFIG ("BBDFE" or "RFCTL"): two dies of dnb_phy,
+// dnb_ltsm and dnb_sb_ctrl back to back through the front-end device models. The scenario is
+// chosen with +test=NAME (basic, mixed, early, retrain, lanefail, recover; classes
+// tb_pair_test_* of dv/tests/phy_common, whose headers say what each checks). Prints TEST
+// PASSED only if every check passed.
+module tb_phy_pair #(
+    parameter string CONFIG = "BBDFE"
+);
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::cfg_by_name(CONFIG);
+  localparam string NAME = {"phy_pair_", CONFIG};
 
   tb_phy_pair_bench #(
       .CFG (CFG),
-      .NAME("phy_pair_bbdfe")
+      .NAME(NAME)
   ) u_bench ();
 
   initial begin
@@ -16,7 +20,7 @@ module tb_phy_pair_bbdfe;
     tb_phy_pair_pkg::tb_pair_test_base #(CFG) t;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "basic";
-    $display("INFO phy_pair_bbdfe test=%s seed=%0d", test, seed);
+    $display("INFO %s test=%s seed=%0d", NAME, test, seed);
     wait (u_bench.env_ready);
     case (test)
       "basic": begin
@@ -49,12 +53,12 @@ module tb_phy_pair_bbdfe;
         tt = new(u_bench.env);
         t  = tt;
       end
-      default: dnb_dv_pkg::dnb_dv_report::abort("phy_pair_bbdfe", {"unknown test ", test});
+      default: dnb_dv_pkg::dnb_dv_report::abort(NAME, {"unknown test ", test});
     endcase
     t.run();
     u_bench.env.finish();
     u_bench.done = 1'b1;
-    dnb_dv_pkg::dnb_dv_report::final_report("phy_pair_bbdfe");
+    dnb_dv_pkg::dnb_dv_report::final_report(NAME);
     $finish;
   end
 endmodule

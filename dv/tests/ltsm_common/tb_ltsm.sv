@@ -1,13 +1,17 @@
-// LTSM tests at Baseband-DFE: dnb_ltsm against the partner die model and the logical PHY model.
+// LTSM tests in the shipped configuration CONFIG ("BBDFE" or "RFCTL"): dnb_ltsm against the
+// partner die model and the logical PHY model.
 // The scenario is chosen with +test=NAME (basic, early, stale, timeout, width, speed,
 // lanefail, partner_te; classes tb_ltsm_test_* of dv/tests/ltsm_common, whose headers say
 // what each checks). Prints TEST PASSED only if every check passed.
-module tb_ltsm_bbdfe;
-  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE;
+module tb_ltsm #(
+    parameter string CONFIG = "BBDFE"
+);
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::cfg_by_name(CONFIG);
+  localparam string NAME = {"ltsm_", CONFIG};
 
   tb_ltsm_bench #(
       .CFG (CFG),
-      .NAME("ltsm_bbdfe")
+      .NAME(NAME)
   ) u_bench ();
 
   initial begin
@@ -16,7 +20,7 @@ module tb_ltsm_bbdfe;
     tb_ltsm_pkg::tb_ltsm_test_base #(CFG) t;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "basic";
-    $display("INFO ltsm_bbdfe test=%s seed=%0d", test, seed);
+    $display("INFO %s test=%s seed=%0d", NAME, test, seed);
     wait (u_bench.env_ready);
     case (test)
       "basic": begin
@@ -59,12 +63,12 @@ module tb_ltsm_bbdfe;
         tt = new(u_bench.env);
         t  = tt;
       end
-      default: dnb_dv_pkg::dnb_dv_report::abort("ltsm_bbdfe", {"unknown test ", test});
+      default: dnb_dv_pkg::dnb_dv_report::abort(NAME, {"unknown test ", test});
     endcase
     t.run();
     u_bench.env.finish();
     u_bench.done = 1'b1;
-    dnb_dv_pkg::dnb_dv_report::final_report("ltsm_bbdfe");
+    dnb_dv_pkg::dnb_dv_report::final_report(NAME);
     $finish;
   end
 endmodule
