@@ -45,6 +45,19 @@ the lane bytes are slots. Per direction, with 4 KB writes one way and their resp
   under backpressure, which the measurement shows.
 * Acks ride in every flit header and credit counts rotate in the header, so no CTRL flit is
   needed in steady state.
+* Targets 1 and 2 assume the traffic this budget counts: full strobes on every W beat, and
+  stream packets whose beats share one TDEST. Each header slot is an FDI item of its own, and
+  each class moves one item per cycle, so extra header items lower the figures through the
+  bridges' item rate while the link still has room. A beat with any strobe bit clear costs
+  its two ``WS`` items at Baseband-DFE (128 strobe bits, 120 per part) besides its data item:
+  with a share p of such beats a 4 KB write takes 33 + 64p items, at most 32 / (33 + 64p)
+  beats per cycle (0.70 at p = 20%). A stream header covers consecutive beats of one TDEST
+  only: beats that change TDEST every beat make one-beat messages of two items, 0.5 stream
+  beats per cycle.
+* The window of a measurement lies wholly inside the traffic: the writes queued must outlast
+  the settling time and the window at the target rate (at 0.9 beats per cycle, 1,500 + 4,000
+  cycles need about 4,950 beats per direction, 155 writes of 4 KB); a window that reaches past
+  the last beat reports the idle tail as lost throughput.
 
 Corrupted flits (target 4): a CRC error costs the replay of the flits sent since the bad one:
 the round trip from the bad flit to the nak's arrival (about 2 x 14 cycles plus the nak's own

@@ -68,7 +68,7 @@ request with flits unacknowledged                  while writes are in flight; a
                                                    L1 entry and exit: no test yet
 Registers, interrupts, first error, remote         not built as a test (``linkloss`` uses
 register access                                    the APB port for ``CMD`` and ``STATUS``)
-Throughput and latency targets                     ``top_e2e_bb/perf`` (``make perf``)
+Throughput, latency and corrupted-flit cost        ``top_e2e_bb/perf`` (``make perf``)
 =================================================  ========================================
 
 Cover points

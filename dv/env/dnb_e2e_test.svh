@@ -7,9 +7,10 @@
 //  reset    mixed traffic, a reset of both dies under traffic, training again, mixed traffic;
 //  linkloss die A holds OUTSTANDING writes when the link drops (L2 requested by die A's
 //           register CMD.PM_L2 while die B's SoC stalls): each gets exactly one SLVERR;
-//  perf     the performance section's targets 1 to 3 at 256-byte flits: AXI write beats per
+//  perf     the performance section's targets 1 to 4 at 256-byte flits: AXI write beats per
 //           cycle for 4 KB writes both ways, payload share of the raw lane bandwidth with the
-//           stream saturated too, FDI-to-FDI and AXI-to-AXI latency of a stream beat.
+//           stream saturated too, FDI-to-FDI and AXI-to-AXI latency of a stream beat, and the
+//           throughput cost of one corrupted flit in 10,000 (bit errors in the channel model).
 // Every scenario starts from reset, waits for both links to come up, checks that every request
 // and beat was delivered and answered as the reference model says, and that nothing is left.
 class dnb_e2e_test #(
@@ -30,21 +31,23 @@ class dnb_e2e_test #(
   ) env_t;
   typedef virtual dnb_e2e_ctrl_if ctrl_t;
 
-  env_t                     env;
-  ctrl_t                    ctrl;
+  env_t env;
+  ctrl_t ctrl;
+  dnb_fe_pkg::dnb_fe_lane_cfg lane_cfg[2];  // channel A to B and B to A (set by the bench)
   dnb_dv_pkg::dnb_dv_report rpt;
-  string                    cfg_name;
-  int unsigned              beat_slots;
-  int unsigned              raw_bytes;  // raw lane bytes per link cycle, per direction
-  int unsigned              outstanding;  // the configuration's OUTSTANDING
-  int unsigned              n_bursts;  // bursts per die and kind (+bursts=N)
-  longint unsigned          lcyc;  // link clock cycles since the start
+  string cfg_name;
+  int unsigned beat_slots;
+  int unsigned raw_bytes;  // raw lane bytes per link cycle, per direction
+  int unsigned outstanding;  // the configuration's OUTSTANDING
+  int unsigned n_bursts;  // bursts per die and kind (+bursts=N)
+  longint unsigned lcyc;  // link clock cycles since the start
+  longint unsigned crc_errs;  // flits received with a CRC error, both dies
   // FDI-to-FDI latency of stream beats, die A to die B
-  longint unsigned          fdi_tx_q                                                   [$];
-  int unsigned              fdi_rx_acc;
-  longint unsigned          fdi_lat_max;
-  longint unsigned          fdi_lat_min;
-  int unsigned              fdi_lat_n;
+  longint unsigned fdi_tx_q[$];
+  int unsigned fdi_rx_acc;
+  longint unsigned fdi_lat_max;
+  longint unsigned fdi_lat_min;
+  int unsigned fdi_lat_n;
 
   function new(env_t e, ctrl_t c, dnb_dv_pkg::dnb_dv_report r, string name,
                int unsigned beat_slots_i, int unsigned raw_bytes_i, int unsigned outst_i);
@@ -56,6 +59,7 @@ class dnb_e2e_test #(
     raw_bytes = raw_bytes_i;
     outstanding = outst_i;
     lcyc = 0;
+    crc_errs = 0;
     if (!$value$plusargs("bursts=%d", n_bursts)) n_bursts = 100;
     fdi_lat_reset();
   endfunction
@@ -73,6 +77,7 @@ class dnb_e2e_test #(
     forever begin
       @(posedge ctrl.clk_i);
       lcyc++;
+      crc_errs += longint'(env.probe[0].crc_err) + longint'(env.probe[1].crc_err);
       if (!env.probe[0].link_up || !env.probe[1].link_up) begin
         fdi_tx_q.delete();
         fdi_rx_acc = 0;
@@ -244,6 +249,9 @@ class dnb_e2e_test #(
     end
     wait_lclk(cycles);
     for (int d = 0; d < 2; d++) begin
+      // The window must lie inside the traffic: an idle tail would count as lost throughput.
+      rpt.check(env.mgr_drv[d].w_q.size() != 0, $sformatf(
+                "perf window: die %0d ran out of queued writes before the window ended", d));
       bpc[d] = real'(env.sub_mon[d].w_beats - w0[d]) / real'(cycles);
       share[d] = real'((env.mgr_mon[d].w_beats - dw0[d]) + (env.sink_mon[d].n_beats - s0[d])) *
           real'(DW / 8) / (real'(cycles) * real'(raw_bytes));
@@ -258,7 +266,7 @@ class dnb_e2e_test #(
       env.mgr_drv[d].send(env.seq[d].make(
                           1,
                           MAX_ID_BITS'(i % 8),
-                          MAX_ADDR_BITS'(i * 4096),
+                          MAX_ADDR_BITS'((i % 16) * 4096),
                           8'(beats - 1),
                           3'($clog2(
                               DW / 8
@@ -274,7 +282,7 @@ class dnb_e2e_test #(
       for (int unsigned w = 0; w < MAX_DATA_BITS / 32; w++) b.data[32*w+:32] = $urandom;
       b.keep = '1;
       b.last = (i % 8 == 7);
-      b.dest = 8'(i % 4);
+      b.dest = 8'((i / 8) % 4);  // one TDEST per packet of 8 beats
       b.user = 8'(i);
       env.src_drv[d].send(b);
     end
@@ -287,6 +295,7 @@ class dnb_e2e_test #(
     set_backpressure(100, 0);
     for (int d = 0; d < 2; d++) begin
       env.mgr_knobs[d].w_lead_pct = 0;
+      env.mgr_knobs[d].sparse_pct = 0;  // full strobes, as the bandwidth budget counts
       env.sub_knobs[d].rsp_delay_max = 0;
     end
     reset_and_train();
@@ -332,6 +341,42 @@ class dnb_e2e_test #(
               ));
     rpt.check(env.sb[0].lat_max <= 32, $sformatf(
               "AXI-to-AXI latency %0d above the target 32", env.sb[0].lat_max));
+    // Target 4: bit errors that corrupt one 256-byte flit in 10,000 in both directions.
+    scenario_perf_errors(bpc);
+  endtask
+
+  // Throughput with one corrupted flit in 10,000 against the clean figure clean_bpc: a bit
+  // error rate of 1e-4 / 2048 per bit on every data lane (a flit is 2,048 bits), both ways.
+  task scenario_perf_errors(real clean_bpc);
+    real bpc;
+    real unused_share;
+    real cost;
+    longint unsigned crc0;
+    longint unsigned cyc0;
+    for (int d = 0; d < 2; d++) queue_4k_writes(d, 20 * n_bursts);
+    wait_lclk(1500);
+    for (int c = 0; c < 2; c++) begin
+      lane_cfg[c].ber = 1.0e-4 / 2048.0;
+      for (int m = 0; m < dnb_fe_pkg::dnb_fe_lane_cfg::MAX_M; m++) begin
+        for (int p = 0; p < dnb_fe_pkg::dnb_fe_lane_cfg::MAX_PL; p++) begin
+          lane_cfg[c].err_lane[m][p] = 1'b1;
+        end
+      end
+    end
+    crc0 = crc_errs;
+    cyc0 = lcyc;
+    perf_window(60000, bpc, unused_share);
+    for (int c = 0; c < 2; c++) lane_cfg[c].clear_faults();
+    cost = 1.0 - bpc / clean_bpc;
+    $display("%s",
+             $sformatf(
+                 {"MEASURED top_perf corrupted_flit_cost %0.2f%% (%0.3f beats per cycle against ",
+                  "%0.3f clean, %0d CRC errors in %0d cycles) target 3%%"}, 100.0 * cost, bpc,
+                   clean_bpc, crc_errs - crc0, lcyc - cyc0));
+    rpt.check(crc_errs > crc0, "no flit was corrupted: the error injection did not work");
+    rpt.check(cost <= 0.03, $sformatf(
+              "corrupted flits cost %0.2f%%, above the target 3%%", 100.0 * cost));
+    wait_quiet(400000, "perf with errors");
   endtask
 
   task run();

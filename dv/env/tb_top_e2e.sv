@@ -500,6 +500,12 @@ module tb_top_e2e #(
     env_t::axis_vif_t m_axis_vifs[2];
     env_t::apb_vif_t apb_vifs[2];
     env_t::probe_t probes[2];
+    dnb_fe_pkg::dnb_fe_lane_cfg ab_cfg;
+    dnb_fe_pkg::dnb_fe_lane_cfg ba_cfg;
+    dnb_fe_pkg::dnb_fe_pll_cfg pll_a_cfg;
+    dnb_fe_pkg::dnb_fe_pll_cfg pll_b_cfg;
+    dnb_fe_pkg::dnb_fe_sb_cfg sb_ab_cfg;
+    dnb_fe_pkg::dnb_fe_sb_cfg sb_ba_cfg;
     s_vifs[0] = g_die[0].s_axi;
     s_vifs[1] = g_die[1].s_axi;
     m_vifs[0] = g_die[0].m_axi;
@@ -515,6 +521,17 @@ module tb_top_e2e #(
     rpt = new({"top_e2e ", CONFIG});
     env = new(rpt, s_vifs, m_vifs, s_axis_vifs, m_axis_vifs, apb_vifs, probes);
     test = new(env, ctrl, rpt, CONFIG, BS, RAW_BYTES, CFG.OUTSTANDING);
+    // Channel configurations (defaults: 6-cycle channel, no faults), kept by the test so that
+    // a scenario can inject faults.
+    ab_cfg = new();
+    ba_cfg = new();
+    pll_a_cfg = new();
+    pll_b_cfg = new();
+    sb_ab_cfg = new();
+    sb_ba_cfg = new();
+    u_fe.set_cfg(ab_cfg, ba_cfg, pll_a_cfg, pll_b_cfg, sb_ab_cfg, sb_ba_cfg);
+    test.lane_cfg[0] = ab_cfg;
+    test.lane_cfg[1] = ba_cfg;
     test.run();
     rpt.summary();
     dnb_dv_pkg::dnb_dv_report::final_report("top_e2e");
