@@ -128,11 +128,11 @@ and do not fail `make test`.
    in both runs. The bench's check and the specification need to be brought together.
 2. Timing is not signed off: no `make synth` or `make pnr`. A pre-placement probe (Yosys and
    OpenSTA at the slow corner, no wires, run by hand, not in the project) gave positive slack
-   at 2 ns for every unit at RF-control, and at Baseband-DFE for the adapter (+328 ps, the
-   link state manager's stop decision into the 2,048-bit flit register), the PHY and the TX
-   bridge; the sideband controller meets its 100 MHz clock only; the receive bridge and
-   tracker at Baseband-DFE were not timed. Paths below about 500 ps are at risk after
-   placement.
+   at the 500 MHz link and AXI clocks for every unit at RF-control after buffering, and at
+   Baseband-DFE for the adapter (+328 ps, the link state manager's stop decision into the
+   2,048-bit flit register), the PHY and the TX bridge; the sideband controller meets its
+   100 MHz clock but not 500 MHz; the receive bridge and tracker at Baseband-DFE were not
+   timed. Paths below about 500 ps are at risk after placement.
 3. Coverage, formal and mutant targets (`coverage`, `formal`, `mutants`) are not built; the
    covergroups are sampled but not reported.
 4. Not tested at the top level: PM L1 entry and exit, remote register access, interrupts,
