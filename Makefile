@@ -17,13 +17,13 @@ lint-verilator:
 	@for c in $(CONFIGS); do \
 	  echo "verilator lint: dnb_d2d_top CONFIG=$$c"; \
 	  verilator --lint-only -Wall --timing lint/verilator_waivers.vlt \
-	    -f rtl/dnb_rtl.f -f rtl/dnb_chk.f --top-module dnb_d2d_top -GCONFIG=\"$$c\" || exit 1; \
+	    -f rtl/dnb_rtl.f -f dv/chk/dnb_chk.f --top-module dnb_d2d_top -GCONFIG=\"$$c\" || exit 1; \
 	done
 
 lint-slang:
 	@for c in $(CONFIGS); do \
 	  echo "slang lint: dnb_d2d_top CONFIG=$$c"; \
-	  slang --quiet -f rtl/dnb_rtl.f -f rtl/dnb_chk.f --top dnb_d2d_top -G CONFIG=\"$$c\" \
+	  slang --quiet -f rtl/dnb_rtl.f -f dv/chk/dnb_chk.f --top dnb_d2d_top -G CONFIG=\"$$c\" \
 	    || exit 1; \
 	done
 

@@ -17,7 +17,7 @@ Unit                        Function
                             ``dnb_tech_ram_1p``
 ``dnb_tx_gearbox``          flits onto RDI chunks (back to back on 4-byte granules, PDS)
 ``dnb_rx_gearbox``          RDI chunks into flits (flit boundaries, PDS)
-``dnb_crc_chk``             the CRC check of received flits, pipelined
+``dnb_crc_check``             the CRC check of received flits, pipelined
 ``dnb_retry_rx``            expected sequence number, drop of bad flits and duplicates, ack and nak
                             generation, wait for replay start
 ``dnb_flit_unpacker``       header decode, stack and protocol ID check, slot demux per class with
@@ -168,7 +168,7 @@ advancing by one only with a delivered flit, and ``nak_due`` only in the error s
 CRC unit
 --------
 
-``dnb_crc_gen`` and ``dnb_crc_chk`` share one combinational core per polynomial
+``dnb_crc_gen`` and ``dnb_crc_check`` share one combinational core per polynomial
 (``dnb_crc_core``) built from a constant matrix that a function computes at elaboration from
 the polynomial (no generated files). The CRC is linear: each CRC bit is the XOR of the data
 bits its matrix column selects (about 1,000 of the 2,016 bits) and a constant for the
@@ -325,14 +325,14 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   before PM entry. It contains ``dnb_crc_gen`` and ``dnb_retry_buf``. Latency ``in`` to
   ``out``: 2 cycles (field insertion and CRC stage 1, then CRC stage 2 into the output
   register); a replayed flit is read from the buffer one cycle before it enters stage 1.
-``dnb_crc_gen`` / ``dnb_crc_chk``
+``dnb_crc_gen`` / ``dnb_crc_check``
   ``in`` (``dnb_flit_if.dst``), ``out`` (``dnb_flit_if.src``). The generator fills the CRC bytes
   of the format (Raw: passes the flit unchanged) with 2 cycles of latency. The checker has one
   register stage: ``out`` is its stage-1 register (flit, fmt) and ``out.bad`` is computed
   combinationally from it in that cycle (stage 2 of the CRC is combinational into its user, the
   retry receiver). Raw: ``bad`` is 0.
 ``dnb_retry_rx``
-  ``chk`` (``dnb_flit_if.dst``, from ``dnb_crc_chk.out``); ``dec`` (``dnb_rxdec_if.retry_rx``);
+  ``chk`` (``dnb_flit_if.dst``, from ``dnb_crc_check.out``); ``dec`` (``dnb_rxdec_if.retry_rx``);
   ``ack`` (``dnb_ack_if.retry_rx``); ``fmt_i``; ``ack_threshold_i``, ``ack_timeout_i``,
   ``replay_timeout_i``; ``link_reset_i``; ``crc_err_o``, ``seq_err_o``, ``flit_rx_o`` (pulses).
   It decodes kind, sequence number and replay start itself from ``chk.flit``.

@@ -8,7 +8,7 @@ The common cells are the only place where a clock or reset crossing, a RAM, a cl
 synchronizer flop is written. Every other unit instantiates them. Technology-dependent cells sit
 in ``rtl/tech`` behind wrappers with a behavioural simulation model inside; generic cells sit in
 ``rtl/common``. Every cell has a checker module ``dnb_<cell>_chk`` with concurrent assertions,
-bound from ``rtl/common/dnb_common_bind.sv`` (``rtl/tech/dnb_tech_bind.sv`` for the wrappers).
+bound from ``dv/chk/common/dnb_common_bind.sv`` (``dv/chk/tech/dnb_tech_bind.sv`` for the wrappers).
 
 Conventions for all cells:
 

@@ -184,7 +184,7 @@ to the LTSM, which logs training failures.
 Verification
 ------------
 
-Bound checkers (``rtl/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
+Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
 
 * ``dnb_phy_lane_map_chk``: every map select one-hot or zero, no source feeding two positions,
   and the network routing logical lane ``i`` to ``map(i)`` of the specification, computed

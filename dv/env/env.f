@@ -1,5 +1,5 @@
 // End-to-end environment (dv/env), test bench only; paths from the repository root. Needs
-// rtl/dnb_rtl.f, rtl/dnb_chk.f, dv/common/dnb_dv.f, dv/agents/axi/axi_agents.f and
+// rtl/dnb_rtl.f, dv/chk/dnb_chk.f, dv/common/dnb_dv.f, dv/agents/axi/axi_agents.f and
 // dv/models/fe/dnb_fe.f first.
 +incdir+dv/env
 dv/env/dnb_apb_vif.sv

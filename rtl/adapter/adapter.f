@@ -11,7 +11,7 @@ rtl/adapter/dnb_lsm.sv
 rtl/adapter/dnb_retry_rx.sv
 // Level 1: units built on level 0.
 rtl/adapter/dnb_crc_gen.sv
-rtl/adapter/dnb_crc_chk.sv
+rtl/adapter/dnb_crc_check.sv
 rtl/adapter/dnb_flit_packer.sv
 // Level 2: the retry transmitter (CRC generator and retry buffer inside).
 rtl/adapter/dnb_retry_tx.sv

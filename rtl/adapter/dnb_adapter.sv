@@ -148,7 +148,7 @@ module dnb_adapter #(
   assign unp_flit.bad    = rx_flit.bad;
   assign unp_flit.replay = rx_flit.replay;
 
-  dnb_crc_chk #(
+  dnb_crc_check #(
       .CFG(CFG)
   ) u_crc_chk (
       .clk_i (clk_i),

@@ -23,7 +23,7 @@ module dnb_retry_rx #(
     // Clock and reset
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // Checked flits from dnb_crc_chk
+    // Checked flits from dnb_crc_check
            dnb_flit_if.dst              chk,
     // Decision per flit, to the unpacker
            dnb_rxdec_if.retry_rx        dec,

@@ -93,7 +93,7 @@ module dnb_phy_rx #(
   );
 
   // Pattern compare on link lanes ------------------------------------------------------------
-  dnb_phy_pattern_chk #(
+  dnb_phy_pattern_cmp #(
       .CFG(CFG)
   ) u_pattern_chk (
       .clk_i         (clk_i),

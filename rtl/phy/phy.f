@@ -7,7 +7,7 @@ rtl/phy/dnb_phy_lane_map.sv
 // Level 1: built on level 0 and the common cells.
 rtl/phy/dnb_phy_pattern_gen.sv
 rtl/phy/dnb_phy_deskew.sv
-rtl/phy/dnb_phy_pattern_chk.sv
+rtl/phy/dnb_phy_pattern_cmp.sv
 // Level 2: transmit and receive.
 rtl/phy/dnb_phy_tx.sv
 rtl/phy/dnb_phy_rx.sv

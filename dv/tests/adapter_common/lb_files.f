@@ -4,11 +4,11 @@
 -f rtl/if/if.f
 -f dv/common/dnb_dv.f
 -f rtl/tech/tech.f
--f rtl/tech/tech_chk.f
+-f dv/chk/tech/tech_chk.f
 -f rtl/common/common.f
--f rtl/common/common_chk.f
+-f dv/chk/common/common_chk.f
 -f rtl/adapter/adapter.f
--f rtl/adapter/adapter_chk.f
+-f dv/chk/adapter/adapter_chk.f
 +incdir+dv/tests/adapter_common
 dv/tests/adapter_common/tb_lb_side_if.sv
 dv/tests/adapter_common/tb_lb_pkg.sv

@@ -5,7 +5,7 @@
 -f rtl/common/common.f
 rtl/adapter/dnb_crc_core.sv
 rtl/adapter/dnb_crc_gen.sv
-rtl/adapter/dnb_crc_chk.sv
+rtl/adapter/dnb_crc_check.sv
 +incdir+dv/tests/adapter_crc
 dv/tests/adapter_crc/tb_crc_pkg.sv
 dv/tests/adapter_crc/tb_crc_bench.sv

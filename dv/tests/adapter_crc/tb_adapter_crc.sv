@@ -1,4 +1,4 @@
-// Test of the CRC unit (dnb_crc_gen, dnb_crc_chk) at both shipped configurations: Baseband-DFE
+// Test of the CRC unit (dnb_crc_gen, dnb_crc_check) at both shipped configurations: Baseband-DFE
 // (256-byte datapath: 256-byte, 68-byte and Raw formats) and RF-control (68-byte datapath:
 // 68-byte and Raw formats), run in parallel (see tb_crc_bench). Prints TEST PASSED only if every
 // check of both configurations passed.

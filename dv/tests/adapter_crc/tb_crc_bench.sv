@@ -1,4 +1,4 @@
-// One configuration of the CRC unit test: dnb_crc_gen and dnb_crc_chk against the bit-serial
+// One configuration of the CRC unit test: dnb_crc_gen and dnb_crc_check against the bit-serial
 // reference model (tb_crc_model), in every format the configuration carries (FMTS).
 // Generator, per format: random flits back to back with the output always ready (every flit
 // must leave exactly 2 cycles after it entered, one flit per cycle), then with input gaps and
@@ -51,7 +51,7 @@ module tb_crc_bench #(
       .out   (gen_out)
   );
 
-  dnb_crc_chk #(
+  dnb_crc_check #(
       .CFG(CFG)
   ) u_chk (
       .clk_i (clk),

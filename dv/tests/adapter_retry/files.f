@@ -2,11 +2,11 @@
 -f rtl/if/if.f
 -f dv/common/dnb_dv.f
 -f rtl/tech/tech.f
--f rtl/tech/tech_chk.f
+-f dv/chk/tech/tech_chk.f
 -f rtl/common/common.f
--f rtl/common/common_chk.f
+-f dv/chk/common/common_chk.f
 -f rtl/adapter/adapter.f
--f rtl/adapter/adapter_chk.f
+-f dv/chk/adapter/adapter_chk.f
 +incdir+dv/tests/adapter_crc
 dv/tests/adapter_crc/tb_crc_pkg.sv
 +incdir+dv/tests/adapter_retry

@@ -1,4 +1,4 @@
-// Test of the retry engine (dnb_retry_tx, dnb_crc_chk, dnb_retry_rx) at both shipped
+// Test of the retry engine (dnb_retry_tx, dnb_crc_check, dnb_retry_rx) at both shipped
 // configurations, run in parallel (see tb_retry_bench): Baseband-DFE in the 256-byte, 68-byte
 // and Raw formats, RF-control in the 68-byte and Raw formats. Prints TEST PASSED only if every
 // check of both configurations passed.

@@ -1,5 +1,5 @@
 // One configuration of the retry engine test: two sides, each a dnb_retry_tx (transmit side),
-// a dnb_crc_chk and a dnb_retry_rx (receive side), joined through two lossy flit channels (one
+// a dnb_crc_check and a dnb_retry_rx (receive side), joined through two lossy flit channels (one
 // per direction, tb_flit_channel) that drop, corrupt, remove and delay flits, so that side 0's
 // transmitter sends to side 1's receiver and side 1's transmitter carries the acks back. The
 // unpacker is modelled (tb_unpacker_model): it extracts the partner's acks of delivered flits.
@@ -86,7 +86,7 @@ module tb_retry_bench #(
         .flit_tx_o       (side[s].flit_tx)
     );
 
-    dnb_crc_chk #(
+    dnb_crc_check #(
         .CFG(CFG)
     ) u_crc_chk (
         .clk_i (clk),

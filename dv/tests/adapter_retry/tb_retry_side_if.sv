@@ -1,5 +1,5 @@
 // Test bench view of one side of the retry engine test: the source and output of dnb_retry_tx,
-// the receive input of dnb_crc_chk and the unpacker model, the retry receiver's decision, the
+// the receive input of dnb_crc_check and the unpacker model, the retry receiver's decision, the
 // acknowledgement interface, the controls and the status pulses. Flits are held at the widest
 // flit (2,048 bits) so that the test bench classes do not depend on the configuration; the
 // bench module connects these signals to the units' interfaces.
@@ -18,7 +18,7 @@ interface tb_retry_side_if (
   logic                               out_ready;
   logic                               out_replay;
   logic          [MAX_BITS-1:0]       out_flit;
-  // Channel to dnb_crc_chk.in and the unpacker model (no backpressure).
+  // Channel to dnb_crc_check.in and the unpacker model (no backpressure).
   logic                               rx_valid;
   logic          [MAX_BITS-1:0]       rx_flit;
   // Retry receiver decision (dnb_rxdec_if).

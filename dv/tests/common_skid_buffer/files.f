@@ -1,6 +1,6 @@
 -f dv/common/dnb_dv.f
 -f rtl/tech/tech.f
--f rtl/tech/tech_chk.f
+-f dv/chk/tech/tech_chk.f
 -f rtl/common/common.f
--f rtl/common/common_chk.f
+-f dv/chk/common/common_chk.f
 dv/tests/common_skid_buffer/tb_common_skid_buffer.sv

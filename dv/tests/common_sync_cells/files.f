@@ -1,8 +1,8 @@
 -f dv/common/dnb_dv.f
 -f rtl/tech/tech.f
--f rtl/tech/tech_chk.f
+-f dv/chk/tech/tech_chk.f
 -f rtl/common/common.f
--f rtl/common/common_chk.f
+-f dv/chk/common/common_chk.f
 dv/tests/common_sync_cells/tb_pulse_sync_bench.sv
 dv/tests/common_sync_cells/tb_handshake_sync_bench.sv
 dv/tests/common_sync_cells/tb_reset_sync_bench.sv

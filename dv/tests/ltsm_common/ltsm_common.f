@@ -6,9 +6,9 @@
 -f rtl/tech/tech.f
 -f rtl/common/common.f
 -f rtl/ltsm/ltsm.f
--f rtl/tech/tech_chk.f
--f rtl/common/common_chk.f
--f rtl/ltsm/ltsm_chk.f
+-f dv/chk/tech/tech_chk.f
+-f dv/chk/common/common_chk.f
+-f dv/chk/ltsm/ltsm_chk.f
 -f dv/models/fe/dnb_fe.f
 +incdir+dv/tests/phy_common
 +incdir+dv/tests/ltsm_common

@@ -7,11 +7,11 @@
 -f rtl/phy/phy.f
 -f rtl/ltsm/ltsm.f
 -f rtl/sideband/sideband.f
--f rtl/tech/tech_chk.f
--f rtl/common/common_chk.f
--f rtl/phy/phy_chk.f
--f rtl/ltsm/ltsm_chk.f
--f rtl/sideband/sideband_chk.f
+-f dv/chk/tech/tech_chk.f
+-f dv/chk/common/common_chk.f
+-f dv/chk/phy/phy_chk.f
+-f dv/chk/ltsm/ltsm_chk.f
+-f dv/chk/sideband/sideband_chk.f
 -f dv/models/fe/dnb_fe.f
 +incdir+dv/tests/phy_common
 dv/tests/phy_common/tb_pair_if.sv

@@ -7,10 +7,10 @@
 -f rtl/common/common.f
 -f rtl/prot_tx/prot_tx.f
 -f rtl/prot_rx/prot_rx.f
--f rtl/tech/tech_chk.f
--f rtl/common/common_chk.f
--f rtl/prot_tx/prot_tx_chk.f
--f rtl/prot_rx/prot_rx_chk.f
+-f dv/chk/tech/tech_chk.f
+-f dv/chk/common/common_chk.f
+-f dv/chk/prot_tx/prot_tx_chk.f
+-f dv/chk/prot_rx/prot_rx_chk.f
 -f dv/agents/axi/axi_agents.f
 +incdir+dv/tests/prot_common
 dv/tests/prot_common/tb_prot_pkg.sv

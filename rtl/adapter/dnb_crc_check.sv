@@ -1,4 +1,4 @@
-// dnb_crc_chk: CRC check of received flits, pipelined with the retry receiver.
+// dnb_crc_check: CRC check of received flits, pipelined with the retry receiver.
 //
 // Function: recomputes the CRC of each flit for its format (in.fmt) and compares it with the
 //   received CRC bytes: CRC-32C of bytes 0..251 against bytes 252..255 (256-byte format),
@@ -11,7 +11,7 @@
 // Latency: 1 cycle from in to out.valid/flit; out.bad in that cycle. One flit per cycle.
 // Handshakes: receive side, no backpressure: in.ready is tied high and out.ready is ignored.
 // Reset: synchronous; stage 1 empty. The data registers are not reset.
-module dnb_crc_chk #(
+module dnb_crc_check #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset
@@ -36,7 +36,7 @@ module dnb_crc_chk #(
   localparam int unsigned Slices68 = (8 * CRC68_BYTE + SliceBits - 1) / SliceBits;
 
   if (FlitBytes != FLIT256_BYTES && FlitBytes != FLIT68_BYTES) begin : g_chk_flit
-    $error("dnb_crc_chk: the widest flit must be 256 or 68 bytes");
+    $error("dnb_crc_check: the widest flit must be 256 or 68 bytes");
   end
 
   logic                s1_valid_q;

@@ -1,5 +1,5 @@
 // dnb_regs_chk: assertions on the register block's APB completer and its crossings. Bound into
-// every dnb_regs by rtl/regs/dnb_regs_bind.sv; inputs only.
+// every dnb_regs by dv/chk/regs/dnb_regs_bind.sv; inputs only.
 module dnb_regs_chk (
     input logic pclk_i,
     input logic prst_ni,

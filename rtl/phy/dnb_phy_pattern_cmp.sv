@@ -1,4 +1,4 @@
-// dnb_phy_pattern_chk: receive pattern compare on link lanes (logical PHY section, receive), with
+// dnb_phy_pattern_cmp: receive pattern compare on link lanes (logical PHY section, receive), with
 // per-lane saturating 16-bit error counters, reversal detect and the lane counter readout.
 //
 // Function: cmp_start_i clears the counters and reseeds the compare LFSRs. Each word read from
@@ -18,7 +18,7 @@
 //   delayed to match rev_detect_o. lane_err_o: one register after the counter of lane_sel_i
 //   (m*PHY_LANES + k; other values read zero).
 // Reset: synchronous; counters, windows and results to zero.
-module dnb_phy_pattern_chk #(
+module dnb_phy_pattern_cmp #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned M = CFG.NUM_MODULES,
     localparam int unsigned PL = dnb_cfg_pkg::phy_lanes(CFG),
@@ -54,7 +54,7 @@ module dnb_phy_pattern_chk #(
   localparam int unsigned WordsDelay = 4;
 
   if (M * PL > 256) begin : g_chk_sel
-    $error("dnb_phy_pattern_chk: lane_sel_i (8 bits) cannot address NUM_MODULES*PHY_LANES");
+    $error("dnb_phy_pattern_cmp: lane_sel_i (8 bits) cannot address NUM_MODULES*PHY_LANES");
   end
 
   function automatic logic [15:0] sat_inc(logic [15:0] c);

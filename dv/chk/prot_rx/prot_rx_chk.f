@@ -1,7 +1,7 @@
 // Protocol RX bridge and tracker checkers and their bind file, simulation only. Needs
 // prot_rx.f first.
-rtl/prot_rx/dnb_prot_rx_chk.sv
-rtl/prot_rx/dnb_prot_rx_pool_chk.sv
-rtl/prot_rx/dnb_prot_tracker_chk.sv
+dv/chk/prot_rx/dnb_prot_rx_chk.sv
+dv/chk/prot_rx/dnb_prot_rx_pool_chk.sv
+dv/chk/prot_rx/dnb_prot_tracker_chk.sv
 // Binds last: they name the checkers above.
-rtl/prot_rx/dnb_prot_rx_bind.sv
+dv/chk/prot_rx/dnb_prot_rx_bind.sv

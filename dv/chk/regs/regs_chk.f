@@ -1,0 +1,2 @@
+dv/chk/regs/dnb_regs_chk.sv
+dv/chk/regs/dnb_regs_bind.sv

@@ -1,15 +1,0 @@
-// Die-to-die adapter checkers and their bind files, simulation and lint only; paths from the
-// repository root. Needs rtl/adapter/adapter.f first.
-// Level 0: checkers (input-only modules).
-rtl/adapter/dnb_slot_buffer_chk.sv
-rtl/adapter/dnb_flit_packer_chk.sv
-rtl/adapter/dnb_flit_unpacker_chk.sv
-rtl/adapter/dnb_tx_gearbox_chk.sv
-rtl/adapter/dnb_rx_gearbox_chk.sv
-rtl/adapter/dnb_lsm_chk.sv
-rtl/adapter/dnb_retry_tx_chk.sv
-rtl/adapter/dnb_retry_rx_chk.sv
-rtl/adapter/dnb_retry_buf_chk.sv
-// Level 1: binds last; they name the checkers above.
-rtl/adapter/dnb_adapter_bind.sv
-rtl/adapter/dnb_retry_bind.sv

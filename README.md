@@ -47,8 +47,9 @@ standard. The specification is in `doc/` (reStructuredText, start at `doc/index.
 ## Layout
 
 `rtl/` (a folder per unit, `pkg` and `if` for the shared definitions, `common` and `tech` for
-the common cells and technology wrappers, `.f` file lists, `dnb_rtl.f` and `dnb_chk.f` at the
-root), `dv/` (agents, environment with the reference model, device models, tests), `doc/`,
+the common cells and technology wrappers, `.f` file lists, `dnb_rtl.f` at the
+root), `dv/` (agents, environment with the reference model, device models, bound checkers in
+`dv/chk` with `dv/chk/dnb_chk.f`, tests), `doc/`,
 `syn/` (SDC), `lint/` (waivers with reasons), `sw/` (register header and driver).
 
 ## Commands
