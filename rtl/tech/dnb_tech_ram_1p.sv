@@ -6,11 +6,11 @@
 //   read. After a write rdata_o is undefined (the macros have no write-through); the
 //   simulation model drives X there so that a design relying on it shows up in simulation.
 // Handshakes: none; the caller keeps addr_i below DEPTH (asserted in the checker).
-// Implementation: in simulation, and in synthesis for WIDTH*DEPTH <= 4096 bits, a flop array.
-//   In synthesis above 4096 bits, a grid of ASAP7 fakeram7 one-port macros: the macro size is
-//   chosen by dnb_tech_pkg to waste the fewest bits (then the fewest macros), the grid
-//   is COLS macros wide and ROWS macros deep, and the upper address bits select the row (the
-//   row of a read is registered to steer the read data one cycle later).
+// Implementation: in simulation a flop array. In synthesis, a grid of ASAP7 fakeram7 one-port
+//   macros where dnb_tech_pkg::use_macros says so (always above 4096 bits), else a flop array.
+//   The macro size is dnb_tech_pkg::best_macro (least area within a bound on the macro count),
+//   the grid is COLS macros wide and ROWS macros deep, and the upper address bits select the
+//   row (the row of a read is registered to steer the read data one cycle later).
 module dnb_tech_ram_1p #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
@@ -34,8 +34,8 @@ module dnb_tech_ram_1p #(
   end
 
 `ifdef SYNTHESIS
-  // The physical flow refuses plain memories above FLOP_ARRAY_MAX_BITS.
-  localparam bit UseMacros = (WIDTH * DEPTH > dnb_tech_pkg::FLOP_ARRAY_MAX_BITS);
+  // Macros above the flow's plain-memory limit, or where they take less area (dnb_tech_pkg).
+  localparam bit UseMacros = dnb_tech_pkg::use_macros(1'b0, WIDTH, DEPTH);
 `else
   localparam bit UseMacros = 1'b0;
 `endif

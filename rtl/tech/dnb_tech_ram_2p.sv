@@ -6,12 +6,8 @@
 // Latency: read data on rdata_o one cycle after re_i; rdata_o holds until the next read. A
 //   read and a write of the same address in the same cycle return the old word.
 // Handshakes: none; the caller keeps both addresses below DEPTH (asserted in the checker).
-// Implementation: in simulation, and in synthesis for WIDTH*DEPTH <= 4096 bits, a flop array.
-//   In synthesis above 4096 bits, a grid of ASAP7 fakeregfile macros (one write and one read
-//   port each): the macro size is chosen by constant functions to waste the fewest bits (then
-//   the fewest macros), the grid is COLS wide and ROWS deep, the upper write address bits
-//   select the row written, the upper read address bits select the row read, and the row of a
-//   read is registered to steer its data one cycle later.
+// Implementation: dnb_tech_ram_2p_2clk with both ports on clk_i (a flop array in simulation;
+//   in synthesis the ASAP7 register-file macros or flops, by the rule of dnb_tech_pkg).
 module dnb_tech_ram_2p #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
@@ -36,104 +32,18 @@ module dnb_tech_ram_2p #(
     $error("dnb_tech_ram_2p: DEPTH must be at least 2");
   end
 
-`ifdef SYNTHESIS
-  // The physical flow refuses plain memories above FLOP_ARRAY_MAX_BITS.
-  localparam bit UseMacros = (WIDTH * DEPTH > dnb_tech_pkg::FLOP_ARRAY_MAX_BITS);
-`else
-  localparam bit UseMacros = 1'b0;
-`endif
-
-  if (UseMacros) begin : g_macro
-    localparam int unsigned MacroSel = dnb_tech_pkg::best_macro(1'b1, WIDTH, DEPTH);
-    localparam int unsigned MacroWords = dnb_tech_pkg::macro_words(1'b1, MacroSel);
-    localparam int unsigned MacroBits = dnb_tech_pkg::macro_bits(1'b1, MacroSel);
-    localparam int unsigned MacroAddrBits = $clog2(MacroWords);
-    localparam int unsigned Cols = (WIDTH + MacroBits - 1) / MacroBits;
-    localparam int unsigned Rows = (DEPTH + MacroWords - 1) / MacroWords;
-    localparam int unsigned PadBits = Cols * MacroBits - WIDTH;
-    localparam int unsigned RowBits = (Rows > 1) ? AddrBits - MacroAddrBits : 1;
-
-    logic [Cols*MacroBits-1:0]                     wdata_padded;
-    logic [          Rows-1:0][Cols*MacroBits-1:0] row_rdata;
-    logic [ MacroAddrBits-1:0]                     macro_waddr;
-    logic [ MacroAddrBits-1:0]                     macro_raddr;
-    logic [       RowBits-1:0]                     wr_row_sel;
-    logic [       RowBits-1:0]                     rd_row_sel;
-    logic [       RowBits-1:0]                     rd_row_q;
-
-    if (PadBits > 0) begin : g_pad
-      logic [PadBits-1:0] rdata_pad_unused;
-
-      assign wdata_padded = {{PadBits{1'b0}}, wdata_i};
-      assign {rdata_pad_unused, rdata_o} = row_rdata[rd_row_q];
-    end else begin : g_nopad
-      assign wdata_padded = wdata_i;
-      assign rdata_o      = row_rdata[rd_row_q];
-    end
-
-    if (AddrBits >= MacroAddrBits) begin : g_addr_slice
-      assign macro_waddr = waddr_i[MacroAddrBits-1:0];
-      assign macro_raddr = raddr_i[MacroAddrBits-1:0];
-    end else begin : g_addr_extend
-      assign macro_waddr = {{(MacroAddrBits - AddrBits) {1'b0}}, waddr_i};
-      assign macro_raddr = {{(MacroAddrBits - AddrBits) {1'b0}}, raddr_i};
-    end
-
-    if (Rows > 1) begin : g_row_sel
-      assign wr_row_sel = waddr_i[AddrBits-1:MacroAddrBits];
-      assign rd_row_sel = raddr_i[AddrBits-1:MacroAddrBits];
-    end else begin : g_row_single
-      assign wr_row_sel = 1'b0;
-      assign rd_row_sel = 1'b0;
-    end
-
-    // The row of the last read steers rdata_o until the next read.
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        rd_row_q <= rd_row_sel;
-      end
-    end
-
-    for (genvar row = 0; row < Rows; row++) begin : g_row
-      logic row_we;
-      logic row_re;
-
-      assign row_we = we_i && (wr_row_sel == RowBits'(row));
-      assign row_re = re_i && (rd_row_sel == RowBits'(row));
-
-      for (genvar col = 0; col < Cols; col++) begin : g_col
-        dnb_tech_ram_2p_macro #(
-            .WORDS(MacroWords),
-            .BITS (MacroBits)
-        ) u_tile (
-            .clk_i  (clk_i),
-            .we_i   (row_we),
-            .waddr_i(macro_waddr),
-            .wdata_i(wdata_padded[col*MacroBits+:MacroBits]),
-            .re_i   (row_re),
-            .raddr_i(macro_raddr),
-            .rdata_o(row_rdata[row][col*MacroBits+:MacroBits])
-        );
-      end
-    end
-  end else begin : g_array
-    logic [WIDTH-1:0] mem_q[DEPTH];
-    logic [WIDTH-1:0] rdata_q;
-
-    always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
-      end
-    end
-
-    // Non-blocking update: a read of the word being written returns the old word.
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
-      end
-    end
-
-    assign rdata_o = rdata_q;
-  end
+  dnb_tech_ram_2p_2clk #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .wr_clk_i(clk_i),
+      .we_i    (we_i),
+      .waddr_i (waddr_i),
+      .wdata_i (wdata_i),
+      .rd_clk_i(clk_i),
+      .re_i    (re_i),
+      .raddr_i (raddr_i),
+      .rdata_o (rdata_o)
+  );
 
 endmodule
