@@ -12,16 +12,19 @@ Unit                        Function
 ``dnb_retry_tx``            sequence numbers, ack fields, CTRL flits (ack, nak, replay start,
                             credits), retry buffer writes, go-back-N replay, replay timer, replay
                             counter and escalation, backpressure to the packer
-``dnb_crc_gen``             CRC-32C over 252 bytes or CRC-16 over 66 bytes, pipelined
+``dnb_crc_gen``             CRC-32C over 252 bytes or CRC-16 over 66 bytes, and the sequence
+                            number of a DATA flit, pipelined
+``dnb_crc_seq_term``        the CRC term of a sequence number (``SEQ_TERM``, formats section)
 ``dnb_retry_buf``           the retry buffer: ``RETRY_DEPTH`` flits of ``FLIT_MAX_BYTES`` in one
                             ``dnb_tech_ram_1p``
 ``dnb_tx_gearbox``          flits onto RDI chunks (back to back on 4-byte granules, PDS)
 ``dnb_rx_gearbox``          RDI chunks into flits (flit boundaries, PDS)
-``dnb_crc_check``             the CRC check of received flits, pipelined
-``dnb_retry_rx``            expected sequence number, drop of bad flits and duplicates, ack and nak
-                            generation, wait for replay start
-``dnb_flit_unpacker``       header decode, stack and protocol ID check, slot demux per class with
-                            compaction, credit and ack extraction
+``dnb_crc_check``           the CRC syndrome of received flits, pipelined
+``dnb_retry_rx``            expected sequence number and its CRC term, destination check, drop
+                            of bad, rejected and duplicate flits, ack and nak generation, wait
+                            for replay start
+``dnb_flit_unpacker``       header decode, routing by destination (stack and protocol ID), slot
+                            demux per class with compaction, credit and ack extraction
 ``dnb_lsm``                 link state manager
 ==========================  =========================================================================
 
@@ -30,8 +33,18 @@ buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI
 Receive path: RDI -> RX gearbox -> (``dnb_flit_if``) -> CRC check -> retry RX -> unpacker -> FDI.
 The unpacker works alongside the CRC check: in the check's first stage it registers the slot-map
 decode and per-class prefix counts, in the second the compacted slots, and its outputs are gated
-by the retry RX decision made in that same cycle (deliver, drop as bad, drop as duplicate), so a
-flit is on ``rx_slot`` two cycles after the RX gearbox presents it.
+by the retry RX decision made in that same cycle (deliver, drop as bad, drop as rejected, drop
+as duplicate), so a flit is on ``rx_slot`` two cycles after the RX gearbox presents it.
+
+Receive contract between the retry receiver and the unpacker: the retry receiver alone decides
+whether a flit is delivered, and it decides before anything the flit carries is acknowledged.
+It checks the destination rule of the formats section (flit formats: destinations) itself,
+from the header fields of the flit in the CRC check's stage-1 register (``stack_id``,
+``proto_id``, ``slot_map``), in the same cycle as the CRC decision, so a flit that would be
+rejected is never delivered and never acknowledged. The unpacker receives the decision on
+``dnb_rxdec_if`` (``valid``, ``deliver``, and ``reject`` for the count), routes every
+delivered DATA flit's slots by its destination, and drops no delivered flit; it needs no
+reject decode of its own and must not have one that rejects more than the rule.
 
 Flit packer and arbiter
 -----------------------
@@ -92,11 +105,15 @@ and last, in 256B format, a CTRL flit for ``ack_due``.
 
 * DATA flits get the next sequence number (``seq`` field in 256B format; implicit in 68B), are
   written into the retry buffer at index ``seq mod RETRY_DEPTH`` in the cycle they enter
-  stage 1 (with sequence number, before the CRC), and stay until acknowledged. The packer is
-  stalled (``ready`` low) while the buffer holds ``RETRY_DEPTH`` unacknowledged flits, so an
-  unacknowledged flit is never overwritten; the full flag is a register, computed from the
-  pointers of the cycle before, so that the source select of the 2,048-bit stage-1 multiplexer
-  waits for no subtraction.
+  stage 1 (with sequence number, before the CRC), and stay until acknowledged. Every DATA flit,
+  new or replayed, enters the CRC generator with its sequence number, which the generator
+  covers (``SEQ_TERM``, formats section); CTRL and IDLE flits enter without one. A new DATA
+  flit is stalled (``ready`` low) while the buffer holds ``RETRY_DEPTH`` unacknowledged flits,
+  so an unacknowledged flit is never overwritten; the full flag is a register, computed from
+  the pointers of the cycle before, so that the source select of the 2,048-bit stage-1
+  multiplexer waits for no subtraction. A CTRL or IDLE flit from the packer is never stalled
+  by a full buffer (it is not stored): credit returns do not wait for acks. Outside a replay
+  it is taken in any cycle in which no flit of higher priority (below) takes stage 1.
 * Every 256B DATA flit, new or replayed, and every CTRL flit carries the current ack state
   (``ack_kind``/``ack_seq``: ACK with the last good sequence number, or NAK while a nak is
   due); IDLE flits carry none (the receiver ignores their header). A nak always goes out in a
@@ -133,14 +150,32 @@ and last, in 256B format, a CTRL flit for ``ack_due``.
   count (0 disables escalation). The buffer is one-port: writes happen only outside a replay
   and reads only during one, so reads and writes never collide and no entry changes while it
   is replayed.
+* Outside ``LS_ACTIVE`` (``link_active_i`` low: retrain, L1) the retry state is frozen: no flit
+  enters stage 1, the replay timer neither counts nor expires, no replay is requested by the
+  timer and the replay count does not change, so a retrain of any length causes no replay and
+  no escalation by itself. The retrain's own replay (``replay_all_i``, in the last cycle of
+  ``LS_RETRAIN``) sets the replay count to 0 and restarts the timer; it is counted in
+  ``CNT_REPLAY`` but not towards ``REPLAY_MAX``, so after a retrain the first replay without
+  ack progress counts 1. Flits still in the generator's two stages when the link leaves
+  ``LS_ACTIVE`` are thrown away by the TX gearbox (CRC formats; they are in the buffer and
+  replayed).
 * Raw format: no sequence numbers, no buffer, no CRC; flits pass through.
 
 Receive (``dnb_retry_rx``), after the CRC check:
 
 * It keeps the expected sequence number ``e`` (last good + 1) and a counter ``r`` for the
-  sequence number of the next DATA flit to arrive. A good DATA flit with ``r`` = ``e`` (and in
-  256B format ``seq`` = ``e``) is passed on, ``e`` and ``r`` advance; with ``r`` before ``e`` it
-  is a duplicate from a replay and is dropped (``r`` advances).
+  sequence number of the next DATA flit to arrive. The CRC check of a DATA flit is against
+  ``r``: the checker presents the syndrome (computed CRC XOR received CRC field) and the
+  retry receiver compares it with ``SEQ_TERM(r)`` (zero for CTRL and IDLE flits, chosen by the
+  received ``kind``), so a deleted, repeated or reordered DATA flit is a bad flit in both
+  formats. A good DATA flit with ``r`` = ``e`` (and in 256B format ``seq`` = ``e``) is passed
+  on, ``e`` and ``r`` advance; with ``r`` before ``e`` it is a duplicate from a replay and is
+  dropped (``r`` advances).
+* Destination check (formats section): a good DATA flit for a destination that is not enabled,
+  with a reserved slot type or with a slot type its destination does not allow is rejected:
+  in the CRC formats it is handled exactly as a bad flit (error state, nak; not delivered, so
+  not acknowledged, and ``r`` does not advance), in Raw it is dropped; ``dec.reject`` pulses
+  for the count (``CNT_PROTO_DROP``, ``ERR_PROTO``).
 * A duplicate means the partner replayed because an ack was lost: the first duplicate after
   each replay start makes an ack due at once, even with nothing new to acknowledge (else the
   partner's replay timer would expire again and again after a lost last ack).
@@ -150,6 +185,11 @@ Receive (``dnb_retry_rx``), after the CRC check:
   error state, ``nak_due`` is raised again every ``CTRL.REPLAY_TIMEOUT/2`` cycles. A replay
   start clears ``nak_due``. A good CTRL flit with ``replay_start`` also sets ``r`` outside the
   error state (a replay after a timer expiry).
+* Outside ``LS_ACTIVE`` (``link_active_i`` low) no flit arrives (the RX gearbox is empty),
+  the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
+  every unacknowledged flit after the retrain anyway, so a nak sent then would only start a
+  second replay. The receive state (error state included) is kept; the partner's first flit
+  after a retrain is its replay start.
 * Good CTRL flits go to the unpacker (credits, acks) in every state; good IDLE flits are
   delivered too and carry nothing. ``ack_due`` rises after ``CTRL.ACK_THRESHOLD`` good DATA
   flits since the last ack sent or ``CTRL.ACK_TIMEOUT`` cycles after the first of them.
@@ -160,10 +200,13 @@ Receive (``dnb_retry_rx``), after the CRC check:
 Assertions: ``dnb_retry_tx_chk``, ``dnb_retry_rx_chk`` and ``dnb_retry_buf_chk``, bound from
 ``dnb_retry_bind`` (``adapter_chk.f``), check the valid/ready hold rule on the transmitter's
 input and output, no buffer write over an unacknowledged entry or during a replay, no read and
-write in one cycle, occupancy within 0 .. ``RETRY_DEPTH`` with ``ready`` low when full, acks
-and naks within the window, replay start and read pointer within the buffered flits, no bad
-flit delivered, no DATA flit delivered in the error state, the last good sequence number
-advancing by one only with a delivered flit, and ``nak_due`` only in the error state.
+write in one cycle, occupancy within 0 .. ``RETRY_DEPTH`` with ``ready`` low for a DATA flit
+when full, a CTRL or IDLE flit not refused for a full buffer, acks and naks within the window,
+replay start and read pointer within the buffered flits, no replay timer count, timer replay or
+replay count change outside ``LS_ACTIVE``, the replay count zero after a retrain's replay, no
+bad or rejected flit delivered, no DATA flit delivered in the error state, the last good
+sequence number (the ack) advancing by one only with a delivered flit, a rejected flit entering
+the error state, and ``nak_due`` only in the error state and never outside ``LS_ACTIVE``.
 
 CRC unit
 --------
@@ -175,15 +218,25 @@ bits its matrix column selects (about 1,000 of the 2,016 bits) and a constant fo
 all-ones initial value. The core is split into two stages around a register: stage 1
 XOR-reduces each slice of the flit into a partial CRC, stage 2 XORs the partials.
 
+* Sequence term: ``dnb_crc_seq_term`` computes ``SEQ_TERM(s)`` (formats section) as the XOR
+  of 8 constant columns, one per bit of ``s``, from a constant function of the polynomial and
+  the covered length (an XOR of at most 8 inputs per CRC bit).
 * Generator: 128-bit slices (16 partials at 252 bytes, 5 at 66 bytes). Stage 1 follows the
   retry transmitter's source multiplexer and field insertion in the same cycle (a tree of at
-  most 128 inputs per bit); stage 2 XORs the partials and inserts the CRC into the output
-  register. Latency 2 cycles, one flit per cycle, valid/ready on both sides.
+  most 128 inputs per bit) and registers the sequence term of ``seq_i`` when ``seq_en_i`` is
+  high (zero otherwise); stage 2 XORs the partials and the term and inserts the CRC into the
+  output register. Latency 2 cycles, one flit per cycle, valid/ready on both sides.
+  ``seq_i`` and ``seq_en_i`` are side inputs of ``in``, sampled with it; they default to 0 (a
+  flit without sequence number).
 * Checker: 512-bit slices (4 partials at 252 bytes, 2 at 66 bytes; a tree of at most 512
-  inputs per bit, from the RX register). Stage 2 (XOR of the partials and the compare with the
-  received field) is combinational into ``bad`` and leaves most of its cycle to the retry
-  receiver's decision and the unpacker's output enables that follow it. ``bad`` is set on a
-  mismatch. Latency 1 cycle to the stage-1 register, ``bad`` in that cycle.
+  inputs per bit, from the RX register). Stage 2 (XOR of the partials and the received field)
+  is combinational into ``syndrome`` and ``bad`` and leaves most of its cycle to the retry
+  receiver's decision and the unpacker's output enables that follow it. ``syndrome`` is the
+  computed CRC XOR the received CRC field (zero-extended to 32 bits at 68 bytes; zero in Raw),
+  ``frame_bad`` is the RX gearbox's framing mark, and ``bad`` is ``frame_bad`` or a non-zero
+  syndrome, the check of a flit without sequence number. The retry receiver uses
+  ``syndrome`` and ``frame_bad``. Latency 1 cycle to the stage-1 register, ``syndrome`` and
+  ``bad`` in that cycle.
 
 TX and RX gearboxes
 -------------------
@@ -203,10 +256,17 @@ slot without a chunk, so a receiver that lost its flit alignment finds it again 
 The RX gearbox is the inverse: it cuts flits from consecutive chunks (a two-chunk window of a
 queue of 4 chunks for flits smaller than a chunk, an accumulator of one flit plus one chunk for
 flits larger than a chunk, bypass at equal sizes), restarts at the next chunk boundary after a
-PDS header, and takes the first chunk after a missed transfer slot (no ``rx_valid`` for longer
+PDS, and takes the first chunk after a missed transfer slot (no ``rx_valid`` for longer
 than the chunk period of the trained rate and width) as the start of a flit. A flit cut short
 that way is dropped, and the next flit it presents is marked ``bad``, so the retry receiver
-enters its error state and naks (68B flits carry no sequence number that would show the loss).
+enters its error state and naks. PDS recognition follows the framing rules of the formats
+section (flits on the raw boundary): the first granule of each flit position is compared with
+``PDS_GRANULE`` and the rest of the chunk with zero; for the chunk queue, a per-granule zero
+flag is computed when a chunk is written and stored with it, so the padding check is an
+AND of one flag per granule above the PDS position; the accumulator compares its few granules
+directly. A framing error drops the rest of the chunk like a PDS and marks the next flit
+presented ``bad``. The TX gearbox writes every PDS as ``PDS_GRANULE`` followed by zero
+granules to the end of the chunk.
 
 Both gearboxes are emptied whenever the LSM is not in ``LS_ACTIVE`` (link reset, retrain, L1,
 L2): a chunk cut short is never completed afterwards, and both sides restart at a chunk
@@ -222,8 +282,10 @@ flit is presented the cycle after the chunk holding its end.
 
 Assertions (``dnb_tx_gearbox_chk``, ``dnb_rx_gearbox_chk``): RDI transmit valid/ready hold
 (a flush withdraws), accumulator fill within its size, nothing sent or taken during a flush, a
-replay-start flit only after the empty transfer slot, no received chunk without room (the RDI
-receive side has no backpressure) and no flit presented after a flush.
+replay-start flit only after the empty transfer slot, a PDS granule written only with zero
+granules after it to the end of its chunk, no received chunk without room (the RDI receive side has no
+backpressure), a framing error always followed by a bad mark on the next flit, and no flit
+presented after a flush.
 
 Link state manager
 ------------------
@@ -232,10 +294,19 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
 
 * ``LS_RESET``: waits for the PHY's ``RDI_ACTIVE``; then ``LS_PARAM``.
 * ``LS_PARAM``: sends ``LM_PARAM_REQ`` (formats offered after ``CTRL.FMT_MASK``, trained rate,
-  ``CREDIT_SLOTS``); on the partner's request, answers ``LM_PARAM_RSP`` with the best common
-  format (256B, 68B, Raw). A partner with a different ``CREDIT_SLOTS``, no common format, or a
-  response naming another format than the one this side chose from the partner's request is a
-  parameter mismatch (``ERR_PARAM_MISMATCH``, ``LM_LINKERROR`` sent, ``LS_LINKERROR``). Having
+  and its receive pool per class, ``CREDIT_SLOTS`` for each of REQ, RSP and STREAM); on the
+  partner's request, answers ``LM_PARAM_RSP`` with the best common format (256B, 68B, Raw) and
+  its own rate and pools, and stores the partner's three pools, which ``dnb_adapter`` presents
+  on ``partner_pool_o`` (registered, stable from then until the next parameter exchange; the
+  protocol TX bridge's credit counters start from them when ``link_up`` rises). A parameter
+  mismatch (``ERR_PARAM_MISMATCH``, ``LM_LINKERROR`` sent, ``LS_LINKERROR``) is: no common
+  format; a request or response whose trained rate differs from the local one (both PHYs train
+  to one rate, so a difference is a fault); a request with a pool outside 4 x ``BEAT_SLOTS`` +
+  16 .. 2,048 slots for any class (the range of ``CREDIT_SLOTS``: a partner pool below it could
+  not take the largest item in flight, one above it would make the cumulative counts
+  ambiguous); or a response naming another format than the one this side chose from the
+  partner's request. Different pools on the two dies are legal: each side's credits start from
+  the other's pools, so dies with different ``CREDIT_SLOTS`` link. Having
   sent its response and received the partner's, it sends ``LM_ACTIVE_REQ``; on the partner's
   ``LM_ACTIVE_REQ`` it answers ``LM_ACTIVE_RSP`` and, in the cycle that response enters the
   sideband queue, enters ``LS_ACTIVE``: ``link_up`` rises and the receive path leaves reset.
@@ -248,14 +319,20 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   ``RDI_REQ_RETRAIN`` (to ``LS_RETRAIN``); a PHY leaving ``RDI_ACTIVE`` by itself to
   ``RDI_RETRAIN`` also gives ``LS_RETRAIN``; a PHY in any other state than ACTIVE, RETRAIN,
   L1 or L2, or a partner's ``LM_LINKERROR``, gives ``LS_LINKERROR``. ``CTRL.PM_REQ`` (or the
-  partner's ``LM_PM_REQ``) starts PM entry.
+  partner's ``LM_PM_REQ``) starts PM entry. A retrain request or a PHY retrain aborts a PM
+  entry in any of its steps (drain, waiting for the answer, requesting L1 or L2) and runs the
+  retrain path: the PM handshake ends, its pending messages are dropped, and the retrain's
+  flush and replay follow as from plain ACTIVE.
 * PM entry (L1 or L2): the packer stops taking FDI items and drains its buffers; once the retry
   buffer is empty (every flit acknowledged) and the packer holds no DATA flit, for 4 cycles in
   a row, the LSM sends ``LM_PM_REQ`` (info[0]: L2). The partner, once drained the same way,
   answers ``LM_PM_ACK``; when both sides asked at once each answers the other's request, and
   L2 wins over L1 if either asked for L2. Then both request ``RDI_REQ_L1``/``RDI_REQ_L2`` and
   enter ``LS_L1``/``LS_L2`` when the PHY reports it. A received ``LM_PM_NAK`` gives
-  ``ERR_PM_NAK`` and back to plain ACTIVE. This release has no control that disables PM, so the
+  ``ERR_PM_NAK`` and back to plain ACTIVE. A PM message that arrives while the LSM is in
+  ``LS_RETRAIN`` belongs to a PM entry the retrain aborted and is dropped (a partner that
+  started a new PM entry after its own retrain gets no answer and gives up after
+  ``TRAIN_TIMEOUT`` with ``ERR_PM_NAK``). This release has no control that disables PM, so the
   LSM itself never sends ``LM_PM_NAK``. PM entry never starts while the retry buffer holds an
   unacknowledged flit (asserted).
 * ``LS_L1``: ``link_up`` stays high; ``CTRL.PM_EXIT`` (``RDI_REQ_ACTIVE``) or the partner's
@@ -264,9 +341,19 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   ``CTRL.PM_EXIT`` requests ``RDI_REQ_RESET``, and when the PHY reports ``RDI_RESET`` the LSM
   returns to ``LS_RESET`` for a full bring-up.
 * ``LS_RETRAIN``: ``link_up`` stays high, the packer is stopped and both gearboxes are empty;
-  when the PHY returns to ``RDI_ACTIVE``, back to ``LS_ACTIVE`` and the retry engine replays
-  every unacknowledged flit (replay start at the oldest), so nothing is lost across a retrain in
-  the CRC formats.
+  the retry state is frozen (retry engine); when the PHY returns to ``RDI_ACTIVE``, back to
+  ``LS_ACTIVE`` and the retry engine replays every unacknowledged flit (replay start at the
+  oldest), so nothing is lost across a retrain in the CRC formats.
+* Retrain in Raw format: Raw has no replay, so the flits in flight when the retrain starts are
+  lost. A retrain entered from ``LS_ACTIVE`` in Raw format is therefore a loss of the link for
+  the protocol layer: ``link_up`` falls as the LSM enters ``LS_RETRAIN`` (``ERR_LINK_DOWN``;
+  both paths are held in reset and the partner counts are cleared), the bridges answer every
+  outstanding request with ``SLVERR``, and when the PHY returns to ``RDI_ACTIVE`` the LSM goes
+  to ``LS_PARAM`` and brings the link up again with a new parameter exchange, as after a reset
+  (sequence of ``LM_PARAM`` and ``LM_ACTIVE`` messages, ``link_up`` rising in ``LS_ACTIVE``).
+  Both dies see the retrain (the PHY retrains the link as a whole), so both take ``link_up``
+  down. The exit from ``LS_L1`` through ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM
+  entry drained both sides, so no flit is in flight.
 * ``LS_LINKERROR``: entered on the PHY's ``RDI_LINKERROR``, a parameter mismatch or a partner's
   ``LM_LINKERROR``; ``link_up`` falls (``ERR_LINK_DOWN``), the retry buffer and credits are
   cleared, the LSM requests ``RDI_REQ_RESET``, and after the PHY reports ``RDI_RESET`` it
@@ -279,12 +366,14 @@ the receive queue is either acted on, held (not popped, the partner is ahead) or
 =====================  =====================================  ==============================
 Message                Acted on in                            Held in
 =====================  =====================================  ==============================
-``LM_PARAM_REQ/RSP``   ``LS_PARAM``                           ``LS_RESET`` (request only)
+``LM_PARAM_REQ/RSP``   ``LS_PARAM``                           ``LS_RESET`` and ``LS_RETRAIN``
+                                                              after a Raw retrain (request
+                                                              only)
 ``LM_ACTIVE_REQ``      ``LS_PARAM`` once its own parameter    ``LS_PARAM`` before that
                        exchange is done
 ``LM_ACTIVE_RSP``      ``LS_PARAM``, ``LS_ACTIVE``,           --
                        ``LS_RETRAIN``, ``LS_L1``
-``LM_PM_REQ``          ``LS_ACTIVE``                          ``LS_PARAM``, ``LS_RETRAIN``
+``LM_PM_REQ``          ``LS_ACTIVE``                          ``LS_PARAM``
 ``LM_PM_ACK/NAK``      ``LS_ACTIVE``, waiting for an answer   --
 ``LM_LINKERROR``       ``LS_PARAM``, ``LS_ACTIVE``,           --
                        ``LS_RETRAIN``, ``LS_L1``
@@ -302,9 +391,11 @@ handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
 messages and L1/L2 requests only with the retry buffer empty and the packer drained,
-``link_up`` exactly in ACTIVE, L1 and RETRAIN, the packer stopped outside ACTIVE, the
-transmit path in reset until the partner's ``LM_ACTIVE_RSP``, and the sideband transmit
-valid/ready hold.
+``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain,
+a retrain request never ignored (a retrain condition in ACTIVE always leaves ACTIVE), a Raw
+retrain always leaving RETRAIN for PARAM, the partner pools unchanged while ``link_up`` is
+high and within their range, the packer stopped outside ACTIVE, the transmit path in reset
+until the partner's ``LM_ACTIVE_RSP``, and the sideband transmit valid/ready hold.
 
 Unit ports and pipeline alignment
 ---------------------------------
@@ -319,6 +410,8 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   for CTRL flits and the 256B header counts); ``fmt_i``; ``replay_timeout_i``,
   ``replay_max_i``;
   ``link_reset_i`` (level: sequence numbers to 0, buffer empty, while high);
+  ``link_active_i`` (level, the LSM in ``LS_ACTIVE``; low freezes the retry state as described
+  above; defaults to 1 for a unit without an LSM);
   ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain);
   ``buf_empty_o``, ``used_o`` (8 bits), ``escalate_o`` (pulse), ``replay_o`` (pulse, one per
   replay), ``flit_tx_o`` (pulse per flit sent). ``buf_empty_o`` is the status the LSM waits for
@@ -326,16 +419,21 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``out``: 2 cycles (field insertion and CRC stage 1, then CRC stage 2 into the output
   register); a replayed flit is read from the buffer one cycle before it enters stage 1.
 ``dnb_crc_gen`` / ``dnb_crc_check``
-  ``in`` (``dnb_flit_if.dst``), ``out`` (``dnb_flit_if.src``). The generator fills the CRC bytes
-  of the format (Raw: passes the flit unchanged) with 2 cycles of latency. The checker has one
-  register stage: ``out`` is its stage-1 register (flit, fmt) and ``out.bad`` is computed
-  combinationally from it in that cycle (stage 2 of the CRC is combinational into its user, the
-  retry receiver). Raw: ``bad`` is 0.
+  ``in`` (``dnb_flit_if.dst``), ``out`` (``dnb_flit_if.src``); the generator also ``seq_i``
+  and ``seq_en_i`` (with ``in``). The generator fills the CRC bytes of the format with
+  ``CRC(bytes) ^ SEQ_TERM(seq_i)`` when ``seq_en_i``, else ``CRC(bytes)`` (Raw: passes the
+  flit unchanged) with 2 cycles of latency. The checker has one register stage: ``out`` is its
+  stage-1 register (flit, fmt, ``frame_bad``) and ``out.syndrome`` and ``out.bad`` are
+  computed combinationally from it in that cycle (stage 2 of the CRC is combinational into its
+  user, the retry receiver). Raw: ``syndrome``, ``frame_bad`` and ``bad`` are 0.
 ``dnb_retry_rx``
-  ``chk`` (``dnb_flit_if.dst``, from ``dnb_crc_check.out``); ``dec`` (``dnb_rxdec_if.retry_rx``);
+  ``chk`` (``dnb_flit_if.dst``, from ``dnb_crc_check.out``: flit, ``syndrome``,
+  ``frame_bad``); ``dec`` (``dnb_rxdec_if.retry_rx``: ``valid``, ``deliver``, ``reject``);
   ``ack`` (``dnb_ack_if.retry_rx``); ``fmt_i``; ``ack_threshold_i``, ``ack_timeout_i``,
-  ``replay_timeout_i``; ``link_reset_i``; ``crc_err_o``, ``seq_err_o``, ``flit_rx_o`` (pulses).
-  It decodes kind, sequence number and replay start itself from ``chk.flit``.
+  ``replay_timeout_i``; ``link_reset_i``; ``link_active_i`` (level, default 1);
+  ``crc_err_o``, ``seq_err_o``, ``flit_rx_o`` (pulses). It decodes kind, destination, slot
+  map, sequence number and replay start itself from ``chk.flit``, and computes
+  ``SEQ_TERM(r)`` from its own ``r`` register.
 ``dnb_flit_unpacker``
   ``in`` (``dnb_flit_if.dst``, the RX gearbox output, the same flit the CRC checker sees);
   ``dec`` (``dnb_rxdec_if.unpacker``); ``fdi`` (receive and ``cred_partner`` signals);
@@ -367,10 +465,16 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   (``retry_empty_i``, ``escalate_i``, ``tx_idle_i``); outputs ``state_o``, ``fmt_o``,
   ``link_up_o``, ``link_reset_o`` (receive path), ``tx_reset_o`` (transmit path),
   ``flush_o`` (gearboxes), ``stop_o`` (packer), ``replay_all_o`` and ``retrain_o`` (pulses),
-  ``err_o``.
+  ``partner_pool_o`` (the partner's receive pool per class), ``err_o``.
 ``dnb_adapter``
   ``fdi`` (``dnb_fdi_if.adapter``), ``rdi`` (``dnb_rdi_if.adapter``), ``sb_tx``/``sb_rx``
-  (``dnb_sb_msg_if``, link-management class), ``csr`` (``dnb_csr_if.adapter``). Latency at
+  (``dnb_sb_msg_if``, link-management class), ``csr`` (``dnb_csr_if.adapter``), and
+  ``partner_pool_o`` (``[NUM_CLASSES][CRED_CNT_BITS]``, indexed by ``class_e``: the partner's
+  receive pool in slots per class from the parameter exchange; registered, valid and constant
+  while ``fdi.link_up`` is high, the start value of the protocol TX bridge's credit counters).
+  The assertions of ``dnb_adapter_chk`` watch the FDI credit counts: each ``cred_partner``
+  count moves forward only, by at most the partner's pool of its class per change, while
+  ``link_up`` is high. Latency at
   256-byte flits on 256-byte chunks: FDI item to RDI chunk 3 cycles (packer 1, retry
   transmitter 2, TX gearbox 0), RDI chunk to ``rx_slot`` 2 cycles (RX gearbox 0, unpacker 2),
   the adapter's share of the latency budget (performance section).

@@ -10,14 +10,19 @@ cycle counter). Counters count in ``CNT_*``.
 =====================  ==================  ==================================================
 Error                  Source              Action
 =====================  ==================  ==================================================
-``ERR_CRC``            retry RX            flit dropped, nak, replay (``CNT_CRC_ERR``)
-``ERR_SEQ``            retry RX            as CRC error (``CNT_SEQ_ERR``)
+``ERR_CRC``            retry RX            flit dropped, nak, replay (``CNT_CRC_ERR``); also a
+                                           DATA flit out of sequence (the sequence number is
+                                           in the CRC) and a framing error of the RX gearbox
+``ERR_SEQ``            retry RX            256B DATA flit whose ``seq`` field differs from the
+                                           expected number while its CRC passed: as CRC
+                                           error (``CNT_SEQ_ERR``)
 ``ERR_REPLAY_ESC``     retry TX            ``REPLAY_MAX`` replays without ack progress:
                                            retrain requested; no flit is lost (the buffer
                                            is kept and replayed after the retrain)
-``ERR_LINK_DOWN``      LSM                 link left ACTIVE for LINKERROR or RESET:
-                                           ``link_up`` falls, the protocol layer completes
-                                           every outstanding request with SLVERR
+``ERR_LINK_DOWN``      LSM                 link left ACTIVE for LINKERROR or RESET, or
+                                           retrained in Raw format: ``link_up`` falls, the
+                                           protocol layer completes every outstanding
+                                           request with SLVERR
 ``ERR_TRAIN_TIMEOUT``  LTSM, LSM           LTSM: substate timer expired: TRAINERROR, then
                                            RESET and a new training if ``LINK_EN``. LSM: its
                                            parameter exchange, the wait for the partner or a
@@ -30,11 +35,15 @@ Error                  Source              Action
 ``ERR_SB_STALE``       LTSM                training message for an earlier state: dropped
 ``ERR_SB_TIMEOUT``     register file       remote register access without completion:
                                            ``RR_STATUS.ERR``
-``ERR_PARAM_MISMATCH`` LSM                 no common format or different credit pools:
-                                           LINKERROR
-``ERR_PROTO``          unpacker, bridges   reserved slot type, stack or protocol ID (flit
-                                           dropped, ``CNT_PROTO_DROP``), or an unsupported
-                                           TKEEP pattern
+``ERR_PARAM_MISMATCH`` LSM                 no common format, a different trained rate, a
+                                           partner pool out of range, or a response naming
+                                           another format: LINKERROR
+``ERR_PROTO``          retry RX, bridges   DATA flit for a destination not enabled, with a
+                                           reserved slot type or a slot type its destination
+                                           does not allow: rejected before it is
+                                           acknowledged (CRC formats: not delivered, nak,
+                                           replay; Raw: dropped), ``CNT_PROTO_DROP``; or an
+                                           unsupported TKEEP pattern (bridges)
 ``ERR_PM_NAK``         LSM                 partner refused PM entry: stay ACTIVE (this
                                            release never refuses: no register disables PM)
 ``ERR_AXI_LINKLOSS``   RX bridge           outstanding requests answered with SLVERR

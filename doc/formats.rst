@@ -15,13 +15,22 @@ Three formats exist. The adapter's link state manager picks the best one both di
 Format      Flit bytes  Layout                                       CRC and retry
 ==========  ==========  ===========================================  =========================
 ``FMT_256``  256        12-byte header, 15 slots of 16 bytes,         CRC-32C over bytes 0..251
-                        4-byte CRC                                   in bytes 252..255; retry
+                        4-byte CRC                                   and the sequence number,
+                                                                     in bytes 252..255; retry
 ``FMT_68``   68         2-byte header, 4 slots of 16 bytes,           CRC-16 over bytes 0..65
-                        2-byte CRC                                   in bytes 66..67; retry
+                        2-byte CRC                                   and the sequence number,
+                                                                     in bytes 66..67; retry
 ``FMT_RAW``  256 or 68  the 256-byte layout when ``FDI_BYTES`` = 256, none: CRC bytes are
                         else the 68-byte layout                       zero and not checked, no
                                                                      sequence numbers, no retry
 ==========  ==========  ===========================================  =========================
+
+Raw format has no error detection of any kind: a bit error on the lanes reaches the protocol
+layer unnoticed, a flit lost in a retrain is gone, and AXI requests and responses carried over
+Raw are as reliable as the lanes. Raw is for links whose bit error rate the system accepts as
+zero. What Raw does guarantee is that no AXI request hangs: a retrain in Raw format takes
+``link_up`` down (link state manager, adapter section), so every outstanding request gets its
+one response, with ``SLVERR``.
 
 A slot is 16 bytes (``SLOT_BITS`` = 128) and carries either one message header or 16 bytes of a
 message's data. The slot map in the flit header gives each slot's type:
@@ -45,9 +54,10 @@ Slot type   Code   Meaning
 Field          Bits       Meaning
 =============  =========  ====================================================================
 ``kind``       [1:0]      ``FK_IDLE`` 0, ``FK_DATA`` 1, ``FK_CTRL`` 2, ``FK_PDS`` 3
-``stack_id``   [2]        stack ID; 0 is the AXI protocol stack, 1 is reserved (dropped,
-                          counted in ``CNT_PROTO_DROP``)
-``proto_id``   [3]        protocol ID; 0 is this project's AXI mapping, 1 reserved (dropped)
+``stack_id``   [2]        stack ID of a DATA flit (destinations below); zero in CTRL and
+                          IDLE flits
+``proto_id``   [3]        protocol ID of a DATA flit (destinations below); zero in CTRL and
+                          IDLE flits
 ``seq``        [11:4]     sequence number of a DATA flit (zero otherwise and in Raw format)
 ``ack_kind``   [13:12]    ``ACK_NONE`` 0, ``ACK_ACK`` 1, ``ACK_NAK`` 2 (3 reserved = none)
 ``ack_seq``    [21:14]    with ACK: every DATA flit up to and including it was received good;
@@ -61,11 +71,38 @@ Field          Bits       Meaning
 
 Slot ``i`` of a 256-byte flit is flit bytes ``12+16i`` to ``27+16i`` (bits ``[96+128i +: 128]``).
 
-68-byte flit header (``H68``, flit bits ``[15:0]``): ``kind`` [1:0], ``stack`` [2], ``proto``
-[3], ``slot_map`` [15:4] (slot ``i`` at ``[4+3i +: 3]``, ``i`` = 0..3). Slot ``i`` is flit bytes
-``2+16i`` to ``17+16i``. The 68-byte header has no room for sequence numbers, acks or credits:
-68-byte DATA flits are numbered implicitly (the receiver counts them), and acks, naks and
-credits travel in CTRL flits.
+68-byte flit header (``H68``, flit bits ``[15:0]``): ``kind`` [1:0], ``stack_id`` [2],
+``proto_id`` [3], ``slot_map`` [15:4] (slot ``i`` at ``[4+3i +: 3]``, ``i`` = 0..3). Slot ``i``
+is flit bytes ``2+16i`` to ``17+16i``. The 68-byte header has no room for sequence numbers, acks
+or credits: 68-byte DATA flits are numbered implicitly (both sides count them, and the number
+enters the CRC, below), and acks, naks and credits travel in CTRL flits. ``kind``,
+``stack_id`` and ``proto_id`` sit at the same bits in both headers.
+
+Destinations (``stack_id``, ``proto_id``) of a DATA flit. Every slot of a DATA flit belongs to
+its destination: a flit never mixes destinations.
+
+===========  ===========  ===================================  ================================
+``stack_id``  ``proto_id``  Destination                          Slot types allowed
+===========  ===========  ===================================  ================================
+0            0            AXI4 memory-mapped (``DST_AXI_MM``)  ``ST_REQ_H``, ``ST_REQ_D``,
+                                                               ``ST_RSP_H``, ``ST_RSP_D``
+0            1            AXI4-Stream (``DST_AXI_STR``)        ``ST_STR_H``, ``ST_STR_D``
+1            0            management stack (``DST_MGMT``),     none in this release
+                          reserved for the sideband-free
+                          management path of the next release
+1            1            reserved (``DST_RSVD``)              none
+===========  ===========  ===================================  ================================
+
+This release enables ``DST_AXI_MM`` and ``DST_AXI_STR``. A DATA flit is rejected when its
+destination is not enabled, when any slot has type ``ST_RSVD``, or when a slot has a type that
+its destination does not allow (``ST_EMPTY`` is allowed everywhere). The retry receiver makes
+this decision in the same cycle as its CRC decision and before any acknowledgement: a rejected
+flit is handled as a bad flit in the CRC formats (not delivered, not acknowledged, error state
+and nak, so the partner replays it), and dropped in Raw format; either way it is counted in
+``CNT_PROTO_DROP`` and logs ``ERR_PROTO``. A flit that passed its CRC is rejected only when
+the partner sent it so, which a correct partner never does: the transmitter stamps the
+destination of every DATA flit and sends a flit only to an enabled destination. The unpacker
+routes every delivered flit by its destination and drops none.
 
 Flit kinds:
 
@@ -86,8 +123,25 @@ Flit kinds:
 
 Sequence numbers are 8 bits and wrap from 255 to 0. The first DATA flit after a link reset has
 sequence number 0, and each receiver's last good sequence number starts at 255. Because the
-retry buffer holds at most 64 flits, half the sequence space, a sequence number is never
+retry buffer holds at most 64 flits, a quarter of the sequence space, a sequence number is never
 ambiguous.
+
+Sequence number in the CRC. In both CRC formats the sequence number ``s`` of a DATA flit is
+covered by its CRC, as if it were an extra byte sent ahead of byte 0. The CRC field of a DATA
+flit holds ``CRC(bytes) ^ SEQ_TERM(s)``; CTRL and IDLE flits hold ``CRC(bytes)`` alone (their
+``SEQ_TERM`` is that of 0, which is zero). ``CRC(bytes)`` is the CRC of the covered bytes as
+defined in the CRC section. ``SEQ_TERM(s)`` is the CRC register after the bit-serial reference
+of the CRC section has processed, from an all-zero register, the 8 bits of ``s`` (bit 7
+first) and then ``8 * covered bytes`` zero bits; it is linear in ``s``, so it is the XOR of
+one constant per set bit of ``s``. The transmitter uses the number it gives the flit (new or
+replayed); the receiver checks every DATA flit against its own count ``r`` of the DATA flit
+it expects next (adapter section, retry engine), not against a header field. A deleted,
+repeated or reordered DATA flit therefore fails its check in both formats: the difference of
+two sequence numbers is a non-zero error pattern of at most 8 bits in the extra byte, which
+every CRC of the project detects. Together with errors in the flit it is one error pattern
+over the extra byte and the covered bytes (536 bits at 68 bytes, 2,024 at 256), to which the
+detection properties of the CRC section apply. In 256-byte flits the ``seq`` header field is
+sent as well and must equal ``r``.
 
 Flits on the raw boundary
 -------------------------
@@ -101,13 +155,37 @@ chunk bytes 0..67, the second 68..135, the third 136..203, the fourth 204..255 a
 next chunk, and so on (17 chunks carry 64 flits). At RF-control a 68-byte flit spans 4.25
 chunks of 16 bytes.
 
-When the transmitter has no next flit and the current chunk is partly filled, it writes a PDS
-header (``kind`` = ``FK_PDS``, other bits zero, two bytes; four at 256-byte flits) at the next
-flit position and zero to the end of the chunk, then sends the chunk. The receiver, on a header
-of kind PDS, drops the rest of the chunk; the next chunk starts a new flit at byte 0. A PDS is
-never needed where a flit ends exactly on a chunk boundary, and never in the 256-byte format at
-``RDI_BYTES`` = 256. An RDI chunk is always sent whole: the valid framing on the lanes marks
-whole chunks.
+When the transmitter has no next flit and the current chunk is partly filled, it writes the PDS
+granule (``PDS_GRANULE``: four bytes, ``kind`` = ``FK_PDS`` in bits [1:0], every other bit
+zero) at the next flit position and zero bytes to the end of the chunk, then sends the chunk.
+A PDS is never needed where a flit ends exactly on a chunk boundary, and never in the 256-byte
+format at ``RDI_BYTES`` = 256. An RDI chunk is always sent whole: the valid framing on the
+lanes marks whole chunks.
+
+The receiver looks at the first granule of every flit position (the granule where the next
+flit would start):
+
+* the granule is ``PDS_GRANULE`` and every byte after it to the end of the chunk is zero: a
+  PDS. The receiver drops the rest of the chunk; the next chunk starts a new flit at byte 0.
+* the granule's ``kind`` is ``FK_PDS`` but the granule or the rest of the chunk is not exactly
+  that (a framing error): the receiver drops the rest of the chunk as for a PDS, and marks the
+  next flit it presents bad. In the CRC formats, so is a granule that differs from
+  ``PDS_GRANULE`` only in one ``kind`` bit (``32'h1`` or ``32'h2``) with zero bytes to the end
+  of the chunk: no flit of a CRC format starts that way (a DATA flit has a slot, a CTRL flit
+  an ack or a nak in its first slot bits), so it is a PDS with a bit error.
+* anything else starts a flit.
+
+A bad flit fails the retry receiver's check, which naks; the replay that follows starts after
+one empty transfer slot (adapter section, gearboxes), where both sides find the flit alignment
+again. So no single bit error in a PDS or in a flit's first granule makes the receiver take
+bytes for a flit that are not one, or skip a flit, without a nak.
+
+Fields the receive path acts on before the CRC check: only the first granule of each flit
+position, by the rules above (the RX gearbox's framing), and, inside the CRC check itself, the
+``kind`` field, which selects ``SEQ_TERM(r)`` for a DATA flit: a ``kind`` bit error there is
+part of the error pattern the CRC detects, because ``kind`` lies in the byte right after the
+extra sequence byte (a pattern within 16 bits). The CRC check's result gates every other use
+of a received field (sequence number, replay start, acks, credits, destination, slot map).
 
 CRC
 ---
@@ -234,8 +312,11 @@ Link management messages (class ``SBC_LINK``, the adapter's LSM):
 Message                    Opcode  Info / data
 =========================  ======  ==========================================================
 ``LM_PARAM_REQ``           0x01    info[2:0] formats offered (bit 0 Raw, 1 68B, 2 256B),
-                                   info[4:3] trained rate, data[15:0] credit slots per class
-``LM_PARAM_RSP``           0x02    info[1:0] format chosen (``fmt_e``), data as request
+                                   info[4:3] trained rate; data: the sender's receive pool
+                                   in slots per class, [11:0] REQ, [23:12] RSP, [35:24]
+                                   STREAM, other bits zero
+``LM_PARAM_RSP``           0x02    info[1:0] format chosen (``fmt_e``), info[4:3] trained
+                                   rate; data as request
 ``LM_ACTIVE_REQ``          0x03    --
 ``LM_ACTIVE_RSP``          0x04    --
 ``LM_PM_REQ``              0x05    info[0]: 0 L1, 1 L2
@@ -276,8 +357,9 @@ strobe bit clear is preceded by its ``WS`` header slots (part 0 first), then its
 
 Data: a beat of ``AXI_DATA_BITS`` is ``BEAT_SLOTS`` data slots, slot ``k`` holding beat bits
 ``[128k +: 128]``. Messages of one class are sent in order and never interleaved with each other
-inside the class, but slots of different classes may interleave freely within and across flits;
-a message may span flits. The receiver rebuilds each class's slot stream from the slot maps, in
+inside the class, but slots of different classes may interleave freely across flits, and
+within a flit when they have the same destination (REQ and RSP; flit formats section); a
+message may span flits. The receiver rebuilds each class's slot stream from the slot maps, in
 slot order.
 
 Request class stream: ``AW`` headers, ``AR`` headers and W beats (each optionally preceded by
@@ -292,7 +374,9 @@ Credits
 Each die has three receive buffers, one per class (REQ, RSP, STREAM), of ``CREDIT_SLOTS`` slots
 each; requests and responses never share a pool, so a full request buffer never blocks the
 response that would drain it. The transmitter's protocol TX bridge holds one credit counter per
-class, reset and cleared to ``CREDIT_SLOTS``, and sends a header or beat only when the class
+class, reset and cleared to the partner's pool of that class as the partner advertised it in
+the parameter exchange (``LM_PARAM_REQ``; ``dnb_adapter`` presents it on ``partner_pool_o``,
+valid while ``link_up`` is high), and sends a header or beat only when the class
 has credits for all its slots (1 for a header, ``BEAT_SLOTS`` for a beat). The receiver's
 protocol RX bridge counts the slots it has freed per class, cumulatively modulo 4096, and the
 adapter sends these counts in flit headers (256B format, one class per flit, in rotation) and in
