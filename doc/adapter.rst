@@ -171,8 +171,8 @@ Receive (``dnb_retry_rx``), after the CRC check:
   formats. A good DATA flit with ``r`` = ``e`` (and in 256B format ``seq`` = ``e``) is passed
   on, ``e`` and ``r`` advance; with ``r`` before ``e`` it is a duplicate from a replay and is
   dropped (``r`` advances).
-* Destination check (formats section): a good DATA flit for a destination that is not enabled,
-  with a reserved slot type or with a slot type its destination does not allow is rejected:
+* Destination check (formats section): a good DATA flit for a destination that is not enabled
+  or with a reserved slot type is rejected:
   in the CRC formats it is handled exactly as a bad flit (error state, nak; not delivered, so
   not acknowledged, and ``r`` does not advance), in Raw it is dropped; ``dec.reject`` pulses
   for the count (``CNT_PROTO_DROP``, ``ERR_PROTO``).

@@ -38,9 +38,8 @@ Error                  Source              Action
 ``ERR_PARAM_MISMATCH`` LSM                 no common format, a different trained rate, a
                                            partner pool out of range, or a response naming
                                            another format: LINKERROR
-``ERR_PROTO``          retry RX, bridges   DATA flit for a destination not enabled, with a
-                                           reserved slot type or a slot type its destination
-                                           does not allow: rejected before it is
+``ERR_PROTO``          retry RX, bridges   DATA flit for a destination not enabled or with
+                                           a reserved slot type: rejected before it is
                                            acknowledged (CRC formats: not delivered, nak,
                                            replay; Raw: dropped), ``CNT_PROTO_DROP``; or an
                                            unsupported TKEEP pattern (bridges)

@@ -78,8 +78,10 @@ or credits: 68-byte DATA flits are numbered implicitly (both sides count them, a
 enters the CRC, below), and acks, naks and credits travel in CTRL flits. ``kind``,
 ``stack_id`` and ``proto_id`` sit at the same bits in both headers.
 
-Destinations (``stack_id``, ``proto_id``) of a DATA flit. Every slot of a DATA flit belongs to
-its destination: a flit never mixes destinations.
+Destinations (``stack_id``, ``proto_id``) of a DATA flit. The transmitter stamps each DATA flit
+with the destination of its slots and puts only slots of that destination in it (a flit never
+mixes destinations); the receiver routes by ``stack_id`` (AXI stack or management stack) and,
+inside the AXI stack, each slot by its slot type, which names its class.
 
 ===========  ===========  ===================================  ================================
 ``stack_id``  ``proto_id``  Destination                          Slot types allowed
@@ -94,8 +96,9 @@ its destination: a flit never mixes destinations.
 ===========  ===========  ===================================  ================================
 
 This release enables ``DST_AXI_MM`` and ``DST_AXI_STR``. A DATA flit is rejected when its
-destination is not enabled, when any slot has type ``ST_RSVD``, or when a slot has a type that
-its destination does not allow (``ST_EMPTY`` is allowed everywhere). The retry receiver makes
+destination is not enabled (``stack_id`` = 1) or when any slot has type ``ST_RSVD``. A slot
+type that its destination does not allow is a transmitter error that the receiver does not
+check: the slot is routed by its type. The retry receiver makes
 this decision in the same cycle as its CRC decision and before any acknowledgement: a rejected
 flit is handled as a bad flit in the CRC formats (not delivered, not acknowledged, error state
 and nak, so the partner replays it), and dropped in Raw format; either way it is counted in
