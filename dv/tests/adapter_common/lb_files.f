@@ -9,6 +9,8 @@
 -f dv/chk/common/common_chk.f
 -f rtl/adapter/adapter.f
 -f dv/chk/adapter/adapter_chk.f
++incdir+dv/tests/adapter_crc
+dv/tests/adapter_crc/tb_crc_pkg.sv
 +incdir+dv/tests/adapter_common
 dv/tests/adapter_common/tb_lb_side_if.sv
 dv/tests/adapter_common/tb_lb_pkg.sv

@@ -4,9 +4,12 @@
 // other parameters are defaults that plusargs of the run override: +lb_name=NAME (the run's
 // name in messages and MEASURED lines), +mask0=N and +mask1=N (each die's CTRL.FMT_MASK; the
 // format follows from both offers), +rate=N (trained rate index), +measure=0/1, +corrupt=0/1,
-// +retrain=0/1 (phases of tb_lb_test). One run per simulation; prints TEST PASSED or FAILED.
+// +retrain=0/1 (phases of tb_lb_test; tb_lb_test names the other phase plusargs). POOL1 is die
+// 1's CREDIT_SLOTS (die 0 has CFG's), for a pair of dies with different receive pools. One run
+// per simulation; prints TEST PASSED or FAILED.
 module tb_lb_bench #(
     parameter dnb_cfg_pkg::dnb_cfg_t       CFG        = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter int unsigned                 POOL1      = CFG.CREDIT_SLOTS,
     parameter string                       NAME       = "bb256",
     parameter logic                  [2:0] MASK0      = 3'b111,
     parameter logic                  [2:0] MASK1      = 3'b111,
@@ -27,6 +30,16 @@ module tb_lb_bench #(
   localparam int unsigned CNTW = $clog2(FSLOTS + 1);
   localparam logic [2:0] SUPPORTED = {dnb_cfg_pkg::fmt256_supported(CFG), 2'b11};
 
+  // CFG with another CREDIT_SLOTS.
+  function automatic dnb_cfg_pkg::dnb_cfg_t with_pool(dnb_cfg_pkg::dnb_cfg_t c, int unsigned p);
+    dnb_cfg_pkg::dnb_cfg_t r;
+    r = c;
+    r.CREDIT_SLOTS = p;
+    return r;
+  endfunction
+
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG1 = with_pool(CFG, POOL1);
+
   logic clk;
   logic done;
 
@@ -36,9 +49,10 @@ module tb_lb_bench #(
   tb_lb_side_if side[2] (.clk(clk));
 
   for (genvar d = 0; d < 2; d++) begin : g_die
-    dnb_fdi_if #(.CFG(CFG)) fdi ();
-    dnb_rdi_if #(.CFG(CFG)) rdi ();
-    dnb_csr_if #(.CFG(CFG)) csr ();
+    localparam dnb_cfg_pkg::dnb_cfg_t CFGD = (d == 0) ? CFG : CFG1;
+    dnb_fdi_if #(.CFG(CFGD)) fdi ();
+    dnb_rdi_if #(.CFG(CFGD)) rdi ();
+    dnb_csr_if #(.CFG(CFGD)) csr ();
     dnb_sb_msg_if sb_tx ();
     dnb_sb_msg_if sb_rx ();
 
@@ -90,7 +104,7 @@ module tb_lb_bench #(
     assign side[d].adp_cnt        = csr.adp_cnt;
 
     dnb_adapter #(
-        .CFG(CFG)
+        .CFG(CFGD)
     ) u_adapter (
         .clk_i (clk),
         .rst_ni(side[d].rst_n),
@@ -155,6 +169,7 @@ module tb_lb_bench #(
             CFG
         ),
         CFG.CREDIT_SLOTS,
+        POOL1,
         FSLOTS,
         RDI_BITS,
         rate,
@@ -172,7 +187,11 @@ module tb_lb_bench #(
         measure != 0,
         corrupt != 0,
         retrain != 0,
-        CHAN_DELAY
+        CHAN_DELAY,
+        CFG.RETRY_DEPTH,
+        dnb_cfg_pkg::flit_max_bytes(
+            CFG
+        )
     );
     test.run();
     test.final_check();

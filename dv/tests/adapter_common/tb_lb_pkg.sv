@@ -3,6 +3,7 @@
 // loopback and a model of the RDI state side. tb_lb_slot_t is one slot of an FDI item as the
 // scoreboard expects it.
 package tb_lb_pkg;
+  import tb_crc_pkg::*;
 
   typedef struct {
     bit           hdr;    // header slot (else data)
@@ -16,6 +17,7 @@ package tb_lb_pkg;
   `include "tb_lb_fdi_receiver.svh"
   `include "tb_lb_rdi_channel.svh"
   `include "tb_lb_ltsm_model.svh"
+  `include "tb_lb_cred_latency.svh"
   `include "tb_lb_sb_link.svh"
   `include "tb_lb_env.svh"
   `include "tb_lb_test.svh"

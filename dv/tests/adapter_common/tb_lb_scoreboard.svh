@@ -3,14 +3,17 @@
 // BEAT_SLOTS data slots in beat order), which the receiving die's adapter must put on its FDI
 // exactly once, in order per class, unchanged and with the header mark (interfaces section, FDI;
 // formats section, protocol messages in slots). Also measures the FDI-to-FDI latency of beat
-// items: handshake cycle of the item to the cycle its last slot is on rx_slot.
+// items: handshake cycle of the item to the cycle its last slot is on rx_slot. link_drop()
+// (the receiving die's link_up fell) ends every outstanding slot: the protocol layers complete
+// the requests they belong to, so none of them may arrive afterwards.
 class tb_lb_scoreboard;
   dnb_dv_pkg::dnb_dv_report rpt;
   string                    name;
-  tb_lb_slot_t              exp_q      [3] [$];
-  int unsigned              n_items    [3];
-  int unsigned              n_slots    [3];
-  int unsigned              n_delivered[3];
+  tb_lb_slot_t              exp_q                                                           [3] [$];
+  int unsigned              n_items                                                         [3];
+  int unsigned              n_slots                                                         [3];
+  int unsigned              n_delivered                                                     [3];
+  int unsigned              n_link_lost;  // slots outstanding when the receiver's link fell
   // Latency of beat items since the last lat_reset().
   int unsigned              lat_n;
   int unsigned              lat_min;
@@ -25,6 +28,7 @@ class tb_lb_scoreboard;
       n_slots[c] = 0;
       n_delivered[c] = 0;
     end
+    n_link_lost = 0;
     lat_reset();
   endfunction
 
@@ -95,6 +99,13 @@ class tb_lb_scoreboard;
                 data[31:0],
                 e.data[31:0]
                 ));
+    end
+  endfunction
+
+  function void link_drop();
+    for (int c = 0; c < 3; c++) begin
+      n_link_lost += exp_q[c].size();
+      exp_q[c].delete();
     end
   endfunction
 

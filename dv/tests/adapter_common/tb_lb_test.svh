@@ -13,6 +13,32 @@
 //  retrain     (retrain, CRC formats) a retrain requested through CTRL.RETRAIN_REQ and one
 //              started by the PHY, each with traffic in flight: nothing lost, link_up high;
 //  drain       sources stopped: every slot delivered, every buffer freed, every credit back.
+// Phases of the fault runs, each chosen by a plusarg (they run after bring-up and a short
+// random phase, instead of the phases above):
+//  +hdr_sweep=N     (CRC formats) N passes over every bit of the first granule of a flit
+//                   position (the header and, at 68 bytes, the rest of the PDS granule): in
+//                   turn each bit is inverted in the first header that starts in a chunk, in
+//                   both directions under traffic; passes in turn: only a header at chunk byte
+//                   0 under heavy traffic, any first header under light traffic, and (where
+//                   flits do not fill chunks exactly) only PDS granules;
+//  +long_retrain=1  (CRC formats) retrains longer than three replay timeouts, begun while
+//                   both dies hold unacknowledged flits: exactly one replay per die (the
+//                   retrain's own), none counted in LS_RETRAIN, no escalation, no second
+//                   retrain (adapter section, retry engine: retry state frozen outside ACTIVE);
+//  +raw_retrain=1   (Raw) retrains under traffic: both dies take link_up down as they enter
+//                   LS_RETRAIN and bring it up again through a new parameter exchange (adapter
+//                   section, retrain in Raw format); every slot is delivered once or ended by
+//                   the receiver's link_up fall, never delivered after it;
+//  +cred_full=1     die 1's traffic fills die 0's pools, then die 0 sends to die 1, which
+//                   acknowledges late, so die 0's retry buffer is full while die 0 frees its
+//                   pools: each count change of die 0 must reach die 1 within CREDIT_TIMEOUT
+//                   and the transit of a few flits, not after an ack (adapter section, retry
+//                   engine: a CTRL flit is never stalled by a full buffer);
+//  +cred_loss=1     while die 1 frees its last slots, every CTRL flit with credits from die 1
+//                   is corrupted (dropped by the CRC), then in a second round every CTRL flit
+//                   from die 1 is erased (replaced by a good IDLE flit, as if lost): the
+//                   counts must still reach die 0 afterwards (formats section, credits: a
+//                   dropped or corrupted flit loses no credit).
 // Every phase runs with the scoreboards and credit checks of the environment.
 class tb_lb_test;
   localparam int unsigned DRAIN_CYCLES = 20000;
@@ -21,16 +47,26 @@ class tb_lb_test;
   dnb_dv_pkg::dnb_dv_report       rpt;
   string                          name;
   dnb_pkg::fmt_e                  exp_fmt;
-  logic                     [2:0] mask       [2];
+  logic                     [2:0] mask          [2];
   logic                     [2:0] supported;
   bit                             measure;
   bit                             corrupt;
   bit                             retrain;
   int unsigned                    chan_delay;
+  int unsigned                    depth;
+  int unsigned                    raw_bytes;
   int unsigned                    n_phases;
+  // Fault runs.
+  int unsigned                    hdr_sweep;
+  bit                             long_retrain;
+  bit                             raw_retrain;
+  bit                             cred_full;
+  bit                             cred_loss;
+  int unsigned                    n_link_up_exp;
 
   function new(tb_lb_env e, string n, logic [2:0] sup, logic [2:0] m0, logic [2:0] m1, bit meas,
-               bit corr, bit retr, int unsigned cd);
+               bit corr, bit retr, int unsigned cd, int unsigned dp, int unsigned rb);
+    int unsigned v;
     env = e;
     rpt = e.rpt;
     name = n;
@@ -41,8 +77,31 @@ class tb_lb_test;
     corrupt = corr;
     retrain = retr;
     chan_delay = cd;
+    depth = dp;
+    raw_bytes = rb;
     n_phases = 0;
     exp_fmt = best_fmt((sup & m0) & (sup & m1));
+    if (!$value$plusargs("hdr_sweep=%d", hdr_sweep)) hdr_sweep = 0;
+    if (!$value$plusargs("long_retrain=%d", v)) v = 0;
+    long_retrain = (v != 0);
+    if (!$value$plusargs("raw_retrain=%d", v)) v = 0;
+    raw_retrain = (v != 0);
+    if (!$value$plusargs("cred_full=%d", v)) v = 0;
+    cred_full = (v != 0);
+    if (!$value$plusargs("cred_loss=%d", v)) v = 0;
+    cred_loss = (v != 0);
+    n_link_up_exp = 1;
+  endfunction
+
+  function bit fault_run();
+    return hdr_sweep != 0 || long_retrain || raw_retrain || cred_full || cred_loss;
+  endfunction
+
+  // Flit bytes of the negotiated format (Raw: the configuration's layout).
+  function int unsigned fmt_flit_bytes();
+    if (exp_fmt == dnb_pkg::FMT_256) return 256;
+    if (exp_fmt == dnb_pkg::FMT_68) return 68;
+    return raw_bytes;
   endfunction
 
   // Best common format (formats section: 256B, then 68B, then Raw).
@@ -81,7 +140,7 @@ class tb_lb_test;
     for (int d = 0; d < 2; d++) begin
       env.vif[d].rst_n <= 1'b0;
       env.vif[d].ctrl  <= ctrl_value(d);
-      env.sbl[d].expect_params(supported & mask[d], exp_fmt, env.ltsm.rate, env.drv[d].pool);
+      env.sbl[d].expect_params(supported & mask[d], exp_fmt, env.ltsm.rate, env.pool[d]);
     end
     cycles(10);
     for (int d = 0; d < 2; d++) env.vif[d].rst_n <= 1'b1;
@@ -112,6 +171,7 @@ class tb_lb_test;
                 "%s: die %0d link state %s after link_up", name, d, env.vif[d].lsm_state.name()));
     end
     rpt.info($sformatf("%s: link up in %0d cycles, format %s", name, n, exp_fmt.name()));
+    for (int d = 0; d < 2; d++) env.ch[d].set_flit_bytes(fmt_flit_bytes());
     n_phases++;
   endtask
 
@@ -305,9 +365,450 @@ class tb_lb_test;
     end
   endtask
 
+  // Cycles the link needs to carry one flit at the trained rate.
+  function int unsigned flit_cycles();
+    int unsigned cb;
+    cb = env.ch[0].chunk_bits / 8;
+    return env.ch[0].period * ((fmt_flit_bytes() + cb - 1) / cb);
+  endfunction
+
+  // Every bit of the first granule of a flit position, in turn, in the first header that starts
+  // in a chunk, both directions at once, under traffic.
+  task automatic ph_hdr_sweep(int unsigned passes);
+    int unsigned nbits;
+    int unsigned gap;
+    int unsigned n;
+    int unsigned f0   [2];
+    int unsigned e0   [2];
+    int unsigned ptype;
+    nbits = 8 * env.ch[0].hdr_bytes();
+    if (nbits < 32) nbits = 32;
+    gap = 100 + 20 * flit_cycles();
+    for (int d = 0; d < 2; d++) begin
+      f0[d] = env.ch[d].n_hdr_flips;
+      e0[d] = cnt(1 - d, dnb_pkg::CNT_CRC_ERR);
+    end
+    for (int unsigned p = 0; p < passes; p++) begin
+      ptype = p % 3;
+      if (ptype == 2 && 8 * fmt_flit_bytes() == env.ch[0].chunk_bits) ptype = 0;
+      for (int unsigned b = 0; b < nbits; b++) begin
+        for (int d = 0; d < 2; d++) begin
+          // Light traffic: more CTRL flits and PDS among the first headers.
+          if (ptype == 0) begin
+            set_traffic(d, 25 * $urandom_range(4, 1), 25 * $urandom_range(4, 1),
+                        25 * $urandom_range(4, 1), 25 * $urandom_range(3, 0));
+          end else if (ptype == 1) begin
+            set_traffic(d, 5 * $urandom_range(3, 0), 5 * $urandom_range(3, 0), 5 * $urandom_range(
+                        3, 1), 50);
+          end else begin
+            // Sparse items: a flit then a pause, so that chunks end with a PDS.
+            set_traffic(d, 1, 1, 1, 100);
+          end
+          env.rcv[d].free_pct = 100;
+          env.ch[d].hdr_flip_bit = b;
+          env.ch[d].hdr_flip_at0 = (ptype == 0);
+          env.ch[d].hdr_flip_pds = (ptype == 2);
+          env.ch[d].hdr_flip_arm = 1'b1;
+        end
+        n = 0;
+        while ((env.ch[0].hdr_flip_arm || env.ch[1].hdr_flip_arm) && n < 4000) begin
+          cycles(1);
+          n++;
+        end
+        rpt.check(!env.ch[0].hdr_flip_arm && !env.ch[1].hdr_flip_arm, $sformatf(
+                  "%s: hdr_sweep: bit %0d (pass %0d) not flipped within %0d cycles", name, b, p, n
+                  ));
+        cycles(gap);
+      end
+    end
+    for (int d = 0; d < 2; d++) env.ch[d].hdr_flip_arm = 1'b0;
+    drain("hdr_sweep");
+    for (int d = 0; d < 2; d++) begin
+      for (int unsigned b = 0; b < nbits; b++) begin
+        rpt.check(env.ch[d].n_hdr_flip_bit[b] >= passes, $sformatf(
+                  "%s: hdr_sweep: bit %0d flipped %0d times towards die %0d, %0d passes",
+                  name,
+                  b,
+                  env.ch[d].n_hdr_flip_bit[b],
+                  1 - d,
+                  passes
+                  ));
+      end
+      rpt.check(
+          env.ch[d].n_hdr_flip_kind[dnb_pkg::FK_DATA] > 0 &&
+                    env.ch[d].n_hdr_flip_kind[dnb_pkg::FK_CTRL] > 0,
+          $sformatf("%s: hdr_sweep: no DATA or no CTRL header flipped towards die %0d", name, 1 - d
+          ));
+      if (passes >= 3 && 8 * fmt_flit_bytes() != env.ch[0].chunk_bits) begin
+        rpt.check(env.ch[d].n_hdr_flip_kind[dnb_pkg::FK_PDS] >= nbits, $sformatf(
+                  "%s: hdr_sweep: only %0d PDS flipped towards die %0d",
+                  name,
+                  env.ch[d].n_hdr_flip_kind[dnb_pkg::FK_PDS],
+                  1 - d
+                  ));
+      end
+      rpt.check(cnt(1 - d, dnb_pkg::CNT_CRC_ERR) > e0[d], $sformatf(
+                "%s: hdr_sweep: no CRC or framing error counted by die %0d", name, 1 - d));
+      rpt.info($sformatf(
+               "%s: flit headers seen towards die %0d: IDLE %0d DATA %0d CTRL %0d PDS %0d",
+               name,
+               1 - d,
+               env.ch[d].n_flits_seen[0],
+               env.ch[d].n_flits_seen[1],
+               env.ch[d].n_flits_seen[2],
+               env.ch[d].n_flits_seen[3]
+               ));
+      rpt.info($sformatf(
+               "%s: hdr_sweep towards die %0d: %0d flips (IDLE %0d DATA %0d CTRL %0d PDS %0d), %s",
+               name,
+               1 - d,
+               env.ch[d].n_hdr_flips - f0[d],
+               env.ch[d].n_hdr_flip_kind[0],
+               env.ch[d].n_hdr_flip_kind[1],
+               env.ch[d].n_hdr_flip_kind[2],
+               env.ch[d].n_hdr_flip_kind[3],
+               $sformatf(
+                   "%0d CRC errors counted", cnt(1 - d, dnb_pkg::CNT_CRC_ERR) - e0[d]
+               )
+               ));
+    end
+  endtask
+
+  // Retrains longer than three replay timeouts, begun with unacknowledged flits on both dies:
+  // k = 0 asked through CTRL.RETRAIN_REQ of die 0, k = 1 started by die 1's PHY.
+  task automatic ph_long_retrain();
+    int unsigned        rt;
+    int unsigned        rmax;
+    int unsigned        n;
+    int unsigned        len;
+    int unsigned        r0   [2];
+    int unsigned        e0   [2];
+    int unsigned        c0   [2];
+    int unsigned        q0   [2];
+    int unsigned        t0;
+    dnb_pkg::dnb_ctrl_t c;
+    rt   = 150;
+    rmax = 3;
+    for (int d = 0; d < 2; d++) begin
+      c = ctrl_value(d);
+      c.replay_timeout = 16'(rt);
+      c.replay_max = 4'(rmax);
+      env.vif[d].ctrl <= c;
+    end
+    env.ltsm.retrain_cycles = 4 * rt + 40;
+    for (int k = 0; k < 2; k++) begin
+      for (int d = 0; d < 2; d++) set_traffic(d, 60, 60, 60, 20);
+      cycles(300);
+      n = 0;
+      while (!(env.vif[0].adp_retry_used != 0 && env.vif[1].adp_retry_used != 0) && n < 2000) begin
+        cycles(1);
+        n++;
+      end
+      rpt.check(env.vif[0].adp_retry_used != 0 && env.vif[1].adp_retry_used != 0, $sformatf(
+                "%s: long_retrain %0d: no cycle with unacknowledged flits on both dies", name, k));
+      t0 = env.ltsm.n_retrain;
+      for (int d = 0; d < 2; d++) begin
+        r0[d] = cnt(d, dnb_pkg::CNT_REPLAY);
+        c0[d] = cnt(d, dnb_pkg::CNT_RETRAIN);
+        e0[d] = env.n_err[d][dnb_pkg::ERR_REPLAY_ESC];
+        q0[d] = env.n_replay_in_retrain[d];
+      end
+      rpt.info($sformatf(
+               "%s: long_retrain %0d with %0d/%0d unacknowledged flits",
+               name,
+               k,
+               env.vif[0].adp_retry_used,
+               env.vif[1].adp_retry_used
+               ));
+      if (k == 0) begin
+        c = env.vif[0].ctrl;
+        c.retrain_req = 1'b1;
+        env.vif[0].ctrl <= c;
+        cycles(1);
+        c.retrain_req = 1'b0;
+        env.vif[0].ctrl <= c;
+      end else begin
+        env.ltsm.retrain(1);
+      end
+      // The retrain runs from the RDI retrain until both link state managers are back in
+      // LS_ACTIVE.
+      n = 0;
+      while (env.ltsm.n_retrain == t0 && n < 200) begin
+        cycles(1);
+        n++;
+      end
+      len = 0;
+      while (env.vif[0].lsm_state == dnb_pkg::LS_ACTIVE && len < 50) begin
+        cycles(1);
+        len++;
+      end
+      while (!(env.vif[0].lsm_state == dnb_pkg::LS_ACTIVE &&
+               env.vif[1].lsm_state == dnb_pkg::LS_ACTIVE) && len < 20 * rt) begin
+        cycles(1);
+        len++;
+      end
+      rpt.check(
+          len > 3 * rt, $sformatf(
+          "%s: long_retrain %0d: the retrain lasted %0d cycles, not above 3 x %0d", name, k, len, rt
+          ));
+      cycles(400);
+      drain($sformatf("long_retrain %0d", k));
+      rpt.check(env.ltsm.n_retrain == t0 + 1, $sformatf(
+                "%s: long_retrain %0d: %0d retrains, expected 1", name, k, env.ltsm.n_retrain - t0
+                ));
+      for (int d = 0; d < 2; d++) begin
+        rpt.check(cnt(d, dnb_pkg::CNT_REPLAY) == r0[d] + 1, $sformatf(
+                  "%s: long_retrain %0d: die %0d replayed %0d times, expected exactly 1",
+                  name,
+                  k,
+                  d,
+                  cnt(
+                      d, dnb_pkg::CNT_REPLAY
+                  ) - r0[d]
+                  ));
+        rpt.check(env.n_replay_in_retrain[d] == q0[d], $sformatf(
+                  "%s: long_retrain %0d: die %0d counted %0d replays in LS_RETRAIN",
+                  name,
+                  k,
+                  d,
+                  env.n_replay_in_retrain[d] - q0[d]
+                  ));
+        rpt.check(env.n_err[d][dnb_pkg::ERR_REPLAY_ESC] == e0[d], $sformatf(
+                  "%s: long_retrain %0d: die %0d escalated %0d times",
+                  name,
+                  k,
+                  d,
+                  env.n_err[d][dnb_pkg::ERR_REPLAY_ESC] - e0[d]
+                  ));
+        rpt.check(cnt(d, dnb_pkg::CNT_RETRAIN) == c0[d] + 1, $sformatf(
+                  "%s: long_retrain %0d: die %0d counted %0d retrains, expected 1",
+                  name,
+                  k,
+                  d,
+                  cnt(
+                      d, dnb_pkg::CNT_RETRAIN
+                  ) - c0[d]
+                  ));
+      end
+    end
+    env.ltsm.retrain_cycles = 80;
+    for (int d = 0; d < 2; d++) env.vif[d].ctrl <= ctrl_value(d);
+    cycles(2);
+  endtask
+
+  // Retrains in Raw format under traffic: k = 0 asked through CTRL.RETRAIN_REQ of die 0, k = 1
+  // started by die 1's PHY. Both dies must take link_up down and bring it up again.
+  task automatic ph_raw_retrain();
+    int unsigned        n;
+    int unsigned        t0;
+    int unsigned        dn0  [2];
+    int unsigned        up0  [2];
+    int unsigned        lost0[2];
+    int unsigned        fl0  [2];
+    int unsigned        lost;
+    dnb_pkg::dnb_ctrl_t c;
+    env.allow_drop = 1'b1;
+    lost = 0;
+    for (int k = 0; k < 2; k++) begin
+      for (int d = 0; d < 2; d++) set_traffic(d, 60, 60, 60, 20);
+      cycles(300);
+      t0 = env.ltsm.n_retrain;
+      for (int d = 0; d < 2; d++) begin
+        dn0[d]   = env.n_link_down[d];
+        up0[d]   = env.n_link_up[d];
+        lost0[d] = env.sb[d].n_link_lost;
+        fl0[d]   = env.ch[d].n_flushed;
+      end
+      if (k == 0) begin
+        c = ctrl_value(0);
+        c.retrain_req = 1'b1;
+        env.vif[0].ctrl <= c;
+        cycles(1);
+        env.vif[0].ctrl <= ctrl_value(0);
+      end else begin
+        env.ltsm.retrain(1);
+      end
+      n = 0;
+      while (!(env.n_link_up[0] > up0[0] && env.n_link_up[1] > up0[1]) && n < 10000) begin
+        cycles(1);
+        n++;
+      end
+      rpt.check(env.ltsm.n_retrain == t0 + 1, $sformatf(
+                "%s: raw_retrain %0d: %0d retrains, expected 1", name, k, env.ltsm.n_retrain - t0));
+      for (int d = 0; d < 2; d++) begin
+        rpt.check(env.n_link_down[d] == dn0[d] + 1 && env.n_link_up[d] == up0[d] + 1, $sformatf(
+                  "%s: raw_retrain %0d: die %0d took link_up down %0d times and up %0d times",
+                  name,
+                  k,
+                  d,
+                  env.n_link_down[d] - dn0[d],
+                  env.n_link_up[d] - up0[d]
+                  ));
+        lost += env.sb[d].n_link_lost - lost0[d] + env.ch[d].n_flushed - fl0[d];
+      end
+      n_link_up_exp++;
+      cycles(300);
+      drain($sformatf("raw_retrain %0d", k));
+    end
+    rpt.check(lost > 0, $sformatf(
+              "%s: raw_retrain: no slot or chunk was in flight at any retrain", name));
+    env.allow_drop = 1'b0;
+  endtask
+
+  // Die 1's traffic first fills die 0's receive pools. Then die 0 sends to die 1, which
+  // acknowledges only after ACK_TIMEOUT (its threshold is above RETRY_DEPTH; it sends no DATA
+  // flit and, freeing nothing, no credit CTRL flit that would carry an ack), with die 0's
+  // replay timer longer: die 0's retry buffer stays full for long stretches while die 0 frees
+  // the slots of its pools, and each freed count must reach die 1 without waiting for an ack.
+  task automatic ph_cred_full();
+    dnb_pkg::dnb_ctrl_t c;
+    int unsigned        ato;
+    int unsigned        bound;
+    int unsigned        n;
+    ato = 1500;
+    set_traffic(1, 100, 100, 100, 20);
+    env.drv[0].enabled  = 1'b0;
+    env.rcv[0].free_pct = 0;
+    cycles(1500);
+    env.drv[1].enabled = 1'b0;
+    n = 0;
+    while (!(env.sb[1].outstanding() == 0 && env.vif[0].adp_retry_used == 0 &&
+             env.vif[1].adp_retry_used == 0) && n < 5000) begin
+      cycles(1);
+      n++;
+    end
+    c = ctrl_value(1);
+    c.ack_threshold = 8'd255;
+    c.ack_timeout = 16'(ato);
+    env.vif[1].ctrl <= c;
+    c = ctrl_value(0);
+    c.replay_timeout = 16'(4 * ato);
+    env.vif[0].ctrl <= c;
+    env.rcv[1].free_pct = 0;
+    cycles(2);
+    set_traffic(0, 100, 100, 100, 20);
+    env.rcv[0].free_pct = 5;
+    env.rcv[0].free_max = 2;
+    env.clat[0].clear();
+    env.clat[0].full_level = depth;
+    env.clat[0].armed = 1'b1;
+    cycles(3 * ato);
+    env.clat[0].armed = 1'b0;
+    // CREDIT_TIMEOUT, the packer, the retry transmitter, the gearboxes, the channel and the
+    // unpacker, with a few flits ahead in the transmit path.
+    bound = 16 + 8 * flit_cycles() + chan_delay + 32;
+    rpt.check(env.clat[0].n_full_cycles > ato / 2, $sformatf(
+              "%s: cred_full: die 0's retry buffer full in only %0d cycles",
+              name,
+              env.clat[0].n_full_cycles
+              ));
+    rpt.check(
+        env.clat[0].n_full > 10, $sformatf(
+        "%s: cred_full: only %0d credit changes timed with a full buffer", name, env.clat[0].n_full
+        ));
+    rpt.check(env.clat[0].max_full <= bound, $sformatf(
+              "%s: cred_full: credit return took up to %0d cycles with a full buffer, bound %0d",
+              name,
+              env.clat[0].max_full,
+              bound
+              ));
+    $display(
+        "MEASURED adapter_loopback %s_credit_return_full_buffer_cycles %0d %s", name,
+        env.clat[0].max_full,
+        $sformatf(
+            "(max over %0d changes in %0d full cycles; %0d over all %0d; %s %0d, ack timeout %0d)",
+            env.clat[0].n_full, env.clat[0].n_full_cycles, env.clat[0].max_delay,
+            env.clat[0].n_timed, "bench bound", bound, ato));
+    env.vif[0].ctrl <= ctrl_value(0);
+    env.vif[1].ctrl <= ctrl_value(1);
+    drain("cred_full");
+  endtask
+
+  // Die 0's traffic fills die 1's receive pools, which die 1 frees slowly; once everything is
+  // delivered and acknowledged, every CTRL flit with credits from die 1 is dropped (CRC) while
+  // die 1 frees the rest. The counts must still reach die 0.
+  task automatic ph_cred_loss(bit erase);
+    int unsigned n;
+    int unsigned k0;
+    bit          lost;
+    set_traffic(0, 100, 100, 100, 20);
+    env.drv[1].enabled  = 1'b0;
+    env.rcv[1].free_pct = 3;
+    env.rcv[1].free_max = 1;
+    cycles(1500);
+    env.drv[0].enabled = 1'b0;
+    n = 0;
+    while (!(env.sb[0].outstanding() == 0 && env.vif[0].adp_retry_used == 0 &&
+             env.vif[1].adp_retry_used == 0) && n < 5000) begin
+      cycles(1);
+      n++;
+    end
+    k0 = env.ch[1].n_cred_killed + env.ch[1].n_cred_erased;
+    env.ch[1].cred_kill = !erase;
+    env.ch[1].cred_erase = erase;
+    env.rcv[1].free_pct = 100;
+    env.rcv[1].free_max = 16;
+    n = 0;
+    while (!env.rcv[1].empty() && n < 5000) begin
+      cycles(1);
+      n++;
+    end
+    cycles(200);
+    env.ch[1].cred_kill = 1'b0;
+    env.ch[1].cred_erase = 1'b0;
+    lost = !env.drv[0].credits_full();
+    rpt.check(env.ch[1].n_cred_killed + env.ch[1].n_cred_erased > k0 && lost, $sformatf(
+              "%s: cred_loss: %0d credit CTRL flits %s, die 0's credits %0d/%0d/%0d",
+              name,
+              env.ch[1].n_cred_killed + env.ch[1].n_cred_erased - k0,
+              erase ? "erased" : "corrupted",
+              env.drv[0].credits[0],
+              env.drv[0].credits[1],
+              env.drv[0].credits[2]
+              ));
+    rpt.info($sformatf(
+             "%s: cred_loss: %0d credit CTRL flits %s; credits of die 0 %0d/%0d/%0d",
+             name,
+             env.ch[1].n_cred_killed + env.ch[1].n_cred_erased - k0,
+             erase ? "erased" : "corrupted",
+             env.drv[0].credits[0],
+             env.drv[0].credits[1],
+             env.drv[0].credits[2]
+             ));
+    drain(erase ? "cred_loss erased" : "cred_loss corrupted");
+  endtask
+
+  task automatic run_faults();
+    bit crc;
+    crc = (exp_fmt != dnb_pkg::FMT_RAW);
+    ph_random(1, 0);
+    if (hdr_sweep != 0) begin
+      rpt.check(crc, $sformatf("%s: hdr_sweep asked for in Raw format", name));
+      if (crc) ph_hdr_sweep(hdr_sweep);
+    end
+    if (long_retrain) begin
+      rpt.check(crc, $sformatf("%s: long_retrain asked for in Raw format", name));
+      if (crc) ph_long_retrain();
+    end
+    if (raw_retrain) begin
+      rpt.check(!crc, $sformatf("%s: raw_retrain asked for in a CRC format", name));
+      if (!crc) ph_raw_retrain();
+    end
+    if (cred_full) ph_cred_full();
+    if (cred_loss) begin
+      ph_cred_loss(1'b0);
+      ph_cred_loss(1'b1);
+    end
+    ph_random(1, 0);
+  endtask
+
   task automatic run();
     bit crc;
     bring_up();
+    if (fault_run()) begin
+      run_faults();
+      return;
+    end
     crc = (exp_fmt != dnb_pkg::FMT_RAW);
     if (measure) begin
       ph_latency();
@@ -332,9 +833,14 @@ class tb_lb_test;
         rpt.check(env.sbl[d].n_early > 0, $sformatf(
                   "%s: no message of die %0d reached die %0d ahead of its state", name, d, 1 - d));
       end
-      rpt.check(env.n_link_up[d] == 1, $sformatf(
-                "%s: die %0d raised link_up %0d times", name, d, env.n_link_up[d]));
-      if (corrupt && exp_fmt != dnb_pkg::FMT_RAW) begin
+      rpt.check(env.n_link_up[d] == n_link_up_exp, $sformatf(
+                "%s: die %0d raised link_up %0d times, expected %0d",
+                name,
+                d,
+                env.n_link_up[d],
+                n_link_up_exp
+                ));
+      if (corrupt && !fault_run() && exp_fmt != dnb_pkg::FMT_RAW) begin
         rpt.check(env.ch[d].n_corrupted > 0 && cnt(1 - d, dnb_pkg::CNT_CRC_ERR) > 0, $sformatf(
                   "%s: %0d chunks corrupted towards die %0d, %0d CRC errors counted",
                   name,

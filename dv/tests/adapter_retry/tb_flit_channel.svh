@@ -6,17 +6,23 @@
 //  - drop: bits of the CRC field flipped (the flit is lost to the CRC check);
 //  - corrupt: a burst of 1..CRC-width bits flipped inside the covered bytes (always detected,
 //    CRC section of the formats specification);
-//  - remove (256-byte format only, where a lost RDI chunk is a lost flit): the flit vanishes;
+//  - remove: the flit vanishes (a lost RDI chunk or a framing slip); in the 256-byte format
+//    always, in the 68-byte format only with seq_faults set;
+//  - repeat (seq_faults): the flit is presented twice, the copy in the next cycle;
+//  - swap (seq_faults): the flit changes places with the one after it (reordering);
 //  - corrupt_all, corrupt_next_ack (the next N flits that carry an ack or nak),
 //    corrupt_data_at (the DATA flit that many DATA flits from now), corrupt_replay_at (that
 //    many DATA flits after the next replay-start CTRL flit).
-// Raw format: no faults (Raw has no CRC). Each presented flit carries a corrupt tag for the
-// unpacker model.
+// Removed, repeated and swapped flits reach the receiver unchanged, so only the sequence
+// protection of both protected formats (the 256-byte header's seq, the 68-byte implicit
+// number) can catch them. Raw format: no faults (Raw has no CRC). Each presented flit carries
+// a corrupt tag for the unpacker model.
 class tb_flit_channel;
   typedef tb_crc_model::flit_t flit_t;
   typedef struct {
-    flit_t       flit;
+    flit_t flit;
     int unsigned release_cyc;
+    bit fixed;  // fate already decided: presented good (a repeat copy, a swapped flit)
   } entry_t;
 
   virtual tb_retry_side_if  tx_vif;
@@ -25,7 +31,7 @@ class tb_flit_channel;
   string                    name;
   dnb_pkg::fmt_e            fmt;
   int unsigned              raw_bytes;
-  entry_t                   q                 [$];
+  entry_t                   q                                          [$];
   int unsigned              last_release;
   // Knobs.
   int unsigned              base_lat;
@@ -34,6 +40,9 @@ class tb_flit_channel;
   int unsigned              drop_pm;
   int unsigned              corrupt_pm;
   int unsigned              remove_pm;
+  int unsigned              repeat_pm;
+  int unsigned              swap_pm;
+  bit                       seq_faults;
   bit                       corrupt_all;
   int unsigned              corrupt_next_ack;
   int unsigned              corrupt_data_at;
@@ -50,6 +59,10 @@ class tb_flit_channel;
   int unsigned              n_faulty_ack;
   int unsigned              n_removed;
   int unsigned              n_removed_data;
+  int unsigned              n_repeated;
+  int unsigned              n_repeated_data;
+  int unsigned              n_swapped;
+  int unsigned              n_swapped_data;  // swaps of two DATA flits
 
   function new(string n, virtual tb_retry_side_if txv, virtual tb_retry_side_if rxv,
                dnb_dv_pkg::dnb_dv_report r);
@@ -71,6 +84,16 @@ class tb_flit_channel;
     n_faulty_ack = 0;
     n_removed = 0;
     n_removed_data = 0;
+    n_repeated = 0;
+    n_repeated_data = 0;
+    n_swapped = 0;
+    n_swapped_data = 0;
+    seq_faults = 1'b0;
+  endfunction
+
+  // Faults that only the sequence protection can catch: removed, repeated or swapped flits.
+  function int unsigned n_seq_faults();
+    return n_removed + n_repeated + n_swapped;
   endfunction
 
   function void configure(dnb_pkg::fmt_e f, int unsigned rb);
@@ -83,6 +106,8 @@ class tb_flit_channel;
     drop_pm = 0;
     corrupt_pm = 0;
     remove_pm = 0;
+    repeat_pm = 0;
+    swap_pm = 0;
     corrupt_all = 1'b0;
     corrupt_next_ack = 0;
     corrupt_data_at = 0;
@@ -103,6 +128,7 @@ class tb_flit_channel;
       last_release = rel;
       e.flit = tx_vif.out_flit;
       e.release_cyc = rel;
+      e.fixed = 1'b0;
       q.push_back(e);
       n_in++;
     end
@@ -128,7 +154,15 @@ class tb_flit_channel;
     return r;
   endfunction
 
-  // Decide the fate of a leaving flit: 0 good, 1 corrupt (CRC field or payload), 2 removed.
+  // Syndrome of a flit: computed CRC XOR received field. The CRC is linear, so an error pattern
+  // is detectable exactly when it changes the syndrome, whatever else (a sequence number)
+  // enters the computation.
+  function logic [31:0] syndrome(flit_t f);
+    return tb_crc_model::compute(f, fmt) ^ tb_crc_model::field(f, fmt);
+  endfunction
+
+  // Decide the fate of a leaving flit: 0 good, 1 corrupt (CRC field or payload), 2 removed,
+  // 3 repeated, 4 swapped with the next one.
   function int unsigned fate(flit_t f);
     bit                  is_data;
     bit                  is_ack;
@@ -156,7 +190,9 @@ class tb_flit_channel;
         return 1;
       end
     end
-    if (fmt == dnb_pkg::FMT_256 && $urandom_range(999, 0) < remove_pm) return 2;
+    if ((fmt == dnb_pkg::FMT_256 || seq_faults) && $urandom_range(999, 0) < remove_pm) return 2;
+    if (seq_faults && $urandom_range(999, 0) < repeat_pm) return 3;
+    if (seq_faults && $urandom_range(999, 0) < swap_pm && q.size() != 0) return 4;
     if ($urandom_range(999, 0) < drop_pm + corrupt_pm) return 1;
     return 0;
   endfunction
@@ -176,8 +212,32 @@ class tb_flit_channel;
     rx_vif.rx_valid <= 1'b0;
     while (q.size() != 0 && q[0].release_cyc <= cyc + 1) begin
       e  = q.pop_front();
-      fa = fate(e.flit);
+      fa = e.fixed ? 0 : fate(e.flit);
       f  = e.flit;
+      if (fa == 4) begin
+        // The next flit goes first; this one follows it, unchanged.
+        n_swapped++;
+        if (tb_retry_flit::kind(
+                f
+            ) == dnb_pkg::FK_DATA && tb_retry_flit::kind(
+                q[0].flit
+            ) == dnb_pkg::FK_DATA) begin
+          n_swapped_data++;
+        end
+        e.fixed = 1'b1;
+        e.release_cyc = cyc + 1;
+        q[0].fixed = 1'b1;
+        q.insert(1, e);
+        continue;
+      end
+      if (fa == 3) begin
+        n_repeated++;
+        if (tb_retry_flit::kind(f) == dnb_pkg::FK_DATA) n_repeated_data++;
+        e.fixed = 1'b1;
+        e.release_cyc = cyc + 2;
+        q.push_front(e);
+        fa = 0;
+      end
       if (fa == 2) begin
         n_removed++;
         if (tb_retry_flit::kind(f) == dnb_pkg::FK_DATA) n_removed_data++;
@@ -189,7 +249,7 @@ class tb_flit_channel;
         if (tb_retry_flit::kind(f) == dnb_pkg::FK_CTRL) n_faulty_ctrl++;
         if (tb_retry_flit::carries_ack(f, fmt, raw_bytes)) n_faulty_ack++;
         f = flip_burst(f, $urandom_range(999, 0) < drop_share());
-        if (tb_crc_model::good(f, fmt)) begin
+        if (syndrome(f) == syndrome(e.flit)) begin
           rpt.error($sformatf("%s: injected error not detectable by the model", name));
         end
       end

@@ -4,7 +4,8 @@
 // transmitter sends to side 1's receiver and side 1's transmitter carries the acks back. The
 // unpacker is modelled (tb_unpacker_model): it extracts the partner's acks of delivered flits.
 // Every format the configuration carries runs in turn on a fresh environment (tb_retry_env)
-// with the scenarios of tb_retry_test, each after a reset.
+// with the scenarios of tb_retry_test, each after a reset. +fmt_only=N (a dnb_pkg::fmt_e
+// value) runs that format alone, for debugging.
 module tb_retry_bench #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG  = dnb_cfg_pkg::DNB_CFG_BBDFE,
     parameter string                 NAME = "bbdfe"
@@ -135,6 +136,8 @@ module tb_retry_bench #(
 
   initial begin
     dnb_pkg::fmt_e fmts[3];
+    int unsigned fmt_only;
+    if (!$value$plusargs("fmt_only=%d", fmt_only)) fmt_only = 4;
     done_o = 1'b0;
     side[0].rst_n = 1'b0;
     side[1].rst_n = 1'b0;
@@ -144,6 +147,7 @@ module tb_retry_bench #(
     fmts[1] = dnb_pkg::FMT_68;
     fmts[2] = dnb_pkg::FMT_256;
     for (int i = N_FMTS - 1; i >= 0; i--) begin
+      if (fmt_only < 4 && fmts[i] != dnb_pkg::fmt_e'(fmt_only)) continue;
       env = new(
           $sformatf(
               "retry %s %s", NAME, fmts[i].name()

@@ -10,6 +10,11 @@
 //  timer       every ack lost: the replay timer expires after REPLAY_TIMEOUT cycles;
 //  escalate    every flit corrupted both ways: escalate_o after replay_max replays, then a
 //              retrain modelled as a clean channel and replay_all_i;
+// With +seq_faults=1 (the sequence fault run) the protected formats run clean, then seq_faults:
+// segments of random traffic in which the channels also remove, repeat and swap flits (in the
+// 68-byte format too, where the sequence number is implicit), with CRC faults; every direction
+// must have seen each kind of fault on DATA flits, and the scoreboards prove no loss,
+// duplication or reordering.
 // Raw runs clean and random without faults (Raw has no CRC). Sequence numbers wrap many times.
 class tb_retry_test;
   localparam int unsigned DRAIN_CYCLES = 20000;
@@ -19,12 +24,17 @@ class tb_retry_test;
   dnb_dv_pkg::dnb_dv_report rpt;
   string                    name;
   int unsigned              n_scenarios;
+  bit                       seq_mode;
 
   function new(tb_retry_env e, string n);
+    int unsigned v;
     env = e;
     rpt = e.rpt;
     name = n;
     n_scenarios = 0;
+    if (!$value$plusargs("seq_faults=%d", v)) v = 0;
+    seq_mode = (v != 0);
+    for (int s = 0; s < 2; s++) env.ch[s].seq_faults = seq_mode;
   endfunction
 
   task automatic cycles(int unsigned n);
@@ -267,9 +277,54 @@ class tb_retry_test;
     cycles(2);
   endtask
 
+  // Random traffic while both channels remove, repeat and swap flits, besides CRC faults.
+  task automatic sc_seq_faults(int unsigned segments);
+    int unsigned r0[2];
+    int unsigned p0[2];
+    int unsigned w0[2];
+    for (int s = 0; s < 2; s++) begin
+      r0[s] = env.ch[s].n_removed_data;
+      p0[s] = env.ch[s].n_repeated_data;
+      w0[s] = env.ch[s].n_swapped_data;
+    end
+    for (int unsigned g = 0; g < segments; g++) begin
+      for (int s = 0; s < 2; s++) begin
+        env.src[s].start(g == 0 ? 100 : $urandom_range(4, 1) * 25, $urandom_range(2, 0) * 30, 0);
+        env.ch[s].ready_pct = ($urandom_range(2, 0) == 0) ? 100 : $urandom_range(95, 40);
+        env.ch[s].jitter = $urandom_range(2, 0) * 4;
+        env.ch[s].base_lat = $urandom_range(10, 2);
+        env.ch[s].remove_pm = $urandom_range(3, 1) * 4;
+        env.ch[s].repeat_pm = $urandom_range(3, 1) * 4;
+        env.ch[s].swap_pm = $urandom_range(3, 1) * 4;
+        env.ch[s].drop_pm = $urandom_range(1, 0) * 5;
+        env.ch[s].corrupt_pm = $urandom_range(1, 0) * 5;
+      end
+      cycles(1500);
+    end
+    for (int s = 0; s < 2; s++) begin
+      rpt.check(
+          env.ch[s].n_removed_data > r0[s] && env.ch[s].n_repeated_data > p0[s] &&
+                    env.ch[s].n_swapped_data > w0[s],
+          $sformatf(
+          "%s: seq_faults: channel %0d removed %0d, repeated %0d, swapped %0d DATA flits",
+          name,
+          s,
+          env.ch[s].n_removed_data - r0[s],
+          env.ch[s].n_repeated_data - p0[s],
+          env.ch[s].n_swapped_data - w0[s]
+          ));
+    end
+    drain("seq_faults");
+  endtask
+
   task automatic run();
     do_reset();
     sc_clean();
+    if (seq_mode) begin
+      if (env.fmt == dnb_pkg::FMT_RAW) sc_random(2, 1'b0);
+      else sc_seq_faults(10);
+      return;
+    end
     if (env.fmt == dnb_pkg::FMT_RAW) begin
       sc_random(6, 1'b0);
     end else begin
@@ -290,22 +345,38 @@ class tb_retry_test;
       env.sb[s].final_check();
       rpt.check(env.mon[s].n_lat_strict > 0, $sformatf(
                 "%s: tx%0d latency never measured clean", name, s));
-      rpt.check(env.unp[1-s].n_crc_err == env.ch[s].n_faulty, $sformatf(
-                "%s: rx%0d crc_err_o pulsed %0d times for %0d corrupted flits",
-                name,
-                1 - s,
-                env.unp[1-s].n_crc_err,
-                env.ch[s].n_faulty
-                ));
-      if (env.ch[s].n_removed == 0) begin
-        rpt.check(env.unp[1-s].n_seq_err == 0, $sformatf(
-                  "%s: rx%0d seq_err_o pulsed with no flit removed", name, 1 - s));
-      end else if (env.ch[s].n_removed_data >= 3) begin
-        rpt.check(env.unp[1-s].n_seq_err > 0, $sformatf(
-                  "%s: rx%0d seq_err_o never pulsed with %0d DATA flits removed",
+      // A removed, repeated or swapped 68-byte flit fails the CRC with its implicit sequence
+      // number, and so may the flits after it: more CRC errors than corrupted flits then.
+      if (env.fmt == dnb_pkg::FMT_68 && env.ch[s].n_seq_faults() != 0) begin
+        rpt.check(env.unp[1-s].n_crc_err >= env.ch[s].n_faulty, $sformatf(
+                  "%s: rx%0d crc_err_o pulsed %0d times for %0d corrupted flits",
                   name,
                   1 - s,
-                  env.ch[s].n_removed_data
+                  env.unp[1-s].n_crc_err,
+                  env.ch[s].n_faulty
+                  ));
+      end else begin
+        rpt.check(env.unp[1-s].n_crc_err == env.ch[s].n_faulty, $sformatf(
+                  "%s: rx%0d crc_err_o pulsed %0d times for %0d corrupted flits",
+                  name,
+                  1 - s,
+                  env.unp[1-s].n_crc_err,
+                  env.ch[s].n_faulty
+                  ));
+      end
+      if (env.ch[s].n_seq_faults() == 0) begin
+        rpt.check(env.unp[1-s].n_seq_err == 0, $sformatf(
+                  "%s: rx%0d seq_err_o pulsed with no flit removed", name, 1 - s));
+      end else if (env.fmt == dnb_pkg::FMT_256 &&
+                   env.ch[s].n_removed_data + env.ch[s].n_repeated_data >= 3) begin
+        // The 256-byte header's seq field shows a removed or repeated flit (the 68-byte
+        // format has no such field: its CRC fails instead).
+        rpt.check(env.unp[1-s].n_seq_err > 0, $sformatf(
+                  "%s: rx%0d seq_err_o never pulsed with %0d DATA flits removed, %0d repeated",
+                  name,
+                  1 - s,
+                  env.ch[s].n_removed_data,
+                  env.ch[s].n_repeated_data
                   ));
       end
       if (env.fmt != dnb_pkg::FMT_RAW) begin
@@ -351,6 +422,14 @@ class tb_retry_test;
                env.ch[s].n_faulty_data,
                env.ch[s].n_faulty_ctrl,
                env.ch[s].n_faulty_ack
+               ));
+      rpt.info($sformatf(
+               "ch%0d: repeated=%0d (data %0d) swapped=%0d (data pairs %0d)",
+               s,
+               env.ch[s].n_repeated,
+               env.ch[s].n_repeated_data,
+               env.ch[s].n_swapped,
+               env.ch[s].n_swapped_data
                ));
       rpt.info($sformatf(
                "ch%0d: removed=%0d; rx%0d: delivered=%0d dropped-good-data=%0d",
