@@ -14,7 +14,6 @@ Unit                        Function
                             counter and escalation, backpressure to the packer
 ``dnb_crc_gen``             CRC-32C over 252 bytes or CRC-16 over 66 bytes, and the sequence
                             number of a DATA flit, pipelined
-``dnb_crc_seq_term``        the CRC term of a sequence number (``SEQ_TERM``, formats section)
 ``dnb_retry_buf``           the retry buffer: ``RETRY_DEPTH`` flits of ``FLIT_MAX_BYTES`` in one
                             ``dnb_tech_ram_1p``
 ``dnb_tx_gearbox``          flits onto RDI chunks (back to back on 4-byte granules, PDS)
@@ -218,9 +217,10 @@ bits its matrix column selects (about 1,000 of the 2,016 bits) and a constant fo
 all-ones initial value. The core is split into two stages around a register: stage 1
 XOR-reduces each slice of the flit into a partial CRC, stage 2 XORs the partials.
 
-* Sequence term: ``dnb_crc_seq_term`` computes ``SEQ_TERM(s)`` (formats section) as the XOR
-  of 8 constant columns, one per bit of ``s``, from a constant function of the polynomial and
-  the covered length (an XOR of at most 8 inputs per CRC bit).
+* Sequence term: ``SEQ_TERM(s)`` (formats section) is the XOR of 8 constant columns, one per
+  bit of ``s`` (``dnb_pkg::crc_seq_term``), computed at elaboration by a constant function of
+  the polynomial and the covered length (``dnb_pkg::crc_seq_columns``): an XOR of at most 8
+  inputs per CRC bit.
 * Generator: 128-bit slices (16 partials at 252 bytes, 5 at 66 bytes). Stage 1 follows the
   retry transmitter's source multiplexer and field insertion in the same cycle (a tree of at
   most 128 inputs per bit) and registers the sequence term of ``seq_i`` when ``seq_en_i`` is
@@ -283,9 +283,9 @@ flit is presented the cycle after the chunk holding its end.
 Assertions (``dnb_tx_gearbox_chk``, ``dnb_rx_gearbox_chk``): RDI transmit valid/ready hold
 (a flush withdraws), accumulator fill within its size, nothing sent or taken during a flush, a
 replay-start flit only after the empty transfer slot, a PDS granule written only with zero
-granules after it to the end of its chunk, no received chunk without room (the RDI receive side has no
-backpressure), a framing error always followed by a bad mark on the next flit, and no flit
-presented after a flush.
+granules after it to the end of its chunk, no received chunk without room (the RDI receive
+side has no backpressure), a framing error always followed by a bad mark on the next flit,
+and no flit presented after a flush.
 
 Link state manager
 ------------------

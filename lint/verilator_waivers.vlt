@@ -16,3 +16,23 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_cfg_pkg.sv"
 /* The receive track lane is for the front end's bit alignment inside each lane word; the
    logical PHY aligns on the valid lane and the deskew marker and does not read it. */
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dnb_fe_if.sv" -match "*rx_trk_lane*"
+
+/* The header accessors of the package (kind, destination) read one field of the header they are
+   given. */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_pkg.sv" -match "*function variable*"
+
+/* The partner's receive pools leave the adapter for the protocol TX bridge's credit counters,
+   whose start value does not take them yet in this release. */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_d2d_top.sv" -match "*adp_partner_pool*"
+
+/* Field decoders: the retry receiver reads from the received flit only the header fields, slot
+   map and CTRL slot fields its decision needs (the unpacker reads the rest); the TX gearbox
+   reads only the replay-start bit of a CTRL flit's first slot. */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_retry_rx.sv" -match "*'flit'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_retry_rx.sv" -match "*'cslot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_retry_rx.sv" -match "*'h68'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_retry_rx.sv" -match "*'h256'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_tx_gearbox.sv" -match "*'cslot*"
+/* A slot buffer's take count never exceeds its view of VIEW_SLOTS slots; its upper bits are
+   zero and are not read (the bound checker asserts the bound). */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_slot_buffer.sv" -match "*'take_i'*"

@@ -18,17 +18,20 @@ module dnb_adapter #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset (link clock)
-    input logic              clk_i,
-    input logic              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Flit-aware boundary to the protocol layer
-          dnb_fdi_if.adapter fdi,
+    dnb_fdi_if.adapter fdi,
     // Raw boundary to the logical PHY
-          dnb_rdi_if.adapter rdi,
+    dnb_rdi_if.adapter rdi,
     // Link-management sideband queues (class SBC_LINK)
-          dnb_sb_msg_if.src  sb_tx,
-          dnb_sb_msg_if.dst  sb_rx,
+    dnb_sb_msg_if.src sb_tx,
+    dnb_sb_msg_if.dst sb_rx,
     // Control and status
-          dnb_csr_if.adapter csr
+    dnb_csr_if.adapter csr,
+    // The partner's receive pool per class (slots), from the parameter exchange: the start
+    // value of the protocol TX bridge's credit counters; registered, constant while link_up
+    output logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] partner_pool_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -50,29 +53,30 @@ module dnb_adapter #(
   dnb_fdi_if #(.CFG(CFG)) fdi_int ();
   dnb_rdi_if #(.CFG(CFG)) rdi_int ();
 
-  fmt_e               fmt;
-  logic               link_up;
-  logic               link_reset;
-  logic               tx_reset;
-  logic               gb_flush;
-  logic               rdi_hold_q;
-  logic               tx_flush;
-  logic               rx_flush;
-  logic               tx_resync;
-  logic               stop;
-  logic               replay_all;
-  logic               retrain;
-  logic               packer_idle;
-  logic               retry_empty;
-  logic [        7:0] retry_used;
-  logic               escalate;
-  logic               replay;
-  logic               flit_tx;
-  logic               crc_err;
-  logic               seq_err;
-  logic               flit_rx;
-  logic               proto_err;
-  logic [NUM_ERR-1:0] lsm_err;
+  fmt_e                             fmt;
+  logic                             link_up;
+  logic                             link_reset;
+  logic                             tx_reset;
+  logic                             gb_flush;
+  logic                             rdi_hold_q;
+  logic                             tx_flush;
+  logic                             rx_flush;
+  logic                             tx_resync;
+  logic                             stop;
+  logic                             link_active;
+  logic                             replay_all;
+  logic                             retrain;
+  logic                             packer_idle;
+  logic                             retry_empty;
+  logic [dnb_cfg_pkg::SEQ_BITS-1:0] retry_used;
+  logic                             escalate;
+  logic                             replay;
+  logic                             flit_tx;
+  logic                             crc_err;
+  logic                             seq_err;
+  logic                             flit_rx;
+  logic                             proto_err;
+  logic [              NUM_ERR-1:0] lsm_err;
 
   // ---------------------------------------------------------------------------------------
   // Transmit path
@@ -107,6 +111,7 @@ module dnb_adapter #(
       .replay_timeout_i(csr.ctrl.replay_timeout),
       .replay_max_i    (csr.ctrl.replay_max),
       .link_reset_i    (tx_reset),
+      .link_active_i   (link_active),
       .replay_all_i    (replay_all),
       .buf_empty_o     (retry_empty),
       .used_o          (retry_used),
@@ -170,6 +175,7 @@ module dnb_adapter #(
       .ack_timeout_i   (csr.ctrl.ack_timeout),
       .replay_timeout_i(csr.ctrl.replay_timeout),
       .link_reset_i    (link_reset),
+      .link_active_i   (link_active),
       .crc_err_o       (crc_err),
       .seq_err_o       (seq_err),
       .flit_rx_o       (flit_rx)
@@ -194,30 +200,34 @@ module dnb_adapter #(
   dnb_lsm #(
       .CFG(CFG)
   ) u_lsm (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .rdi          (rdi_int),
-      .sb_tx        (sb_tx),
-      .sb_rx        (sb_rx),
-      .fmt_mask_i   (csr.ctrl.fmt_mask),
-      .retrain_req_i(csr.ctrl.retrain_req),
-      .pm_req_i     (csr.ctrl.pm_req),
-      .pm_exit_i    (csr.ctrl.pm_exit),
-      .timeout_i    (csr.ctrl.train_timeout),
-      .retry_empty_i(retry_empty),
-      .escalate_i   (escalate),
-      .tx_idle_i    (packer_idle),
-      .state_o      (csr.lsm_state),
-      .fmt_o        (fmt),
-      .link_up_o    (link_up),
-      .link_reset_o (link_reset),
-      .tx_reset_o   (tx_reset),
-      .flush_o      (gb_flush),
-      .stop_o       (stop),
-      .replay_all_o (replay_all),
-      .retrain_o    (retrain),
-      .err_o        (lsm_err)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rdi           (rdi_int),
+      .sb_tx         (sb_tx),
+      .sb_rx         (sb_rx),
+      .fmt_mask_i    (csr.ctrl.fmt_mask),
+      .retrain_req_i (csr.ctrl.retrain_req),
+      .pm_req_i      (csr.ctrl.pm_req),
+      .pm_exit_i     (csr.ctrl.pm_exit),
+      .timeout_i     (csr.ctrl.train_timeout),
+      .retry_empty_i (retry_empty),
+      .escalate_i    (escalate),
+      .tx_idle_i     (packer_idle),
+      .state_o       (csr.lsm_state),
+      .fmt_o         (fmt),
+      .link_up_o     (link_up),
+      .link_reset_o  (link_reset),
+      .tx_reset_o    (tx_reset),
+      .flush_o       (gb_flush),
+      .stop_o        (stop),
+      .replay_all_o  (replay_all),
+      .retrain_o     (retrain),
+      .partner_pool_o(partner_pool_o),
+      .err_o         (lsm_err)
   );
+
+  // The retry state is frozen outside ACTIVE (retrain, L1).
+  assign link_active           = (csr.lsm_state == LS_ACTIVE);
 
   assign fdi.link_up           = link_up;
 
@@ -255,8 +265,8 @@ module dnb_adapter #(
     end
   end
 
-  assign tx_flush = (tx_reset || gb_flush) && !(rdi_hold_q && (rdi_int.state_sts == RDI_ACTIVE));
-  assign rx_flush = link_reset || gb_flush;
+  assign tx_flush  = (tx_reset || gb_flush) && !(rdi_hold_q && (rdi_int.state_sts == RDI_ACTIVE));
+  assign rx_flush  = link_reset || gb_flush;
   // A flush while the link holds (retrain, L1) in a CRC format ends with a replay; the TX
   // gearbox then discards everything up to the replay-start flit.
   assign tx_resync = !tx_reset && (fmt != FMT_RAW);
@@ -264,6 +274,18 @@ module dnb_adapter #(
   // ---------------------------------------------------------------------------------------
   // Status, error events and counters
   // ---------------------------------------------------------------------------------------
+  // A flit rejected by the retry receiver (destination not enabled, reserved slot type),
+  // registered like the other event pulses.
+  logic rx_reject_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rx_reject_q <= 1'b0;
+    end else begin
+      rx_reject_q <= dec_if.valid && dec_if.reject;
+    end
+  end
+
   assign csr.adp_fmt = fmt;
   assign csr.adp_retry_used = retry_used;
 
@@ -272,7 +294,7 @@ module dnb_adapter #(
     csr.adp_err[ERR_CRC]        = crc_err;
     csr.adp_err[ERR_SEQ]        = seq_err;
     csr.adp_err[ERR_REPLAY_ESC] = escalate;
-    csr.adp_err[ERR_PROTO]      = proto_err;
+    csr.adp_err[ERR_PROTO]      = proto_err || rx_reject_q;
   end
 
   always_comb begin
@@ -282,7 +304,7 @@ module dnb_adapter #(
     csr.adp_cnt[CntIdxBits'(CNT_CRC_ERR)]    = crc_err;
     csr.adp_cnt[CntIdxBits'(CNT_REPLAY)]     = replay;
     csr.adp_cnt[CntIdxBits'(CNT_RETRAIN)]    = retrain;
-    csr.adp_cnt[CntIdxBits'(CNT_PROTO_DROP)] = proto_err;
+    csr.adp_cnt[CntIdxBits'(CNT_PROTO_DROP)] = proto_err || rx_reject_q;
     csr.adp_cnt[CntIdxBits'(CNT_SEQ_ERR)]    = seq_err;
   end
 

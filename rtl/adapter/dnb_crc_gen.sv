@@ -2,24 +2,29 @@
 //
 // Function: fills the CRC bytes of each flit for its format (in.fmt): CRC-32C of bytes 0..251
 //   into bytes 252..255 (256-byte format), CRC-16 of bytes 0..65 into bytes 66..67 (68-byte
-//   format, in the low 68 bytes); Raw flits pass unchanged. The CRC result is stored little
-//   endian (bit 0 of the CRC in bit 0 of the first CRC byte).
-// Pipeline: stage 1 registers the flit and one partial CRC per 128-bit slice; stage 2 XORs
-//   the partials and inserts the CRC into the output register. bad and replay pass through.
+//   format, in the low 68 bytes); Raw flits pass unchanged. With seq_en_i the sequence number
+//   seq_i is covered too: the CRC field is CRC(bytes) ^ SEQ_TERM(seq_i) (formats section). The
+//   CRC result is stored little endian (bit 0 of the CRC in bit 0 of the first CRC byte).
+// Pipeline: stage 1 registers the flit, one partial CRC per 128-bit slice and the sequence
+//   term; stage 2 XORs the partials and the term and inserts the CRC into the output register.
+//   bad and replay pass through.
 // Latency: 2 cycles from in to out; one flit per cycle.
 // Handshakes: valid/ready on both sides. in.ready is high when stage 1 is empty or moves on
 //   this cycle (a combinational path from out.ready); out holds valid and flit until ready.
+//   seq_i and seq_en_i are side inputs of in, sampled with it (default 0: no sequence number).
 // Reset: synchronous; both stages empty. The data registers are not reset.
 module dnb_crc_gen #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset
-    input logic           clk_i,
-    input logic           rst_ni,
-    // Flits without CRC
-          dnb_flit_if.dst in,
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    // Flits without CRC, and the sequence number a DATA flit's CRC covers
+          dnb_flit_if.dst                             in,
+    input logic           [dnb_cfg_pkg::SEQ_BITS-1:0] seq_i = '0,
+    input logic                                       seq_en_i = 1'b0,
     // Flits with CRC
-          dnb_flit_if.src out
+          dnb_flit_if.src                             out
 );
   import dnb_pkg::*;
 
@@ -27,8 +32,9 @@ module dnb_crc_gen #(
   localparam int unsigned FlitBits = 8 * FlitBytes;
   localparam bit Has256 = dnb_cfg_pkg::fmt256_supported(CFG);
   localparam int unsigned SliceBits = dnb_cfg_pkg::SLOT_BITS;
-  localparam int unsigned Crc16Bits = 16;
-  localparam int unsigned Crc32Bits = 32;
+  localparam int unsigned Crc16Bits = CRC16_BITS;
+  localparam int unsigned Crc32Bits = CRC32_BITS;
+  localparam int unsigned SeqBits = dnb_cfg_pkg::SEQ_BITS;
   localparam int unsigned Slices68 = (8 * CRC68_BYTE + SliceBits - 1) / SliceBits;
 
   if (FlitBytes != FLIT256_BYTES && FlitBytes != FLIT68_BYTES) begin : g_chk_flit
@@ -73,9 +79,23 @@ module dnb_crc_gen #(
       .crc_o    (crc16)
   );
 
+  // Sequence term, zero for a flit without sequence number: an XOR of at most SEQ_BITS
+  // constant columns per CRC bit.
+  localparam logic [SeqBits-1:0][CRC_MAX_BITS-1:0] SeqCols16 = crc_seq_columns(
+      Crc16Bits, CRC_MAX_BITS'(CRC16_POLY), CRC68_BYTE
+  );
+
+  logic [  SeqBits-1:0] seq_cov;
+  logic [Crc16Bits-1:0] term16;
+  logic [Crc16Bits-1:0] term16_q;
+
+  assign seq_cov = seq_en_i ? seq_i : '0;
+  assign term16  = Crc16Bits'(crc_seq_term(SeqCols16, seq_cov));
+
   always_ff @(posedge clk_i) begin
     if (in_load) begin
       part16_q <= part16;
+      term16_q <= term16;
     end
   end
 
@@ -86,6 +106,14 @@ module dnb_crc_gen #(
     logic [Slices256-1:0][Crc32Bits-1:0] part32;
     logic [Slices256-1:0][Crc32Bits-1:0] part32_q;
     logic [Crc32Bits-1:0]                crc32;
+    logic [Crc32Bits-1:0]                term32;
+    logic [Crc32Bits-1:0]                term32_q;
+
+    localparam logic [SeqBits-1:0][CRC_MAX_BITS-1:0] SeqCols32 = crc_seq_columns(
+        Crc32Bits, CRC_MAX_BITS'(CRC32_POLY), CRC256_BYTE
+    );
+
+    assign term32 = Crc32Bits'(crc_seq_term(SeqCols32, seq_cov));
 
     dnb_crc_core #(
         .CRC_BITS  (Crc32Bits),
@@ -102,14 +130,15 @@ module dnb_crc_gen #(
     always_ff @(posedge clk_i) begin
       if (in_load) begin
         part32_q <= part32;
+        term32_q <= term32;
       end
     end
 
     always_comb begin
       crc_flit = s1_flit_q;
       unique case (s1_fmt_q)
-        FMT_256: crc_flit[8*CRC256_BYTE+:Crc32Bits] = crc32;
-        FMT_68:  crc_flit[8*CRC68_BYTE+:Crc16Bits] = crc16;
+        FMT_256: crc_flit[8*CRC256_BYTE+:Crc32Bits] = crc32 ^ term32_q;
+        FMT_68:  crc_flit[8*CRC68_BYTE+:Crc16Bits] = crc16 ^ term16_q;
         default: crc_flit = s1_flit_q;
       endcase
     end
@@ -117,7 +146,7 @@ module dnb_crc_gen #(
     always_comb begin
       crc_flit = s1_flit_q;
       if (s1_fmt_q == FMT_68) begin
-        crc_flit[8*CRC68_BYTE+:Crc16Bits] = crc16;
+        crc_flit[8*CRC68_BYTE+:Crc16Bits] = crc16 ^ term16_q;
       end
     end
   end

@@ -1,16 +1,16 @@
 // dnb_lsm: adapter link state manager.
 //
 // Function: states of dnb_pkg::lsm_state_e. RESET waits for the PHY's RDI_ACTIVE; PARAM
-//   exchanges LM_PARAM_REQ/RSP (formats offered after fmt_mask_i, trained rate, CREDIT_SLOTS)
-//   and LM_ACTIVE_REQ/RSP over the link-management sideband queues, and enters ACTIVE when its
-//   own LM_ACTIVE_RSP is sent (receive path running, link_up high); it transmits no flit
-//   (tx_reset_o) until the partner's LM_ACTIVE_RSP says the partner's receive path runs too.
-//   In ACTIVE the retry engine's escalation, retrain_req_i or the PHY's own RDI_RETRAIN lead
-//   to RETRAIN. PM entry stops the packer, waits until the retry buffer is empty and the
-//   packer holds no DATA flit, then sends LM_PM_REQ (the partner, drained, answers LM_PM_ACK)
-//   and requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2 and LINKERROR drop link_up and
-//   return to RESET with the PHY. A message is acted on only in a state that expects it; one
-//   that comes early (the partner is ahead) is held at the queue head, a stale one dropped.
+//   exchanges LM_PARAM_REQ/RSP (formats offered, trained rate and receive pool per class; the
+//   rate must match, the partner's pools, on partner_pool_o, must be in range) and
+//   LM_ACTIVE_REQ/RSP, and enters ACTIVE when its own LM_ACTIVE_RSP is sent (receive path
+//   running, link_up high); it transmits no flit until the partner's LM_ACTIVE_RSP. In ACTIVE
+//   escalation, retrain_req_i or the PHY's RDI_RETRAIN lead to RETRAIN, also during a PM entry
+//   (aborted); in Raw format such a retrain drops link_up and returns through PARAM. PM entry
+//   stops the packer, waits for an empty retry buffer and a drained packer, exchanges
+//   LM_PM_REQ/ACK and requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2 and LINKERROR drop
+//   link_up and return to RESET with the PHY. A message is acted on only in a state that
+//   expects it; an early one is held at the queue head, a stale one dropped.
 // Latency: outputs are combinational from the state registers; a received message is handled
 //   and popped in the cycle it is at the queue head (unless held).
 // Handshakes: sb_tx is valid/ready from a holding register (message stable until ready);
@@ -48,14 +48,33 @@ module dnb_lsm #(
     output logic stop_o,  // level: the packer takes no FDI item
     output logic replay_all_o,  // pulse: replay after a retrain
     output logic retrain_o,  // pulse: a retrain starts
+    // The partner's receive pool per class (slots), from its LM_PARAM_REQ
+    output logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] partner_pool_o,
     output logic [dnb_pkg::NUM_ERR-1:0] err_o  // error events
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
 
   localparam logic [2:0] FmtSupported = {fmt256_supported(CFG), 1'b1, 1'b1};
-  localparam logic [15:0] CreditSlots = 16'(CFG.CREDIT_SLOTS);
+  localparam int unsigned CB = CRED_CNT_BITS;
+  localparam logic [CB-1:0] CreditSlots = CB'(CFG.CREDIT_SLOTS);
+  // Range of a partner's pool: that of CREDIT_SLOTS (same beat size on both dies).
+  localparam logic [CB-1:0] PoolMin = CB'(4 * beat_slots(CFG) + 16);
+  localparam logic [CB-1:0] PoolMax = CB'(2048);
   localparam int unsigned DW = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned TmrBits = $bits(timeout_i);
+
+  // Fields of the parameter messages (formats section, link management messages).
+  typedef struct packed {
+    logic [RATE_BITS-1:0] rate;
+    logic [2:0]           fmts;  // request: formats offered; response: [1:0] the format chosen
+  } param_info_t;
+
+  typedef struct packed {
+    logic [CB-1:0] str;
+    logic [CB-1:0] rsp;
+    logic [CB-1:0] req;
+  } param_pools_t;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -139,15 +158,19 @@ module dnb_lsm #(
   logic act_linkerror;
 
   // Only a PARAM_REQ can legitimately arrive in RESET (the partner's PHY reached RDI_ACTIVE
-  // first). In PARAM the partner's ACTIVE_REQ waits for our own parameter exchange, and a
-  // PM_REQ from a partner already in ACTIVE waits for ours; in RETRAIN a PM_REQ waits for
-  // ACTIVE. Everything else that is not acted on is stale and dropped.
+  // first), and in a RETRAIN after a Raw retrain (the partner is back in PARAM first). In
+  // PARAM the partner's ACTIVE_REQ waits for our own parameter exchange, and a PM_REQ from a
+  // partner already in ACTIVE waits for ours. A PM message in RETRAIN belongs to a PM entry
+  // the retrain aborted and is dropped. Everything else that is not acted on is stale and
+  // dropped.
+  logic raw_loss_q;  // in RETRAIN: a Raw retrain, link_up is down
+
   always_comb begin
     rx_hold = 1'b0;
     unique case (state_q)
       LS_RESET:   rx_hold = rx_param_req;
       LS_PARAM:   rx_hold = (rx_active_req && !params_done) || rx_pm_req;
-      LS_RETRAIN: rx_hold = rx_pm_req;
+      LS_RETRAIN: rx_hold = raw_loss_q && rx_param_req;
       default:    rx_hold = 1'b0;
     endcase
   end
@@ -165,24 +188,35 @@ module dnb_lsm #(
   // ---------------------------------------------------------------------------------------
   // Parameter exchange (PARAM)
   // ---------------------------------------------------------------------------------------
-  logic [2:0] offer;
-  logic [2:0] common;
-  fmt_e       best;
-  logic       best_ok;
-  logic       slots_ok;
-  logic       mismatch;
-  fmt_e       fmt_q;
-  logic       got_req_q;  // partner's LM_PARAM_REQ handled, response queued
-  logic       got_rsp_q;  // partner's LM_PARAM_RSP received
-  logic       rsp_sent_q;  // our LM_PARAM_RSP sent
-  logic       act_req_q;  // our LM_ACTIVE_REQ queued
-  logic       partner_up_q;  // partner's LM_ACTIVE_RSP received: its receive path runs
-  logic       tx_done;
-  logic [7:0] tx_done_op;
+  logic         [2:0] offer;
+  logic         [2:0] common;
+  fmt_e               best;
+  logic               best_ok;
+  logic               rate_ok;
+  logic               pools_ok;
+  logic               mismatch;
+  param_info_t        rx_info;
+  param_pools_t       rx_pools;
+  param_pools_t       pool_q;
+  fmt_e               fmt_q;
+  logic               got_req_q;  // partner's LM_PARAM_REQ handled, response queued
+  logic               got_rsp_q;  // partner's LM_PARAM_RSP received
+  logic               rsp_sent_q;  // our LM_PARAM_RSP sent
+  logic               act_req_q;  // our LM_ACTIVE_REQ queued
+  logic               partner_up_q;  // partner's LM_ACTIVE_RSP received: its receive path runs
+  logic               tx_done;
+  logic         [7:0] tx_done_op;
 
-  assign offer    = FmtSupported & fmt_mask_i;
-  assign common   = offer & sb_rx.msg.info[2:0];
-  assign slots_ok = sb_rx.msg.has_data && (sb_rx.msg.data[15:0] == CreditSlots);
+  assign rx_info = param_info_t'(sb_rx.msg.info[$bits(param_info_t)-1:0]);
+  assign rx_pools = param_pools_t'(sb_rx.msg.data[$bits(param_pools_t)-1:0]);
+  assign offer = FmtSupported & fmt_mask_i;
+  assign common = offer & rx_info.fmts;
+  // Both PHYs train to one rate: a partner reporting another one is a fault.
+  assign rate_ok = (rx_info.rate == rdi.rate);
+  assign pools_ok = sb_rx.msg.has_data &&
+                    (rx_pools.req >= PoolMin) && (rx_pools.req <= PoolMax) &&
+                    (rx_pools.rsp >= PoolMin) && (rx_pools.rsp <= PoolMax) &&
+                    (rx_pools.str >= PoolMin) && (rx_pools.str <= PoolMax);
 
   always_comb begin
     best_ok = 1'b1;
@@ -199,11 +233,12 @@ module dnb_lsm #(
   assign params_done = got_rsp_q && rsp_sent_q;
 
   // A parameter message that disagrees with the local side ends in LINKERROR on both dies. A
-  // response must name the format this side chose from the partner's request.
+  // response must name the format this side chose from the partner's request; its pools are
+  // those of the request and are not read again.
   assign mismatch = act_param &&
-                    ((rx_param_req && (!best_ok || !slots_ok)) ||
-                     (rx_param_rsp && (!slots_ok || !got_req_q ||
-                                       (fmt_e'(sb_rx.msg.info[1:0]) != fmt_q))));
+                    ((rx_param_req && (!best_ok || !rate_ok || !pools_ok)) ||
+                     (rx_param_rsp && (!rate_ok || !got_req_q ||
+                                       (fmt_e'(rx_info.fmts[1:0]) != fmt_q))));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || (state_q != LS_PARAM)) begin
@@ -227,10 +262,24 @@ module dnb_lsm #(
     end
   end
 
+  // The partner's pools: taken from a request that is not a mismatch, so they are in range
+  // whenever link_up is high (link_up rises only after the exchange).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pool_q <= '{str: PoolMin, rsp: PoolMin, req: PoolMin};
+    end else if (act_param && rx_param_req && !mismatch) begin
+      pool_q <= rx_pools;
+    end
+  end
+
+  assign partner_pool_o[CL_REQ] = pool_q.req;
+  assign partner_pool_o[CL_RSP] = pool_q.rsp;
+  assign partner_pool_o[CL_STR] = pool_q.str;
+
   // The partner's LM_ACTIVE_RSP may arrive before or after our own (both are possible with
   // the two sideband directions independent); it is kept until the link is reset.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || (state_q inside {LS_RESET, LS_L2, LS_LINKERROR})) begin
+    if (!rst_ni || (state_q inside {LS_RESET, LS_L2, LS_LINKERROR}) || raw_loss_q) begin
       partner_up_q <= 1'b0;
     end else if (act_active_rsp) begin
       partner_up_q <= 1'b1;
@@ -258,9 +307,9 @@ module dnb_lsm #(
   // the LSM waiting for good in the parameter exchange, for the partner's LM_ACTIVE_RSP or for
   // the answer to its LM_PM_REQ.
   // ---------------------------------------------------------------------------------------
-  logic        waiting;
-  logic [23:0] wait_tmr_q;
-  logic        wait_expired;
+  logic               waiting;
+  logic [TmrBits-1:0] wait_tmr_q;
+  logic               wait_expired;
 
   assign waiting = (state_q == LS_PARAM) || ((state_q == LS_ACTIVE) && !partner_up_q) ||
                    (pm_q == PM_WAIT);
@@ -269,7 +318,7 @@ module dnb_lsm #(
     if (!rst_ni || !waiting || (state_d != state_q)) begin
       wait_tmr_q <= '0;
     end else if (wait_tmr_q != '1) begin
-      wait_tmr_q <= wait_tmr_q + 24'd1;
+      wait_tmr_q <= wait_tmr_q + TmrBits'(1);
     end
   end
 
@@ -284,8 +333,8 @@ module dnb_lsm #(
   logic rsp_active_sent;
 
   assign rsp_active_sent = tx_done && (tx_done_op == LM_ACTIVE_RSP);
-  assign retrain_start   = (pm_q inside {PM_NONE, PM_DRAIN}) &&
-                           (escalate_i || retrain_req_i || (rdi.state_sts == RDI_RETRAIN));
+  // A retrain is never ignored: in any step of a PM entry it aborts the entry.
+  assign retrain_start   = escalate_i || retrain_req_i || (rdi.state_sts == RDI_RETRAIN);
 
   always_comb begin
     state_d = state_q;
@@ -328,7 +377,8 @@ module dnb_lsm #(
         if (act_linkerror || (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
           state_d = LS_LINKERROR;
         end else if (left_active_q && (rdi.state_sts == RDI_ACTIVE)) begin
-          state_d = LS_ACTIVE;
+          // After a Raw retrain the link comes back as after a reset.
+          state_d = raw_loss_q ? LS_PARAM : LS_ACTIVE;
         end
       end
       LS_LINKERROR: begin
@@ -393,6 +443,15 @@ module dnb_lsm #(
     end
   end
 
+  // A retrain entered from ACTIVE in Raw format loses the flits in flight (no replay): the
+  // link is lost for the protocol layer until a new parameter exchange. The exit from L1
+  // keeps the link (PM entry drained both sides).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q != LS_RETRAIN)) begin
+      raw_loss_q <= (state_q == LS_ACTIVE) && (state_d == LS_RETRAIN) && (fmt_q == FMT_RAW);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !(state_q inside {LS_L1, LS_L2})) begin
       exit_req_q <= 1'b0;
@@ -414,7 +473,7 @@ module dnb_lsm #(
 
   always_comb begin
     pend_set = '0;
-    pend_set[TXM_PARAM_REQ] = (state_q == LS_RESET) && (state_d == LS_PARAM);
+    pend_set[TXM_PARAM_REQ] = (state_q != LS_PARAM) && (state_d == LS_PARAM);
     pend_set[TXM_PARAM_RSP] = act_param && rx_param_req && !mismatch;
     pend_set[TXM_ACTIVE_REQ] = (state_q == LS_PARAM) && params_done && !act_req_q;
     pend_set[TXM_ACTIVE_RSP] = act_active_req;
@@ -437,31 +496,42 @@ module dnb_lsm #(
 
   assign tx_load = (pend_load != '0);
 
-  // Leaving the link drops every pending message but LM_LINKERROR.
+  // Leaving the link drops every pending message but LM_LINKERROR; a Raw retrain drops all
+  // of them, and leaving ACTIVE drops the messages of an aborted PM entry.
+  localparam logic [NTXM-1:0] PmMsgs = (NTXM'(1) << TXM_PM_REQ) | (NTXM'(1) << TXM_PM_ACK);
+  logic raw_loss_d;
+
+  assign raw_loss_d = (state_q == LS_ACTIVE) && (state_d == LS_RETRAIN) && (fmt_q == FMT_RAW);
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || (state_d inside {LS_RESET, LS_L2})) begin
+    if (!rst_ni || (state_d inside {LS_RESET, LS_L2}) || raw_loss_d) begin
       pend_q <= '0;
     end else if (state_d == LS_LINKERROR) begin
       pend_q <= (pend_q | pend_set) & ~pend_load & (NTXM'(1) << TXM_LINKERROR);
+    end else if (state_d != LS_ACTIVE) begin
+      pend_q <= (pend_q | pend_set) & ~pend_load & ~PmMsgs;
     end else begin
       pend_q <= (pend_q | pend_set) & ~pend_load;
     end
   end
 
+  // Parameter messages: the trained rate, the formats offered (request) or the format chosen
+  // (response), and this die's receive pool per class.
+  param_info_t  tx_info;
+  param_pools_t tx_pools;
+
+  assign tx_info.rate = rdi.rate;
+  assign tx_info.fmts = pend_load[TXM_PARAM_REQ] ? offer : 3'(fmt_q);
+  assign tx_pools     = '{str: CreditSlots, rsp: CreditSlots, req: CreditSlots};
+
   always_comb begin
     tx_msg_d        = '0;
     tx_msg_d.mclass = SBC_LINK;
-    if (pend_load[TXM_PARAM_REQ]) begin
-      tx_msg_d.opcode     = LM_PARAM_REQ;
-      tx_msg_d.info[2:0]  = offer;
-      tx_msg_d.info[4:3]  = rdi.rate;
-      tx_msg_d.has_data   = 1'b1;
-      tx_msg_d.data[15:0] = CreditSlots;
-    end else if (pend_load[TXM_PARAM_RSP]) begin
-      tx_msg_d.opcode     = LM_PARAM_RSP;
-      tx_msg_d.info[1:0]  = fmt_q;
-      tx_msg_d.has_data   = 1'b1;
-      tx_msg_d.data[15:0] = CreditSlots;
+    if (pend_load[TXM_PARAM_REQ] || pend_load[TXM_PARAM_RSP]) begin
+      tx_msg_d.opcode = pend_load[TXM_PARAM_REQ] ? LM_PARAM_REQ : LM_PARAM_RSP;
+      tx_msg_d.info[$bits(param_info_t)-1:0] = tx_info;
+      tx_msg_d.has_data = 1'b1;
+      tx_msg_d.data[$bits(param_pools_t)-1:0] = tx_pools;
     end else if (pend_load[TXM_ACTIVE_REQ]) begin
       tx_msg_d.opcode = LM_ACTIVE_REQ;
     end else if (pend_load[TXM_ACTIVE_RSP]) begin
@@ -526,19 +596,20 @@ module dnb_lsm #(
     endcase
   end
 
-  assign state_o      = state_q;
-  assign fmt_o        = fmt_q;
-  assign link_up_o    = state_q inside {LS_ACTIVE, LS_L1, LS_RETRAIN};
+  assign state_o = state_q;
+  assign fmt_o = fmt_q;
+  assign link_up_o    = (state_q inside {LS_ACTIVE, LS_L1}) ||
+                        ((state_q == LS_RETRAIN) && !raw_loss_q);
   assign link_reset_o = !link_up_o;
-  assign tx_reset_o   = !link_up_o || !partner_up_q;
-  assign flush_o      = (state_q != LS_ACTIVE);
-  assign stop_o       = (state_q != LS_ACTIVE) || (pm_q != PM_NONE) || !partner_up_q;
-  assign replay_all_o = (state_q == LS_RETRAIN) && (state_d == LS_ACTIVE);
-  assign retrain_o    = (state_q != LS_RETRAIN) && (state_d == LS_RETRAIN);
+  assign tx_reset_o = !link_up_o || !partner_up_q;
+  assign flush_o = (state_q != LS_ACTIVE);
+  assign stop_o = (state_q != LS_ACTIVE) || (pm_q != PM_NONE) || !partner_up_q;
+  assign replay_all_o = (state_q == LS_RETRAIN) && (state_d == LS_ACTIVE) && (fmt_q != FMT_RAW);
+  assign retrain_o = (state_q != LS_RETRAIN) && (state_d == LS_RETRAIN);
 
   always_comb begin
     err_o = '0;
-    err_o[ERR_LINK_DOWN] = link_up_o && (state_d == LS_LINKERROR);
+    err_o[ERR_LINK_DOWN] = link_up_o && ((state_d == LS_LINKERROR) || raw_loss_d);
     err_o[ERR_PARAM_MISMATCH] = mismatch;
     err_o[ERR_PM_NAK]         = (act_pm_ans && rx_pm_nak) ||
                                 ((pm_q == PM_WAIT) && !act_pm_ans && wait_expired);

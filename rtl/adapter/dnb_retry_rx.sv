@@ -1,17 +1,24 @@
 // dnb_retry_rx: receive side of the retry engine: expected sequence number, drop of bad flits
 // and duplicates, ack and nak generation, wait for the replay start.
 //
-// Function: decides for each flit from the CRC checker (its stage-1 register, bad computed in
-//   that cycle) whether the unpacker delivers it (dec.deliver). A good DATA flit whose arrival
-//   number r equals the expected number e (256B: and whose seq field equals r) is delivered;
+// Function: decides for each flit from the CRC checker (its stage-1 register, syndrome computed
+//   in that cycle) whether the unpacker delivers it (dec.deliver). A flit is good when it has
+//   no framing mark and its syndrome equals SEQ_TERM(r) for a DATA flit (r: the arrival number
+//   of the next DATA flit, so a deleted, repeated or reordered flit is bad), zero otherwise.
+//   A good DATA flit for a destination not enabled or with a reserved slot type is rejected
+//   (dec.reject): handled as a bad flit in the CRC formats, dropped in Raw; it is never
+//   acknowledged. A good DATA flit whose r equals the expected number e (256B: and whose seq
+//   field equals r) is delivered;
 //   e and r advance. A good DATA flit with r before e is a duplicate from a replay: dropped,
 //   r advances, and an ack is due at once (the partner replayed because an ack was lost). A
 //   bad flit, a 256B DATA flit with seq != r, or r after e enters the error state: nak_due
 //   rises, every DATA flit is dropped until a good CTRL flit with replay start sets
 //   r = replay_seq; nak_due rises again every REPLAY_TIMEOUT/2 cycles in the error state.
 //   Good CTRL and IDLE flits are delivered in every state. ack_due rises once ACK_THRESHOLD
-//   good DATA flits wait for an ack, or ACK_TIMEOUT cycles after the first. Raw format: every
-//   flit is delivered and no ack state changes.
+//   good DATA flits wait for an ack, or ACK_TIMEOUT cycles after the first. While
+//   link_active_i is low (retrain, L1) the ack and nak timers hold and nak_due is cleared (the
+//   partner replays everything after a retrain). Raw format: every flit but a rejected one is
+//   delivered and no ack state changes.
 // Latency: dec in the cycle of chk.valid (combinational); ack state registered (ack_due one
 //   cycle after its condition); crc_err_o, seq_err_o, flit_rx_o one cycle after the decision.
 // Handshakes: chk.ready is tied high (no backpressure). ack_sent/nak_sent from the
@@ -24,7 +31,7 @@ module dnb_retry_rx #(
     input  logic                        clk_i,
     input  logic                        rst_ni,
     // Checked flits from dnb_crc_check
-           dnb_flit_if.dst              chk,
+           dnb_flit_if.chk_dst          chk,
     // Decision per flit, to the unpacker
            dnb_rxdec_if.retry_rx        dec,
     // Local receive state, to the retry transmitter
@@ -35,6 +42,7 @@ module dnb_retry_rx #(
     input  logic                 [15:0] ack_timeout_i,
     input  logic                 [15:0] replay_timeout_i,
     input  logic                        link_reset_i,
+    input  logic                        link_active_i = 1'b1,
     // Event pulses
     output logic                        crc_err_o,
     output logic                        seq_err_o,
@@ -47,8 +55,9 @@ module dnb_retry_rx #(
   localparam int unsigned FlitBits = 8 * dnb_cfg_pkg::flit_max_bytes(CFG);
   localparam int unsigned H256Bits = 8 * H256_BYTES;
   localparam int unsigned H68Bits = 8 * H68_BYTES;
-  localparam int unsigned TimerBits = 16;
-  localparam int unsigned AckCntBits = 8;
+  localparam int unsigned TimerBits = $bits(replay_timeout_i);
+  localparam int unsigned AckCntBits = $bits(ack_threshold_i);
+  localparam int unsigned TypeBits = $bits(slot_type_e);
   localparam logic [SeqBits-1:0] LastGoodReset = '1;  // the first DATA flit is number 0
   localparam logic [SeqBits-1:0] RxSeqReset = '0;
 
@@ -89,7 +98,7 @@ module dnb_retry_rx #(
   logic crc_fmt;
   logic fmt256;
   logic [FlitBits-1:0] flit;
-  logic [1:0] kind;
+  flit_kind_e kind;
   logic [SeqBits-1:0] hdr_seq;
   logic [SeqBits-1:0] exp_seq;
   logic [SeqBits-1:0] seq_diff;
@@ -108,12 +117,17 @@ module dnb_retry_rx #(
   logic rp_accept;
   logic nak_repeat;
   logic [TimerBits-1:0] nak_period;
-  logic chk_unused;
   logic in_error;
+  logic rejected;
+  logic dst_off;
+  logic rsvd_type;
+  logic [CRC_MAX_BITS-1:0] seq_term;
+  logic [CRC_MAX_BITS-1:0] exp_syn;
+  logic bad;
 
+  // No backpressure. The flit's format is the configured one while the link is up, so fmt_i
+  // is used throughout; chk.fmt, chk.replay and chk.bad are not read (lint waivers).
   assign chk.ready  = 1'b1;
-  // The flit's format is the configured one while the link is up; fmt_i is used throughout.
-  assign chk_unused = ^{chk.fmt, chk.replay};
 
   assign in_error = (state_q == RX_ERROR);
 
@@ -121,30 +135,79 @@ module dnb_retry_rx #(
   assign crc_fmt = (fmt_i != FMT_RAW);
   assign fmt256  = Has256 && (fmt_i == FMT_256);
   assign flit    = chk.flit;  // only the decoded fields below are read
-  assign kind    = flit[1:0];
+  assign kind    = flit_kind(flit[H68Bits-1:0]);
   assign is_data = (kind == FK_DATA);
   assign is_ctrl = (kind == FK_CTRL);
   assign is_idle = (kind == FK_IDLE);
 
-  // Only the fields the decision needs: kind, the 256B seq field, and the replay start and
-  // replay sequence number of CTRL slot 0 (at the slot base of the layout in force).
-  localparam int unsigned SeqLsb = 4;  // h256_t.seq
-  localparam int unsigned RpStartBit = 2;  // ctrl_slot_t.replay_start
-  localparam int unsigned RpSeqLsb = 16;  // ctrl_slot_t.replay_seq
+  // The fields the decision needs: kind and destination, the slot map (reserved types), the
+  // 256B seq field, and the replay start and replay sequence number of CTRL slot 0 (at the slot
+  // base of the layout in force).
+  localparam int unsigned SlotBits = dnb_cfg_pkg::SLOT_BITS;
 
-  logic               rp_start_bit;
-  logic [SeqBits-1:0] rp_seq_field;
+  logic                     rp_start_bit;
+  logic       [SeqBits-1:0] rp_seq_field;
+  ctrl_slot_t               cslot68;
+  h68_t                     h68;
+  logic       [SLOTS68-1:0] rsvd68;
+
+  assign cslot68 = ctrl_slot_t'(flit[H68Bits+:SlotBits]);
+  assign h68     = h68_t'(flit[H68Bits-1:0]);
+
+  for (genvar k = 0; k < SLOTS68; k++) begin : g_rsvd68
+    assign rsvd68[k] = (h68.slot_map[TypeBits*k+:TypeBits] == ST_RSVD);
+  end
 
   if (Has256) begin : g_dec256
-    assign hdr_seq = flit[SeqLsb+:SeqBits];
-    assign rp_start_bit = fmt256 ? flit[H256Bits+RpStartBit] : flit[H68Bits+RpStartBit];
-    assign rp_seq_field = fmt256 ? flit[H256Bits+RpSeqLsb+:SeqBits]
-                                 : flit[H68Bits+RpSeqLsb+:SeqBits];
+    ctrl_slot_t                cslot256;
+    h256_t                     h256;
+    logic       [SLOTS256-1:0] rsvd256;
+
+    assign cslot256 = ctrl_slot_t'(flit[H256Bits+:SlotBits]);
+    assign h256     = h256_t'(flit[H256Bits-1:0]);
+    for (genvar k = 0; k < SLOTS256; k++) begin : g_rsvd256
+      assign rsvd256[k] = (h256.slot_map[TypeBits*k+:TypeBits] == ST_RSVD);
+    end
+
+    // Raw uses the 256-byte layout in this configuration.
+    assign hdr_seq      = h256.seq;
+    assign rp_start_bit = fmt256 ? cslot256.replay_start : cslot68.replay_start;
+    assign rp_seq_field = fmt256 ? cslot256.replay_seq : cslot68.replay_seq;
+    assign rsvd_type    = (fmt_i == FMT_68) ? (rsvd68 != '0) : (rsvd256 != '0);
   end else begin : g_dec68
     assign hdr_seq      = '0;
-    assign rp_start_bit = flit[H68Bits+RpStartBit];
-    assign rp_seq_field = flit[H68Bits+RpSeqLsb+:SeqBits];
+    assign rp_start_bit = cslot68.replay_start;
+    assign rp_seq_field = cslot68.replay_seq;
+    assign rsvd_type    = (rsvd68 != '0);
   end
+
+  // Destination check (formats section): only the AXI stack is enabled in this release.
+  assign dst_off = (flit_dst(flit[H68Bits-1:0]) inside {DST_MGMT, DST_RSVD});
+
+  // Sequence term of r for the CRC check of a DATA flit (formats section): an XOR of at most
+  // SEQ_BITS constant columns per CRC bit, from the r register.
+  localparam logic [SeqBits-1:0][CRC_MAX_BITS-1:0] SeqCols16 = crc_seq_columns(
+      CRC16_BITS, CRC_MAX_BITS'(CRC16_POLY), CRC68_BYTE
+  );
+
+  if (Has256) begin : g_term256
+    localparam logic [SeqBits-1:0][CRC_MAX_BITS-1:0] SeqCols32 = crc_seq_columns(
+        CRC32_BITS, CRC_MAX_BITS'(CRC32_POLY), CRC256_BYTE
+    );
+
+    assign seq_term = fmt256 ? crc_seq_term(
+        SeqCols32, rx_seq_q
+    ) : crc_seq_term(
+        SeqCols16, rx_seq_q
+    );
+  end else begin : g_term68
+    assign seq_term = crc_seq_term(SeqCols16, rx_seq_q);
+  end
+
+  // The received kind selects the expected syndrome; a kind bit error is part of the error
+  // pattern the CRC detects (formats section).
+  assign exp_syn = (crc_fmt && is_data) ? seq_term : '0;
+  assign bad = crc_fmt && (chk.frame_bad || (chk.syndrome != exp_syn));
 
   // Sequence position of the arriving DATA flit relative to e: 0 in order, 1..127 before e
   // (a duplicate from a replay), 128..255 after e (flits were lost). The retry buffer holds
@@ -156,19 +219,22 @@ module dnb_retry_rx #(
   assign seq_field_ok = !fmt256 || (hdr_seq == rx_seq_q);
 
   // Decision ----------------------------------------------------------------------------------
-  assign good = chk.valid && !chk.bad;
-  assign crc_err = crc_fmt && chk.valid && chk.bad;
-  assign seq_err      = crc_fmt && good && is_data && (state_q == RX_NORMAL) &&
+  assign good = chk.valid && !bad;
+  assign rejected = good && is_data && (dst_off || rsvd_type);
+  assign crc_err = crc_fmt && chk.valid && bad;
+  assign seq_err      = crc_fmt && good && is_data && !rejected && (state_q == RX_NORMAL) &&
                         (!seq_field_ok || (!in_order && !duplicate));
-  assign deliver_data = crc_fmt && good && is_data && (state_q == RX_NORMAL) && seq_field_ok &&
-                        in_order;
-  assign drop_dup     = crc_fmt && good && is_data && (state_q == RX_NORMAL) && seq_field_ok &&
-                        duplicate;
-  assign err_entry = (state_q == RX_NORMAL) && (crc_err || seq_err);
+  assign deliver_data = crc_fmt && good && is_data && !rejected && (state_q == RX_NORMAL) &&
+                        seq_field_ok && in_order;
+  assign drop_dup     = crc_fmt && good && is_data && !rejected && (state_q == RX_NORMAL) &&
+                        seq_field_ok && duplicate;
+  assign err_entry = (state_q == RX_NORMAL) && (crc_err || seq_err || (crc_fmt && rejected));
   assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
 
   assign dec.valid = chk.valid;
-  assign dec.deliver = crc_fmt ? (deliver_data || (good && (is_ctrl || is_idle))) : chk.valid;
+  assign dec.deliver = crc_fmt ? (deliver_data || (good && (is_ctrl || is_idle))) :
+                                 (chk.valid && !rejected);
+  assign dec.reject = rejected;
 
   // Sequence state ----------------------------------------------------------------------------
   assign last_good_d = deliver_data ? exp_seq : last_good_q;
@@ -204,20 +270,25 @@ module dnb_retry_rx #(
   // or replay-start flit is repaired that way); cleared when a nak went out or the replay
   // start arrived (a nak sent after that would only cause a needless replay).
   assign nak_period = replay_timeout_i >> 1;
-  assign nak_repeat = in_error && (nak_period != '0) && (nak_timer_q >= nak_period);
+  // Outside ACTIVE the timer holds and no nak is due: after a retrain the partner replays every
+  // unacknowledged flit, and a nak sent then would only start a second replay.
+  assign nak_repeat = link_active_i && in_error && (nak_period != '0) &&
+                      (nak_timer_q >= nak_period);
 
   always_comb begin
     nak_timer_d = nak_timer_q;
     if (!in_error || nak_repeat || rp_accept) begin
       nak_timer_d = '0;
-    end else if (nak_timer_q != '1) begin
+    end else if (link_active_i && (nak_timer_q != '1)) begin
       nak_timer_d = nak_timer_q + TimerBits'(1);
     end
   end
 
   always_comb begin
     nak_due_d = nak_due_q;
-    if (err_entry || (nak_repeat && !rp_accept)) begin
+    if (!link_active_i) begin
+      nak_due_d = 1'b0;
+    end else if (err_entry || (nak_repeat && !rp_accept)) begin
       nak_due_d = 1'b1;
     end else if (ack.nak_sent || rp_accept) begin
       nak_due_d = 1'b0;
@@ -240,7 +311,7 @@ module dnb_retry_rx #(
     ack_timer_d = ack_timer_q;
     if ((ack_cnt_q == '0) || ack.ack_sent || ack.nak_sent) begin
       ack_timer_d = '0;
-    end else if (ack_timer_q != '1) begin
+    end else if (link_active_i && (ack_timer_q != '1)) begin
       ack_timer_d = ack_timer_q + TimerBits'(1);
     end
   end

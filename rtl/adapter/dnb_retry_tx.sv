@@ -5,19 +5,18 @@
 //   replay start, nak_due or (68B) ack_due; a flit read back from the retry buffer; the
 //   packer's flit; a CTRL flit for ack_due (256B, when no DATA or CTRL flit carries the ack).
 //   New DATA flits get the next sequence number and are written into the retry buffer at
-//   seq mod RETRY_DEPTH as they enter. 256B DATA flits (new and replayed) and all CTRL flits
-//   carry the current ack state, and their credit counts are the current cred_i (CTRL flits
-//   from the packer are rebuilt); IDLE flits carry none. A nak, the replay timer or
-//   replay_all_i starts a replay: the replay-start CTRL flit, then every buffered flit from
-//   the start sequence number to the newest. Raw format: flits pass unchanged.
+//   seq mod RETRY_DEPTH; every DATA flit, new or replayed, enters the CRC generator with its
+//   sequence number. 256B DATA flits and all CTRL flits carry the current ack state and
+//   credit counts; IDLE flits carry none. A nak, the replay timer or replay_all_i starts a
+//   replay: the replay-start CTRL flit, then every buffered flit from its start to the newest.
+//   While link_active_i is low nothing enters and the timer and replay count hold. Raw: pass.
 // Latency: in to out 2 cycles (field insertion and CRC stage 1, CRC stage 2 into the output
-//   register). Replay turnaround: after a nak on ack.rx_nak_* in cycle t the replay-start
-//   CTRL flit is on out in t+3 and the first replayed flit in t+4, then one per cycle.
-// Handshakes: valid/ready on in and out (in.ready may depend on in.valid and the flit kind);
-//   in.ready is low while a replay runs, while RETRY_DEPTH flits are unacknowledged, while a
-//   CTRL or replayed flit takes the cycle and during link_reset_i. ack_sent/nak_sent pulse as
-//   a flit carrying the ack/nak enters stage 1. replay_o, escalate_o, flit_tx_o are registered
-//   pulses, one cycle after the event. Reset: rst_ni and link_reset_i (level), synchronous.
+//   register). After a nak on ack.rx_nak_* in cycle t the replay-start CTRL flit is on out in
+//   t+3 and the first replayed flit in t+4, then one per cycle.
+// Handshakes: valid/ready on in and out; in.ready may depend on in.valid and the flit kind: a
+//   full buffer holds a DATA flit, never a CTRL or IDLE flit. ack_sent/nak_sent pulse as a flit
+//   carrying the ack/nak enters stage 1; replay_o, escalate_o, flit_tx_o are registered pulses.
+// Reset: rst_ni and link_reset_i (level), synchronous.
 module dnb_retry_tx #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
@@ -36,12 +35,14 @@ module dnb_retry_tx #(
     input dnb_pkg::fmt_e fmt_i,
     input logic [15:0] replay_timeout_i,
     input logic [3:0] replay_max_i,
-    // Link reset (level) and replay of every unacknowledged flit after a retrain (pulse)
+    // Link reset (level); the link is ACTIVE (level: low freezes the retry state); replay of
+    // every unacknowledged flit after a retrain (pulse)
     input logic link_reset_i,
+    input logic link_active_i = 1'b1,
     input logic replay_all_i,
     // Status: buffer empty, unacknowledged flits, event pulses
     output logic buf_empty_o,
-    output logic [7:0] used_o,
+    output logic [dnb_cfg_pkg::SEQ_BITS-1:0] used_o,
     output logic escalate_o,
     output logic replay_o,
     output logic flit_tx_o
@@ -56,8 +57,8 @@ module dnb_retry_tx #(
   localparam int unsigned SlotBits = dnb_cfg_pkg::SLOT_BITS;
   localparam int unsigned H256Bits = 8 * H256_BYTES;
   localparam int unsigned H68Bits = 8 * H68_BYTES;
-  localparam int unsigned TimerBits = 16;
-  localparam int unsigned RpCntBits = 4;
+  localparam int unsigned TimerBits = $bits(replay_timeout_i);
+  localparam int unsigned RpCntBits = $bits(replay_max_i);
   localparam logic [SeqBits-1:0] SeqReset = '0;  // first DATA flit after a link reset
   localparam logic [SeqBits-1:0] AckReset = '1;  // nothing acknowledged yet
 
@@ -85,70 +86,75 @@ module dnb_retry_tx #(
     SRC_NEW    = 2'd3   // the packer's flit
   } src_e;
 
-  tx_state_e                 state_q;
-  tx_state_e                 state_d;
-  logic      [  SeqBits-1:0] next_seq_q;  // sequence number of the next new DATA flit
-  logic      [  SeqBits-1:0] next_seq_d;
-  logic      [  SeqBits-1:0] ack_ptr_q;  // last acknowledged sequence number
-  logic      [  SeqBits-1:0] ack_ptr_d;
-  logic      [  SeqBits-1:0] rp_seq_q;  // first sequence number of the pending replay
-  logic      [  SeqBits-1:0] rp_seq_d;
-  logic      [  SeqBits-1:0] rd_ptr_q;  // next sequence number to read from the buffer
-  logic      [  SeqBits-1:0] rd_ptr_d;
-  logic                      rd_pending_q;  // the RAM output holds a flit not yet sent
-  logic                      rd_pending_d;
-  logic      [TimerBits-1:0] timer_q;
-  logic      [TimerBits-1:0] timer_d;
-  logic      [RpCntBits-1:0] rp_cnt_q;  // replays since the last ack progress
-  logic      [RpCntBits-1:0] rp_cnt_d;
-  logic                      escalate_d;
-  logic                      replay_q;
-  logic                      escalate_q;
-  logic                      flit_tx_q;
+  tx_state_e                  state_q;
+  tx_state_e                  state_d;
+  logic       [  SeqBits-1:0] next_seq_q;  // sequence number of the next new DATA flit
+  logic       [  SeqBits-1:0] next_seq_d;
+  logic       [  SeqBits-1:0] ack_ptr_q;  // last acknowledged sequence number
+  logic       [  SeqBits-1:0] ack_ptr_d;
+  logic       [  SeqBits-1:0] rp_seq_q;  // first sequence number of the pending replay
+  logic       [  SeqBits-1:0] rp_seq_d;
+  logic       [  SeqBits-1:0] rd_ptr_q;  // next sequence number to read from the buffer
+  logic       [  SeqBits-1:0] rd_ptr_d;
+  logic       [  SeqBits-1:0] rd_seq_q;  // sequence number of the flit the RAM output holds
+  logic                       rp_retrain_q;  // the pending replay start is a retrain's
+  logic                       rp_retrain_d;
+  logic                       rd_pending_q;  // the RAM output holds a flit not yet sent
+  logic                       rd_pending_d;
+  logic       [TimerBits-1:0] timer_q;
+  logic       [TimerBits-1:0] timer_d;
+  logic       [RpCntBits-1:0] rp_cnt_q;  // replays since the last ack progress
+  logic       [RpCntBits-1:0] rp_cnt_d;
+  logic                       escalate_d;
+  logic                       replay_q;
+  logic                       escalate_q;
+  logic                       flit_tx_q;
 
-  logic                      crc_fmt;
-  logic                      fmt256;
-  logic                      in_rst;
-  logic      [  SeqBits-1:0] used;
-  logic                      full_q;  // RETRY_DEPTH flits unacknowledged
-  logic                      full_d;
-  logic      [  SeqBits-1:0] ack_ofs;
-  logic      [  SeqBits-1:0] nak_ofs;
-  logic                      ack_ok;
-  logic                      nak_ok;
-  logic                      progress;
-  logic                      timer_fire;
-  logic                      rp_req;
-  logic      [  SeqBits-1:0] rp_start_seq;
-  logic      [          1:0] in_kind;
-  logic                      in_data;
-  logic                      in_ctrl;
-  logic                      new_ok;
-  logic                      new_carrier;
-  logic                      ctrl_rp;
-  logic                      ctrl_nak;
-  logic                      ctrl_ack68;
-  logic                      ctrl_ack256;
-  logic                      rp_data;
-  src_e                      src;
-  logic                      gen_ready;
-  logic                      gen_load;
-  logic                      rp_ctrl_load;
-  logic                      new_load;
-  logic                      buf_we;
-  logic                      rd_active;
-  logic                      rd_more;
-  logic                      rd_issue;
-  logic                      rd_consume;
-  logic                      replay_done;
-  logic                      carries_ack;
-  ack_kind_e                 cur_ack_kind;
-  logic      [ FlitBits-1:0] rd_flit;
-  logic      [ FlitBits-1:0] new_flit;
-  logic      [ FlitBits-1:0] replay_flit;
-  logic      [ FlitBits-1:0] ctrl_flit;
-  logic      [ FlitBits-1:0] gen_flit;
-  logic                      gen_rst_n;
+  logic                       crc_fmt;
+  logic                       fmt256;
+  logic                       in_rst;
+  logic       [  SeqBits-1:0] used;
+  logic                       full_q;  // RETRY_DEPTH flits unacknowledged
+  logic                       full_d;
+  logic       [  SeqBits-1:0] ack_ofs;
+  logic       [  SeqBits-1:0] nak_ofs;
+  logic                       ack_ok;
+  logic                       nak_ok;
+  logic                       progress;
+  logic                       timer_fire;
+  logic                       rp_req;
+  logic       [  SeqBits-1:0] rp_start_seq;
+  flit_kind_e                 in_kind;
+  logic                       in_data;
+  logic                       in_ctrl;
+  logic                       new_ok;
+  logic                       new_carrier;
+  logic                       ctrl_rp;
+  logic                       ctrl_nak;
+  logic                       ctrl_ack68;
+  logic                       ctrl_ack256;
+  logic                       rp_data;
+  src_e                       src;
+  logic                       gen_ready;
+  logic                       gen_load;
+  logic                       rp_ctrl_load;
+  logic                       new_load;
+  logic                       buf_we;
+  logic                       rd_active;
+  logic                       rd_more;
+  logic                       rd_issue;
+  logic                       rd_consume;
+  logic                       replay_done;
+  logic                       carries_ack;
+  ack_kind_e                  cur_ack_kind;
+  logic       [ FlitBits-1:0] rd_flit;
+  logic       [ FlitBits-1:0] new_flit;
+  logic       [ FlitBits-1:0] replay_flit;
+  logic       [ FlitBits-1:0] ctrl_flit;
+  logic       [ FlitBits-1:0] gen_flit;
+  logic                       gen_rst_n;
+  logic                       gen_seq_en;
+  logic       [  SeqBits-1:0] gen_seq;
 
   dnb_flit_if #(.CFG(CFG)) gen_in ();
 
@@ -193,7 +199,7 @@ module dnb_retry_tx #(
 
   // Replay requests: a nak replays from its sequence number + 1; the replay timer and
   // replay_all_i from the oldest unacknowledged flit. A request during a replay restarts it.
-  assign timer_fire   = crc_fmt && (replay_timeout_i != '0) && (used != '0) &&
+  assign timer_fire   = crc_fmt && link_active_i && (replay_timeout_i != '0) && (used != '0) &&
                         (timer_q >= replay_timeout_i);
   assign rp_req = nak_ok || (crc_fmt && (replay_all_i || timer_fire));
   assign rp_start_seq = nak_ok ? (ack.rx_nak_seq + SeqBits'(1)) : (ack_ptr_d + SeqBits'(1));
@@ -206,16 +212,18 @@ module dnb_retry_tx #(
   // delivers only CTRL flits. In 68B format acks travel only in CTRL flits (a packer CTRL
   // flit carries it too). Replayed flits go before new ones. In 256B format an ack needs its
   // own CTRL flit only when no DATA or CTRL flit is there to carry it (IDLE flits carry none).
-  assign in_kind = in.flit[1:0];
+  // A CTRL or IDLE flit is not stored, so a full buffer does not hold it: credit returns
+  // never wait for acks. Nothing enters while the link is not ACTIVE.
+  assign in_kind = flit_kind(in.flit[H68Bits-1:0]);
   assign in_data = (in_kind == FK_DATA);
   assign in_ctrl = (in_kind == FK_CTRL);
-  assign new_ok = !crc_fmt || ((state_q == TX_NORMAL) && !full_q);
+  assign new_ok = link_active_i && (!crc_fmt || ((state_q == TX_NORMAL) && !(in_data && full_q)));
   assign new_carrier = in.valid && new_ok && (in_ctrl || (fmt256 && in_data));
-  assign ctrl_rp = crc_fmt && (state_q == TX_RP_START);
-  assign ctrl_nak = crc_fmt && ack.nak_due;
-  assign ctrl_ack68 = crc_fmt && !fmt256 && ack.ack_due && !new_carrier;
-  assign rp_data = (state_q == TX_REPLAY) && rd_pending_q;
-  assign ctrl_ack256 = fmt256 && ack.ack_due && !rp_data && !new_carrier;
+  assign ctrl_rp = crc_fmt && link_active_i && (state_q == TX_RP_START);
+  assign ctrl_nak = crc_fmt && link_active_i && ack.nak_due;
+  assign ctrl_ack68 = crc_fmt && link_active_i && !fmt256 && ack.ack_due && !new_carrier;
+  assign rp_data = link_active_i && (state_q == TX_REPLAY) && rd_pending_q;
+  assign ctrl_ack256 = fmt256 && link_active_i && ack.ack_due && !rp_data && !new_carrier;
 
   always_comb begin
     if (ctrl_rp || ctrl_nak || ctrl_ack68) begin
@@ -338,6 +346,11 @@ module dnb_retry_tx #(
   // ---------------------------------------------------------------------------------------
   // CRC generator (stage 1 and the output register); link_reset_i empties it as well
   // ---------------------------------------------------------------------------------------
+  // Every DATA flit's CRC covers its sequence number: the next one for a new flit, the
+  // buffered one's for a replayed flit. CTRL and IDLE flits have none.
+  assign gen_seq_en    = crc_fmt && ((src == SRC_REPLAY) || ((src == SRC_NEW) && in_data));
+  assign gen_seq       = (src == SRC_REPLAY) ? rd_seq_q : next_seq_q;
+
   assign gen_rst_n     = rst_ni && !in_rst;
   assign gen_in.valid  = (src != SRC_NONE) && !in_rst;
   assign gen_in.flit   = gen_flit;
@@ -349,10 +362,12 @@ module dnb_retry_tx #(
   dnb_crc_gen #(
       .CFG(CFG)
   ) u_crc_gen (
-      .clk_i (clk_i),
-      .rst_ni(gen_rst_n),
-      .in    (gen_in),
-      .out   (out)
+      .clk_i   (clk_i),
+      .rst_ni  (gen_rst_n),
+      .in      (gen_in),
+      .seq_i   (gen_seq),
+      .seq_en_i(gen_seq_en),
+      .out     (out)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -364,9 +379,10 @@ module dnb_retry_tx #(
   // replay-start CTRL flit waits or enters stage 1, so the first replayed flit follows it
   // without a gap. One read is outstanding at most: the next is issued when the RAM output is
   // free or moves into stage 1 this cycle (the RAM holds its read data until the next read).
-  assign rd_active   = (state_q == TX_RP_START) || (state_q == TX_REPLAY);
-  assign rd_more     = (rd_ptr_q != next_seq_q);
-  assign rd_issue    = rd_active && !rp_req && rd_more && !in_rst && (!rd_pending_q || rd_consume);
+  assign rd_active = (state_q == TX_RP_START) || (state_q == TX_REPLAY);
+  assign rd_more = (rd_ptr_q != next_seq_q);
+  assign rd_issue    = rd_active && link_active_i && !rp_req && rd_more && !in_rst &&
+                       (!rd_pending_q || rd_consume);
   assign replay_done = !rd_more && (!rd_pending_q || rd_consume);
 
   dnb_retry_buf #(
@@ -404,6 +420,17 @@ module dnb_retry_tx #(
 
   assign rp_seq_d = rp_req ? rp_start_seq : rp_seq_q;
 
+  // A retrain's replay (replay_all_i) is not counted towards escalation; a nak or timer
+  // request that replaces it before its CTRL flit goes out is.
+  always_comb begin
+    rp_retrain_d = rp_retrain_q;
+    if (rp_req) begin
+      rp_retrain_d = replay_all_i && !nak_ok && !timer_fire;
+    end else if (rp_ctrl_load) begin
+      rp_retrain_d = 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Replay state machine
   // ---------------------------------------------------------------------------------------
@@ -439,24 +466,26 @@ module dnb_retry_tx #(
   // Replay timer and escalation
   // ---------------------------------------------------------------------------------------
   // Cycles without ack progress while flits are unacknowledged; restarted by progress, by
-  // each replay start and by its own expiry.
+  // each replay start, by its own expiry and by a retrain's replay request; held while the
+  // link is not ACTIVE (a retrain of any length gives no expiry).
   always_comb begin
     timer_d = timer_q;
-    if (!crc_fmt || (used == '0) || progress || rp_ctrl_load || timer_fire) begin
+    if (!crc_fmt || (used == '0) || progress || rp_ctrl_load || timer_fire || replay_all_i) begin
       timer_d = '0;
-    end else if (timer_q != '1) begin
+    end else if (link_active_i && (timer_q != '1)) begin
       timer_d = timer_q + TimerBits'(1);
     end
   end
 
   // Replays in a row without ack progress; the REPLAY_MAX-th requests a retrain and starts a
   // new count (the buffer is kept and replayed after the retrain). replay_max_i = 0: never.
+  // A retrain's replay starts a new count from 0 and is not counted itself.
   always_comb begin
     logic [RpCntBits-1:0] base;
-    base       = progress ? '0 : rp_cnt_q;
+    base       = (progress || replay_all_i) ? '0 : rp_cnt_q;
     rp_cnt_d   = base;
     escalate_d = 1'b0;
-    if (rp_ctrl_load) begin
+    if (rp_ctrl_load && !rp_retrain_q) begin
       rp_cnt_d = (base != '1) ? base + RpCntBits'(1) : base;
       if ((replay_max_i != '0) && (rp_cnt_d >= replay_max_i)) begin
         escalate_d = 1'b1;
@@ -484,6 +513,7 @@ module dnb_retry_tx #(
       rp_seq_q     <= SeqReset;
       rd_ptr_q     <= SeqReset;
       rd_pending_q <= 1'b0;
+      rp_retrain_q <= 1'b0;
       timer_q      <= '0;
       rp_cnt_q     <= '0;
     end else begin
@@ -493,8 +523,16 @@ module dnb_retry_tx #(
       rp_seq_q     <= rp_seq_d;
       rd_ptr_q     <= rd_ptr_d;
       rd_pending_q <= rd_pending_d;
+      rp_retrain_q <= rp_retrain_d;
       timer_q      <= timer_d;
       rp_cnt_q     <= rp_cnt_d;
+    end
+  end
+
+  // Datapath register: the sequence number of the buffer entry being read.
+  always_ff @(posedge clk_i) begin
+    if (rd_issue) begin
+      rd_seq_q <= rd_ptr_q;
     end
   end
 

@@ -1,8 +1,12 @@
 // dnb_rx_gearbox: receive RDI chunks into flits.
 //
 // Function: when the flit size equals RDI_BYTES each chunk is one flit (bypass, combinational).
-//   Otherwise flits are cut from consecutive chunks on 4-byte granules: on a PDS header the
-//   rest of that chunk is dropped and the next flit starts at the next chunk. The first chunk
+//   Otherwise flits are cut from consecutive chunks on 4-byte granules: on a PDS the rest of
+//   that chunk is dropped and the next flit starts at the next chunk. A PDS is PDS_GRANULE
+//   followed by zero granules to the chunk's end; a flit position whose first granule has kind
+//   PDS but is not exactly that, or (CRC formats) is PDS_GRANULE with one kind bit cleared and
+//   zero padding, is a framing error: dropped like a PDS, the next flit is marked bad (formats
+//   section, flits on the raw boundary). The first chunk
 //   after a missed transfer slot (no rx_valid for longer than the chunk period of the trained
 //   rate and width) starts a new flit; a flit cut short by it is dropped.
 //   Flits larger than a chunk (68 bytes on 16-byte chunks) are collected in an accumulator of
@@ -32,7 +36,7 @@ module dnb_rx_gearbox #(
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
 
-  localparam int unsigned GB = 32;
+  localparam int unsigned GB = GRANULE_BITS;
   localparam int unsigned RB = rdi_bytes(CFG);
   localparam int unsigned FMAX = flit_max_bytes(CFG);
   localparam int unsigned FLIT_BITS = 8 * FMAX;
@@ -43,7 +47,9 @@ module dnb_rx_gearbox #(
   localparam int unsigned FG_MAX = RING_FLIT / 4;
   localparam int unsigned FG68 = FLIT68_BYTES / 4;
   localparam bit SMALL_FLITS = (FG_MAX <= RG);  // ring flits fit a chunk: chunk queue
-  localparam logic [1:0] KIND_PDS = FK_PDS;
+  // First granules of a PDS with one kind bit cleared: no flit of a CRC format starts so.
+  localparam logic [GB-1:0] PDS_NEAR_DATA = GB'(FK_DATA);
+  localparam logic [GB-1:0] PDS_NEAR_CTRL = GB'(FK_CTRL);
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -60,9 +66,23 @@ module dnb_rx_gearbox #(
 
   logic lay256;
   logic bypass;
+  logic crc_fmt;
 
-  assign lay256 = fmt256_supported(CFG) && (fmt_i != FMT_68);
-  assign bypass = BYPASS_OK && lay256;
+  assign lay256  = fmt256_supported(CFG) && (fmt_i != FMT_68);
+  assign bypass  = BYPASS_OK && lay256;
+  assign crc_fmt = (fmt_i != FMT_RAW);
+
+  // Framing decision for the first granule of a flit position, given whether every later
+  // granule of its chunk is zero: pds (drop the rest of the chunk) and err (not an exact PDS).
+  function automatic logic [1:0] frame_check(logic [GB-1:0] head, logic rest_zero, logic crc);
+    logic kind_pds;
+    logic near;
+    logic exact;
+    kind_pds = (flit_kind(head[8*H68_BYTES-1:0]) == FK_PDS);
+    near     = crc && rest_zero && ((head == PDS_NEAR_DATA) || (head == PDS_NEAR_CTRL));
+    exact    = (head == PDS_GRANULE) && rest_zero;
+    return {(kind_pds || near) && !exact, kind_pds || near};
+  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Missed transfer slot: the first chunk after it starts a flit
@@ -93,6 +113,7 @@ module dnb_rx_gearbox #(
   logic                 ring_valid;
   logic [FLIT_BITS-1:0] ring_flit;
   logic                 ring_cut;  // a partly received flit was dropped
+  logic                 frame_err;  // a flit position failed the framing rules
   logic                 overrun;  // a chunk arrived with no room (asserted never to happen)
 
   if (!SMALL_FLITS) begin : g_acc
@@ -121,10 +142,22 @@ module dnb_rx_gearbox #(
     logic [AG-1:0][GB-1:0] chunk_pad;
     logic [AG-1:0]         keep_mask;
 
-    assign fg        = lay256 ? AW'(FG_MAX) : AW'(FG68);
-    assign step      = lay256 ? PW'(STEPMAX) : PW'(STEP68);
-    assign head_pds  = (fill_q != '0) && (acc_q[0][1:0] == KIND_PDS);
-    assign take_flit = !head_pds && (fill_q >= fg);
+    logic [RG-1:0]         zero_after;  // granule g+1 of the head's chunk is zero, or past its end
+    logic [   1:0]         head_frame;
+
+    // The head granule sits at phase_q of its chunk, and the rest of that chunk is in acc_q
+    // (chunks arrive whole): granules 1 .. RG-1-phase_q.
+    always_comb begin
+      for (int unsigned g = 0; g < RG; g++) begin
+        zero_after[g] = ((g + 1) >= (RG - 32'(phase_q))) || (acc_q[(g+1<AG)?g+1 : 0] == '0);
+      end
+    end
+
+    assign fg         = lay256 ? AW'(FG_MAX) : AW'(FG68);
+    assign step       = lay256 ? PW'(STEPMAX) : PW'(STEP68);
+    assign head_frame = frame_check(acc_q[0], &zero_after, crc_fmt);
+    assign head_pds   = (fill_q != '0) && head_frame[0];
+    assign take_flit  = !head_pds && (fill_q >= fg);
 
     always_comb begin
       consume = '0;
@@ -186,6 +219,7 @@ module dnb_rx_gearbox #(
 
     assign ring_valid = !bypass && take_flit;
     assign ring_cut   = !bypass && rdi.rx_valid && fresh && (fill_q != consume);
+    assign frame_err  = !bypass && head_pds && head_frame[1];
     assign overrun    = !bypass && rdi.rx_valid && ((rest + AW'(RG)) > AW'(AG));
   end else begin : g_queue
     // -------------------------------------------------------------------------------------
@@ -196,6 +230,7 @@ module dnb_rx_gearbox #(
     localparam int unsigned PW = $clog2(2 * RG) + 1;
 
     logic [   CHUNKS-1:0][RDI_BITS-1:0] mem_q;
+    logic [   CHUNKS-1:0][      RG-1:0] zero_q;  // per granule of each chunk: all zero
     logic [   CHUNKS-1:0]               fresh_q;
     logic [       QP-1:0]               wr_q;
     logic [       QP-1:0]               rd_q;
@@ -214,7 +249,6 @@ module dnb_rx_gearbox #(
     logic [          1:0]               pops;
     logic [       PW-1:0]               phase_d;
     logic [   FG_MAX-1:0][      GB-1:0] cut;
-    logic [          1:0]               after_kind;
     logic                               out_valid_q;
     logic [FLIT_BITS-1:0]               out_flit_q;
 
@@ -228,14 +262,31 @@ module dnb_rx_gearbox #(
     for (genvar g = 0; g < FG_MAX; g++) begin : g_cut
       assign cut[g] = window[PW'(phase_q+PW'(g))];
     end
-    assign after_kind = window[(phase_q+PW'(FG_MAX))<PW'(2*RG)?phase_q+PW'(FG_MAX) : '0][1:0];
-    assign head_pds   = have_head && (cut[0][1:0] == KIND_PDS);
-    assign fits       = (phase_q + PW'(FG_MAX)) <= PW'(RG);
-    assign take_flit  = have_head && !head_pds && (fits || (have_next && !fresh_q[rd_next]));
-    assign drop_cut   = have_head && !head_pds && !fits && have_next && fresh_q[rd_next];
-    assign ph_after   = phase_q + PW'(FG_MAX);
+    // Padding checks from the stored zero flags of the head chunk: every granule after the
+    // head (or after the granule following the flit) to the chunk's end is zero.
+    logic [RG-1:0] head_mask;
+    logic [RG-1:0] after_mask;
+    logic [   1:0] head_frame;
+    logic [   1:0] after_frame;
+    logic [GB-1:0] after_gr;
+
+    always_comb begin
+      for (int unsigned g = 0; g < RG; g++) begin
+        head_mask[g]  = (g <= 32'(phase_q)) || zero_q[rd_q][g];
+        after_mask[g] = (g <= 32'(phase_q) + FG_MAX) || zero_q[rd_q][g];
+      end
+    end
+
+    assign after_gr    = window[(phase_q+PW'(FG_MAX))<PW'(2*RG)?phase_q+PW'(FG_MAX) : '0];
+    assign head_frame  = frame_check(cut[0], &head_mask, crc_fmt);
+    assign after_frame = frame_check(after_gr, &after_mask, crc_fmt);
+    assign head_pds    = have_head && head_frame[0];
+    assign fits        = (phase_q + PW'(FG_MAX)) <= PW'(RG);
+    assign take_flit   = have_head && !head_pds && (fits || (have_next && !fresh_q[rd_next]));
+    assign drop_cut    = have_head && !head_pds && !fits && have_next && fresh_q[rd_next];
+    assign ph_after    = phase_q + PW'(FG_MAX);
     // A PDS right behind the flit, in the same chunk, is taken with it.
-    assign pds_after  = (ph_after < PW'(RG)) && (after_kind == KIND_PDS);
+    assign pds_after   = (ph_after < PW'(RG)) && after_frame[0];
 
     always_comb begin
       pops    = 2'd0;
@@ -260,6 +311,9 @@ module dnb_rx_gearbox #(
       if (rdi.rx_valid) begin
         mem_q[wr_q]   <= rdi.rx_data;
         fresh_q[wr_q] <= fresh;
+        for (int unsigned g = 0; g < RG; g++) begin
+          zero_q[wr_q][g] <= (rdi.rx_data[GB*g+:GB] == '0);
+        end
       end
     end
 
@@ -296,9 +350,11 @@ module dnb_rx_gearbox #(
     end
 
     assign ring_valid = out_valid_q;
-    assign ring_flit  = out_flit_q;
-    assign ring_cut   = drop_cut;
-    assign overrun    = !bypass && rdi.rx_valid && (count_q == QC'(CHUNKS)) && (pops == 2'd0);
+    assign ring_flit = out_flit_q;
+    assign ring_cut = drop_cut;
+    assign frame_err  = !bypass && ((head_pds && head_frame[1]) ||
+                                    (take_flit && pds_after && after_frame[1]));
+    assign overrun = !bypass && rdi.rx_valid && (count_q == QC'(CHUNKS)) && (pops == 2'd0);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -321,7 +377,7 @@ module dnb_rx_gearbox #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       lost_q <= 1'b0;
-    end else if (ring_cut || overrun) begin
+    end else if (ring_cut || overrun || frame_err) begin
       lost_q <= 1'b1;
     end else if (out.valid) begin
       lost_q <= 1'b0;

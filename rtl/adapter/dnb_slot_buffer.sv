@@ -130,10 +130,9 @@ module dnb_slot_buffer #(
   // occupancy are computed for every possible take in advance and take_i only selects one.
   localparam int unsigned TW = $clog2(VIEW_SLOTS + 1);  // take_i never exceeds VIEW_SLOTS
 
+  // Bits of take_i above TW are zero (take_i never exceeds VIEW_SLOTS) and are not read
+  // (lint waiver).
   logic [VIEW_SLOTS:0][PW-1:0] rd_next;
-  logic                        unused_take_hi;
-
-  assign unused_take_hi = ^take_i[CW-1:TW];
   logic [VIEW_SLOTS:0][CW-1:0] occ_next;
 
   for (genvar t = 0; t <= VIEW_SLOTS; t++) begin : g_next

@@ -36,7 +36,7 @@ module dnb_tx_gearbox #(
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
 
-  localparam int unsigned GB = 32;  // granule bits
+  localparam int unsigned GB = GRANULE_BITS;
   localparam int unsigned RB = rdi_bytes(CFG);
   localparam int unsigned FMAX = flit_max_bytes(CFG);
   localparam int unsigned FLIT_BITS = 8 * FMAX;
@@ -50,10 +50,8 @@ module dnb_tx_gearbox #(
   localparam int unsigned WG = RG + 2 * FG_MAX;  // accumulator granules
   localparam int unsigned CG = WG + 1;  // write window: one granule for a PDS past the end
   localparam int unsigned FW = $clog2(CG + 1) + 1;
-  localparam logic [GB-1:0] PDS_GRANULE = GB'(FK_PDS);
-  // Replay-start bit of a CTRL flit's slot 0 in each layout.
-  localparam int unsigned RS_BIT68 = 8 * H68_BYTES + 2;
-  localparam int unsigned RS_BIT256 = 8 * H256_BYTES + 2;
+  localparam int unsigned H68_BITS = 8 * H68_BYTES;
+  localparam int unsigned H256_BITS = 8 * H256_BYTES;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -75,15 +73,18 @@ module dnb_tx_gearbox #(
   assign bypass = BYPASS_OK && lay256;
   assign fg     = lay256 ? FW'(FG_MAX) : FW'(FG68);
 
-  always_comb begin
-    is_rs = 1'b0;
-    if (in.flit[1:0] == FK_CTRL) begin
-      if (lay256 && (FLIT_BITS > RS_BIT256)) begin
-        is_rs = in.flit[RS_BIT256];
-      end else begin
-        is_rs = in.flit[RS_BIT68];
-      end
-    end
+  // Replay start of a CTRL flit's slot 0, at the slot base of the layout in force.
+  ctrl_slot_t cslot68;
+  assign cslot68 = ctrl_slot_t'(in.flit[H68_BITS+:SLOT_BITS]);
+
+  if (FLIT_BITS >= H256_BITS + SLOT_BITS) begin : g_rs256
+    ctrl_slot_t cslot256;
+    assign cslot256 = ctrl_slot_t'(in.flit[H256_BITS+:SLOT_BITS]);
+    assign is_rs = (flit_kind(
+        in.flit[H68_BITS-1:0]
+    ) == FK_CTRL) && (lay256 ? cslot256.replay_start : cslot68.replay_start);
+  end else begin : g_rs68
+    assign is_rs = (flit_kind(in.flit[H68_BITS-1:0]) == FK_CTRL) && cslot68.replay_start;
   end
 
   // A replay-start flit waits until the chunk is closed and one transfer slot went empty.

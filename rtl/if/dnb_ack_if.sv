@@ -9,15 +9,17 @@
 //  - rx_ack_valid + rx_ack_seq: the partner received every DATA flit up to rx_ack_seq.
 //  - rx_nak_valid + rx_nak_seq: the partner asks for a replay from rx_nak_seq + 1.
 interface dnb_ack_if;
-  logic       ack_due;
-  logic [7:0] ack_seq;
-  logic       nak_due;
-  logic       ack_sent;
-  logic       nak_sent;
-  logic       rx_ack_valid;
-  logic [7:0] rx_ack_seq;
-  logic       rx_nak_valid;
-  logic [7:0] rx_nak_seq;
+  localparam int unsigned SB = dnb_cfg_pkg::SEQ_BITS;
+
+  logic          ack_due;
+  logic [SB-1:0] ack_seq;
+  logic          nak_due;
+  logic          ack_sent;
+  logic          nak_sent;
+  logic          rx_ack_valid;
+  logic [SB-1:0] rx_ack_seq;
+  logic          rx_nak_valid;
+  logic [SB-1:0] rx_nak_seq;
 
   modport retry_rx(output ack_due, ack_seq, nak_due, input ack_sent, nak_sent);
   modport retry_tx(

@@ -84,6 +84,74 @@ package dnb_pkg;
     logic [1:0]  kind;
   } h68_t;
 
+  // The first 16 bits of every flit hold kind, stack_id and proto_id at the same bits in both
+  // layouts (the 68-byte header); kind of either layout from them.
+  function automatic flit_kind_e flit_kind(logic [8*H68_BYTES-1:0] head);
+    h68_t h;
+    h = h68_t'(head);
+    return flit_kind_e'(h.kind);
+  endfunction
+
+  // Destination of a DATA flit, {stack_id, proto_id}.
+  typedef enum logic [1:0] {
+    DST_AXI_MM  = 2'b00,  // AXI4 memory-mapped: REQ and RSP classes
+    DST_AXI_STR = 2'b01,  // AXI4-Stream: STREAM class
+    DST_MGMT    = 2'b10,  // management stack, reserved for the next release (not enabled)
+    DST_RSVD    = 2'b11   // reserved (not enabled)
+  } dst_e;
+
+  function automatic dst_e flit_dst(logic [8*H68_BYTES-1:0] head);
+    h68_t h;
+    h = h68_t'(head);
+    return dst_e'({h.stack_id, h.proto_id});
+  endfunction
+
+  // Framing on the raw boundary: flits start on 4-byte granules; a PDS is this granule followed
+  // by zero granules to the end of the chunk.
+  localparam int unsigned GRANULE_BITS = 32;
+  localparam logic [GRANULE_BITS-1:0] PDS_GRANULE = GRANULE_BITS'(FK_PDS);
+
+  // Widest CRC of any format (the CRC checker's syndrome width).
+  localparam int unsigned CRC_MAX_BITS = 32;
+  localparam int unsigned CRC16_BITS = 16;
+  localparam int unsigned CRC32_BITS = 32;
+
+  // Sequence number in the CRC (SEQ_TERM, formats section): the CRC register after the
+  // bit-serial CRC has processed, from an all-zero register, the sequence number's bits (most
+  // significant first) and then 8 * data_bytes zero bits. It is linear in the sequence number:
+  // the XOR of one column per set bit. crc_seq_columns gives the columns (in the low crc_bits
+  // of each entry), for localparams at elaboration; crc_seq_term XORs the selected ones.
+  localparam int unsigned CRC_SEQ_BITS = dnb_cfg_pkg::SEQ_BITS;
+
+  function automatic logic [CRC_SEQ_BITS-1:0][CRC_MAX_BITS-1:0] crc_seq_columns(
+      int unsigned crc_bits, logic [CRC_MAX_BITS-1:0] poly, int unsigned data_bytes);
+    logic [CRC_SEQ_BITS-1:0][CRC_MAX_BITS-1:0] cols;
+    logic [CRC_MAX_BITS-1:0]                   c;
+    logic [CRC_MAX_BITS-1:0]                   mask;
+    mask = (CRC_MAX_BITS'(1) << crc_bits) - CRC_MAX_BITS'(1);
+    if (crc_bits == CRC_MAX_BITS) mask = '1;
+    // Column of bit b: a one from a zero register gives poly, then one step per later bit
+    // (b sequence bits and 8 * data_bytes data bits).
+    for (int unsigned b = 0; b < CRC_SEQ_BITS; b++) begin
+      c = poly & mask;
+      for (int unsigned n = 0; n < b + 8 * data_bytes; n++) begin
+        c = c[crc_bits-1] ? (((c << 1) ^ poly) & mask) : ((c << 1) & mask);
+      end
+      cols[b] = c;
+    end
+    return cols;
+  endfunction
+
+  function automatic logic [CRC_MAX_BITS-1:0] crc_seq_term(
+      logic [CRC_SEQ_BITS-1:0][CRC_MAX_BITS-1:0] cols, logic [CRC_SEQ_BITS-1:0] seq);
+    logic [CRC_MAX_BITS-1:0] t;
+    t = '0;
+    for (int unsigned b = 0; b < CRC_SEQ_BITS; b++) begin
+      if (seq[b]) t = t ^ cols[b];
+    end
+    return t;
+  endfunction
+
   // Slot 0 of a CTRL flit.
   typedef struct packed {
     logic [66:0] rsvd_hi;

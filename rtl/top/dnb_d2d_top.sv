@@ -431,17 +431,21 @@ module dnb_d2d_top #(
 
   assign csr.prot_err = prot_tx_err | prot_rx_err;
 
-  // Die-to-die adapter between the FDI and the RDI.
+  // Die-to-die adapter between the FDI and the RDI. The partner's receive pools are the start
+  // value for the protocol TX bridge's credit counters, which do not take them yet.
+  logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] adp_partner_pool;
+
   dnb_adapter #(
       .CFG(CFG)
   ) u_adapter (
-      .clk_i (lclk_i),
-      .rst_ni(lrst_n),
-      .fdi   (fdi),
-      .rdi   (rdi),
-      .sb_tx (sb_link_tx),
-      .sb_rx (sb_link_rx),
-      .csr   (csr)
+      .clk_i         (lclk_i),
+      .rst_ni        (lrst_n),
+      .fdi           (fdi),
+      .rdi           (rdi),
+      .sb_tx         (sb_link_tx),
+      .sb_rx         (sb_link_rx),
+      .csr           (csr),
+      .partner_pool_o(adp_partner_pool)
   );
 
   // Logical PHY: the RDI data path onto the front-end lanes.

@@ -10,6 +10,9 @@ dv/chk/adapter/dnb_lsm_chk.sv
 dv/chk/adapter/dnb_retry_tx_chk.sv
 dv/chk/adapter/dnb_retry_rx_chk.sv
 dv/chk/adapter/dnb_retry_buf_chk.sv
+dv/chk/adapter/dnb_crc_gen_chk.sv
+dv/chk/adapter/dnb_crc_check_chk.sv
+dv/chk/adapter/dnb_adapter_chk.sv
 // Level 1: binds last; they name the checkers above.
 dv/chk/adapter/dnb_adapter_bind.sv
 dv/chk/adapter/dnb_retry_bind.sv

@@ -1,6 +1,6 @@
 // dnb_adapter_bind: binds the checkers of the adapter's packer, slot buffers, unpacker,
-// gearboxes and link state manager into every instance of those units (the retry engine's
-// checkers are bound from dnb_retry_bind).
+// gearboxes, link state manager, CRC units and the adapter top into every instance of those
+// units (the retry engine's checkers are bound from dnb_retry_bind).
 //
 // Function: simulation and lint only; not part of the synthesis file list. Internal signals
 //   of a unit are connected by their names inside it, interface signals through the unit's
@@ -67,7 +67,9 @@ module dnb_adapter_bind;
   bind dnb_tx_gearbox dnb_tx_gearbox_chk #(
       .RDI_BITS(RDI_BITS),
       .FW      (FW),
-      .WG      (WG)
+      .WG      (WG),
+      .CG      (CG),
+      .RG      (RG)
   ) u_dnb_tx_gearbox_chk (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -81,7 +83,11 @@ module dnb_adapter_bind;
       .in_ready(in.ready),
       .is_rs   (is_rs),
       .discard (discard),
-      .gap_q   (gap_q)
+      .gap_q   (gap_q),
+      .close   (close),
+      .emit    (emit),
+      .pds_pos (pds_pos),
+      .comb    (comb)
   );
 
   bind dnb_rx_gearbox dnb_rx_gearbox_chk u_dnb_rx_gearbox_chk (
@@ -90,25 +96,71 @@ module dnb_adapter_bind;
       .flush_i  (flush_i),
       .bypass   (bypass),
       .overrun  (overrun),
-      .out_valid(out.valid)
+      .out_valid(out.valid),
+      .frame_err(frame_err),
+      .lost_q   (lost_q)
   );
 
-  bind dnb_lsm dnb_lsm_chk u_dnb_lsm_chk (
+  bind dnb_lsm dnb_lsm_chk #(
+      .CFG(CFG)
+  ) u_dnb_lsm_chk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .state_q       (state_q),
+      .pm_q          (pm_q),
+      .partner_up_q  (partner_up_q),
+      .retry_empty_i (retry_empty_i),
+      .tx_idle_i     (tx_idle_i),
+      .pm_msg_set    (pend_set[TXM_PM_REQ] || pend_set[TXM_PM_ACK]),
+      .state_req     (rdi.state_req),
+      .link_up_o     (link_up_o),
+      .stop_o        (stop_o),
+      .tx_reset_o    (tx_reset_o),
+      .retrain_start (retrain_start),
+      .raw_loss_q    (raw_loss_q),
+      .state_d       (state_d),
+      .partner_pool_o(partner_pool_o),
+      .sb_tx_valid   (sb_tx.valid),
+      .sb_tx_ready   (sb_tx.ready),
+      .sb_tx_msg     (sb_tx.msg)
+  );
+
+  bind dnb_adapter dnb_adapter_chk u_dnb_adapter_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_up     (link_up),
+      .cred_partner(fdi_int.cred_partner),
+      .partner_pool(partner_pool_o)
+  );
+
+  bind dnb_crc_gen dnb_crc_gen_chk #(
+      .FlitBits(FlitBits)
+  ) u_dnb_crc_gen_chk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .in_valid  (in.valid),
+      .in_ready  (in.ready),
+      .out_valid (out.valid),
+      .out_ready (out.ready),
+      .out_flit  (out.flit),
+      .s1_valid_q(s1_valid_q),
+      .s1_move   (s1_move),
+      .s1_fmt_q  (s1_fmt_q),
+      .s1_flit_q (s1_flit_q),
+      .out_free  (out_free),
+      .seq_en_i  (seq_en_i),
+      .term16    (term16)
+  );
+
+  bind dnb_crc_check dnb_crc_check_chk u_dnb_crc_check_chk (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .state_q      (state_q),
-      .pm_q         (pm_q),
-      .partner_up_q (partner_up_q),
-      .retry_empty_i(retry_empty_i),
-      .tx_idle_i    (tx_idle_i),
-      .pm_msg_set   (pend_set[TXM_PM_REQ] || pend_set[TXM_PM_ACK]),
-      .state_req    (rdi.state_req),
-      .link_up_o    (link_up_o),
-      .stop_o       (stop_o),
-      .tx_reset_o   (tx_reset_o),
-      .sb_tx_valid  (sb_tx.valid),
-      .sb_tx_ready  (sb_tx.ready),
-      .sb_tx_msg    (sb_tx.msg)
+      .in_valid     (in.valid),
+      .out_valid    (out.valid),
+      .out_fmt      (out.fmt),
+      .out_bad      (out.bad),
+      .out_frame_bad(out.frame_bad),
+      .out_syndrome (out.syndrome)
   );
 
 endmodule

@@ -2,31 +2,42 @@
 //
 // Checks: the link and PM states hold legal encodings; PM entry (LM_PM_REQ or LM_PM_ACK
 //   queued, RDI_REQ_L1/L2 requested) starts only with the retry buffer empty and the packer
-//   drained; link_up is high exactly in ACTIVE, L1 and RETRAIN; the packer is stopped outside
+//   drained; link_up is high exactly in ACTIVE, L1 and RETRAIN, except in a RETRAIN after a
+//   Raw retrain; a retrain condition in ACTIVE always leaves ACTIVE (never ignored, also during
+//   PM entry); a Raw retrain leaves RETRAIN only for PARAM, LINKERROR or RESET; the partner's
+//   pools are in range and do not change while link_up is high; the packer is stopped outside
 //   ACTIVE; nothing is transmitted before the partner's receive path runs; the sideband
 //   transmit queue holds valid and message until ready.
 // Latency and handshakes: none; input-only module.
-module dnb_lsm_chk (
+module dnb_lsm_chk #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+) (
     // Clock and reset of the checked state manager
-    input logic                      clk_i,
-    input logic                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // States
-    input dnb_pkg::lsm_state_e       state_q,
-    input logic                [1:0] pm_q,
-    input logic                      partner_up_q,
+    input dnb_pkg::lsm_state_e state_q,
+    input logic [1:0] pm_q,
+    input logic partner_up_q,
     // PM entry
-    input logic                      retry_empty_i,
-    input logic                      tx_idle_i,
-    input logic                      pm_msg_set,
-    input dnb_pkg::rdi_req_e         state_req,
+    input logic retry_empty_i,
+    input logic tx_idle_i,
+    input logic pm_msg_set,
+    input dnb_pkg::rdi_req_e state_req,
     // Link outputs
-    input logic                      link_up_o,
-    input logic                      stop_o,
-    input logic                      tx_reset_o,
+    input logic link_up_o,
+    input logic stop_o,
+    input logic tx_reset_o,
+    // Retrain and Raw link loss
+    input logic retrain_start,
+    input logic raw_loss_q,
+    input dnb_pkg::lsm_state_e state_d,
+    // The partner's pools
+    input logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] partner_pool_o,
     // Sideband queues
-    input logic                      sb_tx_valid,
-    input logic                      sb_tx_ready,
-    input dnb_pkg::sb_msg_t          sb_tx_msg
+    input logic sb_tx_valid,
+    input logic sb_tx_ready,
+    input dnb_pkg::sb_msg_t sb_tx_msg
 );
   import dnb_pkg::*;
 
@@ -51,8 +62,32 @@ module dnb_lsm_chk (
 
   a_link_up :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    link_up_o == (state_q inside {LS_ACTIVE, LS_L1, LS_RETRAIN}))
+    link_up_o == ((state_q inside {LS_ACTIVE, LS_L1}) || ((state_q == LS_RETRAIN) && !raw_loss_q)))
   else $error("dnb_lsm: link_up does not match the state");
+  a_retrain_not_ignored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == LS_ACTIVE) && retrain_start |-> (state_d != LS_ACTIVE))
+  else $error("dnb_lsm: a retrain condition in ACTIVE was ignored");
+  a_raw_loss_exit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == LS_RETRAIN) && raw_loss_q && (state_d != LS_RETRAIN) |->
+      (state_d inside {LS_PARAM, LS_LINKERROR, LS_RESET}))
+  else $error("dnb_lsm: the link came back from a Raw retrain without a parameter exchange");
+  for (genvar c = 0; c < dnb_pkg::NUM_CLASSES; c++) begin : g_pool
+    a_pool_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_up_o |-> (32'(partner_pool_o[c]) >= 4 * dnb_cfg_pkg::beat_slots(
+        CFG
+    ) + 16) && (32'(partner_pool_o[c]) <= 2048))
+    else $error("dnb_lsm: partner pool %0d of class %0d out of range", partner_pool_o[c], c);
+    a_pool_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) link_up_o && $past(
+        link_up_o
+    ) |-> $stable(
+        partner_pool_o[c]
+    ))
+    else $error("dnb_lsm: partner pool of class %0d changed while link_up was high", c);
+  end
 
   a_stop_outside_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != LS_ACTIVE) |-> stop_o)

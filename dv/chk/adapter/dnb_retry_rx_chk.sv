@@ -1,10 +1,13 @@
 // dnb_retry_rx_chk: assertions for dnb_retry_rx, bound from dnb_retry_bind.
 //
-// Checks: a decision in exactly the cycle of each checked flit; a flit that failed its CRC is
-//   never delivered; no DATA flit is delivered in the error state; the last good sequence
+// Checks: a decision in exactly the cycle of each checked flit; a flit that failed its CRC
+//   (with the sequence term of the expected number) is never delivered; a rejected flit is
+//   never delivered and, in a CRC format, leaves the receiver in the error state (so it is
+//   never acknowledged); no DATA flit is delivered in the error state; the last good sequence
 //   number (the ack sent) moves forward by at most one per cycle and only with a delivered
-//   DATA flit; nak_due only in the error state; a duplicate is never more than RETRY_DEPTH
-//   before the expected sequence number; Raw format delivers every flit.
+//   DATA flit; nak_due only in the error state and never while the link is not ACTIVE; the
+//   ack and nak timers hold outside ACTIVE; a duplicate is never more than RETRY_DEPTH before
+//   the expected sequence number; Raw format delivers every flit that is not rejected.
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
 module dnb_retry_rx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -17,7 +20,8 @@ module dnb_retry_rx_chk #(
     input logic               crc_fmt,
     // Checked flit and the decision
     input logic               chk_valid,
-    input logic               chk_bad,
+    input logic               bad,
+    input logic               rejected,
     input logic               is_data,
     input logic               dec_valid,
     input logic               dec_deliver,
@@ -25,6 +29,9 @@ module dnb_retry_rx_chk #(
     input logic               drop_dup,
     // Receive state
     input logic               in_error,
+    input logic               link_active_i,
+    input logic [       15:0] nak_timer_q,
+    input logic [       15:0] ack_timer_q,
     input logic               nak_due,
     input logic [SeqBits-1:0] last_good_q,
     input logic [SeqBits-1:0] seq_diff
@@ -42,8 +49,29 @@ module dnb_retry_rx_chk #(
 
   a_bad_never_delivered :
   assert property (@(posedge clk_i) disable iff (!active)
-    crc_fmt && chk_valid && chk_bad |-> !dec_deliver)
+    crc_fmt && chk_valid && bad |-> !dec_deliver)
   else $error("dnb_retry_rx: a flit that failed its CRC was delivered");
+  a_reject_not_delivered :
+  assert property (@(posedge clk_i) disable iff (!active) chk_valid && rejected |-> !dec_deliver)
+  else $error("dnb_retry_rx: a rejected flit was delivered");
+  a_reject_not_acked :
+  assert property (@(posedge clk_i) disable iff (!active)
+    crc_fmt && chk_valid && rejected |=> in_error)
+  else $error("dnb_retry_rx: a rejected flit did not leave the receiver in its error state");
+  a_nak_not_inactive :
+  assert property (@(posedge clk_i) disable iff (!active) !link_active_i |=> !nak_due)
+  else $error("dnb_retry_rx: nak_due while the link is not ACTIVE");
+  a_timers_hold_inactive :
+  assert property (@(posedge clk_i) disable iff (!active) !link_active_i && $past(
+      !link_active_i
+  ) && $past(
+      active
+  ) |-> (nak_timer_q <= $past(
+      nak_timer_q
+  )) && (ack_timer_q <= $past(
+      ack_timer_q
+  )))
+  else $error("dnb_retry_rx: an ack or nak timer counted while the link was not ACTIVE");
 
   a_error_drops_data :
   assert property (@(posedge clk_i) disable iff (!active)
@@ -51,7 +79,8 @@ module dnb_retry_rx_chk #(
   else $error("dnb_retry_rx: a DATA flit was delivered while waiting for the replay start");
 
   a_raw_delivers :
-  assert property (@(posedge clk_i) disable iff (!active) !crc_fmt && chk_valid |-> dec_deliver)
+  assert property (@(posedge clk_i) disable iff (!active)
+    !crc_fmt && chk_valid && !rejected |-> dec_deliver)
   else $error("dnb_retry_rx: a Raw flit was not delivered");
 
   a_last_good_step :

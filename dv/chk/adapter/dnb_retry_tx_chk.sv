@@ -3,7 +3,11 @@
 // Checks: valid/ready hold on in (the packer's side of the contract) and on out; the retry
 //   buffer is never written at an entry that holds an unacknowledged flit, never written while
 //   a replay reads it, and never read and written in one cycle; occupancy within 0 ..
-//   RETRY_DEPTH and in.ready low when full; the partner's ack and nak sequence numbers never
+//   RETRY_DEPTH and in.ready low for a DATA flit when full; a CTRL or IDLE flit is taken in the
+//   normal state whenever stage 1 is free for it, full buffer or not; outside ACTIVE no flit
+//   enters stage 1, the replay timer does not count, no replay starts by the timer and the
+//   replay count does not change; a retrain's replay leaves the count at 0; the partner's ack
+//   and nak sequence numbers never
 //   name a flit not yet sent; the replay start and read pointer stay inside the buffered
 //   flits; Raw format keeps the retry state idle; ack and nak never sent by the same flit.
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
@@ -40,7 +44,16 @@ module dnb_retry_tx_chk #(
     input logic                rx_nak_valid,
     input logic [ SeqBits-1:0] rx_nak_seq,
     input logic                ack_sent,
-    input logic                nak_sent
+    input logic                nak_sent,
+    // Retry state frozen outside ACTIVE
+    input logic                link_active_i,
+    input logic                replay_all_i,
+    input logic                gen_load,
+    input logic                src_new_ok,
+    input logic                in_ctrl_idle,
+    input logic                timer_fire,
+    input logic [        15:0] timer_q,
+    input logic [         3:0] rp_cnt_q
 );
 
   localparam int unsigned Depth = CFG.RETRY_DEPTH;
@@ -100,8 +113,31 @@ module dnb_retry_tx_chk #(
 
   a_full_stalls :
   assert property (@(posedge clk_i) disable iff (!active)
-    crc_fmt && (32'(used) == Depth) |-> !in_ready)
-  else $error("dnb_retry_tx: in.ready high with the retry buffer full");
+    crc_fmt && (32'(used) == Depth) && !in_ctrl_idle |-> !in_ready)
+  else $error("dnb_retry_tx: in.ready high for a DATA flit with the retry buffer full");
+  a_ctrl_not_held_by_full :
+  assert property (@(posedge clk_i) disable iff (!active)
+    crc_fmt && link_active_i && in_valid && in_ctrl_idle && src_new_ok |-> in_ready)
+  else $error("dnb_retry_tx: a CTRL or IDLE flit was held although stage 1 was free for it");
+  // Frozen outside ACTIVE ----------------------------------------------------------------------
+  a_no_flit_inactive :
+  assert property (@(posedge clk_i) disable iff (!active) !link_active_i |-> !gen_load)
+  else $error("dnb_retry_tx: a flit entered stage 1 while the link was not ACTIVE");
+  a_no_timer_inactive :
+  assert property (@(posedge clk_i) disable iff (!active)
+    !link_active_i |-> !timer_fire ##1 (timer_q <= $past(
+      timer_q
+  )))
+  else $error("dnb_retry_tx: the replay timer ran while the link was not ACTIVE");
+  a_no_count_inactive :
+  assert property (@(posedge clk_i) disable iff (!active)
+    !link_active_i && !replay_all_i |=> rp_cnt_q == $past(
+      rp_cnt_q
+  ))
+  else $error("dnb_retry_tx: the replay count changed while the link was not ACTIVE");
+  a_count_zero_after_retrain :
+  assert property (@(posedge clk_i) disable iff (!active) replay_all_i |=> rp_cnt_q == '0)
+  else $error("dnb_retry_tx: the replay count was not 0 after a retrain's replay request");
 
   a_raw_idle :
   assert property (@(posedge clk_i) disable iff (!active)
