@@ -238,6 +238,13 @@ XOR-reduces each slice of the flit into a partial CRC, stage 2 XORs the partials
   ``syndrome`` and ``frame_bad``. Latency 1 cycle to the stage-1 register, ``syndrome`` and
   ``bad`` in that cycle.
 
+Assertions (``dnb_crc_gen_chk``, ``dnb_crc_check_chk``, bound from ``dnb_adapter_bind``): the
+generator's output valid/ready hold, its ``in.ready`` rule from the stage-1 occupancy, at most
+two flits inside and each passing stage 1, no sequence term for a flit without sequence
+number, Raw flits unchanged; the checker's output exactly one cycle after its input, ``bad``
+equal to the framing mark or a non-zero syndrome, no syndrome in Raw and none wider than the
+CRC-16 at 68 bytes.
+
 TX and RX gearboxes
 -------------------
 
