@@ -112,7 +112,11 @@ and last, in 256B format, a CTRL flit for ``ack_due``.
   the pointers of the cycle before, so that the source select of the 2,048-bit stage-1
   multiplexer waits for no subtraction. A CTRL or IDLE flit from the packer is never stalled
   by a full buffer (it is not stored): credit returns do not wait for acks. Outside a replay
-  it is taken in any cycle in which no flit of higher priority (below) takes stage 1.
+  it is taken in any cycle in which no flit of higher priority (below) takes stage 1. A DATA
+  flit held by a full buffer holds the packer's later flits as well, so while it waits the
+  transmitter sends a CTRL flit of its own (ack state and the three counts of ``cred_i``)
+  whenever ``cred_i`` differs from the counts of the last CTRL flit it sent; no DATA flit can
+  go in those cycles, so this costs no throughput.
 * Every 256B DATA flit, new or replayed, and every CTRL flit carries the current ack state
   (``ack_kind``/``ack_seq``: ACK with the last good sequence number, or NAK while a nak is
   due); IDLE flits carry none (the receiver ignores their header). A nak always goes out in a
@@ -181,9 +185,10 @@ Receive (``dnb_retry_rx``), after the CRC check:
 * A bad flit (CRC), or a 256B DATA flit with ``seq`` not equal to ``r``, enters the error state:
   ``nak_due`` is raised, and every DATA flit is dropped until a good CTRL flit with
   ``replay_start`` arrives; then ``r`` = ``replay_seq`` and reception resumes. While in the
-  error state, ``nak_due`` is raised again every ``CTRL.REPLAY_TIMEOUT/2`` cycles. A replay
-  start clears ``nak_due``. A good CTRL flit with ``replay_start`` also sets ``r`` outside the
-  error state (a replay after a timer expiry).
+  error state, a DATA flit is dropped unchecked (``r`` is not its number until the replay
+  start sets it, so it is not counted as a CRC error), and ``nak_due`` is raised again every
+  ``CTRL.REPLAY_TIMEOUT/2`` cycles. A replay start clears ``nak_due``. A good CTRL flit with
+  ``replay_start`` also sets ``r`` outside the error state (a replay after a timer expiry).
 * Outside ``LS_ACTIVE`` (``link_active_i`` low) no flit arrives (the RX gearbox is empty),
   the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
   every unacknowledged flit after the retrain anyway, so a nak sent then would only start a
@@ -277,7 +282,11 @@ granules to the end of the chunk.
 
 Both gearboxes are emptied whenever the LSM is not in ``LS_ACTIVE`` (link reset, retrain, L1,
 L2): a chunk cut short is never completed afterwards, and both sides restart at a chunk
-boundary. In a CRC format the TX gearbox, after a flush while the link holds (retrain, L1),
+boundary. The TX gearbox's flush is that of its own die: it begins in the first cycle in which
+the transmitting die's LSM is not in ``LS_ACTIVE`` and no offered chunk is pending (RDI hold
+rule: a chunk offered to an ACTIVE PHY is sent first). Until then the chunk stream continues
+flit by flit across chunk boundaries, also while the partner or the PHY has already begun a
+retrain; after it, the next chunk sent starts a flit at byte 0. In a CRC format the TX gearbox, after a flush while the link holds (retrain, L1),
 throws away every flit up to the replay-start CTRL flit that the retrain's replay sends first:
 flits still in the retry transmitter's pipeline would otherwise reach the receiver ahead of the
 replay start and be counted by the 68B implicit numbering against flits lost in the flushed
@@ -359,7 +368,13 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   to ``LS_PARAM`` and brings the link up again with a new parameter exchange, as after a reset
   (sequence of ``LM_PARAM`` and ``LM_ACTIVE`` messages, ``link_up`` rising in ``LS_ACTIVE``).
   Both dies see the retrain (the PHY retrains the link as a whole), so both take ``link_up``
-  down. The exit from ``LS_L1`` through ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM
+  down, though not in the same cycle. What is lost is bounded by each die's own ``link_up``:
+  an FDI item that a die's adapter accepted before that die's ``link_up`` fell may be lost
+  (it belongs to a request the die's own bridges complete with ``SLVERR``, or to a response
+  whose request they complete so), even when the partner's ``link_up`` fell a few cycles
+  earlier; every item accepted after ``link_up`` rose again is delivered exactly once. The
+  transmit path accepts no item from the fall of ``link_up`` until the partner's
+  ``LM_ACTIVE_RSP`` after the new parameter exchange. The exit from ``LS_L1`` through ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM
   entry drained both sides, so no flit is in flight.
 * ``LS_LINKERROR``: entered on the PHY's ``RDI_LINKERROR``, a parameter mismatch or a partner's
   ``LM_LINKERROR``; ``link_up`` falls (``ERR_LINK_DOWN``), the retry buffer and credits are
