@@ -106,13 +106,14 @@ module tb_lb_bench #(
     dnb_adapter #(
         .CFG(CFGD)
     ) u_adapter (
-        .clk_i (clk),
-        .rst_ni(side[d].rst_n),
-        .fdi   (fdi),
-        .rdi   (rdi),
-        .sb_tx (sb_tx),
-        .sb_rx (sb_rx),
-        .csr   (csr)
+        .clk_i         (clk),
+        .rst_ni        (side[d].rst_n),
+        .fdi           (fdi),
+        .rdi           (rdi),
+        .sb_tx         (sb_tx),
+        .sb_rx         (sb_rx),
+        .csr           (csr),
+        .partner_pool_o(side[d].partner_pool)
     );
   end
 

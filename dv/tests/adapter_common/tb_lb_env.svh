@@ -7,7 +7,8 @@
 // link state is LS_RETRAIN) and checks that link_up, once up, never falls (a retrain in a CRC
 // format keeps link_up high), unless allow_drop is set (a retrain in Raw format): then a fall
 // of die d's link_up ends, in the scoreboard of the direction towards d, every slot still
-// outstanding (none of them may arrive later), and empties die d's receive model. Each die's
+// outstanding (none of them may arrive later), lets those outstanding from d go missing, and
+// empties die d's receive model. Each die's
 // pool (CREDIT_SLOTS) may differ: a die's transmit model counts from its partner's pool.
 class tb_lb_env;
   virtual tb_lb_side_if vif[2];
@@ -101,6 +102,7 @@ class tb_lb_env;
         n_link_down[d]++;
         rpt.info($sformatf("die %0d: link_up fell at cycle %0d", d, cyc));
         sb[1-d].link_drop();
+        sb[d].sender_drop();
         rcv[d].link_reset();
       end
       if (vif[d].link_up === 1'b1 && !was_up[d]) n_link_up[d]++;

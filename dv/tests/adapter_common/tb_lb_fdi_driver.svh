@@ -3,10 +3,12 @@
 // number in the low 32 bits of each slot) with valid/ready, holding each offer with a stable
 // payload until it is taken, only while link_up is high and only when it holds the class's
 // credits for the whole item (interfaces section, FDI). It keeps the credit counter of the
-// credits section of the formats specification: CREDIT_SLOTS at link up, minus the slots of
-// every item accepted, plus (new - last) mod 4096 of each change of cred_partner. Checks: the
-// counter never goes negative or above CREDIT_SLOTS, cred_partner never goes back. Knobs per
-// class: offer_pct, hdr_pct.
+// credits section of the formats specification: the partner's pool as the adapter presents it
+// on partner_pool_o at link up, minus the slots of every item accepted, plus (new - last) mod
+// 4096 of each change of cred_partner. Checks: partner_pool_o is the partner's CREDIT_SLOTS
+// (pool) in every class at link up and stays constant while link_up is high, the counter never
+// goes negative or above the pool, cred_partner never goes back. Knobs per class: offer_pct,
+// hdr_pct.
 class tb_lb_fdi_driver;
   virtual tb_lb_side_if              vif;
   tb_lb_scoreboard                   sb;  // direction this die -> partner
@@ -23,6 +25,7 @@ class tb_lb_fdi_driver;
   bit                                up;
   int                                credits                                                    [3];
   logic                     [  11:0] last_partner                                               [3];
+  logic                     [  11:0] start_pool                                                 [3];
   int unsigned                       slot_no                                                    [3];
   bit                                offering                                                   [3];
   bit                                off_hdr                                                    [3];
@@ -86,6 +89,28 @@ class tb_lb_fdi_driver;
     if (!vif.link_up) begin
       if (up) link_reset();
       return;
+    end
+    for (int c = 0; c < 3; c++) begin
+      if (!up) begin
+        rpt.check(vif.partner_pool[c] == 12'(pool), $sformatf(
+                  "%s class %0d: partner_pool_o %0d at link up, the partner's pool is %0d",
+                  name,
+                  c,
+                  vif.partner_pool[c],
+                  pool
+                  ));
+        credits[c] = int'(vif.partner_pool[c]);
+        min_credits[c] = credits[c];
+        start_pool[c] = vif.partner_pool[c];
+      end else begin
+        rpt.check(vif.partner_pool[c] == start_pool[c], $sformatf(
+                  "%s class %0d: partner_pool_o changed from %0d to %0d while link_up is high",
+                  name,
+                  c,
+                  start_pool[c],
+                  vif.partner_pool[c]
+                  ));
+      end
     end
     up  = 1'b1;
     any = 1'b0;

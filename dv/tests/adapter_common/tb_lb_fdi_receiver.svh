@@ -3,8 +3,10 @@
 // backpressure) into the direction's scoreboard, holds them in a model of the class's receive
 // buffer of CREDIT_SLOTS slots and frees them at a random rate, counting the freed slots
 // cumulatively modulo 4096 on cred_released (credits section of the formats specification).
-// Checks: no slot arrives while link_up is low, rx_count within FLIT_SLOTS, the buffer never
-// holds more than CREDIT_SLOTS slots (the partner sent without credits). Knobs: free_pct (chance
+// Slots that arrive while link_up is low are dropped, as the protocol RX bridge drops them, and
+// counted (n_dropped_down; the tests require none where link_up never falls). Checks: rx_count
+// within FLIT_SLOTS, the buffer never holds more than CREDIT_SLOTS slots (the partner sent
+// without credits). Knobs: free_pct (chance
 // per cycle and class of freeing), free_max (slots freed at most per cycle).
 class tb_lb_fdi_receiver;
   virtual tb_lb_side_if            vif;
@@ -17,11 +19,12 @@ class tb_lb_fdi_receiver;
   int unsigned                     free_pct;
   int unsigned                     free_max;
   // State.
-  int unsigned                     occupancy                            [3];
-  logic                     [11:0] released                             [3];
-  int unsigned                     max_occ                              [3];
-  int unsigned                     n_slots                              [3];
+  int unsigned                     occupancy                                               [3];
+  logic                     [11:0] released                                                [3];
+  int unsigned                     max_occ                                                 [3];
+  int unsigned                     n_slots                                                 [3];
   int unsigned                     cyc_now;
+  int unsigned                     n_dropped_down;  // slots received while link_up was low
 
   function new(string n, virtual tb_lb_side_if v, tb_lb_scoreboard s, dnb_dv_pkg::dnb_dv_report r,
                int unsigned p, int unsigned fs);
@@ -33,6 +36,7 @@ class tb_lb_fdi_receiver;
     fslots = fs;
     free_pct = 100;
     free_max = 16;
+    n_dropped_down = 0;
     for (int c = 0; c < 3; c++) begin
       max_occ[c] = 0;
       n_slots[c] = 0;
@@ -53,8 +57,12 @@ class tb_lb_fdi_receiver;
     for (int c = 0; c < 3; c++) begin
       n = vif.rx_count[c];
       if (n == 0) continue;
-      rpt.check(vif.link_up === 1'b1, $sformatf(
-                "%s class %0d: %0d slots received with link_up low", name, c, n));
+      // The protocol RX bridge drops what arrives while its link_up is low (adapter section,
+      // link state manager); such slots belong to requests the link loss completes. Counted.
+      if (vif.link_up !== 1'b1) begin
+        n_dropped_down += n;
+        continue;
+      end
       rpt.check(n <= fslots, $sformatf(
                 "%s class %0d: rx_count %0d above FLIT_SLOTS %0d", name, c, n, fslots));
       for (int k = 0; k < int'(n) && k < int'(fslots); k++) begin

@@ -57,6 +57,10 @@ class tb_lb_ltsm_model;
       timer[k] = 0;
       retrain_end[k] = retrain_cycles + 7 * k;
       ch[k].flush();
+      // Status and ready change together from the next cycle on, also when a test calls this
+      // after the environment drove the cycle: no chunk is taken after the flush.
+      vif[k].rdi_state_sts <= dnb_pkg::RDI_RETRAIN;
+      ch[k].tx_vif.rdi_tx_ready <= 1'b0;
     end
   endfunction
 

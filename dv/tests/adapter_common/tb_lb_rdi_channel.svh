@@ -11,9 +11,11 @@
 // 256-byte chunks, the DATA flits and their filled slots.
 // Framing model (set_flit_bytes): from the "flits on the raw boundary" section of the formats
 // specification it follows the flit boundaries in the chunks as sent (flits back to back on
-// 4-byte granules, the first flit after a pause or a flush at byte 0; a PDS header, then zero
-// bytes to the end of the chunk, ends the chunk's flits) and checks that every PDS header has
-// its other bits zero and is followed by zero bytes only. With it, faults that hit one flit:
+// 4-byte granules; a PDS granule, then zero bytes to the end of the chunk, ends the chunk's
+// flits; the first chunk after the sending die's TX gearbox flush starts a flit at byte 0, the
+// flush beginning in the first cycle the sending die's link state is not LS_ACTIVE and no
+// chunk is taken, adapter section, gearboxes) and checks that every PDS granule has its other
+// bits zero and is followed by zero bytes only. With it, faults that hit one flit:
 //  - header flip (hdr_flip_arm): bit hdr_flip_bit of the first header that starts in the next
 //    chunk (with hdr_flip_at0: only a header at byte 0) is inverted, whatever its kind; with
 //    hdr_flip_pds the next PDS granule instead, wherever it is in its chunk;
@@ -170,10 +172,11 @@ class tb_lb_rdi_channel;
         if ((d >> (8 * pos + 2)) != '0) begin
           n_pds_bad++;
           rpt.error($sformatf(
-                    "%s: cycle %0d: PDS at chunk byte %0d with non-zero bits after its kind",
+                    "%s: cycle %0d: PDS at chunk byte %0d, non-zero bits after it (bytes 15..0 %h)",
                     name,
                     cyc,
-                    pos
+                    pos,
+                    d[127:0]
                     ));
         end
         pos = cb;
@@ -205,7 +208,6 @@ class tb_lb_rdi_channel;
   function void flush();
     n_flushed += q.size();
     q.delete();
-    in_flit = 1'b0;
   endfunction
 
   function logic [2047:0] corrupt(logic [2047:0] d);
@@ -245,6 +247,10 @@ class tb_lb_rdi_channel;
     end
     prev_stall = tx_vif.rdi_tx_valid && !tx_vif.rdi_tx_ready;
     prev_data  = tx_vif.rdi_tx_data;
+    if (!(tx_vif.rdi_tx_valid && tx_vif.rdi_tx_ready) && tx_vif.lsm_state != dnb_pkg::LS_ACTIVE)
+    begin
+      in_flit = 1'b0;
+    end
     if (tx_vif.rdi_tx_valid && tx_vif.rdi_tx_ready) begin
       e.data = tx_vif.rdi_tx_data;  // bits above the chunk are zero
       n_chunks++;

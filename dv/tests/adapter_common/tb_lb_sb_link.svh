@@ -5,8 +5,10 @@
 // receiver may hold a message for a later state). Checks from the link management message
 // table of the formats specification: class SBC_LINK, a known opcode, the message held stable
 // until ready; LM_PARAM_REQ offers the sender's formats after its FMT_MASK (info[2:0]) and its
-// trained rate (info[4:3]) with CREDIT_SLOTS in data[15:0]; LM_PARAM_RSP names the best format
-// both offer (info[1:0]) with CREDIT_SLOTS in data[15:0]; no LM_LINKERROR, LM_PM_* message.
+// trained rate (info[4:3]) with its receive pool per class (CREDIT_SLOTS) in data [11:0] REQ,
+// [23:12] RSP, [35:24] STREAM and the other data bits zero; LM_PARAM_RSP names the best format
+// both offer (info[1:0]) with the rate and the pools as the request; no LM_LINKERROR, LM_PM_*
+// message.
 // A message that reaches the receiver while its link state manager is still in LS_RESET (the
 // partner is ahead) must stay at the queue head until the receiver leaves LS_RESET (no
 // sideband message is acted on, or dropped, before the local state expects it); such early
@@ -61,6 +63,24 @@ class tb_lb_sb_link;
     credit_slots = slots;
   endfunction
 
+  // data of LM_PARAM_REQ/RSP: the sender's pool in each class, other bits zero.
+  function void check_pools(dnb_pkg::sb_msg_t m, string what);
+    rpt.check(
+        m.has_data && m.data[11:0] == 12'(credit_slots) && m.data[23:12] == 12'(credit_slots)
+              && m.data[35:24] == 12'(credit_slots) && m.data[63:36] == '0,
+        $sformatf(
+        "%s: %s pools REQ %0d RSP %0d STREAM %0d (has_data %0b, upper %h), expected %0d",
+        name,
+        what,
+        m.data[11:0],
+        m.data[23:12],
+        m.data[35:24],
+        m.has_data,
+        m.data[63:36],
+        credit_slots
+        ));
+  endfunction
+
   function void check_msg(dnb_pkg::sb_msg_t m);
     rpt.check(m.mclass == dnb_pkg::SBC_LINK, $sformatf("%s: message of class %0d", name, m.mclass));
     case (m.opcode)
@@ -69,25 +89,15 @@ class tb_lb_sb_link;
                   "%s: LM_PARAM_REQ offers formats %b, expected %b", name, m.info[2:0], exp_offer));
         rpt.check(m.info[4:3] == 2'(exp_rate), $sformatf(
                   "%s: LM_PARAM_REQ trained rate %0d, expected %0d", name, m.info[4:3], exp_rate));
-        rpt.check(m.has_data && m.data[15:0] == 16'(credit_slots), $sformatf(
-                  "%s: LM_PARAM_REQ credit slots %0d (has_data %0b), expected %0d",
-                  name,
-                  m.data[15:0],
-                  m.has_data,
-                  credit_slots
-                  ));
+        check_pools(m, "LM_PARAM_REQ");
       end
       dnb_pkg::LM_PARAM_RSP: begin
         rpt.check(
             m.info[1:0] == exp_fmt, $sformatf(
             "%s: LM_PARAM_RSP chooses format %0d, expected %s", name, m.info[1:0], exp_fmt.name()));
-        rpt.check(m.has_data && m.data[15:0] == 16'(credit_slots), $sformatf(
-                  "%s: LM_PARAM_RSP credit slots %0d (has_data %0b), expected %0d",
-                  name,
-                  m.data[15:0],
-                  m.has_data,
-                  credit_slots
-                  ));
+        rpt.check(m.info[4:3] == 2'(exp_rate), $sformatf(
+                  "%s: LM_PARAM_RSP trained rate %0d, expected %0d", name, m.info[4:3], exp_rate));
+        check_pools(m, "LM_PARAM_RSP");
       end
       dnb_pkg::LM_ACTIVE_REQ, dnb_pkg::LM_ACTIVE_RSP: ;
       default: begin

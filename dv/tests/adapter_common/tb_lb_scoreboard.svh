@@ -3,22 +3,25 @@
 // BEAT_SLOTS data slots in beat order), which the receiving die's adapter must put on its FDI
 // exactly once, in order per class, unchanged and with the header mark (interfaces section, FDI;
 // formats section, protocol messages in slots). Also measures the FDI-to-FDI latency of beat
-// items: handshake cycle of the item to the cycle its last slot is on rx_slot. link_drop()
-// (the receiving die's link_up fell) ends every outstanding slot: the protocol layers complete
-// the requests they belong to, so none of them may arrive afterwards.
+// items: handshake cycle of the item to the cycle its last slot is on rx_slot. A fall of either
+// die's link_up ends the slots outstanding then (the protocol layers complete the requests they
+// belong to): sender_drop() (the sending die's link_up fell) lets them go missing, in order,
+// while the receiving die's link is still up; link_drop() (the receiving die's link_up fell)
+// ends every outstanding slot, none of which may arrive afterwards.
 class tb_lb_scoreboard;
   dnb_dv_pkg::dnb_dv_report rpt;
-  string                    name;
-  tb_lb_slot_t              exp_q                                                           [3] [$];
-  int unsigned              n_items                                                         [3];
-  int unsigned              n_slots                                                         [3];
-  int unsigned              n_delivered                                                     [3];
-  int unsigned              n_link_lost;  // slots outstanding when the receiver's link fell
+  string name;
+  tb_lb_slot_t exp_q[3][$];
+  int unsigned n_items[3];
+  int unsigned n_slots[3];
+  int unsigned n_delivered[3];
+  int unsigned n_link_lost;  // slots ended by a fall of link_up
+  int unsigned droppable[3];  // first slots per class that may go missing
   // Latency of beat items since the last lat_reset().
-  int unsigned              lat_n;
-  int unsigned              lat_min;
-  int unsigned              lat_max;
-  longint unsigned          lat_sum;
+  int unsigned lat_n;
+  int unsigned lat_min;
+  int unsigned lat_max;
+  longint unsigned lat_sum;
 
   function new(string sb_name, dnb_dv_pkg::dnb_dv_report report);
     name = sb_name;
@@ -29,6 +32,7 @@ class tb_lb_scoreboard;
       n_delivered[c] = 0;
     end
     n_link_lost = 0;
+    for (int c = 0; c < 3; c++) droppable[c] = 0;
     lat_reset();
   endfunction
 
@@ -59,6 +63,7 @@ class tb_lb_scoreboard;
     if (e.data == data && e.hdr == hdr) begin
       rpt.check(1'b1, "");
       void'(exp_q[c].pop_front());
+      if (droppable[c] != 0) droppable[c]--;
       n_delivered[c]++;
       if (e.last && !e.hdr) begin
         lat_n++;
@@ -70,6 +75,15 @@ class tb_lb_scoreboard;
     end
     pos = -1;
     foreach (exp_q[c][i]) if (pos < 0 && exp_q[c][i].data == data) pos = i;
+    if (pos > 0 && pos <= int'(droppable[c]) && exp_q[c][pos].hdr == hdr) begin
+      // The sender's link fell after these were accepted: they were ended there.
+      rpt.check(1'b1, "");
+      n_link_lost += pos;
+      for (int i = 0; i <= pos; i++) void'(exp_q[c].pop_front());
+      droppable[c] -= pos + 1;
+      n_delivered[c]++;
+      return;
+    end
     if (pos > 0) begin
       rpt.error($sformatf(
                 "%s class %0d: slot %h delivered, expected %h: %0d slots lost",
@@ -106,7 +120,12 @@ class tb_lb_scoreboard;
     for (int c = 0; c < 3; c++) begin
       n_link_lost += exp_q[c].size();
       exp_q[c].delete();
+      droppable[c] = 0;
     end
+  endfunction
+
+  function void sender_drop();
+    for (int c = 0; c < 3; c++) droppable[c] = exp_q[c].size();
   endfunction
 
   function int unsigned outstanding();

@@ -21,9 +21,10 @@ interface tb_lb_side_if (
   logic                [             NCL-1:0][              3:0]        rx_count;
   logic                [             NCL-1:0][   MAX_FSLOTS-1:0]        rx_hdr;
   logic                [             NCL-1:0][   MAX_FSLOTS-1:0][127:0] rx_slot;
-  // FDI credits and link status.
+  // FDI credits and link status; the partner's receive pools from the parameter exchange.
   logic                [             NCL-1:0][             11:0]        cred_released;
   logic                [             NCL-1:0][             11:0]        cred_partner;
+  logic                [             NCL-1:0][             11:0]        partner_pool;
   logic                                                                 link_up;
   // RDI.
   logic                                                                 rdi_tx_valid;

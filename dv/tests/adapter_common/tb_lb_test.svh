@@ -652,6 +652,14 @@ class tb_lb_test;
     end
     rpt.check(lost > 0, $sformatf(
               "%s: raw_retrain: no slot or chunk was in flight at any retrain", name));
+    rpt.info($sformatf(
+             "%s: raw_retrain: slots or chunks in flight at the retrains %0d, %s %0d/%0d",
+             name,
+             lost,
+             "slots received with link_up low (dropped)",
+             env.rcv[0].n_dropped_down,
+             env.rcv[1].n_dropped_down
+             ));
     env.allow_drop = 1'b0;
   endtask
 
@@ -832,6 +840,11 @@ class tb_lb_test;
       if (env.ltsm.train_cycles[d] + env.sbl[d].delay < env.ltsm.train_cycles[1-d]) begin
         rpt.check(env.sbl[d].n_early > 0, $sformatf(
                   "%s: no message of die %0d reached die %0d ahead of its state", name, d, 1 - d));
+      end
+      if (!raw_retrain) begin
+        rpt.check(
+            env.rcv[d].n_dropped_down == 0, $sformatf(
+            "%s: die %0d received %0d slots with link_up low", name, d, env.rcv[d].n_dropped_down));
       end
       rpt.check(env.n_link_up[d] == n_link_up_exp, $sformatf(
                 "%s: die %0d raised link_up %0d times, expected %0d",

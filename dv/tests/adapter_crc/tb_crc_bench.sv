@@ -2,14 +2,20 @@
 // reference model (tb_crc_model), in every format the configuration carries (FMTS).
 // Generator, per format: random flits back to back with the output always ready (every flit
 // must leave exactly 2 cycles after it entered, one flit per cycle), then with input gaps and
-// output backpressure (order, content and the valid/ready hold rule checked). Every output flit
-// is compared with the model: CRC bytes filled, other bytes unchanged (Raw: unchanged).
+// output backpressure (order, content and the valid/ready hold rule checked); half of them with
+// a random sequence number on seq_i/seq_en_i. Every output flit is compared with the model: CRC
+// bytes filled with CRC(bytes), or CRC(bytes) ^ SEQ_TERM(seq) with seq_en_i, other bytes
+// unchanged (Raw: unchanged).
 // Checker, per format, input with and without gaps, output ready high (receive side): every
 // generated flit unchanged (must pass), every single-bit error of three flits (data and CRC
 // field), random bursts of 2..CRC-width bits inside the covered bytes or inside the CRC field,
 // random odd-weight errors anywhere in the flit, random two-bit errors in the covered bytes (all
-// must fail; Raw: bad must stay 0). out is checked exactly 1 cycle after in (stage-1 register,
-// bad combinational from it) with the flit and format unchanged.
+// must fail; Raw: bad must stay 0); the generated flits with a sequence number, unchanged (the
+// syndrome must be SEQ_TERM of their number) and with one bit flipped (it must not be). Every
+// checker output's syndrome is the model's (computed CRC XOR received field; 0 in Raw), and
+// frame_bad is the input's framing mark (set on random flits; 0 in Raw), with bad = frame_bad
+// or a non-zero syndrome. out is checked exactly 1 cycle after in (stage-1 register, syndrome
+// and bad combinational from it) with the flit and format unchanged.
 module tb_crc_bench #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG    = dnb_cfg_pkg::DNB_CFG_BBDFE,
     parameter string                 NAME   = "bbdfe",
@@ -30,12 +36,22 @@ module tb_crc_bench #(
   typedef struct {
     flit_t         flit;
     bit            bad;
+    bit            frame_bad;
+    logic [31:0]   syndrome;
     dnb_pkg::fmt_e fmt;
     int unsigned   cycle;
   } exp_t;
+  typedef struct {
+    flit_t      flit;
+    bit         seq_en;
+    logic [7:0] seq;
+  } stim_t;
 
-  logic clk;
-  logic rst_n;
+  logic       clk;
+  logic       rst_n;
+  logic [7:0] gen_seq;
+  logic       gen_seq_en;
+  logic       chk_frame_bad;
 
   dnb_flit_if #(.CFG(CFG)) gen_in ();
   dnb_flit_if #(.CFG(CFG)) gen_out ();
@@ -45,10 +61,12 @@ module tb_crc_bench #(
   dnb_crc_gen #(
       .CFG(CFG)
   ) u_gen (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .in    (gen_in),
-      .out   (gen_out)
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .in      (gen_in),
+      .seq_i   (gen_seq),
+      .seq_en_i(gen_seq_en),
+      .out     (gen_out)
   );
 
   dnb_crc_check #(
@@ -75,11 +93,13 @@ module tb_crc_bench #(
   dnb_pkg::fmt_e cur_fmt;
   int unsigned   cyc;
   // Stimulus and expectations.
-  flit_t         gen_stim_q     [$];
+  stim_t         gen_stim_q     [$];
   exp_t          gen_exp_q      [$];
-  flit_t         pool_q         [$];  // generated (good) flits of the current format
+  flit_t         pool_q         [$];  // generated flits without sequence number
+  stim_t         pool_seq_q     [$];  // generated flits with their sequence number
   flit_t         chk_stim_q     [$];
   bit            chk_stim_bad_q [$];
+  bit            chk_stim_fb_q  [$];
   exp_t          chk_exp_q      [$];
   int unsigned   gen_valid_pct;
   int unsigned   gen_ready_pct;
@@ -94,6 +114,8 @@ module tb_crc_bench #(
   int unsigned   n_chk_bad;
   int unsigned   n_bp_cycles;
   int unsigned   n_model_errs;
+  int unsigned   n_chk_seq;
+  int unsigned   n_chk_fb;
 
   function automatic flit_t to_max(logic [FLIT_BITS-1:0] f);
     flit_t r;
@@ -119,8 +141,18 @@ module tb_crc_bench #(
     return f;
   endfunction
 
-  function automatic flit_t expected_gen(flit_t f, dnb_pkg::fmt_e fmt);
-    return (fmt == dnb_pkg::FMT_RAW) ? f : tb_crc_model::fill(f, fmt);
+  function automatic flit_t expected_gen(flit_t f, dnb_pkg::fmt_e fmt, bit en, logic [7:0] sq);
+    if (fmt == dnb_pkg::FMT_RAW) return f;
+    return en ? tb_crc_model::fill_seq(f, fmt, sq) : tb_crc_model::fill(f, fmt);
+  endfunction
+
+  // A generator stimulus: in CRC formats half of them with a random sequence number.
+  function automatic stim_t rand_stim(dnb_pkg::fmt_e fmt);
+    stim_t t;
+    t.flit = rand_flit(fmt);
+    t.seq_en = ($urandom_range(1, 0) != 0);
+    t.seq = 8'($urandom);
+    return t;
   endfunction
 
   // Queue one checker input; bad_exp is the value the specification requires. For a CRC format
@@ -133,6 +165,25 @@ module tb_crc_bench #(
     end
     chk_stim_q.push_back(f);
     chk_stim_bad_q.push_back(cur_fmt == dnb_pkg::FMT_RAW ? 1'b0 : bad_exp);
+    chk_stim_fb_q.push_back($urandom_range(7, 0) == 0);
+  endfunction
+
+  // Queue a generated DATA flit with sequence number sq, unchanged (err 0: its syndrome must be
+  // SEQ_TERM(sq)) or with an error (err 1: it must not be).
+  function automatic void push_chk_seq(flit_t f, logic [7:0] sq, bit err);
+    if (cur_fmt != dnb_pkg::FMT_RAW && (tb_crc_model::syndrome(
+            f, cur_fmt
+        ) == tb_crc_model::seq_term(
+            cur_fmt, sq
+        )) == err) begin
+      n_model_errs++;
+      rpt.error($sformatf(
+                "reference model disagrees with the sequence term of %0d (error %0b)", sq, err));
+    end
+    chk_stim_q.push_back(f);
+    chk_stim_bad_q.push_back(1'b0);
+    chk_stim_fb_q.push_back(1'b0);
+    n_chk_seq++;
   endfunction
 
   // Per-cycle sampling of both units, then the drive for the next cycle; called at every rising
@@ -148,9 +199,11 @@ module tb_crc_bench #(
     end else begin
       // Generator input transfer.
       if (gen_in.valid && gen_in.ready) begin
-        e.flit  = expected_gen(to_max(gen_in.flit), gen_in.fmt);
-        e.fmt   = gen_in.fmt;
-        e.bad   = 1'b0;
+        e.flit = expected_gen(to_max(gen_in.flit), gen_in.fmt, gen_seq_en, gen_seq);
+        e.fmt = gen_in.fmt;
+        e.bad = gen_seq_en;  // marks a flit with sequence number for the pools
+        e.frame_bad = 1'b0;
+        e.syndrome = {24'h0, gen_seq};
         e.cycle = cyc;
         gen_exp_q.push_back(e);
       end
@@ -186,17 +239,21 @@ module tb_crc_bench #(
                       "generator latency %0d cycles, the CRC unit section states 2", cyc - e.cycle
                       ));
           end
-          pool_q.push_back(to_max(gen_out.flit));
+          if (e.bad) pool_seq_q.push_back('{to_max(gen_out.flit), 1'b1, e.syndrome[7:0]});
+          else pool_q.push_back(to_max(gen_out.flit));
         end
       end
       prev_out_stall = gen_out.valid && !gen_out.ready;
       prev_out_flit  = to_max(gen_out.flit);
       // Checker input transfer and output (ready always high: exactly one cycle).
       if (chk_in.valid && chk_in.ready) begin
-        e.flit  = to_max(chk_in.flit);
-        e.fmt   = chk_in.fmt;
-        e.bad   = chk_stim_bad_q.pop_front();
+        e.flit = to_max(chk_in.flit);
+        e.fmt = chk_in.fmt;
+        e.frame_bad = (chk_in.fmt != dnb_pkg::FMT_RAW) && chk_in.bad;
+        e.syndrome = tb_crc_model::syndrome(e.flit, chk_in.fmt);
+        e.bad = e.frame_bad || (e.syndrome != '0);
         e.cycle = cyc;
+        void'(chk_stim_bad_q.pop_front());
         chk_exp_q.push_back(e);
       end
       if (chk_in.valid) rpt.check(chk_in.ready, "checker in.ready low (receive side never stalls)");
@@ -212,12 +269,27 @@ module tb_crc_bench #(
           rpt.check(to_max(chk_out.flit) == e.flit, "checker out.flit differs from in.flit");
           rpt.check(chk_out.fmt == e.fmt, "checker out.fmt differs from in.fmt");
           rpt.check(chk_out.bad == e.bad, $sformatf(
-                    "checker (%s) bad=%0b, expected %0b, flit %h",
+                    "checker (%s) bad=%0b, expected %0b (frame_bad %0b, syndrome %h), flit %h",
                     e.fmt.name(),
                     chk_out.bad,
                     e.bad,
+                    e.frame_bad,
+                    e.syndrome,
                     e.flit[FLIT_BITS-1:0]
                     ));
+          rpt.check(32'(chk_out.syndrome) == e.syndrome, $sformatf(
+                    "checker (%s) syndrome %h, the reference model gives %h",
+                    e.fmt.name(),
+                    chk_out.syndrome,
+                    e.syndrome
+                    ));
+          rpt.check(chk_out.frame_bad == e.frame_bad, $sformatf(
+                    "checker (%s) frame_bad=%0b, the input's framing mark %0b",
+                    e.fmt.name(),
+                    chk_out.frame_bad,
+                    e.frame_bad
+                    ));
+          if (e.frame_bad) n_chk_fb++;
           if (e.bad) n_chk_bad++;
           else n_chk_good++;
         end
@@ -225,20 +297,28 @@ module tb_crc_bench #(
       // Drive the next cycle.
       if (!gen_in.valid || gen_in.ready) begin
         if (gen_stim_q.size() != 0 && $urandom_range(99, 0) < gen_valid_pct) begin
+          stim_t t;
+          t = gen_stim_q.pop_front();
           gen_in.valid <= 1'b1;
-          gen_in.flit  <= gen_stim_q.pop_front() [FLIT_BITS-1:0];
+          gen_in.flit <= t.flit[FLIT_BITS-1:0];
+          gen_seq <= t.seq;
+          gen_seq_en <= (cur_fmt != dnb_pkg::FMT_RAW) && t.seq_en;
         end else begin
           gen_in.valid <= 1'b0;
-          gen_in.flit  <= FLIT_BITS'($urandom);
+          gen_in.flit <= FLIT_BITS'($urandom);
+          gen_seq <= 8'($urandom);
+          gen_seq_en <= 1'($urandom);
         end
       end
       gen_out.ready <= ($urandom_range(99, 0) < gen_ready_pct);
       if (!chk_in.valid || chk_in.ready) begin
         if (chk_stim_q.size() != 0 && $urandom_range(99, 0) < chk_valid_pct) begin
-          chk_in.valid <= 1'b1;
-          chk_in.flit  <= chk_stim_q.pop_front() [FLIT_BITS-1:0];
+          chk_in.valid  <= 1'b1;
+          chk_in.flit   <= chk_stim_q.pop_front() [FLIT_BITS-1:0];
+          chk_frame_bad <= chk_stim_fb_q.pop_front();
         end else begin
-          chk_in.valid <= 1'b0;
+          chk_in.valid  <= 1'b0;
+          chk_frame_bad <= 1'($urandom);
         end
       end
     end
@@ -256,7 +336,7 @@ module tb_crc_bench #(
   assign gen_in.bad    = 1'b0;
   assign gen_in.replay = 1'b0;
   assign chk_in.fmt    = cur_fmt;
-  assign chk_in.bad    = 1'b0;
+  assign chk_in.bad    = chk_frame_bad;
   assign chk_in.replay = 1'b0;
 
   task automatic wait_drained();
@@ -277,15 +357,16 @@ module tb_crc_bench #(
 
   task automatic run_generator(dnb_pkg::fmt_e fmt);
     pool_q.delete();
+    pool_seq_q.delete();
     // Back to back, output always ready.
     strict_latency = 1'b1;
     gen_valid_pct  = 100;
     gen_ready_pct  = 100;
-    for (int unsigned i = 0; i < N_B2B; i++) gen_stim_q.push_back(rand_flit(fmt));
+    for (int unsigned i = 0; i < N_B2B; i++) gen_stim_q.push_back(rand_stim(fmt));
     wait_drained();
     // Gaps and backpressure with changing rates.
     strict_latency = 1'b0;
-    for (int unsigned i = 0; i < N_RAND; i++) gen_stim_q.push_back(rand_flit(fmt));
+    for (int unsigned i = 0; i < N_RAND; i++) gen_stim_q.push_back(rand_stim(fmt));
     while (gen_stim_q.size() != 0) begin
       gen_valid_pct = $urandom_range(4, 1) * 25;
       gen_ready_pct = $urandom_range(4, 1) * 25;
@@ -367,6 +448,16 @@ module tb_crc_bench #(
       push_chk(flip(f, pos), 1'b1);
     end
     wait_drained();
+    // Flits generated with a sequence number: unchanged, then with one bit flipped.
+    for (int unsigned n = 0; n < pool_seq_q.size() && n < 400; n++) begin
+      push_chk_seq(pool_seq_q[n].flit, pool_seq_q[n].seq, 1'b0);
+      if (fmt != dnb_pkg::FMT_RAW && n % 2 == 0) begin
+        pos.delete();
+        pos.push_back($urandom_range(all_bits - 1, 0));
+        push_chk_seq(flip(pool_seq_q[n].flit, pos), pool_seq_q[n].seq, 1'b1);
+      end
+    end
+    wait_drained();
     // Two-bit errors inside the covered bytes.
     for (int unsigned n = 0; n < 300; n++) begin
       f = pool_q[$urandom_range(pool_q.size()-1, 0)];
@@ -394,6 +485,23 @@ module tb_crc_bench #(
     rpt.check(c == 32'h0000_29B1, $sformatf("model CRC-16 known answer %h, expected 29b1", c));
     c = tb_crc_model::compute_poly(f, 9, 32, 32'h04C1_1DB7);
     rpt.check(c == 32'h0376_E6E7, $sformatf("model CRC-32 known answer %h, expected 0376e6e7", c));
+    // The sequence term is linear, zero for number 0, and differs for every two numbers (a
+    // deleted, repeated or reordered flit is detected, formats section).
+    for (int unsigned k = 0; k < 2; k++) begin
+      dnb_pkg::fmt_e fm;
+      bit            seen[logic [31:0]];
+      fm = (k == 0) ? dnb_pkg::FMT_68 : dnb_pkg::FMT_256;
+      rpt.check(tb_crc_model::seq_term(fm, 8'd0) == '0, "model SEQ_TERM(0) is not zero");
+      seen.delete();
+      for (int unsigned a = 0; a < 256; a++) begin
+        rpt.check(!seen.exists(tb_crc_model::seq_term(fm, 8'(a))), $sformatf(
+                  "model SEQ_TERM(%0d) equals another number's (%s)", a, fm.name()));
+        seen[tb_crc_model::seq_term(fm, 8'(a))] = 1'b1;
+        rpt.check(tb_crc_model::seq_term(fm, 8'(a)) == (tb_crc_model::seq_term(fm, 8'(a & 8'h0F)
+                  ) ^ tb_crc_model::seq_term(fm, 8'(a & 8'hF0))), $sformatf(
+                  "model SEQ_TERM(%0d) not linear (%s)", a, fm.name()));
+      end
+    end
   endtask
 
   initial begin
@@ -412,6 +520,11 @@ module tb_crc_bench #(
     n_chk_bad = 0;
     n_bp_cycles = 0;
     n_model_errs = 0;
+    n_chk_seq = 0;
+    n_chk_fb = 0;
+    chk_frame_bad = 1'b0;
+    gen_seq = '0;
+    gen_seq_en = 1'b0;
     model_self_test();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -426,6 +539,9 @@ module tb_crc_bench #(
       run_checker(cur_fmt);
     end
     rpt.check(n_bp_cycles > 0, "the generator output was never stalled");
+    rpt.check(
+        n_chk_seq > 0 && n_chk_fb > 0, $sformatf(
+        "checker: %0d flits with a sequence number, %0d with a framing mark", n_chk_seq, n_chk_fb));
     rpt.info($sformatf(
              "generated=%0d checked good=%0d checked with errors=%0d stall cycles=%0d",
              n_gen,

@@ -4,6 +4,10 @@
 // fb = crc[msb] ^ d; crc = crc << 1; if (fb) crc ^= POLY. The result is stored little endian
 // (CRC register bit 0 in bit 0 of the first CRC byte). 256-byte format: CRC-32C over bytes
 // 0..251 in bytes 252..255; 68-byte format: CRC-16 over bytes 0..65 in bytes 66..67; Raw: none.
+// Sequence number in the CRC (formats section): the CRC field of a DATA flit with sequence
+// number s is CRC(bytes) ^ SEQ_TERM(s), where SEQ_TERM(s) is the register after the same
+// bit-serial loop has processed, from an all-zero register, the 8 bits of s (bit 7 first) and
+// then 8 * covered bytes zero bits (computed here bit by bit, once per format and number).
 // Flits are held in a vector of the widest flit (2,048 bits); byte b is bits [8b+7:8b].
 class tb_crc_model;
   localparam int unsigned MAX_BITS = 2048;
@@ -62,6 +66,50 @@ class tb_crc_model;
     return '0;
   endfunction
 
+  // SEQ_TERM(s) of the format, bit serial from its definition; 0 in Raw.
+  static logic [31:0] seq_tbl[2][256];
+  static bit seq_tbl_ok[2][256];
+
+  static function logic [31:0] seq_term(dnb_pkg::fmt_e fmt, logic [7:0] s);
+    logic        [31:0] crc;
+    logic        [31:0] mask;
+    logic        [31:0] poly;
+    logic               fb;
+    int unsigned        w;
+    int unsigned        t;
+    w = crc_bits(fmt);
+    if (w == 0) return '0;
+    t = (w == 32) ? 1 : 0;
+    if (seq_tbl_ok[t][s]) return seq_tbl[t][s];
+    mask = (w == 32) ? 32'hFFFF_FFFF : 32'h0000_FFFF;
+    poly = (w == 32) ? dnb_pkg::CRC32_POLY : {16'h0000, dnb_pkg::CRC16_POLY};
+    crc  = '0;
+    for (int i = 7; i >= 0; i--) begin
+      fb  = crc[w-1] ^ s[i];
+      crc = (crc << 1) & mask;
+      if (fb) crc = crc ^ poly;
+    end
+    for (int unsigned k = 0; k < 8 * covered_bytes(fmt); k++) begin
+      fb  = crc[w-1];
+      crc = (crc << 1) & mask;
+      if (fb) crc = crc ^ poly;
+    end
+    seq_tbl[t][s] = crc;
+    seq_tbl_ok[t][s] = 1'b1;
+    return crc;
+  endfunction
+
+  // The CRC field a DATA flit with sequence number s carries.
+  static function logic [31:0] compute_seq(flit_t f, dnb_pkg::fmt_e fmt, logic [7:0] s);
+    return compute(f, fmt) ^ seq_term(fmt, s);
+  endfunction
+
+  // Computed CRC XOR received field: zero for a good flit without sequence number,
+  // SEQ_TERM(s) for a good DATA flit with number s.
+  static function logic [31:0] syndrome(flit_t f, dnb_pkg::fmt_e fmt);
+    return compute(f, fmt) ^ field(f, fmt);
+  endfunction
+
   // The received CRC field of f.
   static function logic [31:0] field(flit_t f, dnb_pkg::fmt_e fmt);
     logic [31:0] v;
@@ -78,6 +126,22 @@ class tb_crc_model;
     c = compute(f, fmt);
     for (int unsigned k = 0; k < crc_bits(fmt); k++) r[8*covered_bytes(fmt)+k] = c[k];
     return r;
+  endfunction
+
+  // f with its CRC bytes set for a DATA flit with sequence number s (Raw: unchanged).
+  static function flit_t fill_seq(flit_t f, dnb_pkg::fmt_e fmt, logic [7:0] s);
+    logic  [31:0] c;
+    flit_t        r;
+    r = f;
+    c = compute_seq(f, fmt, s);
+    for (int unsigned k = 0; k < crc_bits(fmt); k++) r[8*covered_bytes(fmt)+k] = c[k];
+    return r;
+  endfunction
+
+  // 1 when the CRC field of a DATA flit matches its covered bytes and sequence number s.
+  static function bit good_seq(flit_t f, dnb_pkg::fmt_e fmt, logic [7:0] s);
+    if (crc_bits(fmt) == 0) return 1'b1;
+    return compute_seq(f, fmt, s) == field(f, fmt);
   endfunction
 
   // 1 when the CRC field matches the covered bytes (always 1 in Raw).

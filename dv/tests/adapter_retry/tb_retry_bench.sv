@@ -55,6 +55,7 @@ module tb_retry_bench #(
 
     assign side[s].dec_valid   = dec_if.valid;
     assign side[s].dec_deliver = dec_if.deliver;
+    assign side[s].dec_reject  = dec_if.reject;
 
     assign side[s].ack_due     = ack_if.ack_due;
     assign side[s].ack_seq     = ack_if.ack_seq;

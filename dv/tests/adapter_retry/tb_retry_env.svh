@@ -40,6 +40,7 @@ class tb_retry_env;
       unp[s].configure(f, rb);
       mon[s] = new($sformatf("%s tx%0d", name, s), vif[s], unp[s], sb[s], rpt);
       mon[s].configure(f, rb, d);
+      src[s].mon = mon[s];
       ch[s] = new($sformatf("%s ch%0d->%0d", name, s, 1 - s), vif[s], vif[1-s], rpt);
       ch[s].configure(f, rb);
       for (int c = 0; c < 3; c++) cred_cnt[s][c] = '0;

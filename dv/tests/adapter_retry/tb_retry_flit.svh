@@ -1,10 +1,11 @@
 // Field access and construction of flits for the retry engine test, from the flit formats of
-// the specification: 256-byte header (kind [1:0], seq [11:4], ack_kind [13:12], ack_seq
-// [21:14], cred_class [23:22], cred_count [35:24], slot_map [80:36], slots from bit 96),
-// 68-byte header (kind [1:0], slot_map [15:4], slots from bit 16), CTRL slot 0 (ack valid [0],
-// nak [1], replay start [2], ack/nak sequence [15:8], replay start sequence [23:16], credits
-// valid [24], REQ/RSP/STREAM counts [36:25], [48:37], [60:49]). Raw uses the 256-byte layout when
-// the datapath is 256 bytes wide, else the 68-byte layout.
+// the specification: 256-byte header (kind [1:0], stack_id [2], proto_id [3], seq [11:4],
+// ack_kind [13:12], ack_seq [21:14], cred_class [23:22], cred_count [35:24], slot_map [80:36],
+// slots from bit 96), 68-byte header (kind [1:0], stack_id [2], proto_id [3], slot_map [15:4],
+// slots from bit 16), CTRL slot 0 (ack valid [0], nak [1], replay start [2], ack/nak sequence
+// [15:8], replay start sequence [23:16], credits valid [24], REQ/RSP/STREAM counts [36:25],
+// [48:37], [60:49]). Raw uses the 256-byte layout when the datapath is 256 bytes wide, else the
+// 68-byte layout.
 class tb_retry_flit;
   typedef tb_crc_model::flit_t flit_t;
 
@@ -76,22 +77,33 @@ class tb_retry_flit;
     return m;
   endfunction
 
-  // A DATA flit as the packer presents it: random slot map (types 1..6) and slots, in the
-  // 256-byte header a random credit class with its count from cred3 ({STREAM, RSP, REQ}; class
-  // 3: none, count zero), sequence and ack fields and CRC bytes zero. id is written into the
-  // first 32 bits of slot 0 to name the flit in messages.
+  // A DATA flit as the packer presents it, for one destination (formats section, destinations):
+  // AXI4 memory-mapped (stack_id 0, proto_id 0) with slot types REQ and RSP, or AXI4-Stream
+  // (stack_id 0, proto_id 1) with the STREAM types; random slot map of those types (slots after
+  // slot 0 sometimes empty, all-zero) and random slots; in the 256-byte header a random credit
+  // class with its count from cred3 ({STREAM, RSP, REQ}; class 3: none, count zero); sequence
+  // and ack fields and CRC bytes zero. id is written into the first 32 bits of slot 0 to name
+  // the flit in messages.
   static function flit_t make_data(dnb_pkg::fmt_e fmt, int unsigned raw_bytes, int unsigned id,
                                    logic [35:0] cred3);
     logic        [1:0] cls;
+    logic        [2:0] st;
+    bit                stream;
     flit_t             f;
     int unsigned       base;
     f = '0;
     base = slot_base(fmt, raw_bytes);
     f[1:0] = dnb_pkg::FK_DATA;
+    stream = ($urandom_range(2, 0) == 0);
+    f[3] = stream;  // proto_id; stack_id (bit 2) 0
     for (int unsigned i = 0; i < num_slots(fmt, raw_bytes); i++) begin
-      if (wide(fmt, raw_bytes)) f[36+3*i+:3] = 3'($urandom_range(6, 1));
-      else f[4+3*i+:3] = 3'($urandom_range(6, 1));
-      for (int unsigned w = 0; w < 4; w++) f[base+128*i+32*w+:32] = $urandom;
+      st = stream ? 3'($urandom_range(6, 5)) : 3'($urandom_range(4, 1));
+      if (i != 0 && $urandom_range(7, 0) == 0) st = 3'd0;
+      if (wide(fmt, raw_bytes)) f[36+3*i+:3] = st;
+      else f[4+3*i+:3] = st;
+      if (st != 3'd0) begin
+        for (int unsigned w = 0; w < 4; w++) f[base+128*i+32*w+:32] = $urandom;
+      end
     end
     if (wide(fmt, raw_bytes)) begin
       cls = 2'($urandom_range(3, 0));

@@ -24,6 +24,7 @@ interface tb_retry_side_if (
   // Retry receiver decision (dnb_rxdec_if).
   logic                               dec_valid;
   logic                               dec_deliver;
+  logic                               dec_reject;
   // Acknowledgements (dnb_ack_if); rx_* are driven by the unpacker model.
   logic                               ack_due;
   logic          [         7:0]       ack_seq;

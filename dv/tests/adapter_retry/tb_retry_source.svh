@@ -2,8 +2,13 @@
 // with valid/ready, holding each offer until it is taken. Credit fields (CTRL slot, 256-byte
 // header) carry the side's current cumulative released counts, as the packer takes them from
 // the same FDI counts the retry transmitter gets on cred_i. Knobs:
-// enabled, valid_pct (offer rate), ctrl_pm (CTRL flits per thousand offers) and data_limit (stop
-// after that many DATA flits; 0: no limit). Accepted DATA flits go to the direction's scoreboard.
+// enabled, valid_pct (offer rate), ctrl_pm (CTRL flits per thousand offers), ctrl_when_full
+// (while the side's buffer holds RETRY_DEPTH unacknowledged flits, half the new offers are CTRL
+// flits; a DATA flit offered then is held until an ack makes room) and
+// data_limit (stop after that many DATA flits; 0: no limit). Accepted DATA flits go to the
+// direction's scoreboard.
+typedef class tb_retry_tx_monitor;
+
 class tb_retry_source;
   typedef tb_crc_model::flit_t flit_t;
 
@@ -12,7 +17,9 @@ class tb_retry_source;
   dnb_pkg::fmt_e                  fmt;
   int unsigned                    raw_bytes;
   int unsigned                    id_base;
+  tb_retry_tx_monitor             mon;  // the side's transmitter monitor (unacknowledged count)
   bit                             enabled;
+  bit                             ctrl_when_full;
   int unsigned                    valid_pct;
   int unsigned                    ctrl_pm;
   int unsigned                    data_limit;
@@ -26,6 +33,8 @@ class tb_retry_source;
     sb = s;
     id_base = base;
     enabled = 1'b0;
+    ctrl_when_full = 1'b0;
+    mon = null;
     valid_pct = 100;
     ctrl_pm = 0;
     data_limit = 0;
@@ -87,7 +96,12 @@ class tb_retry_source;
       vif.src_flit  <= {64{$urandom}};
       return;
     end
-    if ($urandom_range(999, 0) < ctrl_pm) begin
+    if ($urandom_range(
+            999, 0
+        ) < ctrl_pm ||
+            (ctrl_when_full && mon != null && mon.unacked() >= mon.depth && $urandom_range(
+            1, 0
+        ) != 0)) begin
       f = tb_retry_flit::make_ctrl(fmt, raw_bytes, cred_now);
     end else begin
       f = tb_retry_flit::make_data(fmt, raw_bytes, id_base + n_data + 1, cred_now);

@@ -174,14 +174,21 @@ class tb_retry_test;
   endtask
 
   // Side 1 acknowledges only after ACK_TIMEOUT cycles with a threshold above RETRY_DEPTH: side
-  // 0 fills its buffer and must hold the source until the ack arrives.
+  // 0 fills its buffer and must hold the source's DATA flits until the ack arrives, while the
+  // CTRL flits it offers meanwhile pass.
   task automatic sc_buf_full();
     int unsigned stall0;
+    int unsigned ctrl0;
     set_ctrl(1, 8000, 8, 255, 1500);
     set_ctrl(0, 8000, 8, 8, 32);
     stall0 = env.mon[0].n_full_stall;
+    ctrl0 = env.mon[0].n_ctrl_full_taken;
+    env.src[0].ctrl_when_full = 1'b1;
     env.src[0].start(100, 0, 3 * env.depth + 5);
     cycles(5000);
+    env.src[0].ctrl_when_full = 1'b0;
+    rpt.check(env.mon[0].n_ctrl_full_taken > ctrl0, $sformatf(
+              "%s: buf_full: no CTRL flit taken while the buffer was full", name));
     rpt.check(env.mon[0].max_unacked == env.depth, $sformatf(
               "%s: buf_full: at most %0d unacknowledged flits, RETRY_DEPTH %0d",
               name,
@@ -345,40 +352,41 @@ class tb_retry_test;
       env.sb[s].final_check();
       rpt.check(env.mon[s].n_lat_strict > 0, $sformatf(
                 "%s: tx%0d latency never measured clean", name, s));
-      // A removed, repeated or swapped 68-byte flit fails the CRC with its implicit sequence
-      // number, and so may the flits after it: more CRC errors than corrupted flits then.
-      if (env.fmt == dnb_pkg::FMT_68 && env.ch[s].n_seq_faults() != 0) begin
-        rpt.check(env.unp[1-s].n_crc_err >= env.ch[s].n_faulty, $sformatf(
-                  "%s: rx%0d crc_err_o pulsed %0d times for %0d corrupted flits",
+      // CRC errors counted: each is a corrupted flit or the first DATA flit out of sequence
+      // after a removed, repeated or swapped one (the CRC of a DATA flit is checked against
+      // the receiver's count, formats section, sequence number in the CRC); a DATA flit that
+      // arrives in the error state is dropped unchecked and not counted (retry engine,
+      // receive). So at most one per fault, and at least one when there was a fault.
+      rpt.check(env.unp[1-s].n_crc_err <= env.ch[s].n_faulty + env.ch[s].n_seq_faults(), $sformatf(
+                "%s: rx%0d crc_err_o pulsed %0d times for %0d corrupted and %0d %s",
+                name,
+                1 - s,
+                env.unp[1-s].n_crc_err,
+                env.ch[s].n_faulty,
+                env.ch[s].n_seq_faults(),
+                "removed, repeated or swapped flits"
+                ));
+      if (env.ch[s].n_faulty != 0) begin
+        rpt.check(env.unp[1-s].n_crc_err > 0, $sformatf(
+                  "%s: rx%0d crc_err_o never pulsed for %0d corrupted flits",
                   name,
                   1 - s,
-                  env.unp[1-s].n_crc_err,
-                  env.ch[s].n_faulty
-                  ));
-      end else begin
-        rpt.check(env.unp[1-s].n_crc_err == env.ch[s].n_faulty, $sformatf(
-                  "%s: rx%0d crc_err_o pulsed %0d times for %0d corrupted flits",
-                  name,
-                  1 - s,
-                  env.unp[1-s].n_crc_err,
                   env.ch[s].n_faulty
                   ));
       end
-      if (env.ch[s].n_seq_faults() == 0) begin
-        rpt.check(env.unp[1-s].n_seq_err == 0, $sformatf(
-                  "%s: rx%0d seq_err_o pulsed with no flit removed", name, 1 - s));
-      end else if (env.fmt == dnb_pkg::FMT_256 &&
-                   env.ch[s].n_removed_data + env.ch[s].n_repeated_data >= 3) begin
-        // The 256-byte header's seq field shows a removed or repeated flit (the 68-byte
-        // format has no such field: its CRC fails instead).
-        rpt.check(env.unp[1-s].n_seq_err > 0, $sformatf(
-                  "%s: rx%0d seq_err_o never pulsed with %0d DATA flits removed, %0d repeated",
+      if (env.ch[s].n_faulty + env.ch[s].n_seq_faults() == 0) begin
+        rpt.check(env.unp[1-s].n_crc_err == 0, $sformatf(
+                  "%s: rx%0d crc_err_o pulsed %0d times on a clean channel",
                   name,
                   1 - s,
-                  env.ch[s].n_removed_data,
-                  env.ch[s].n_repeated_data
+                  env.unp[1-s].n_crc_err
                   ));
       end
+      // A 256-byte flit's seq field is checked only once its CRC has passed, which with the
+      // sequence term needs the expected number: a correct transmitter never causes ERR_SEQ
+      // (errors section).
+      rpt.check(env.unp[1-s].n_seq_err == 0, $sformatf(
+                "%s: rx%0d seq_err_o pulsed %0d times", name, 1 - s, env.unp[1-s].n_seq_err));
       if (env.fmt != dnb_pkg::FMT_RAW) begin
         rpt.check(env.mon[s].next_new > 0 || env.mon[s].n_new > 256, $sformatf(
                   "%s: tx%0d sequence numbers did not run", name, s));

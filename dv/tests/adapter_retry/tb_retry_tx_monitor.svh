@@ -1,8 +1,8 @@
 // Model and checks of one side's retry transmitter, from the retry engine section. It numbers
 // the DATA flits accepted on in (from 0 after a link reset), keeps a copy per sequence number,
 // tracks the partner's acks and naks (on dnb_ack_if) and checks on every flit sent on out:
-//  - the CRC bytes against the reference model (Raw: the flit is the accepted one, unchanged,
-//    in order, with nothing inserted);
+//  - the CRC bytes against the reference model, with the sequence number in a DATA flit's CRC
+//    (Raw: the flit is the accepted one, unchanged, in order, with nothing inserted);
 //  - DATA: the sequence number follows the running count, restarted by each replay-start CTRL
 //    flit at its replay_seq; a new flit is the next accepted one in order (replay low), a
 //    replayed flit equals the copy sent with that number (replay high); 256B: the header's seq
@@ -13,10 +13,14 @@
 //    acks and credits); the credits of every CTRL flit and the count in a 256-byte header are
 //    the current cred_i (or the value before it, for flits in the pipeline);
 //  - the valid/ready hold rule on out, the 2-cycle in-to-out latency when nothing stalls;
-//  - never more than RETRY_DEPTH unacknowledged flits, in.ready low when that many are
-//    outstanding; escalate_o exactly after replay_max replays without ack progress.
+//  - never more than RETRY_DEPTH unacknowledged flits, in.ready low for a DATA flit when that
+//    many are outstanding, a CTRL flit taken then within CTRL_FULL_WAIT_MAX cycles with the
+//    output ready; escalate_o exactly after replay_max replays without ack progress.
 class tb_retry_tx_monitor;
   typedef tb_crc_model::flit_t flit_t;
+  // Cycles (with the output ready, outside a replay) a packer CTRL flit may wait behind a
+  // full buffer: the transmitter's own CTRL flits (replay start, nak, 68-byte ack) go first.
+  localparam int unsigned CTRL_FULL_WAIT_MAX = 8;
   typedef struct {
     flit_t       flit;
     int unsigned cycle;
@@ -70,6 +74,9 @@ class tb_retry_tx_monitor;
   int unsigned n_nak_in_replay;
   int unsigned n_inserted_ctrl;
   int unsigned n_full_stall;
+  int unsigned n_ctrl_full_offer;
+  int unsigned n_ctrl_full_taken;
+  int unsigned ctrl_full_wait;
   int unsigned max_unacked;
   int unsigned lat_min;
   int unsigned lat_max;
@@ -98,6 +105,9 @@ class tb_retry_tx_monitor;
     n_nak_in_replay = 0;
     n_inserted_ctrl = 0;
     n_full_stall = 0;
+    n_ctrl_full_offer = 0;
+    n_ctrl_full_taken = 0;
+    ctrl_full_wait = 0;
     max_unacked = 0;
     lat_min = 1000000;
     lat_max = 0;
@@ -333,7 +343,8 @@ class tb_retry_tx_monitor;
   endfunction
 
   function void out_flit(flit_t f, bit rep, int cyc);
-    logic [1:0] k;
+    logic [ 1:0] k;
+    logic [31:0] exp_crc;
     n_out++;
     if (fmt == dnb_pkg::FMT_RAW) begin
       if (raw_q.size() == 0) begin
@@ -348,15 +359,19 @@ class tb_retry_tx_monitor;
       end
       return;
     end
-    rpt.check(tb_crc_model::good(f, fmt), $sformatf(
-              "%s: CRC field %h of a sent flit, the reference model gives %h",
+    // A DATA flit's CRC covers the sequence number it is sent with (the running count:
+    // cur_seq); CTRL flits carry none.
+    k = tb_retry_flit::kind(f);
+    exp_crc = (k == dnb_pkg::FK_DATA) ? tb_crc_model::compute_seq(f, fmt, cur_seq) :
+        tb_crc_model::compute(f, fmt);
+    rpt.check(tb_crc_model::field(f, fmt) == exp_crc, $sformatf(
+              "%s: CRC field %h of a sent flit of kind %0d, the reference model gives %h",
               name,
               tb_crc_model::field(
                   f, fmt
               ),
-              tb_crc_model::compute(
-                  f, fmt
-              )
+              k,
+              exp_crc
               ));
     if (fmt == dnb_pkg::FMT_68) begin
       rpt.check(f[2047:8*68] == '0, $sformatf("%s: 68-byte flit with non-zero upper bytes", name));
@@ -410,15 +425,33 @@ class tb_retry_tx_monitor;
               ));
     rpt.check(vif.buf_empty == (vif.used == 0), $sformatf(
               "%s: buf_empty_o=%0b with used_o=%0d", name, vif.buf_empty, vif.used));
-    if (fmt != dnb_pkg::FMT_RAW && unacked() >= depth && vif.src_valid) begin
+    // A full buffer stalls a new DATA flit only: a CTRL flit from the packer is not stored and
+    // is taken in any cycle in which no flit of higher priority takes stage 1 (outside a
+    // replay). Its wait is counted over cycles with the output ready.
+    if (fmt != dnb_pkg::FMT_RAW && unacked() >= depth && vif.src_valid && tb_retry_flit::kind(
+            vif.src_flit
+        ) == dnb_pkg::FK_DATA) begin
       n_full_stall++;
       rpt.check(!vif.src_ready, $sformatf(
-                "%s: in.ready high with %0d unacknowledged flits (RETRY_DEPTH %0d)",
+                "%s: in.ready high for a DATA flit with %0d unacknowledged flits (RETRY_DEPTH %0d)",
                 name,
                 unacked(),
                 depth
                 ));
     end
+    if (fmt != dnb_pkg::FMT_RAW && unacked() >= depth && vif.src_valid && tb_retry_flit::kind(
+            vif.src_flit
+        ) != dnb_pkg::FK_DATA) begin
+      n_ctrl_full_offer++;
+      if (vif.src_ready) n_ctrl_full_taken++;
+      else if (vif.out_ready && !replaying) ctrl_full_wait++;
+      rpt.check(ctrl_full_wait <= CTRL_FULL_WAIT_MAX, $sformatf(
+                "%s: a CTRL flit waited %0d cycles with the output ready behind a full buffer",
+                name,
+                ctrl_full_wait
+                ));
+    end
+    if (!(vif.src_valid && !vif.src_ready)) ctrl_full_wait = 0;
     // Accepted flit.
     if (vif.src_valid && vif.src_ready) begin
       f = vif.src_flit;

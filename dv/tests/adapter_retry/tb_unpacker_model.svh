@@ -9,7 +9,9 @@
 // are behind one already delivered of their class are counted (n_stale_cred) and reported: the
 // unpacker must not pass such a count on as the partner's count (the adapter loopback test
 // checks that at the FDI). Checks: decision timing, no corrupted flit delivered, every good CTRL
-// delivered, in Raw every flit delivered; counts the receiver's error pulses.
+// delivered, in Raw every flit delivered, no flit rejected (the packer model sends every DATA
+// flit to an enabled destination with slot types it allows); counts the receiver's error
+// pulses.
 class tb_unpacker_model;
   typedef tb_crc_model::flit_t flit_t;
 
@@ -145,6 +147,13 @@ class tb_unpacker_model;
     if (s1_valid) begin
       n_flits++;
       deliver = vif.dec_deliver;
+      rpt.check(!vif.dec_reject, $sformatf(
+                "%s: dec.reject for a flit of kind %0d to an enabled destination",
+                name,
+                tb_retry_flit::kind(
+                    s1_flit
+                )
+                ));
       k = tb_retry_flit::kind(s1_flit);
       if (s1_corrupt) begin
         n_drop_bad++;
