@@ -494,6 +494,8 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``partner_pool_o`` (``[NUM_CLASSES][CRED_CNT_BITS]``, indexed by ``class_e``: the partner's
   receive pool in slots per class from the parameter exchange; registered, valid and constant
   while ``fdi.link_up`` is high, the start value of the protocol TX bridge's credit counters).
+  No slot is presented on the FDI (``rx_count`` is zero) while ``link_up`` is low, also in
+  the cycle after it fell with a flit still in the unpacker's pipeline.
   The assertions of ``dnb_adapter_chk`` watch the FDI credit counts: each ``cred_partner``
   count moves forward only, by at most the partner's pool of its class per change, while
   ``link_up`` is high. Latency at

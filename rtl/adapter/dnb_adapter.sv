@@ -237,7 +237,9 @@ module dnb_adapter #(
   assign fdi_int.tx_data       = fdi.tx_data;
   assign fdi_int.cred_released = fdi.cred_released;
   assign fdi.tx_ready          = fdi_int.tx_ready;
-  assign fdi.rx_count          = fdi_int.rx_count;
+  // No slot is presented while link_up is low: the unpacker's pipeline may still hold a flit
+  // decided in the last cycle before the link fell (a Raw retrain falls during traffic).
+  assign fdi.rx_count          = link_up ? fdi_int.rx_count : '0;
   assign fdi.rx_hdr            = fdi_int.rx_hdr;
   assign fdi.rx_slot           = fdi_int.rx_slot;
   assign fdi.cred_partner      = fdi_int.cred_partner;

@@ -220,8 +220,11 @@ module dnb_retry_rx #(
 
   // Decision ----------------------------------------------------------------------------------
   assign good = chk.valid && !bad;
-  assign rejected = good && is_data && (dst_off || rsvd_type);
-  assign crc_err = crc_fmt && chk.valid && bad;
+  // A DATA flit in the error state is dropped anyway and not checked for its destination.
+  assign rejected = good && is_data && (dst_off || rsvd_type) && (!crc_fmt || !in_error);
+  // In the error state a DATA flit is dropped unchecked: r is not its number until the replay
+  // start sets it, so its check says nothing and it is not counted as a CRC error.
+  assign crc_err = crc_fmt && chk.valid && bad && !(in_error && is_data);
   assign seq_err      = crc_fmt && good && is_data && !rejected && (state_q == RX_NORMAL) &&
                         (!seq_field_ok || (!in_order && !duplicate));
   assign deliver_data = crc_fmt && good && is_data && !rejected && (state_q == RX_NORMAL) &&

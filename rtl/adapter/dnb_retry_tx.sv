@@ -86,75 +86,78 @@ module dnb_retry_tx #(
     SRC_NEW    = 2'd3   // the packer's flit
   } src_e;
 
-  tx_state_e                  state_q;
-  tx_state_e                  state_d;
-  logic       [  SeqBits-1:0] next_seq_q;  // sequence number of the next new DATA flit
-  logic       [  SeqBits-1:0] next_seq_d;
-  logic       [  SeqBits-1:0] ack_ptr_q;  // last acknowledged sequence number
-  logic       [  SeqBits-1:0] ack_ptr_d;
-  logic       [  SeqBits-1:0] rp_seq_q;  // first sequence number of the pending replay
-  logic       [  SeqBits-1:0] rp_seq_d;
-  logic       [  SeqBits-1:0] rd_ptr_q;  // next sequence number to read from the buffer
-  logic       [  SeqBits-1:0] rd_ptr_d;
-  logic       [  SeqBits-1:0] rd_seq_q;  // sequence number of the flit the RAM output holds
-  logic                       rp_retrain_q;  // the pending replay start is a retrain's
-  logic                       rp_retrain_d;
-  logic                       rd_pending_q;  // the RAM output holds a flit not yet sent
-  logic                       rd_pending_d;
-  logic       [TimerBits-1:0] timer_q;
-  logic       [TimerBits-1:0] timer_d;
-  logic       [RpCntBits-1:0] rp_cnt_q;  // replays since the last ack progress
-  logic       [RpCntBits-1:0] rp_cnt_d;
-  logic                       escalate_d;
-  logic                       replay_q;
-  logic                       escalate_q;
-  logic                       flit_tx_q;
+  tx_state_e state_q;
+  tx_state_e state_d;
+  logic [SeqBits-1:0] next_seq_q;  // sequence number of the next new DATA flit
+  logic [SeqBits-1:0] next_seq_d;
+  logic [SeqBits-1:0] ack_ptr_q;  // last acknowledged sequence number
+  logic [SeqBits-1:0] ack_ptr_d;
+  logic [SeqBits-1:0] rp_seq_q;  // first sequence number of the pending replay
+  logic [SeqBits-1:0] rp_seq_d;
+  logic [SeqBits-1:0] rd_ptr_q;  // next sequence number to read from the buffer
+  logic [SeqBits-1:0] rd_ptr_d;
+  logic [SeqBits-1:0] rd_seq_q;  // sequence number of the flit the RAM output holds
+  logic rp_retrain_q;  // the pending replay start is a retrain's
+  logic rp_retrain_d;
+  logic rd_pending_q;  // the RAM output holds a flit not yet sent
+  logic rd_pending_d;
+  logic [TimerBits-1:0] timer_q;
+  logic [TimerBits-1:0] timer_d;
+  logic [RpCntBits-1:0] rp_cnt_q;  // replays since the last ack progress
+  logic [RpCntBits-1:0] rp_cnt_d;
+  logic escalate_d;
+  logic replay_q;
+  logic escalate_q;
+  logic flit_tx_q;
 
-  logic                       crc_fmt;
-  logic                       fmt256;
-  logic                       in_rst;
-  logic       [  SeqBits-1:0] used;
-  logic                       full_q;  // RETRY_DEPTH flits unacknowledged
-  logic                       full_d;
-  logic       [  SeqBits-1:0] ack_ofs;
-  logic       [  SeqBits-1:0] nak_ofs;
-  logic                       ack_ok;
-  logic                       nak_ok;
-  logic                       progress;
-  logic                       timer_fire;
-  logic                       rp_req;
-  logic       [  SeqBits-1:0] rp_start_seq;
-  flit_kind_e                 in_kind;
-  logic                       in_data;
-  logic                       in_ctrl;
-  logic                       new_ok;
-  logic                       new_carrier;
-  logic                       ctrl_rp;
-  logic                       ctrl_nak;
-  logic                       ctrl_ack68;
-  logic                       ctrl_ack256;
-  logic                       rp_data;
-  src_e                       src;
-  logic                       gen_ready;
-  logic                       gen_load;
-  logic                       rp_ctrl_load;
-  logic                       new_load;
-  logic                       buf_we;
-  logic                       rd_active;
-  logic                       rd_more;
-  logic                       rd_issue;
-  logic                       rd_consume;
-  logic                       replay_done;
-  logic                       carries_ack;
-  ack_kind_e                  cur_ack_kind;
-  logic       [ FlitBits-1:0] rd_flit;
-  logic       [ FlitBits-1:0] new_flit;
-  logic       [ FlitBits-1:0] replay_flit;
-  logic       [ FlitBits-1:0] ctrl_flit;
-  logic       [ FlitBits-1:0] gen_flit;
-  logic                       gen_rst_n;
-  logic                       gen_seq_en;
-  logic       [  SeqBits-1:0] gen_seq;
+  logic crc_fmt;
+  logic fmt256;
+  logic in_rst;
+  logic [SeqBits-1:0] used;
+  logic full_q;  // RETRY_DEPTH flits unacknowledged
+  logic full_d;
+  logic [SeqBits-1:0] ack_ofs;
+  logic [SeqBits-1:0] nak_ofs;
+  logic ack_ok;
+  logic nak_ok;
+  logic progress;
+  logic timer_fire;
+  logic rp_req;
+  logic [SeqBits-1:0] rp_start_seq;
+  flit_kind_e in_kind;
+  logic in_data;
+  logic in_ctrl;
+  logic new_ok;
+  logic new_carrier;
+  logic ctrl_rp;
+  logic ctrl_nak;
+  logic ctrl_ack68;
+  logic ctrl_cred;
+  // Credit counts carried by the last CTRL flit sent (all three classes).
+  logic [NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] cred_sent_q;
+  logic ctrl_ack256;
+  logic rp_data;
+  src_e src;
+  logic gen_ready;
+  logic gen_load;
+  logic rp_ctrl_load;
+  logic new_load;
+  logic buf_we;
+  logic rd_active;
+  logic rd_more;
+  logic rd_issue;
+  logic rd_consume;
+  logic replay_done;
+  logic carries_ack;
+  ack_kind_e cur_ack_kind;
+  logic [FlitBits-1:0] rd_flit;
+  logic [FlitBits-1:0] new_flit;
+  logic [FlitBits-1:0] replay_flit;
+  logic [FlitBits-1:0] ctrl_flit;
+  logic [FlitBits-1:0] gen_flit;
+  logic gen_rst_n;
+  logic gen_seq_en;
+  logic [SeqBits-1:0] gen_seq;
 
   dnb_flit_if #(.CFG(CFG)) gen_in ();
 
@@ -222,11 +225,16 @@ module dnb_retry_tx #(
   assign ctrl_rp = crc_fmt && link_active_i && (state_q == TX_RP_START);
   assign ctrl_nak = crc_fmt && link_active_i && ack.nak_due;
   assign ctrl_ack68 = crc_fmt && link_active_i && !fmt256 && ack.ack_due && !new_carrier;
+  // A DATA flit held by a full buffer also holds the packer's credit CTRL flits behind it: the
+  // transmitter then sends its own CTRL flit whenever the counts differ from those of the last
+  // CTRL flit sent, so credit return never waits for acks (no DATA flit can go anyway).
+  assign ctrl_cred  = crc_fmt && link_active_i && (state_q == TX_NORMAL) && full_q &&
+                      in.valid && in_data && (cred_i != cred_sent_q);
   assign rp_data = link_active_i && (state_q == TX_REPLAY) && rd_pending_q;
   assign ctrl_ack256 = fmt256 && link_active_i && ack.ack_due && !rp_data && !new_carrier;
 
   always_comb begin
-    if (ctrl_rp || ctrl_nak || ctrl_ack68) begin
+    if (ctrl_rp || ctrl_nak || ctrl_ack68 || ctrl_cred) begin
       src = SRC_CTRL;
     end else if (rp_data) begin
       src = SRC_REPLAY;
@@ -526,6 +534,15 @@ module dnb_retry_tx #(
       rp_retrain_q <= rp_retrain_d;
       timer_q      <= timer_d;
       rp_cnt_q     <= rp_cnt_d;
+    end
+  end
+
+  // Every CTRL flit carries the three counts of cred_i; remember those last sent.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || in_rst) begin
+      cred_sent_q <= '0;
+    end else if (gen_load && crc_fmt && ((src == SRC_CTRL) || ((src == SRC_NEW) && in_ctrl))) begin
+      cred_sent_q <= cred_i;
     end
   end
 

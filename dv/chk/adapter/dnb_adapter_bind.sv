@@ -130,7 +130,8 @@ module dnb_adapter_bind;
       .rst_ni      (rst_ni),
       .link_up     (link_up),
       .cred_partner(fdi_int.cred_partner),
-      .partner_pool(partner_pool_o)
+      .partner_pool(partner_pool_o),
+      .rx_any      ({fdi.rx_count[2] != '0, fdi.rx_count[1] != '0, fdi.rx_count[0] != '0})
   );
 
   bind dnb_crc_gen dnb_crc_gen_chk #(

@@ -3,7 +3,8 @@
 // Checks: while link_up is high, each class's partner count (cred_partner, the partner's
 //   cumulative freed-slot count modulo 4096) moves forward only, by at most the partner's
 //   pool of that class per change (the partner cannot free more slots than this side may
-//   have in flight); the partner pools are never unknown while link_up is high.
+//   have in flight); the partner pools are never unknown while link_up is high; no slot is
+//   presented on the FDI while link_up is low.
 // Latency and handshakes: none; input-only module.
 module dnb_adapter_chk #(
     localparam int unsigned NCL = dnb_pkg::NUM_CLASSES,
@@ -15,7 +16,9 @@ module dnb_adapter_chk #(
     // Link status, partner counts and pools
     input logic                   link_up,
     input logic [NCL-1:0][CB-1:0] cred_partner,
-    input logic [NCL-1:0][CB-1:0] partner_pool
+    input logic [NCL-1:0][CB-1:0] partner_pool,
+    // FDI receive slot counts
+    input logic [NCL-1:0]         rx_any
 );
   for (genvar c = 0; c < NCL; c++) begin : g_class
     logic [CB-1:0] prev_q;
@@ -38,6 +41,10 @@ module dnb_adapter_chk #(
           partner_pool[c]
       );
   end
+
+  a_no_slots_link_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_up |-> (rx_any == '0))
+  else $error("dnb_adapter: slots presented on the FDI while link_up was low");
 
   a_pool_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_up |-> !$isunknown(partner_pool))
