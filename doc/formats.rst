@@ -159,7 +159,9 @@ Pattern              Definition
 ``PAT_LFSR``         each physical lane ``p`` of module ``m`` sends its scrambler LFSR output
                      with zero data (seed of lane ``m*PHY_LANES + p``), valid lane all ones
 ``PAT_DESKEW``       all lanes of all modules, including valid: zero words, then one word of
-                     all ones (the marker) on every lane in the same cycle, then zero words
+                     all ones (the marker) on every lane in the same cycle, then zero words;
+                     the receiver takes an all-ones word as the marker only after a word
+                     that is not all ones on the same lane
 ``PAT_TRACK``        track lane at all times while the mainband is on: ``16'hAAAA``
                      (``8'hAA`` at ``W`` = 8)
 ===================  =====================================================================
@@ -215,9 +217,12 @@ Substate            Request info / data                          Response info /
                                                                  module, info[1:0] the module
                                                                  (one response per module)
 ``MT_SPEEDIDLE``    info[1:0] rate                               info[1:0] rate
-``MT_DESKEW``       --                                           info[0] deskew done
+``MT_DESKEW``       --                                           info[0] deskew done (every
+                                                                 valid lane aligned)
 ``MT_DATATRAIN``    --                                           data: lanes with errors in one
-                                                                 module, info[1:0] the module
+                                                                 module (pattern errors and
+                                                                 lanes the deskew mapped
+                                                                 out), info[1:0] the module
 ``MT_LINKSPEED``    info[0] local result good                    info[0] responder's own result
                                                                  good
 ``MT_REPAIR``       info[0] half width                           info[0] half width

@@ -52,10 +52,13 @@ Substate            Local work before sending the response            Exit (both
                     ``pll_lock`` (PLL relock after a rate change)
 ``MT_DESKEW``       TX sends ``PAT_DESKEW`` once the partner's        MT_DATATRAIN if both sides
                     request arrived; RX ``deskew_start``, waits for   aligned, else TRAINERROR
-                    ``deskew_done``
+                    ``deskew_done`` (data lanes that miss the
+                    deadline or overflow are mapped out and do not
+                    stop the alignment; a valid lane does)
 ``MT_DATATRAIN``    TX sends ``PAT_LFSR`` once the partner's          MT_LINKSPEED
                     request arrived; RX compares ``pattern_words``
-                    words (``cmp_err_mask``)
+                    words (``cmp_err_mask``, which also marks the
+                    lanes the deskew mapped out)
 ``MT_LINKSPEED``    result good = no lane outside the applied mask    LINKINIT if both good;
                     (spare lanes included) failed in DATATRAIN on     MT_REPAIR if a failed lane
                     the local RX                                      can be replaced by a spare or
@@ -85,7 +88,9 @@ Non-exchange states:
 * ``RESET``: PHY off; stays until ``CTRL.LINK_EN``; entered from every state on reset and from
   TRAINERROR after ``train_timeout`` cycles.
 * ``ACTIVE``: PHY in data mode, ``state_sts`` = ``RDI_ACTIVE``. Leaves on the adapter's
-  ``RDI_REQ_RETRAIN`` or ``CTRL.RETRAIN_REQ`` or a partner's RETRAIN request (to RETRAIN), on
+  ``RDI_REQ_RETRAIN``, ``CTRL.RETRAIN_REQ``, a partner's RETRAIN request or the PHY's
+  ``deskew_fail`` (link health: deskew, clock-lock or valid-framing loss, logical PHY section;
+  request info[0] = 0) (to RETRAIN), on
   ``RDI_REQ_L1``/``RDI_REQ_L2`` (to L1/L2 after the exchange), on ``RDI_REQ_RESET`` (RESET).
 * ``RETRAIN``: exchange substate (request info[0] tells whether the adapter asked); exit to
   MT_SPEEDIDLE, keeping the rate, reversal and masks (the DATATRAIN that follows finds a lane that
@@ -161,7 +166,8 @@ restarts on every state change; the relock timer restarts on every state change 
 first cycle of MB_CAL and MT_SPEEDIDLE, when the rate is put on ``fe.rate``. Both count down
 from the register value to zero, so expiry is a zero test. ``relock_time`` must cover the
 front end's delay from a rate change to ``pll_lock`` falling: the LTSM takes ``pll_lock``
-high after the wait as locked.
+high after the wait as locked. ``pll_lock`` and ``rx_clk_lock`` come from the analog front end
+asynchronously and are taken through ``dnb_tech_sync`` (two stages) before any use.
 
 Structure
 ---------
@@ -183,4 +189,14 @@ File                    Function
 Assertions (``dnb_ltsm_chk``, bound by ``dnb_ltsm_bind``): legal state and one state group at
 a time, transmit queue handshake, every receive head classified exactly once, no message
 acted on in a state that does not accept it, the fixed exits of RESET and TRAINERROR and the
-entry of ACTIVE, one-cycle PHY pulses.
+entry of ACTIVE, one-cycle PHY pulses, and the invariant of the next paragraph.
+
+Early messages: popping a message is not acting on it. The property that makes "no sideband
+message is acted on before the local state machine reaches the state that expects it" exact
+is: a training response is loaded for transmission only in the state its substate index
+names, after the first cycle of that state, and only once the partner's request for that
+state has been popped in that state or a request remembered as early was taken at the entry
+to that state. The checker tracks the requests received and remembered independently of the
+exchange flags (from the receive queue handshake and the head classification) and fails on a
+response loaded otherwise. Popping an early request in RESET, TRAINERROR or ACTIVE, or an
+L1/L2 request that is never answered, is allowed.

@@ -10,9 +10,10 @@ Ports and configuration
 ``dnb_phy`` has the link clock ``clk_i`` and its synchronous reset ``rst_ni``, and four
 interfaces, all in the link clock domain: ``dnb_rdi_if.phy_data`` (RDI chunks; the RDI state
 signals belong to the LTSM, which connects the same instance through ``modport ltsm``),
-``dnb_fe_if.phy`` (front-end lane words; rate, PLL and ``rx_clk_lock`` belong to the LTSM),
-``dnb_phy_ctrl_if.phy`` (LTSM control and training results) and ``dnb_csr_if.phy``
-(``pattern_err_max`` and ``lane_sel`` in, the selected lane's error counter out).
+``dnb_fe_if.phy`` (front-end lane words, and ``rx_clk_lock`` and ``pll_lock`` for the link
+health monitor; the rate belongs to the LTSM), ``dnb_phy_ctrl_if.phy`` (LTSM control and
+training results) and ``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected
+lane's error counter and the PHY's error events out).
 
 ==========================  =========================================  ======  ======
 Value                       Meaning                                    BB-DFE  RF-ctl
@@ -22,7 +23,7 @@ Value                       Meaning                                    BB-DFE  R
 Lane map offset range       ``SPARES + LANES/2``                       36      10
 Lane map stages             base-4 digits of the offset range          3       2
 ``DESKEW_DEPTH``            deskew FIFO words per lane                 16      8
-Tolerated lane skew         ``DESKEW_DEPTH - 2`` words                 14      6
+Tolerated lane skew         ``DESKEW_DEPTH - 3`` words                 13      5
 ==========================  =========================================  ======  ======
 
 Lane numbering
@@ -118,18 +119,41 @@ Receive
 1. Deskew FIFOs: one per physical lane and per valid lane, ``DESKEW_DEPTH`` words each, written
    with ``rx_word_valid[m]``. Before the first deskew every module's FIFOs are written and read
    together, unaligned. On ``deskew_start`` every FIFO is emptied and each lane in use drops
-   every word up to and including its marker (all ones), then stores every later word. A FIFO
-   thus holds only words sent after the marker, and all FIFOs in use are read in lock-step, in
-   the cycles in which every one of them holds a word: the first read already takes words of the
-   same transmit cycle from every lane of every module, and so does every later read. Nothing
-   searches the FIFO contents; the marker is recognized at the write side. Once every lane in
-   use has seen its marker, ``deskew_done``. If some lane has not seen its marker
-   ``2*DESKEW_DEPTH`` words (of module 0) after the first lane did, or a word arrives at a full
-   FIFO, ``deskew_fail``; the FIFOs are emptied and run unaligned until the next
-   ``deskew_start``. Lanes marked failed take no part. Alignment across modules is the same
-   mechanism over all modules' FIFOs. The valid-lane FIFO stores, with each word, whether most
-   of its bits are ones (the data flag), decided at the write side. The track lane is the front
-   end's (bit alignment) and is not read by the logical PHY.
+   every word up to and including its marker, then stores every later word. The *marker* is an
+   all-ones word whose previous word on the same lane was not all ones, so a lane stuck at ones
+   never shows one. A FIFO thus holds only words sent after the marker, and all FIFOs in use
+   are read in lock-step, in the cycles in which every one of them holds a word: the first read
+   already takes words of the same transmit cycle from every lane of every module, and so does
+   every later read. Nothing searches the FIFO contents; the marker is recognized at the write
+   side.
+
+   *Lanes in use* are the lanes the receive lane map uses (the first ``Lact`` link lanes whose
+   ``fail_mask`` bit is clear, from the map's select walk) and every module's valid lane. An
+   unused spare, a lane of the idle half at half width and a lane marked failed take no part:
+   their FIFOs are held empty and their words are never looked at. ``deskew_start`` is only
+   given while the map is settled (the LTSM's MT_SPEEDIDLE exchange is longer than the walk).
+
+   *Alignment deadline*: ``DESKEW_DEPTH - 3`` words of module 0 after the first lane in use saw
+   its marker, every data lane in use that has not seen its marker is *mapped out*: it leaves
+   the lanes in use (its FIFO is emptied) and its bit is set in the deskew lane error mask. A
+   data lane in use that receives a word at a full FIFO before alignment completes is mapped
+   out the same way. The remaining lanes are then read in lock-step. The deadline leaves the
+   FIFO of the earliest lane at most ``DESKEW_DEPTH - 1`` words full when the first lock-step
+   read happens (three cycles of registered decision), so no lane in use overflows; the
+   tolerated skew is ``DESKEW_DEPTH - 3`` words. ``deskew_done`` rises once every lane still in
+   use has seen its marker and every valid lane is among them; if a valid lane has not seen
+   its marker at the deadline or overflows, ``deskew_fail`` (valid lanes are not repaired by
+   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``).
+
+   The deskew lane error mask is kept until the next ``deskew_start`` and is reported through
+   the next pattern compare: in ``PAT_LFSR`` (MT_DATATRAIN) every lane in the mask is set in
+   ``cmp_err_mask``. So the LTSM maps a lane that never aligned or overflowed out exactly as a
+   lane that failed the data pattern (repair, then width, then speed), with no extra message.
+
+   Alignment across modules is the same mechanism over all modules' FIFOs. The valid-lane FIFO
+   stores, with each word, whether most of its bits are ones (the data flag), decided at the
+   write side. The track lane is the front end's (bit alignment) and is not read by the
+   logical PHY.
 2. Pattern compare on link lanes (before unmap): per physical lane a saturating 16-bit error
    counter of words that differ from the expected pattern word (``PAT_LANE_ID``: the lane's own
    ID and, separately, the reversed ID; ``PAT_LFSR``: the lane's compare LFSR, advanced per
@@ -174,12 +198,30 @@ Limitations
   that differ only in the ``CTRL`` rate and width caps are not affected. Patterns defined per
   byte in the formats section would remove this limit.
 * The track lane is not checked by the logical PHY.
+* A failed valid lane or forwarded-clock lane is not repaired: the training fails
+  (MB_REPAIRVAL or MB_REPAIRCLK, or ``deskew_fail`` in MT_DESKEW).
 
-Errors
-------
+Errors and link health
+----------------------
 
-The logical PHY raises no error event (``csr.phy_err`` is zero): deskew and pattern results go
-to the LTSM, which logs training failures.
+While the receiver is in data mode and aligned (LINKINIT, ACTIVE and the L1/L2 exchanges), a
+link health monitor watches for a receiver that can no longer deliver correct data:
+
+* *deskew loss*: a word arrives at a full deskew FIFO of a lane in use (for example one
+  module's forwarded clock stopped, so the lock-step read stops and the other modules'
+  FIFOs fill);
+* *clock lock loss*: ``rx_clk_lock`` of some module low, or ``pll_lock`` low (both brought into
+  the link clock through ``dnb_tech_sync``, two stages);
+* *valid framing loss*: ``VLD_ERR_RUN`` (8) lock-step reads in a row in which some module's
+  valid word is neither all zeros nor all ones.
+
+The first of these raises one ``ERR_PHY_LINK`` event on ``csr.phy_err`` and takes the deskew
+out of alignment (``deskew_fail`` high, FIFOs emptied, no further data word delivered). The LTSM
+leaves ACTIVE for RETRAIN on ``deskew_fail`` (link training section), which counts
+``CNT_RETRAIN``; the retrain's deskew and data pattern then find and map out the lanes at fault,
+or the training fails with its own error if nothing usable is left. A valid lane stuck at zero
+looks like an idle link and is not a health event. Training results (deskew, pattern compare)
+outside data mode raise no event: they go to the LTSM, which logs training failures.
 
 Verification
 ------------
@@ -193,8 +235,10 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
 * ``dnb_phy_deskew_chk``: FIFO occupancy within ``DESKEW_DEPTH``, no push into a full FIFO and
   no pop of an empty one, equal counts per module before alignment, no stored word before a
   lane's marker, lock-step reads across all modules only when every lane in use holds a word,
-  constant occupancy differences while aligned, failed lanes' FIFOs empty, done and fail never
-  together.
+  constant occupancy differences while aligned, FIFOs of lanes not in use empty, done and fail
+  never together, lanes in use only among the lanes the map uses, a lane mapped out only when
+  it missed the deadline or overflowed, the error mask only growing between two starts, no
+  ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment.
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle (at
   half width only for the high half), valid framing (valid lane all ones or all zeros, equal on
   every module), ``tx_word_valid`` timing.
