@@ -2,10 +2,12 @@
 // rises 3,000 cycles after reset, so die A's SBINIT request reaches B while B is in RESET; the
 // sideband link is slow from A to B (12 sideband cycles) and fast from B to A (1), and B's PLL
 // relocks much later than A's (400 against 70 cycles), so B's messages for the next substate
-// follow its responses at once and reach A right behind them. The monitors check that every
-// early message is held (never taken ahead of its state) and the test checks that at least one
-// was held, that training reaches ACTIVE with no timeout, stale message or train error (no
-// loss of sync), and that data then flows.
+// follow its responses at once and reach A right behind them. The monitors check that no
+// early message is acted on ahead of its state (an early request may be taken and remembered,
+// but every response is sent in its own state and every substate is left only after the
+// partner's response taken there), and the test checks that at least one message arrived
+// ahead (held or taken), that training reaches ACTIVE with no timeout, stale message or train
+// error (no loss of sync), and that data then flows.
 class tb_pair_test_early #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_base #(CFG);
@@ -26,15 +28,21 @@ class tb_pair_test_early #(
     $display("MEASURED phy_pair early_train_cycles %0d", cycles);
     env.check_trained(CFG.MAX_RATE, 1'b0);
     // Reached when a message for a later state was seen at the head of a receive queue, held
-    // (correct) or taken (reported by the monitor as an error).
+    // or taken (remembered; the monitors check it is not answered before its state).
     env.rpt.check(
         env.mon[0].held_msgs + env.mon[1].held_msgs + env.mon[0].ahead_taken
                   + env.mon[1].ahead_taken >= 1,
         "no training message arrived ahead of the local state (scenario not reached)");
     env.rpt.info($sformatf(
-                 "held messages: die A %0d, die B %0d", env.mon[0].held_msgs, env.mon[1].held_msgs
+                 "held messages: die A %0d, die B %0d; taken ahead: die A %0d, die B %0d",
+                 env.mon[0].held_msgs,
+                 env.mon[1].held_msgs,
+                 env.mon[0].ahead_taken,
+                 env.mon[1].ahead_taken
                  ));
     for (int d = 0; d < 2; d++) begin
+      env.rpt.check(env.mon[d].rsp_checks > 0 && env.mon[d].exit_checks > 0, $sformatf(
+                    "die %0d: no response or substate exit checked", d));
       env.rpt.check(env.mon[d].visits(dnb_pkg::LT_TRAINERROR) == 0, $sformatf(
                     "die %0d went to TRAINERROR", d));
       env.rpt.check(env.mon[d].stale_taken == 0, $sformatf(

@@ -1,12 +1,23 @@
 // Monitor of one die of the PHY pair (or of the LTSM test bench): checks, from the
 // specification (link training section), properties every training must keep, and records
 // what happened for the test to check.
-//  - Sideband order: a training message taken from the receive queue (valid && ready) must be
-//    for the current state, or a TRAINERROR, or a RETRAIN request in ACTIVE or L1, or an
-//    MT_SPEEDIDLE request in L1 (exits), or stale (for an earlier state; then ERR_SB_STALE
-//    must follow within STALE_WINDOW cycles). A message for a later state must be held at the
-//    head, never taken: "no sideband message is acted on before the local state machine
-//    reaches the state that expects it". held_msgs counts messages seen held that way.
+//  - No message acted on before its state (link training section, early messages): a
+//    training response {s, 1} is loaded into the transmit queue (the first cycle its message
+//    is valid) only while the local state is s, after the first cycle of s, and only once the
+//    partner's request for s was taken in s or a request remembered as early was held at the
+//    entry to s (an SBINIT request taken in another state, an L1 or L2 request taken in ACTIVE;
+//    the next entry to a state other than RESET ends the memory, a TRAINERROR message taken in
+//    RESET or TRAINERROR cancels it). So neither a request taken early (the LTSM may pop an
+//    early request and remember it) nor one remembered across states is answered before entry
+//    to its state. A die leaves an
+//    exchange substate s for the next substate of the training only after it has sent its
+//    own response in s and taken the partner's response for s while in s (a response taken
+//    ahead of its state and kept would let the die leave s without one).
+//  - Receive queue: a message taken for an earlier state is stale and ERR_SB_STALE must
+//    follow within STALE_WINDOW cycles. A message for a later state may be held at the head
+//    (held_msgs counts those seen held) or taken (ahead_taken: an early request remembered,
+//    a restarted partner's SBINIT request, or a message of an abandoned session dropped with
+//    ERR_SB_STALE); taking it is not an error by itself, acting on it is (checks above).
 //  - PLL relock: the MB_CAL and MT_SPEEDIDLE responses are sent only with pll_lock high and
 //    at least relock_time cycles after the last change of fe.rate (the link training section
 //    asks for the wait after a rate change; an MT_SPEEDIDLE that keeps the rate has no PLL
@@ -32,8 +43,8 @@ class tb_phy_die_monitor #(
   state_e                               state_q;
   longint unsigned                      state_entry_cyc;
   longint unsigned                      active_cyc;
-  state_e                               trace           [ $];
-  int unsigned                          err_count       [NE];
+  state_e                               trace              [      $];
+  int unsigned                          err_count          [     NE];
   int unsigned                          held_msgs;
   int unsigned                          ahead_taken;
   bit                                   head_held;
@@ -45,6 +56,16 @@ class tb_phy_die_monitor #(
   int unsigned                          relock_checks;
   int unsigned                          msgs_taken;
   int unsigned                          msgs_sent;
+  // Response order: the state in which each response was loaded, and per exchange substate
+  // whether this die sent its response and took the partner's in the current visit.
+  bit                                   tx_valid_q;
+  int unsigned                          rsp_checks;
+  int unsigned                          exit_checks;
+  bit                                   rsp_sent_here;
+  bit                                   rsp_taken_here;
+  bit                                   req_taken_here;
+  bit                                   req_early_at_entry;
+  bit                                   early_req          [state_e];
   bit                                   verbose;
 
   function new(string name, int unsigned d, virtual tb_pair_if p, virtual dnb_csr_if #(.CFG(CFG)) c,
@@ -78,6 +99,22 @@ class tb_phy_die_monitor #(
     relock_checks = 0;
     msgs_taken = 0;
     msgs_sent = 0;
+    tx_valid_q = 1'b0;
+    rsp_checks = 0;
+    exit_checks = 0;
+    rsp_sent_here = 1'b0;
+    rsp_taken_here = 1'b0;
+    req_taken_here = 1'b0;
+    req_early_at_entry = 1'b0;
+    early_req.delete();
+  endfunction
+
+  // Next substate of the training after s (where both dies' results agree), for the exit
+  // check: the states a die may enter from exchange substate s once the exchange is done.
+  static function bit is_xchg_exit(state_e s, state_e n);
+    if (!is_train_state(s)) return 1'b0;
+    if (n inside {dnb_pkg::LT_RESET, dnb_pkg::LT_SBINIT, dnb_pkg::LT_TRAINERROR}) return 1'b0;
+    return 1'b1;
   endfunction
 
   static function bit is_train_state(state_e s);
@@ -113,6 +150,7 @@ class tb_phy_die_monitor #(
       end
       cyc++;
       sample ();
+      tx_valid_q = tx.valid && !tx.ready;
     end
   endtask
 
@@ -138,6 +176,26 @@ class tb_phy_die_monitor #(
     end
     // State trace.
     if (c != state_q) begin
+      if (is_xchg_exit(state_q, c)) begin
+        exit_checks++;
+        rpt.check(rsp_sent_here && rsp_taken_here, $sformatf(
+                  "die %0d left %s for %s without %s",
+                  die,
+                  sname(
+                      state_q
+                  ),
+                  sname(
+                      c
+                  ),
+                  !rsp_sent_here ? "sending its response there" :
+                      "taking the partner's response there"
+                  ));
+      end
+      rsp_sent_here = 1'b0;
+      rsp_taken_here = 1'b0;
+      req_taken_here = 1'b0;
+      req_early_at_entry = early_req.exists(c);
+      if (c != dnb_pkg::LT_RESET) early_req.delete();
       trace.push_back(c);
       if (verbose) rpt.info($sformatf("die %0d state %s -> %s", die, sname(state_q), sname(c)));
       state_q = c;
@@ -158,29 +216,42 @@ class tb_phy_die_monitor #(
       if (rx.ready) begin
         msgs_taken++;
         head_held = 1'b0;
+        if (is_rsp && o == 0) rsp_taken_here = 1'b1;
+        if (!is_rsp && o == 0) req_taken_here = 1'b1;
+        // Requests the LTSM may remember as early (link training section).
+        if (!is_rsp && s == dnb_pkg::LT_SBINIT && c != dnb_pkg::LT_SBINIT) early_req[s] = 1'b1;
+        if (!is_rsp && s inside {dnb_pkg::LT_L1, dnb_pkg::LT_L2} && c == dnb_pkg::LT_ACTIVE)
+          early_req[s] = 1'b1;
+        if (s == dnb_pkg::LT_TRAINERROR && c inside {dnb_pkg::LT_RESET, dnb_pkg::LT_TRAINERROR})
+          early_req.delete();
         if (s == dnb_pkg::LT_TRAINERROR || o == 0) begin
           // Expected in every state, or for this state.
         end else if (s == dnb_pkg::LT_RETRAIN && !is_rsp
                      && c inside {dnb_pkg::LT_ACTIVE, dnb_pkg::LT_L1}) begin
           // Partner's retrain request, acted on in ACTIVE and L1.
-        end else if (s == dnb_pkg::LT_MT_SPEEDIDLE && !is_rsp && c == dnb_pkg::LT_L1) begin
-          // Partner leaves L1.
-        end else if (o < 0) begin
+        end else if (s == dnb_pkg::LT_MT_SPEEDIDLE && !is_rsp
+                     && c inside {dnb_pkg::LT_L1, dnb_pkg::LT_RETRAIN}) begin
+          // Partner leaves L1 or RETRAIN.
+        end else if (o < 0 && !(s == dnb_pkg::LT_SBINIT && !is_rsp)) begin
           stale_taken++;
           stale_pending = STALE_WINDOW;
         end else begin
+          // Ahead of the local state (or a restarted partner's SBINIT request): remembered
+          // or dropped; the response checks below catch it if it is acted on early.
           ahead_taken++;
-          rpt.error($sformatf(
-                    "die %0d: %s %s taken in state %s (ahead of the local state)",
-                    die,
-                    sname(
-                        s
-                    ),
-                    is_rsp ? "response" : "request",
-                    sname(
-                        c
-                    )
-                    ));
+          if (verbose) begin
+            rpt.info($sformatf(
+                     "die %0d: %s %s taken in state %s (ahead of the local state)",
+                     die,
+                     sname(
+                         s
+                     ),
+                     is_rsp ? "response" : "request",
+                     sname(
+                         c
+                     )
+                     ));
+          end
         end
       end else if (o > 0 && !head_held) begin
         head_held = 1'b1;
@@ -199,6 +270,35 @@ class tb_phy_die_monitor #(
                    ));
         end
       end
+    end
+    // A response is loaded in the first cycle its message is valid (the previous message was
+    // taken or none was offered); it must be loaded in its own state.
+    if (tx.valid && !tx_valid_q && tx.msg.mclass == dnb_pkg::SBC_TRAIN && tx.msg.opcode[0]) begin
+      state_e s = state_e'(tx.msg.opcode[5:1]);
+      rsp_checks++;
+      rpt.check(s == c, $sformatf(
+                "die %0d: %s response loaded in state %s (a response only in its own state)",
+                die,
+                sname(
+                    s
+                ),
+                sname(
+                    c
+                )
+                ));
+      rpt.check(s != c || cyc > state_entry_cyc, $sformatf(
+                "die %0d: %s response loaded in the first cycle of the state", die, sname(s)));
+      rpt.check(s != c || req_taken_here || req_early_at_entry, $sformatf(
+                "die %0d: %s response loaded with no request taken in %s or remembered as early",
+                die,
+                sname(
+                    s
+                ),
+                sname(
+                    s
+                )
+                ));
+      if (s == c) rsp_sent_here = 1'b1;
     end
     // PLL relock before the MB_CAL and MT_SPEEDIDLE responses.
     if (tx.valid && tx.ready && tx.msg.mclass == dnb_pkg::SBC_TRAIN) begin

@@ -246,6 +246,48 @@ class tb_phy_pair_env #(
     join_none
   endtask
 
+  // Wait for the link to leave ACTIVE (at most leave_max cycles), then for both dies in ACTIVE
+  // again (at most return_max more); cycles counts from the call to both dies in ACTIVE.
+  task wait_return(int unsigned leave_max, int unsigned return_max, output int unsigned cycles);
+    int unsigned more;
+    cycles = 0;
+    while (both_active() && cycles < leave_max) begin
+      @(posedge pif.lclk);
+      cycles++;
+    end
+    rpt.check(!both_active(), $sformatf("the link did not leave ACTIVE in %0d cycles", leave_max));
+    wait_active(return_max, more);
+    cycles += more;
+  endtask
+
+  // Request a retrain on die d (CTRL.RETRAIN_REQ) and return the cycles from the request to
+  // both dies in ACTIVE again.
+  task retrain(int d, int unsigned return_max, output int unsigned cycles);
+    pulse_retrain(d);
+    wait_return(1000, return_max, cycles);
+    cycles += 2;
+  endtask
+
+  // Number of error events of code e on die d so far.
+  function int unsigned errors(int d, dnb_pkg::err_code_e e);
+    return mon[d].err_count[e];
+  endfunction
+
+  // Error events of every code on die d so far.
+  function int unsigned all_errors(int d);
+    int unsigned n = 0;
+    for (int e = 1; e < NE; e++) n += mon[d].err_count[e];
+    return n;
+  endfunction
+
+  // Check that neither die entered TRAINERROR.
+  function void check_no_trainerror();
+    for (int d = 0; d < 2; d++) begin
+      rpt.check(mon[d].visits(dnb_pkg::LT_TRAINERROR) == 0, $sformatf(
+                "die %0d went to TRAINERROR:%s", d, mon[d].trace_str()));
+    end
+  endfunction
+
   // Pulse CTRL.RETRAIN_REQ of die d for one cycle.
   task pulse_retrain(int d);
     @(negedge pif.lclk);
@@ -269,12 +311,18 @@ class tb_phy_pair_env #(
       end
       rpt.info($sformatf("die %0d trace:%s", d, mon[d].trace_str()));
       rpt.info($sformatf(
-               "die %0d: %0d training messages sent, %0d taken, %0d held, %0d stale",
+               {
+                 "die %0d: %0d training messages sent, %0d taken, %0d held, %0d taken ahead, ",
+                 "%0d stale; %0d responses and %0d substate exits checked"
+               },
                d,
                mon[d].msgs_sent,
                mon[d].msgs_taken,
                mon[d].held_msgs,
-               mon[d].stale_taken
+               mon[d].ahead_taken,
+               mon[d].stale_taken,
+               mon[d].rsp_checks,
+               mon[d].exit_checks
                ));
       rpt.info($sformatf(
                "die %0d: %0d chunks sent, %0d checked at the partner", d, drv[d].sent, sb[d].checked
