@@ -13,7 +13,8 @@
 // lane: vld_skew[m]) behind a lane with zero skew. Skew is in whole words, as the front-end
 // interface presents it; it stays below SKEW_MAX.
 // Faults, applied to the delayed word of the RX lane: stuck bits (stuck_mask[m][k] bits forced
-// to stuck_val[m][k]; a whole lane stuck at zeros or ones is all bits stuck), and
+// to stuck_val[m][k]; a whole lane stuck at zeros or ones is all bits stuck; the valid lane:
+// vld_stuck_mask[m] and vld_stuck_val[m]), and
 // random bit errors with probability ber per bit on the lanes marked in err_lane (data and spare
 // lanes; the valid lane with err_vld). The forwarded clock of module m never locks with
 // clk_fail[m]; otherwise it locks clk_lock_delay cycles after both dies' PLLs are locked at the
@@ -37,6 +38,8 @@ class dnb_fe_lane_cfg;
   cross_t             crossed        [    $];
   logic        [15:0] stuck_mask     [MAX_M] [MAX_PL];
   logic        [15:0] stuck_val      [MAX_M] [MAX_PL];
+  logic        [15:0] vld_stuck_mask [MAX_M];
+  logic        [15:0] vld_stuck_val  [MAX_M];
   real                ber;
   bit                 err_lane       [MAX_M] [MAX_PL];
   bit                 err_vld        [MAX_M];
@@ -60,8 +63,10 @@ class dnb_fe_lane_cfg;
     crossed.delete();
     ber = 0.0;
     for (int m = 0; m < MAX_M; m++) begin
-      err_vld[m]  = 1'b0;
+      err_vld[m] = 1'b0;
       clk_fail[m] = 1'b0;
+      vld_stuck_mask[m] = '0;
+      vld_stuck_val[m] = '0;
       for (int p = 0; p < MAX_PL; p++) begin
         stuck_mask[m][p] = '0;
         stuck_val[m][p]  = '0;
@@ -101,6 +106,13 @@ class dnb_fe_lane_cfg;
   function void set_stuck(int unsigned m, int unsigned k, bit val, bit on = 1'b1);
     stuck_mask[m][k] = on ? '1 : '0;
     stuck_val[m][k]  = val ? '1 : '0;
+  endfunction
+
+  // The valid lane of module m sticks at all zeros (val 0) or all ones (val 1); on = 0
+  // releases it.
+  function void set_vld_stuck(int unsigned m, bit val, bit on = 1'b1);
+    vld_stuck_mask[m] = on ? '1 : '0;
+    vld_stuck_val[m]  = val ? '1 : '0;
   endfunction
 
   // Bit b of every word of RX lane k of module m sticks at val (a lane that fails while its
