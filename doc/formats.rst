@@ -130,7 +130,8 @@ crc = crc << 1; if (fb) crc ^= POLY``.
 Scrambler
 ---------
 
-Each data lane (logical lane after lane mapping, counted across modules as ``m*LANES + l``) has
+Each data lane (logical lane before lane mapping, counted across modules as ``m*LANES + l``;
+at half width the active half's logical lanes, ``l`` from the half's base) has
 a 23-bit Fibonacci LFSR with polynomial x^23 + x^21 + x^16 + x^8 + x^5 + x^2 + 1. Per step
 the output bit is ``s[22]``, and the state shifts left by one with
 ``s[22]^s[20]^s[15]^s[7]^s[4]^s[1]`` entering ``s[0]``. The seed of lane ``n`` is
@@ -138,10 +139,21 @@ the output bit is ``s[22]``, and the state shifts left by one with
 ``SCR_SEED_BASE`` = ``23'h1DBFBC`` and ``SCR_SEED_STEP`` = ``23'h0A3C15``; a seed of zero is
 replaced by ``23'h000001``. One lane word of ``W`` bits uses ``W`` steps: bit ``j`` of
 the word (sent ``j``-th) is XORed with the ``j``-th output bit. The LFSR advances only for lane
-words that carry RDI data (valid word all ones); words with the valid word low leave it
-unchanged. Both sides reset every lane's LFSR to its seed on entry to LINKINIT, so the first
-data word after training uses the seed state on both sides. Valid and track lanes are not
-scrambled.
+words that carry RDI data (a data word by the valid lane's majority rule); idle words (valid
+word zero) leave it unchanged. Both sides reset every lane's LFSR to its seed on entry to
+LINKINIT, so the first data word after training uses the seed state on both sides. Valid and
+track lanes are not scrambled.
+
+Resynchronization: every ``SCR_SYNC_WORDS``-th (16th) data word since the last reseed carries
+the sync valid word ``vld_sync_word`` (``16'hF0FF`` at ``W`` = 16, ``8'hE7`` at ``W`` = 8)
+instead of all ones; it is a data word by the majority rule and 4 bits (2 at ``W`` = 8) away
+from all ones. After sending it the transmitter reloads every LFSR with its seed; after
+receiving a data word whose module-0 valid word equals it exactly, the receiver does the same.
+A valid word misjudged by the receiver (a data word taken as idle or the reverse) therefore
+garbles at most ``SCR_SYNC_WORDS`` data words, which the adapter's CRC and replay recover in the
+CRC formats (in Raw format they are delivered as received). At half width the sync word is
+always a high half (pairs start at even counts), and it and every idle word also end the
+receiver's half-width pair, since the transmitter never splits a pair.
 
 Training patterns
 -----------------
@@ -154,8 +166,9 @@ Pattern              Definition
 ``PAT_VALID``        valid lane: ``W/2`` ones in the low half of the word, zeros in the high
                      half (``16'h00FF`` at ``W`` = 16); data lanes zero
 ``PAT_LANE_ID``      data and spare lane ``p`` (physical index within the module, TX side)
-                     sends ``{~p[7:0], p[7:0]}`` at ``W`` = 16, ``p[7:0]`` at ``W`` = 8;
-                     valid lane sends ``PAT_VALID``
+                     sends ``{~id, id}`` at ``W`` = 16, ``id`` at ``W`` = 8, with ``id`` =
+                     ``8'h80 | p`` (``p`` < 127: never zero nor all ones, so no dead lane
+                     matches an ID); valid lane sends ``PAT_VALID``
 ``PAT_LFSR``         each physical lane ``p`` of module ``m`` sends its scrambler LFSR output
                      with zero data (seed of lane ``m*PHY_LANES + p``), valid lane all ones
 ``PAT_DESKEW``       all lanes of all modules, including valid: zero words, then one word of

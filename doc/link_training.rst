@@ -44,10 +44,10 @@ Substate            Local work before sending the response            Exit (both
                     decides ``rev_detect`` per module                 ``reverse`` from the partner's
                                                                       response
 ``MB_REPAIRMB``     TX sends ``PAT_LANE_ID`` (reversal on); RX marks  MT_SPEEDIDLE if every module
-                    failed lanes (``cmp_err_mask``)                   keeps ``LANES/2`` good lanes
-                                                                      or more, else TRAINERROR;
-                                                                      the masks of both directions
-                                                                      are applied (below)
+                    failed lanes (``cmp_err_mask``)                   can run at full or half
+                                                                      width (below), else
+                                                                      TRAINERROR; the masks of
+                                                                      both directions are applied
 ``MT_SPEEDIDLE``    set ``fe.rate``; wait ``relock_time`` and         MT_DESKEW
                     ``pll_lock`` (PLL relock after a rate change)
 ``MT_DESKEW``       TX sends ``PAT_DESKEW`` once the partner's        MT_DATATRAIN if both sides
@@ -60,15 +60,15 @@ Substate            Local work before sending the response            Exit (both
                     words (``cmp_err_mask``, which also marks the
                     lanes the deskew mapped out)
 ``MT_LINKSPEED``    result good = no lane outside the applied mask    LINKINIT if both good;
-                    (spare lanes included) failed in DATATRAIN on     MT_REPAIR if a failed lane
-                    the local RX                                      can be replaced by a spare or
+                    failed in DATATRAIN on the local RX (only the     MT_REPAIR if a failed lane
+                    lanes the map uses have a DATATRAIN verdict)      can be replaced by a spare or
                                                                       by going to half width;
                                                                       MT_SPEEDIDLE one rate lower
                                                                       otherwise (if not at the
                                                                       lowest rate); else TRAINERROR
 ``MT_REPAIR``       add the failed lanes to ``fail_mask``; choose     MT_SPEEDIDLE at the same rate
-                    half width if the good lanes are fewer than
-                    ``LANES``
+                    half width if some module has more than
+                    ``SPARES`` failed lanes, and the half per module
 ``LINKINIT``        pulse ``lfsr_reset``; TX and RX to data mode      ACTIVE
 ==================  ================================================  ==============================
 
@@ -79,9 +79,14 @@ reported (``tx_fail_mask``), so the two ends of every direction apply the same m
 that fails in one direction stays in use in the other. The repair and width decisions count
 the union of both directions' masks, so both dies take the same branch. Width is link wide:
 if either direction needs half width, both use it (``MT_REPAIR`` carries the choice both ways
-and both take the OR). The width and repair decisions count the failed lanes per module in a
-registered pipeline (failed lanes at most ``SPARES``: full width; at most ``SPARES+LANES/2``:
-half width).
+and both take the OR). The width and repair decisions count the failed lanes of the union per
+module in a registered pipeline, over three windows: the whole module, the lower half window
+(lanes ``0 .. LANES/2+SPARES-1``) and the upper half window (``LANES/2 .. PHY_LANES-1``). Full
+width needs at most ``SPARES`` failed lanes in the module; half width needs at most ``SPARES``
+in one half window, and uses the lower half if its window qualifies, else the upper
+(``half_upper[m]``, to the PHY for both directions). The lane map's shift reaches ``SPARES``
+lanes, which is why a half window may hold no more failed lanes than the spares. Both dies
+count the same union and take the same half; the half is not exchanged.
 
 Non-exchange states:
 
@@ -90,7 +95,8 @@ Non-exchange states:
 * ``ACTIVE``: PHY in data mode, ``state_sts`` = ``RDI_ACTIVE``. Leaves on the adapter's
   ``RDI_REQ_RETRAIN``, ``CTRL.RETRAIN_REQ``, a partner's RETRAIN request or the PHY's
   ``deskew_fail`` (link health: deskew, clock-lock or valid-framing loss, logical PHY section;
-  request info[0] = 0) (to RETRAIN), on
+  request info[0] = 0) (to RETRAIN), on a partner's SBINIT request (the partner restarted: to
+  RESET, sequence table below), on
   ``RDI_REQ_L1``/``RDI_REQ_L2`` (to L1/L2 after the exchange), on ``RDI_REQ_RESET`` (RESET).
 * ``RETRAIN``: exchange substate (request info[0] tells whether the adapter asked); exit to
   MT_SPEEDIDLE, keeping the rate, reversal and masks (the DATATRAIN that follows finds a lane that
@@ -118,11 +124,22 @@ substate index ``s`` is handled by the current state ``c`` as follows:
 =====================  ======================================================================
 Case                   Action
 =====================  ======================================================================
-``s`` = ``c``          acted on (request: remembered until the response can be sent;
+``s`` = ``c``          acted on (request: remembered until the response can be sent, and a
+                       repeated request after the response went sends the response again;
                        response: remembered as the partner's result) and popped
-``s`` after ``c`` in   held at the head, not popped, until the local LTSM reaches ``s``: the
-the training order     partner is ahead (its state machine left ``c`` first)
-``s`` before ``c``     stale (a repeat from an earlier state): dropped, ``ERR_SB_STALE`` logged
+Request of the         the partner missed this die's response there (it is at most one state
+previous state ``p``   behind): popped, and the response(s) of ``p`` are sent again (``p`` is
+                       the exchange state this die left by its normal exit; not in RESET or
+                       TRAINERROR)
+SBINIT request in any  the partner restarted its training: popped and remembered as an early
+other state but        SBINIT request, and the LTSM goes to RESET (and from there to SBINIT
+RESET, TRAINERROR,     when ``LINK_EN`` is set, where it answers the remembered request)
+SBINIT and L2
+Request of a later     held at the head, not popped, until the local LTSM reaches ``s``: the
+state the partner may  partner is ahead (its state machine left ``c`` first). Within SBINIT ..
+be in                  LINKINIT these are the requests of ``c+1`` .. LINKINIT, MT_SPEEDIDLE
+                       in MT_LINKSPEED and MT_REPAIR, and in LINKINIT also RETRAIN, L1 and L2
+                       (the partner may be in ACTIVE already)
 ``TRAINERROR``         acted on in every state but RESET and TRAINERROR: go to TRAINERROR
 Exit requests of a     held, and they end the state at once: RETRAIN request in ACTIVE (to
 resting state          RETRAIN); MT_SPEEDIDLE request in RETRAIN; MT_SPEEDIDLE or RETRAIN
@@ -131,9 +148,22 @@ Early requests         popped and remembered, acted on (response sent) on the ne
                        that state: SBINIT request in RESET or TRAINERROR, L1 or L2 request in
                        ACTIVE. The next entry to any state other than RESET ends the memory;
                        a TRAINERROR message in RESET or TRAINERROR cancels it
-Anything else in a     stale: dropped, ``ERR_SB_STALE`` logged (in RESET and TRAINERROR the
-resting state          messages of an abandoned training)
+Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
+                       of a state other than ``c`` (the partner responds only to this die's
+                       request, which goes only in the response's own state, so such a
+                       response is a late duplicate), and the leftovers of an abandoned
+                       training (a RETRAIN, L1 or L2 message in SBINIT .. MT_REPAIR, any
+                       message but an SBINIT request in RESET and TRAINERROR)
 =====================  ======================================================================
+
+Lost and corrupted messages: the sideband drops a bad packet (``ERR_SB_PACKET``). The LTSM sends
+its request again every 512 link cycles (several sideband round trips) while the partner's
+response is missing, and answers every repeated request with its response again (for the
+current state, or for the previous one as above). So a lost or corrupted request or response
+costs at most about 512 cycles plus a round trip, far below the substate timeout, instead of a
+TRAINERROR; duplicates are harmless because a request is idempotent in its state and a
+response of another state is dropped. A lost TRAINERROR message is not repeated: the partner
+then reaches TRAINERROR through its own timeout.
 
 The training order is the encoding order from SBINIT to LINKINIT, with MT_SPEEDIDLE to
 MT_REPAIR forming a loop: within MBTRAIN a message for MT_SPEEDIDLE is "after" the current
@@ -152,7 +182,12 @@ restarted its training) sends the response again.
 Because a die leaves a substate only after it has received the partner's response, and the
 partner sends that response only in the same substate, a partner is at most one substate
 ahead: at most the request of the next substate waits at the head of the queue, well inside
-its depth of 4.
+its depth of 4. The same argument, with in-order delivery on the sideband, bounds a repeated
+request: it reaches this die while this die is in its state or in the next one.
+
+Rate step: when MT_LINKSPEED steps the rate down, the failed-lane masks and the width go back
+to those found in MB_REPAIRMB (the static faults): lanes that failed the data pattern at the
+higher rate are tried again at the lower one.
 
 Timers
 ------
@@ -199,4 +234,6 @@ state has been popped in that state or a request remembered as early was taken a
 to that state. The checker tracks the requests received and remembered independently of the
 exchange flags (from the receive queue handshake and the head classification) and fails on a
 response loaded otherwise. Popping an early request in RESET, TRAINERROR or ACTIVE, or an
-L1/L2 request that is never answered, is allowed.
+L1/L2 request that is never answered, is allowed. The one response sent outside its own state
+is the repeat of the previous state's responses, and only after the partner's repeated request
+of that state was popped (this die acted in that state already); the checker holds it to that.

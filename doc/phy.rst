@@ -20,8 +20,8 @@ Value                       Meaning                                    BB-DFE  R
 ==========================  =========================================  ======  ======
 ``PHY_LANES``               physical lanes per module (data + spare)   68      18
 ``W``                       lane word bits (``LANE_WORD_BITS``)        16      8
-Lane map offset range       ``SPARES + LANES/2``                       36      10
-Lane map stages             base-4 digits of the offset range          3       2
+Lane map shift range        ``0 .. SPARES`` lanes                      0..4    0..2
+Lane map select inputs      ``SPARES + 1`` (one AND-OR level)          5       3
 ``DESKEW_DEPTH``            deskew FIFO words per lane                 16      8
 Tolerated lane skew         ``DESKEW_DEPTH - 3`` words                 13      5
 ==========================  =========================================  ======  ======
@@ -32,39 +32,45 @@ Lane numbering
 Per module: *physical lanes* ``0 .. PHY_LANES-1`` (``LANES`` data lanes then ``SPARES`` spares)
 as wired at each die, one valid lane and one track lane. *Link lanes* are the receiver's
 physical lanes; the transmitter maps onto them, applying reversal last. *Logical lanes*
-``0 .. Lact-1`` (``Lact`` = ``LANES``, or ``LANES/2`` at half width) carry the striped data.
+``0 .. LANES-1`` carry the striped data; the *active* logical lanes are all of them at full
+width, and at half width the half that ``half_upper[m]`` selects: ``0 .. LANES/2-1`` (lower,
+base 0) or ``LANES/2 .. LANES-1`` (upper, base ``LANES/2``).
 
-* Map: logical lane ``i`` of module ``m`` uses link lane ``k = map(i)``, the ``i``-th lane (in
-  ascending order) whose bit is clear in ``tx_fail_mask[m]``. Link lanes not used carry zeros.
+* Map: active logical lane ``i`` of module ``m`` uses link lane ``k = map(i)``, the
+  ``(i - base)``-th lane (in ascending order, from the base) at or above the base whose bit is
+  clear in ``tx_fail_mask[m]``. The offset ``map(i) - i`` is at most ``SPARES``: the LTSM
+  chooses full width only with at most ``SPARES`` failed lanes in the module, and half width
+  only on a half whose window (``0 .. LANES/2+SPARES-1`` for the lower half, ``LANES/2 ..
+  PHY_LANES-1`` for the upper) has at most ``SPARES`` failed lanes. Link lanes not used carry
+  zeros.
 * Reversal (TX only): with ``reverse[m]``, link lane ``k`` is driven on TX physical lane
   ``PHY_LANES-1-k``, else on ``k``.
-* Unmap (RX): logical lane ``i`` reads link lane ``map(i)`` of the receive direction's mask
-  ``fail_mask[m]``.
+* Unmap (RX): active logical lane ``i`` reads link lane ``map(i)`` of the receive direction's
+  mask ``fail_mask[m]``.
 
 ``dnb_phy_ctrl_if`` carries one mask per direction: ``tx_fail_mask`` (the lanes the partner's
 receiver reported, for the transmitter's map) and ``fail_mask`` (the lanes this receiver found,
-for its unmap and deskew). The partner's transmitter applies the mask this receiver reported,
-so both ends of each direction skip the same lanes.
+for its unmap and deskew), and one ``half_upper`` bit per module that both directions use. The
+partner's transmitter applies the mask this receiver reported, so both ends of each direction
+skip the same lanes.
 
-Lane map network
-~~~~~~~~~~~~~~~~
+Lane map
+~~~~~~~~
 
-Link lane ``k`` of a used lane moves by its offset ``d(k) = k - map^-1(k)``. Offsets never
-decrease along the lanes and grow by at most the distance between two lanes, so moving every
-lane by one base-4 digit of its offset per stage, lowest digit first, never makes two lanes
-meet; the transmitter runs the same stages in the reverse order (highest digit first, moving
-up). Each stage is one 4:1 AND-OR level per lane word with a registered one-hot select; the
-stages before the last are registered, the last feeds the PHY's own output register.
+The map is one shift level: logical lane ``i`` reads link lane ``i + j`` (receive), link lane
+``k`` reads logical lane ``k - j`` (transmit), with ``j`` in ``0 .. SPARES`` given by a
+registered one-hot select per row. It is one AND-OR level of ``SPARES + 1`` lane words, inside
+the stage that already holds the scrambler XOR (transmit, before the output register) or the
+descrambler XOR (receive, before the chunk register), whether the link is repaired or not. The
+identity map is the select ``j = 0`` on every row; so the latency is the same with and without
+repair, and FDI to FDI stays at the 14 cycles of the performance section on a repaired link.
 
-The selects are computed when ``fail_mask`` or ``half_width`` changes (only in training): a
-walker visits one link lane per cycle with a running count of good lanes and sets, per stage,
-the select of the position the lane passes through. The map is ready ``PHY_LANES`` cycles after
-the change; until then the transmitter takes no chunk and the receiver delivers none. No
-prefix count or wide mux sits on the data path.
-
-When no link lane below ``Lact`` is failed (no repair; the map is the identity), the data
-bypasses the network: the latency figures below are those of the bypass, and a repaired link
-adds one word per registered stage (2 at Baseband-DFE, 1 at RF-control) in each direction.
+The selects are computed when ``fail_mask``, ``half_width`` or ``half_upper`` changes (only in
+training): a walker visits one link lane per cycle with a running count of active logical
+lanes and sets the select of the row the lane uses, and the lane's bit in the *used* mask (the
+lanes the deskew aligns). The map is ready ``PHY_LANES`` cycles after the change; until then
+the transmitter takes no chunk and the receiver delivers none. No prefix count or wide mux
+sits on the data path.
 
 Striping
 --------
@@ -73,7 +79,8 @@ Full width: byte ``b`` of an RDI chunk goes to module ``m = b mod M``, logical l
 ``l = (b div M) mod LANES``, byte ``k = b div (M*LANES)`` of the lane word (``M`` =
 ``NUM_MODULES``). Half width: a chunk takes two lane words; byte ``b < RDI_BYTES/2`` goes in the
 first word and byte ``b + RDI_BYTES/2`` in the second, each half striped as above with
-``LANES/2`` lanes. All divisions are by constants: each byte has one fixed destination per width.
+``LANES/2`` lanes onto the active half's logical lanes (``base + l``). All divisions are by
+constants: each byte has one fixed destination per width and half.
 
 Rate and cadence
 ----------------
@@ -93,11 +100,11 @@ Transmit
 
 Per cadence cycle: stripe the chunk (or its half) into logical lane words and XOR each with its
 scrambler keystream (the LFSR state register, advanced by ``LANE_WORD_BITS`` steps per data
-word, formats section). With the identity map the words go straight to the output stage; else
-through the lane map network, advanced per cadence cycle. The output stage chooses data,
+word, formats section), then through the lane map's shift level. The output stage chooses data,
 training pattern (per link lane, from ``dnb_phy_pattern_gen``) or zero, applies reversal (a 2:1
 mux per physical lane with a registered select) and registers the lanes, the valid lane (all
-ones for a data word, zeros when no chunk was sent) and the track lane. In ``TXM_DATA`` a
+ones for a data word, the sync valid word on every 16th data word, zeros when no chunk was
+sent) and the track lane. In ``TXM_DATA`` a
 cadence cycle without a chunk sends valid low, zero data words, and holds the LFSRs.
 ``fe.tx_word_valid`` is high in the cycle after the load, while the new words are on the lanes.
 
@@ -111,7 +118,8 @@ good lane. ``PAT_LFSR`` uses the seed of lane ``m*PHY_LANES + k`` for link lane 
 the seed while another pattern is sent. ``PAT_DESKEW`` sends four zero words, the marker, then
 zeros. The track lane carries ``PAT_TRACK`` whenever the mainband is on.
 
-Latency: a chunk accepted in cycle ``t`` is on ``fe.tx_lane`` in cycle ``t+1`` (identity map).
+Latency: a chunk accepted in cycle ``t`` is on ``fe.tx_lane`` in cycle ``t+1``, with and
+without repair.
 
 Receive
 -------
@@ -149,6 +157,10 @@ Receive
    the next pattern compare: in ``PAT_LFSR`` (MT_DATATRAIN) every lane in the mask is set in
    ``cmp_err_mask``. So the LTSM maps a lane that never aligned or overflowed out exactly as a
    lane that failed the data pattern (repair, then width, then speed), with no extra message.
+   Lanes the map does not use have no verdict in ``PAT_LFSR`` (their words are not aligned):
+   their ``cmp_err_mask`` bits are zero there. They were checked with ``PAT_LANE_ID`` in
+   MB_REPAIRMB; a spare that fails later is found by the deskew and the data pattern once the
+   map uses it.
 
    Alignment across modules is the same mechanism over all modules' FIFOs. The valid-lane FIFO
    stores, with each word, whether most of its bits are ones (the data flag), decided at the
@@ -170,22 +182,25 @@ Receive
    ``LANES/2`` good lanes a module keeps at least; ``PAT_LFSR``: a data word arrived), delayed to
    match the results.
    ``csr.phy_lane_err`` shows the counter of lane ``lane_sel`` (``m*PHY_LANES + k``).
-3. Unmap (identity bypass or the lane map network, advanced every cycle), descramble (per
+3. Unmap (the lane map's shift level), descramble (per
    logical lane, LFSR advanced per data word: a lock-step read of aligned FIFOs in data mode
    with every module's data flag set) and destripe into an RDI chunk; ``rx_valid`` for the
    chunk (half width: every second data word). The receiver is in data mode while
    ``pc.tx_mode`` is ``TXM_DATA`` (the LTSM switches both directions together on entry to
-   LINKINIT); ``lfsr_reset`` reseeds the descramblers and the half-width phase.
+   LINKINIT); ``lfsr_reset`` reseeds the descramblers and the half-width phase, and so does a
+   data word with the sync valid word (formats section, scrambler: after it); an idle word
+   also ends a half-width pair.
 
 Latency: a word written into the deskew FIFO in cycle ``t`` (skew zero) is read in ``t+1`` and
-the chunk leaves the descramble register in ``t+2`` (identity map).
+the chunk leaves the descramble register in ``t+2``, with and without repair.
 
 Timing structure
 ----------------
 
-Every stage holds at most one of: a 4:1 lane map level, the 16:1 deskew FIFO read, a 16-bit
-compare or a 16-bit saturating increment, each with a few gates of muxing; every wide select
-(map, reversal, width, mode) comes from a register. Lane counts of the pattern compare are
+Every stage holds at most one of: the 16:1 deskew FIFO read with the ``SPARES+1`` lane map
+level and the descrambler XOR, the stripe mux with the scrambler XOR, the map level and the
+mode and reversal muxes, a 16-bit compare or a 16-bit saturating increment; every wide select
+(map, reversal, width, half, mode) comes from a register. Lane counts of the pattern compare are
 two-stage population counts.
 
 Limitations
@@ -213,7 +228,7 @@ link health monitor watches for a receiver that can no longer deliver correct da
 * *clock lock loss*: ``rx_clk_lock`` of some module low, or ``pll_lock`` low (both brought into
   the link clock through ``dnb_tech_sync``, two stages);
 * *valid framing loss*: ``VLD_ERR_RUN`` (8) lock-step reads in a row in which some module's
-  valid word is neither all zeros nor all ones.
+  valid word is neither all zeros, nor all ones, nor the scrambler's sync valid word.
 
 The first of these raises one ``ERR_PHY_LINK`` event on ``csr.phy_err`` and takes the deskew
 out of alignment (``deskew_fail`` high, FIFOs emptied, no further data word delivered). The LTSM
@@ -228,10 +243,10 @@ Verification
 
 Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
 
-* ``dnb_phy_lane_map_chk``: every map select one-hot or zero, no source feeding two positions,
-  and the network routing logical lane ``i`` to ``map(i)`` of the specification, computed
-  independently from the mask (so the map is a permutation of the good lanes), the identity
-  flag, and the flag pipeline empty after a flush.
+* ``dnb_phy_lane_map_chk``: every map select one-hot or zero, no source feeding two rows, the
+  selects and the used lanes equal to ``map(i)`` of the specification computed independently
+  from the mask, width and half, and every output word equal to the input word the map
+  names (or zero).
 * ``dnb_phy_deskew_chk``: FIFO occupancy within ``DESKEW_DEPTH``, no push into a full FIFO and
   no pop of an empty one, equal counts per module before alignment, no stored word before a
   lane's marker, lock-step reads across all modules only when every lane in use holds a word,

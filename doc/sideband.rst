@@ -11,7 +11,12 @@ Structure
 * Link clock side: three transmit queues (``dnb_sb_msg_if`` dst: training from the LTSM, link
   management from the LSM, register access from the register file) and three receive queues
   (``dnb_sb_msg_if`` src, to the same units). Each receive queue is a ``dnb_sync_fifo`` of depth
-  4; a full receive queue back-pressures the crossing (for all three classes: head of line).
+  4. The receive crossing is read in every cycle it holds a message: a message whose receive
+  queue is full is dropped with the bad-packet event (``ERR_SB_PACKET``, ``CNT_SB_ERR``) instead
+  of stopping the crossing, so the three classes never block each other. A unit that stops
+  reading its queue loses its own messages only; the LTSM's request repeat (link training
+  section) recovers a dropped training message, the link manager's and the register agent's
+  timeouts theirs.
 * Transmit arbitration: fixed priority training > link management > register access, one whole
   message at a time (the packet is not interleaved). A grant given while the transmit crossing
   is full is kept until that message is taken, even if a higher class becomes valid meanwhile,
@@ -24,10 +29,14 @@ Structure
   (``ERR_SB_PACKET``, ``CNT_SB_ERR``) that crosses to ``lclk`` through ``dnb_pulse_sync``.
   A packet cut short by an idle cycle is a length error. The sideband words have no
   backpressure: the receive engine holds one checked message, and if the next packet
-  completes while that message still waits (the receive crossing is full because a receive
-  queue is full), the new packet is dropped with the same error event. The training and link
-  management units keep their queues short (the LTSM holds at most one early message: link
-  training section), so a drop needs a unit that stops reading its queue.
+  completes while that message still waits, the new packet is dropped with the same error
+  event. The receive crossing is read in every ``lclk`` cycle it holds a message, so it drains
+  faster than packets arrive (a packet takes at least 3 ``sbclk`` cycles) and this does not
+  happen in operation.
+* Recovery of a lost or corrupted training message is the LTSM's: it repeats its request
+  every 512 link cycles while the partner's response is missing and answers a repeated
+  request with its response again (link training section), so a lost message costs about one
+  repeat period instead of a training timeout. The sideband itself has no acknowledgement.
 * Opcode validity per class: training opcodes with substate index up to ``LT_TRAINERROR``;
   link management 0x01..0x08; register access 0x01..0x04.
 
@@ -40,7 +49,8 @@ programmable delay), is deserialized and checked (1 cycle after the last word) a
 Assertions (``dnb_sb_ctrl_chk``, ``dnb_sb_tx_engine_chk``, ``dnb_sb_rx_engine_chk``, bound by
 ``dnb_sb_bind``): every queue handshake (valid held with a stable message until ready) and
 its class, the transmit grant one-hot and held at the crossing, each received message to
-exactly one queue, receive queue occupancy within its depth, packet length 2 or 4 words as
+its queue or dropped only when that queue is full (the receive crossing is never stopped),
+receive queue occupancy within its depth, packet length 2 or 4 words as
 the header says with an idle cycle after it, one-cycle error pulses. The common cells'
 checkers cover the FIFOs and the pulse crossing.
 
