@@ -41,7 +41,7 @@ interface dnb_fe_if #(
 
   modport phy(
       output tx_word_valid, tx_lane, tx_vld_lane, tx_trk_lane, tx_en,
-      input rx_word_valid, rx_lane, rx_vld_lane, rx_trk_lane, rx_clk_lock
+      input rx_word_valid, rx_lane, rx_vld_lane, rx_trk_lane, rx_clk_lock, pll_lock
   );
   modport ltsm(output rate, tx_eq, rx_eq, input pll_lock, rx_clk_lock);
   modport sb(output sb_tx_word, sb_tx_valid, input sb_rx_word, sb_rx_valid);

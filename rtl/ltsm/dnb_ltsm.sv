@@ -13,6 +13,8 @@
 // Latency: PHY, front-end, RDI and status outputs are registered, one cycle after the state.
 //   Training messages leave through a one-entry register one or more cycles after the
 //   condition that sends them.
+// Link health: the PHY's deskew_fail in ACTIVE (deskew, lock or valid framing lost) starts a
+//   retrain. fe.pll_lock and fe.rx_clk_lock pass through dnb_tech_sync before any use.
 // Handshakes: sb_tx and sb_rx are valid/ready (dnb_sb_msg_if); a loaded message stays until
 //   taken, across state changes. rdi.state_req is a level held by the adapter until
 //   rdi.state_sts answers. csr.ctrl.retrain_req is a one-cycle pulse.
@@ -127,6 +129,26 @@ module dnb_ltsm #(
   logic        [  NUM_ERR-1:0] err_q;
   logic        [  NUM_CNT-1:0] cnt_q;
 
+  // Lock status from the analog front end, brought into the link clock before any use.
+  logic        [        M-1:0] clk_lock_sync;
+  logic                        pll_lock_sync;
+
+  for (genvar m = 0; m < M; m++) begin : g_lock_sync
+    dnb_tech_sync u_clk_lock_sync (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (fe.rx_clk_lock[m]),
+        .q_o   (clk_lock_sync[m])
+    );
+  end
+
+  dnb_tech_sync u_pll_lock_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fe.pll_lock),
+      .q_o   (pll_lock_sync)
+  );
+
   // =========================================================================================
   // State register: reset and load only.
   // =========================================================================================
@@ -201,7 +223,7 @@ module dnb_ltsm #(
       .rev_fail_i          (rev_fail),
       .deskew_done_i       (phy.deskew_done),
       .deskew_fail_i       (phy.deskew_fail),
-      .rx_clk_lock_i       (fe.rx_clk_lock),
+      .rx_clk_lock_i       (clk_lock_sync),
       .relock_done_i       (relock_done),
       .relock_expired_i    (relock_expired),
       .local_max_rate_i    (local_max_rate),
@@ -297,7 +319,8 @@ module dnb_ltsm #(
           state_d = LT_RESET;
           go      = 1'b1;
         end else if ((rdi.state_req == RDI_REQ_RETRAIN) || csr.ctrl.retrain_req
-                     || trig_retrain) begin
+                     || trig_retrain || phy.deskew_fail) begin
+          // deskew_fail in ACTIVE: the PHY's link health monitor lost the receiver.
           state_d = LT_RETRAIN;
           go      = 1'b1;
         end else if (rdi.state_req == RDI_REQ_L1) begin
@@ -393,7 +416,7 @@ module dnb_ltsm #(
       .rate_cap_i      (csr.ctrl.rate_cap),
       .half_width_cap_i(csr.ctrl.half_width_cap),
       .relock_time_i   (csr.ctrl.relock_time),
-      .pll_lock_i      (fe.pll_lock),
+      .pll_lock_i      (pll_lock_sync),
       .local_max_rate_o(local_max_rate),
       .agreed_rate_o   (agreed_rate),
       .agreed_half_o   (agreed_half),

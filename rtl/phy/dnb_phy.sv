@@ -14,6 +14,9 @@
 // Latency: transmit one cycle (RDI chunk to front-end words), receive two cycles (front-end
 //   word to RDI chunk at zero skew) with the identity lane map; a repaired lane map adds one
 //   word per registered stage of dnb_phy_lane_map in each direction.
+// Link health: in data mode a deskew overflow, a forwarded-clock or PLL lock loss (lock inputs
+//   through dnb_tech_sync) or a run of valid framing errors raises ERR_PHY_LINK on csr.phy_err
+//   and takes the deskew out of alignment (pc.deskew_fail), which makes the LTSM retrain.
 // Reset: synchronous, rst_ni sampled on clk_i.
 module dnb_phy #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -31,6 +34,9 @@ module dnb_phy #(
           dnb_csr_if.phy      csr
 );
   import dnb_pkg::*;
+
+  localparam int unsigned M = CFG.NUM_MODULES;
+  localparam int unsigned ErrPhyLink = int'(ERR_PHY_LINK);
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -55,6 +61,30 @@ module dnb_phy #(
       .fe_tx_trk_lane_o  (fe.tx_trk_lane),
       .fe_tx_en_o        (fe.tx_en)
   );
+
+  // Lock status from the analog front end, brought into the link clock for the health monitor.
+  logic [M-1:0] clk_lock_sync;
+  logic         pll_lock_sync;
+  logic         lock_ok;
+  logic         health_evt;
+
+  for (genvar m = 0; m < M; m++) begin : g_lock_sync
+    dnb_tech_sync u_clk_lock_sync (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (fe.rx_clk_lock[m]),
+        .q_o   (clk_lock_sync[m])
+    );
+  end
+
+  dnb_tech_sync u_pll_lock_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fe.pll_lock),
+      .q_o   (pll_lock_sync)
+  );
+
+  assign lock_ok = (&clk_lock_sync) && pll_lock_sync;
 
   dnb_phy_rx #(
       .CFG(CFG)
@@ -82,11 +112,15 @@ module dnb_phy #(
       .rev_err_mask_o    (pc.rev_err_mask),
       .deskew_done_o     (pc.deskew_done),
       .deskew_fail_o     (pc.deskew_fail),
-      .lane_err_o        (csr.phy_lane_err)
+      .lock_ok_i         (lock_ok),
+      .lane_err_o        (csr.phy_lane_err),
+      .health_evt_o      (health_evt)
   );
 
-  // The error table of the specification lists no error raised by the logical PHY: training
-  // failures are the LTSM's to log.
-  assign csr.phy_err = '0;
+  // The PHY logs only the link health event; training failures are the LTSM's to log.
+  always_comb begin
+    csr.phy_err             = '0;
+    csr.phy_err[ErrPhyLink] = health_evt;
+  end
 
 endmodule

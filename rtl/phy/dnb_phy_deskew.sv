@@ -1,18 +1,18 @@
 // dnb_phy_deskew: receive deskew FIFOs, one per physical lane and per valid lane of every module,
-// with write-side marker detection and lock-step alignment across modules (logical PHY, receive).
+// with write-side marker detection, lock-step alignment across modules, mapping out of lanes
+// that do not align, and the link health monitor (logical PHY, receive).
 //
 // PASS (after reset): each module's FIFOs are written with rx_word_valid_i[m] and read together
 //   whenever they hold a word, unaligned. SEARCH (deskew_start_i empties every FIFO): each lane
-//   in use drops its words up to and including its marker (all ones) and stores every later
-//   one, so the FIFOs hold only words sent after the marker; all FIFOs in use are read in
-//   lock-step whenever every one holds a word, which aligns them from the first read. Nothing
-//   searches the FIFO contents. ALIGNED (deskew_done_o): every lane in use saw its marker.
-//   FAIL (deskew_fail_o): a lane lacked its marker 2*DESKEW_DEPTH words of module 0 after the
-//   first lane saw one, or a word met a full FIFO (dropped); FIFOs are emptied and run as PASS.
-// Lanes in use: data and spare lanes with fail_mask_i clear, and every valid lane; failed
-//   lanes' FIFOs are held empty outside PASS. Tolerated skew: DESKEW_DEPTH-2 words at full rate.
-// Data flag: the valid-lane FIFO stores whether most of the word's bits are ones (head_data_o),
-//   decided before the write, so no count sits on the read path.
+//   in use drops its words up to and including its marker (an all-ones word after a word that
+//   is not all ones) and stores every later one; all FIFOs in use are read in lock-step
+//   whenever every one holds a word. Deadline: TmoWords words of module 0 after the first
+//   marker, data lanes in use without a marker are mapped out (err_mask_o, FIFO emptied); a data
+//   lane that overflows before alignment is mapped out too. ALIGNED (deskew_done_o): every lane
+//   still in use saw its marker, every valid lane among them. FAIL (deskew_fail_o): a valid lane
+//   missed the deadline or overflowed, or in data mode the health monitor saw deskew, lock or
+//   valid framing loss (health_evt_o, one pulse); FIFOs are emptied and run as PASS.
+// Lanes in use: the lanes the receive map uses (used_i) not mapped out, and every valid lane.
 // Latency: a word written in cycle t is on head_*_o with rd_o in t+1 at zero skew; head_*_o is
 //   combinational from the FIFO arrays; rd_o is a reduction of registered counts.
 // Reset: synchronous to PASS with every FIFO empty.
@@ -31,7 +31,10 @@ module dnb_phy_deskew #(
     input  logic [M-1:0][ W-1:0]        rx_vld_lane_i,
     // Control (LTSM)
     input  logic                        deskew_start_i,
-    input  logic [M-1:0][PL-1:0]        fail_mask_i,
+    input  logic [M-1:0][PL-1:0]        used_i,
+    // Health monitor: receiver in data mode, every forwarded clock and the PLL locked
+    input  logic                        data_mode_i,
+    input  logic                        lock_ok_i,
     // FIFO heads, read strobes and status
     output logic [M-1:0][PL-1:0][W-1:0] head_lane_o,
     output logic [M-1:0][ W-1:0]        head_vld_o,
@@ -39,13 +42,21 @@ module dnb_phy_deskew #(
     output logic [M-1:0]                rd_o,
     output logic                        aligned_o,
     output logic                        deskew_done_o,
-    output logic                        deskew_fail_o
+    output logic                        deskew_fail_o,
+    // Data lanes mapped out since deskew_start_i; link health event
+    output logic [M-1:0][PL-1:0]        err_mask_o,
+    output logic                        health_evt_o
 );
 
   localparam int unsigned Depth = CFG.DESKEW_DEPTH;
   localparam int unsigned CountBits = $clog2(Depth + 1);
-  localparam int unsigned TmoBits = $clog2(2 * Depth + 1);
-  localparam logic [TmoBits-1:0] TmoWords = TmoBits'(2 * Depth);
+  // Deadline: the earliest lane's FIFO holds TmoWords + 2 words when the first lock-step read
+  // can happen (marker seen, count, decision: three registered steps), at most Depth - 1.
+  localparam int unsigned TmoBits = $clog2(Depth + 1);
+  localparam logic [TmoBits-1:0] TmoWords = TmoBits'(Depth - 3);
+  // Lock-step reads in a row with a valid word neither all zeros nor all ones: framing lost.
+  localparam int unsigned VldErrRun = 8;
+  localparam int unsigned RunBits = $clog2(VldErrRun + 1);
   localparam int unsigned VldOnesBits = $clog2(W + 1);
   localparam int unsigned NLanes = M * (PL + 1);
 
@@ -61,6 +72,11 @@ module dnb_phy_deskew #(
 
   // Per-lane signals, lane index m*(PL+1) + p, with p = PL the module's valid lane.
   logic [NLanes-1:0] in_use;
+  logic [NLanes-1:0] used;
+  logic [NLanes-1:0] is_vld;
+  logic [NLanes-1:0] err_q;  // data lane mapped out
+  logic [NLanes-1:0] map_out;  // mapped out in this cycle
+  logic [NLanes-1:0] prev_ones_q;  // the lane's last written word was all ones
   logic [NLanes-1:0] wr_en;  // a word arrives and the lane takes part in this state
   logic [NLanes-1:0] push;  // wr_en and the FIFO has room
   logic [NLanes-1:0] drop;  // wr_en at a full FIFO: lost, deskew fails
@@ -75,7 +91,15 @@ module dnb_phy_deskew #(
   logic rd_all;
   logic flush_q;
   logic tmo;
+  logic tmo_done_q;
   logic [TmoBits-1:0] tmo_q;
+  logic vld_fail;
+  logic health;
+  logic health_evt_q;
+  logic [M-1:0] frm_bad;
+  logic frm_bad_q;
+  logic rd_q;
+  logic [RunBits-1:0] frm_run_q;
   logic outside_pass;
   logic [M-1:0] vld_flag_in;
   logic [NLanes-1:0][CountBits-1:0] lane_count;
@@ -104,17 +128,42 @@ module dnb_phy_deskew #(
       logic [Width-1:0] out_data;
 
       if (p == PL) begin : g_vld
-        assign in_use[N]      = 1'b1;
+        assign used[N]        = 1'b1;
+        assign is_vld[N]      = 1'b1;
         assign in_data        = {vld_flag_in[m], rx_vld_lane_i[m]};
         assign head_vld_o[m]  = out_data[W-1:0];
         assign head_data_o[m] = out_data[W];
       end else begin : g_data
-        assign in_use[N]         = !fail_mask_i[m][p];
+        assign used[N]           = used_i[m][p];
+        assign is_vld[N]         = 1'b0;
         assign in_data           = rx_lane_i[m][p];
         assign head_lane_o[m][p] = out_data;
+        assign err_mask_o[m][p]  = err_q[N];
       end
 
-      assign marker_in[N] = &in_data[W-1:0];
+      assign in_use[N] = used[N] && !err_q[N];
+      // A marker follows a word that is not all ones: a lane stuck at ones never shows one.
+      assign marker_in[N] = (&in_data[W-1:0]) && !prev_ones_q[N];
+      // Mapped out: a data lane in use without its marker at the deadline, or overflowing
+      // outside data mode (in data mode an overflow is a health event instead).
+      assign map_out[N]   = !is_vld[N] && in_use[N]
+                            && ((tmo && !seen_q[N]) || (drop[N] && !data_mode_i));
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || deskew_start_i) begin
+          err_q[N] <= 1'b0;
+        end else if (map_out[N]) begin
+          err_q[N] <= 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || deskew_start_i) begin
+          prev_ones_q[N] <= 1'b1;
+        end else if (rx_word_valid_i[m]) begin
+          prev_ones_q[N] <= &in_data[W-1:0];
+        end
+      end
 
       always_comb begin
         wr_en[N] = 1'b0;
@@ -199,7 +248,65 @@ module dnb_phy_deskew #(
     end
   end
 
-  assign tmo = (state_q == DS_SEARCH) && (tmo_q == TmoWords) && !all_seen_q;
+  // The deadline acts once: a lane whose marker comes later would be out of step.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || deskew_start_i) begin
+      tmo_done_q <= 1'b0;
+    end else if (tmo) begin
+      tmo_done_q <= 1'b1;
+    end
+  end
+
+  assign tmo = (state_q == DS_SEARCH) && (tmo_q == TmoWords) && !all_seen_q && !tmo_done_q;
+
+  // A valid lane is not mapped out: without it the module has no data flag.
+  always_comb begin
+    vld_fail = 1'b0;
+    for (int unsigned m = 0; m < M; m++) begin
+      if ((tmo && !seen_q[m*(PL+1)+PL]) || drop[m*(PL+1)+PL]) begin
+        vld_fail = 1'b1;
+      end
+    end
+  end
+
+  // Health monitor (ALIGNED in data mode). Framing: a valid word neither all zeros nor all ones
+  // in a lock-step read, registered, then counted in a run of reads.
+  for (genvar m = 0; m < M; m++) begin : g_frm
+    assign frm_bad[m] = (|head_vld_o[m]) && !(&head_vld_o[m]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      frm_bad_q <= 1'b0;
+      rd_q      <= 1'b0;
+    end else begin
+      frm_bad_q <= rd_all && (|frm_bad);
+      rd_q      <= rd_all;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q != DS_ALIGNED)) begin
+      frm_run_q <= '0;
+    end else if (frm_bad_q && (32'(frm_run_q) != VldErrRun)) begin
+      frm_run_q <= frm_run_q + 1'b1;
+    end else if (rd_q && !frm_bad_q) begin
+      frm_run_q <= '0;
+    end
+  end
+
+  assign health = (state_q == DS_ALIGNED) && data_mode_i
+                  && ((|(drop & in_use)) || !lock_ok_i || (32'(frm_run_q) == VldErrRun));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      health_evt_q <= 1'b0;
+    end else begin
+      health_evt_q <= health && !deskew_start_i;
+    end
+  end
+
+  assign health_evt_o = health_evt_q;
 
   // State register: reset and load only.
   always_ff @(posedge clk_i) begin
@@ -218,9 +325,9 @@ module dnb_phy_deskew #(
     end else begin
       case (state_q)
         DS_SEARCH:
-        if (|drop || tmo) state_next = DS_FAIL;
-        else if (all_seen_q) state_next = DS_ALIGNED;
-        DS_ALIGNED: if (|drop) state_next = DS_FAIL;
+        if (vld_fail) state_next = DS_FAIL;
+        else if (all_seen_q && !tmo) state_next = DS_ALIGNED;
+        DS_ALIGNED: if (health || (|(drop & in_use & is_vld))) state_next = DS_FAIL;
         default: state_next = state_q;
       endcase
     end

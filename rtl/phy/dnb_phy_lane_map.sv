@@ -12,6 +12,7 @@
 //   count of good lanes and sets, per stage, the one-hot select of the position the lane passes.
 //   It restarts when fail_mask_i or half_width_i differs from its snapshot; busy_o is high for
 //   the PHY_LANES cycles of a walk. identity_o: no link lane below Lact failed (map(i) = i).
+//   used_o: the link lanes taken by a logical lane (the lanes the receiver must align).
 // Datapath: one 4:1 AND-OR level per stage; stages before the last are registered on en_i,
 //   the last is combinational. in_flag_i travels with the words; flush_i clears the flags.
 // Latency: Stages-1 advances of en_i from in_word_i to out_word_o.
@@ -38,6 +39,8 @@ module dnb_phy_lane_map #(
     // Select status
     output logic                              busy_o,
     output logic                              identity_o,
+    // Link lanes the map uses (valid once busy_o is low)
+    output logic [M-1:0][      PL-1:0]        used_o,
     // Data network: words advance on en_i
     input  logic                              en_i,
     input  logic                              flush_i,
@@ -188,6 +191,22 @@ module dnb_phy_lane_map #(
     end
   end
 
+  // Lanes taken by a logical lane: the lanes the receiver's deskew must align.
+  logic [M-1:0][PL-1:0] used_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || restart) begin
+      used_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < M; m++) begin
+        if (take[m]) begin
+          used_q[m][idx_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign used_o     = used_q;
   assign busy_o     = busy_q;
   assign identity_o = ident_q;
 

@@ -11,6 +11,8 @@
 //   map is settled. Each data word advances every descrambler. At full width each data word is
 //   one chunk; at half width the first word fills the chunk's low half and the second its high
 //   half and raises rx_valid_o. lfsr_reset_i reseeds the descramblers and the half-width phase.
+// Deskew: only the lanes the unmap uses take part; lanes that miss the alignment deadline or
+//   overflow are mapped out and marked in cmp_err_mask_o during the PAT_LFSR compare.
 // Handshake: rx_valid_o for one cycle per chunk, no backpressure.
 // Latency: a word written into the deskew FIFO in cycle t (zero skew) is read in t+1 and its
 //   chunk is on rx_data_o with rx_valid_o in t+2 (identity map; one cycle more per registered
@@ -44,6 +46,8 @@ module dnb_phy_rx #(
     input  logic                                           lfsr_reset_i,
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
+    // Every forwarded clock and the PLL locked (synchronized), for the health monitor
+    input  logic                                           lock_ok_i,
     // Results (LTSM and registers)
     output logic              [       15:0]                cmp_words_o,
     output logic              [      M-1:0][PL-1:0]        cmp_err_mask_o,
@@ -52,7 +56,9 @@ module dnb_phy_rx #(
     output logic              [      M-1:0][PL-1:0]        rev_err_mask_o,
     output logic                                           deskew_done_o,
     output logic                                           deskew_fail_o,
-    output logic              [       15:0]                lane_err_o
+    output logic              [       15:0]                lane_err_o,
+    // Link health event (deskew, lock or valid framing lost in data mode), one-cycle pulse
+    output logic                                           health_evt_o
 );
 
   localparam int unsigned HL = L / 2;
@@ -72,6 +78,9 @@ module dnb_phy_rx #(
   logic [M-1:0]                head_data;
   logic [M-1:0]                rd;
   logic                        aligned;
+  logic [M-1:0][PL-1:0]        map_used;
+  logic [M-1:0][PL-1:0]        ds_err_mask;
+  logic [M-1:0][PL-1:0]        pat_err_mask;
 
   dnb_phy_deskew #(
       .CFG(CFG)
@@ -82,20 +91,24 @@ module dnb_phy_rx #(
       .rx_lane_i      (fe_rx_lane_i),
       .rx_vld_lane_i  (fe_rx_vld_lane_i),
       .deskew_start_i (deskew_start_i),
-      .fail_mask_i    (fail_mask_i),
+      .used_i         (map_used),
+      .data_mode_i    (data_mode_i),
+      .lock_ok_i      (lock_ok_i),
       .head_lane_o    (head_lane),
       .head_vld_o     (head_vld),
       .head_data_o    (head_data),
       .rd_o           (rd),
       .aligned_o      (aligned),
       .deskew_done_o  (deskew_done_o),
-      .deskew_fail_o  (deskew_fail_o)
+      .deskew_fail_o  (deskew_fail_o),
+      .err_mask_o     (ds_err_mask),
+      .health_evt_o   (health_evt_o)
   );
 
   // Pattern compare on link lanes ------------------------------------------------------------
   dnb_phy_pattern_cmp #(
       .CFG(CFG)
-  ) u_pattern_chk (
+  ) u_pattern_cmp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .rd_i          (rd),
@@ -107,12 +120,21 @@ module dnb_phy_rx #(
       .err_max_i     (err_max_i),
       .lane_sel_i    (lane_sel_i),
       .cmp_words_o   (cmp_words_o),
-      .cmp_err_mask_o(cmp_err_mask_o),
+      .cmp_err_mask_o(pat_err_mask),
       .vld_ok_o      (vld_ok_o),
       .rev_detect_o  (rev_detect_o),
       .rev_err_mask_o(rev_err_mask_o),
       .lane_err_o    (lane_err_o)
   );
+
+  // Data pattern compare (MT_DATATRAIN, aligned reads): only the lanes the map uses have a
+  // verdict (the others take no part in the deskew, their heads are not aligned words), and
+  // the lanes the deskew mapped out count as failed, so the LTSM repairs them as it repairs
+  // pattern failures. The unaligned compares before (PAT_VALID, PAT_LANE_ID) cover every lane.
+  logic [M-1:0][PL-1:0] lfsr_err_mask;
+
+  assign lfsr_err_mask  = (pat_err_mask & map_used) | ds_err_mask;
+  assign cmp_err_mask_o = (rx_pat_i == dnb_pkg::PAT_LFSR) ? lfsr_err_mask : pat_err_mask;
 
   // Unmap ------------------------------------------------------------------------------------
   // Identity map: logical lane i is link lane i; otherwise the staged network, advanced every
@@ -138,6 +160,7 @@ module dnb_phy_rx #(
       .half_width_i(half_width_i),
       .busy_o      (map_busy),
       .identity_o  (map_ident),
+      .used_o      (map_used),
       .en_i        (use_net),
       .flush_i     (!data_mode_i || map_busy),
       .in_word_i   (head_lane),

@@ -172,6 +172,7 @@ module dnb_phy_tx #(
   logic                        use_net;
   logic [M-1:0][PL-1:0][W-1:0] link_word;
   logic                        link_flag;
+  logic [M-1:0][PL-1:0]        map_used;  // the receiver's deskew set; unused here
 
   for (genvar m = 0; m < M; m++) begin : g_byp_m
     for (genvar k = 0; k < PL; k++) begin : g_byp_k
@@ -195,6 +196,7 @@ module dnb_phy_tx #(
       .half_width_i(half_width_i),
       .busy_o      (map_busy),
       .identity_o  (map_ident),
+      .used_o      (map_used),
       .en_i        (slot && use_net),
       .flush_i     (!data_mode),
       .in_word_i   (scr_word),
@@ -205,6 +207,9 @@ module dnb_phy_tx #(
 
   assign use_net   = !map_ident;
   assign link_word = use_net ? net_word : byp_word;
+
+  logic unused_map_used;
+  assign unused_map_used = ^map_used;
   assign link_flag = use_net ? net_flag : send_word;
 
   // Training patterns ----------------------------------------------------------------------

@@ -303,10 +303,11 @@ package dnb_pkg;
     ERR_PARAM_MISMATCH = 4'd10,  // partner parameters incompatible
     ERR_PROTO          = 4'd11,  // reserved slot type, stack or protocol ID
     ERR_PM_NAK         = 4'd12,  // partner refused a power-management request
-    ERR_AXI_LINKLOSS   = 4'd13   // AXI requests completed with SLVERR on link loss
+    ERR_AXI_LINKLOSS   = 4'd13,  // AXI requests completed with SLVERR on link loss
+    ERR_PHY_LINK       = 4'd14   // receiver lost deskew, clock lock or valid framing in data mode
   } err_code_e;
 
-  localparam int unsigned NUM_ERR = 14;
+  localparam int unsigned NUM_ERR = 15;
 
   // Event counters, one increment bit each.
   typedef enum logic [3:0] {

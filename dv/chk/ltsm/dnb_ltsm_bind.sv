@@ -25,7 +25,10 @@ module dnb_ltsm_bind;
       .te_idle     (te_idle_evt),
       .hold        (head_hold),
       .deskew_start(deskew_start),
-      .lfsr_reset  (lfsr_reset)
+      .lfsr_reset  (lfsr_reset),
+      .entry_q     (entry_q),
+      .load_rsp    (u_xchg.load_rsp),
+      .load_opcode (u_xchg.tx_msg_d.opcode)
   );
 
 endmodule

@@ -9,34 +9,43 @@
 //   L1/L2 request in ACTIVE); a partner's TRAINERROR message leads to TRAINERROR; RESET is
 //   left only for SBINIT, TRAINERROR only for RESET, and ACTIVE is entered only from LINKINIT
 //   or L1; the PHY's deskew start and scrambler reset are one-cycle pulses.
+// Early messages (link training section): a response is loaded only in the state its opcode
+//   names, after that state's first cycle, once the partner's request for it was popped in it
+//   or a request remembered as early was taken at its entry. Requests received and remembered
+//   are tracked here from the queue handshake and head classification, not from the design's
+//   exchange flags.
 // Latency and handshakes: none; input-only module.
 module dnb_ltsm_chk (
     // Link clock and reset
-    input logic                 clk_i,
-    input logic                 rst_ni,
+    input logic                       clk_i,
+    input logic                       rst_ni,
     // State
-    input dnb_pkg::ltsm_state_e state_q,
-    input dnb_pkg::ltsm_state_e state_d,
-    input logic                 state_chg,
-    input logic                 in_xchg,
+    input dnb_pkg::ltsm_state_e       state_q,
+    input dnb_pkg::ltsm_state_e       state_d,
+    input logic                       state_chg,
+    input logic                       in_xchg,
     // Training transmit queue
-    input logic                 tx_valid,
-    input logic                 tx_ready,
-    input dnb_pkg::sb_msg_t     tx_msg,
+    input logic                       tx_valid,
+    input logic                       tx_ready,
+    input dnb_pkg::sb_msg_t           tx_msg,
     // Training receive queue and the head classification
-    input logic                 rx_valid,
-    input logic                 rx_ready,
-    input logic                 rx_rsp,
-    input dnb_pkg::ltsm_state_e head_state,
-    input logic                 act,
-    input logic                 stale,
-    input logic                 te,
-    input logic                 early_req,
-    input logic                 te_idle,
-    input logic                 hold,
+    input logic                       rx_valid,
+    input logic                       rx_ready,
+    input logic                       rx_rsp,
+    input dnb_pkg::ltsm_state_e       head_state,
+    input logic                       act,
+    input logic                       stale,
+    input logic                       te,
+    input logic                       early_req,
+    input logic                       te_idle,
+    input logic                       hold,
     // PHY pulses
-    input logic                 deskew_start,
-    input logic                 lfsr_reset
+    input logic                       deskew_start,
+    input logic                       lfsr_reset,
+    // Transmit register load: a response, and the message loaded
+    input logic                       entry_q,
+    input logic                       load_rsp,
+    input logic                 [7:0] load_opcode
 );
   import dnb_pkg::*;
 
@@ -114,10 +123,56 @@ module dnb_ltsm_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) lfsr_reset |=> !lfsr_reset)
   else $error("dnb_ltsm: lfsr_reset longer than one cycle");
 
+  // Partner's request of the current state: popped in it, or remembered early and taken at its
+  // entry (the next entry to a state other than RESET ends the memory; a TRAINERROR message
+  // in RESET or TRAINERROR cancels it).
+  logic        req_seen_q;
+  logic        mem_q;
+  ltsm_state_e mem_state_q;
+  logic        mem_take;
+  logic        mem_end;
+
+  assign mem_end  = entry_q && (state_q != LT_RESET);
+  assign mem_take = mem_end && mem_q && (mem_state_q == state_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mem_q       <= 1'b0;
+      mem_state_q <= LT_RESET;
+    end else if (rx_valid && rx_ready && early_req) begin
+      mem_q       <= 1'b1;
+      mem_state_q <= head_state;
+    end else if ((rx_valid && rx_ready && te_idle) || mem_end) begin
+      mem_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_chg) begin
+      req_seen_q <= 1'b0;
+    end else if ((rx_valid && rx_ready && act && !rx_rsp && (head_state == state_q))
+                 || mem_take) begin
+      req_seen_q <= 1'b1;
+    end
+  end
+
+  a_rsp_own_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_rsp |-> load_opcode == sb_train_opcode(
+      state_q, 1'b1
+  ))
+  else $error("dnb_ltsm: response loaded in a state other than its own");
+
+  a_rsp_after_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_rsp |-> !entry_q && req_seen_q)
+  else $error("dnb_ltsm: response loaded before the partner's request reached its state");
+
   // Cover: a message held at the head (partner ahead), an early request remembered.
   c_hold :
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold);
   c_remember_early :
   cover property (@(posedge clk_i) disable iff (!rst_ni) early_req);
+  c_remembered_taken :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mem_take);
 
 endmodule

@@ -36,7 +36,14 @@ module dnb_phy_bind;
       .out_valid     (out_valid),
       .seen_q        (seen_q),
       .lane_count    (lane_count),
-      .rd_o          (rd_o)
+      .rd_o          (rd_o),
+      .used          (used),
+      .is_vld        (is_vld),
+      .err_q         (err_q),
+      .tmo_q         (tmo_q),
+      .tmo_done_q    (tmo_done_q),
+      .all_seen_q    (all_seen_q),
+      .health_evt_o  (health_evt_o)
   );
 
   bind dnb_phy_tx dnb_phy_tx_chk #(
@@ -59,20 +66,21 @@ module dnb_phy_bind;
   bind dnb_phy_rx dnb_phy_rx_chk #(
       .CFG(CFG)
   ) u_dnb_phy_rx_chk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .data_mode_i (data_mode_i),
-      .half_width_i(half_width_i),
-      .cmp_start_i (cmp_start_i),
-      .aligned     (aligned),
-      .rd          (rd[0]),
-      .map_busy    (map_busy),
-      .head_word   (head_word),
-      .data_word   (data_word),
-      .half_q      (half_q),
-      .rx_valid_o  (rx_valid_o),
-      .cnt_own_q   (u_pattern_chk.cnt_own_q),
-      .cnt_rev_q   (u_pattern_chk.cnt_rev_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .data_mode_i   (data_mode_i),
+      .half_width_i  (half_width_i),
+      .cmp_start_i   (cmp_start_i),
+      .aligned       (aligned),
+      .rd            (rd[0]),
+      .map_busy      (map_busy),
+      .deskew_start_i(deskew_start_i),
+      .head_word     (head_word),
+      .data_word     (data_word),
+      .half_q        (half_q),
+      .rx_valid_o    (rx_valid_o),
+      .cnt_own_q     (u_pattern_cmp.cnt_own_q),
+      .cnt_rev_q     (u_pattern_cmp.cnt_rev_q)
   );
 
 endmodule

@@ -1,13 +1,16 @@
 // dnb_phy_deskew_chk: assertions for dnb_phy_deskew, bound from dnb_phy_bind.
 //
 // Checks: deskew_done_o and deskew_fail_o never together; every FIFO's occupancy within
-//   DESKEW_DEPTH and no word pushed into a full FIFO (dropped words fail the deskew instead);
-//   no pop of an empty FIFO; in PASS every FIFO of a module holds the same count as its valid
-//   lane (written and read together); in SEARCH a lane in use that has not seen its marker is
-//   empty (words up to the marker are dropped); in SEARCH and ALIGNED every module is read in
-//   the same cycle and only when every lane in use holds a word; in ALIGNED the occupancy of
-//   each lane in use keeps its difference to the module's valid lane (lock-step) and FIFOs of
-//   failed lanes are empty.
+//   DESKEW_DEPTH and no word pushed into a full FIFO; no pop of an empty FIFO; in PASS every
+//   FIFO of a module holds the same count as its valid lane; in SEARCH a lane in use that has
+//   not seen its marker is empty; in SEARCH and ALIGNED every module is read in the same cycle
+//   and only when every lane in use holds a word; in ALIGNED the occupancy of each lane in use
+//   keeps its difference to the module's valid lane and FIFOs of lanes not in use are empty.
+//   Mapping out: a lane in use is one the map uses; a data lane is mapped out only in the cycle
+//   after it missed the deadline (SEARCH, deadline count reached, no marker) or received a word
+//   at a full FIFO; the mapped-out mask only grows between two deskew starts; ALIGNED holds
+//   only with every valid lane in use and past its marker. Health: an event only on the step
+//   from ALIGNED to FAIL, so one per loss of alignment.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_deskew_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG       = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -18,22 +21,30 @@ module dnb_phy_deskew_chk #(
     localparam int unsigned           NLanes    = M * (PL + 1)
 ) (
     // Clock and reset of the checked module
-    input logic                             clk_i,
-    input logic                             rst_ni,
+    input logic                                clk_i,
+    input logic                                rst_ni,
     // State (dnb_phy_deskew ds_state_e: 0 PASS, 1 SEARCH, 3 ALIGNED, 4 FAIL)
-    input logic [       2:0]                state_q,
-    input logic                             deskew_start_i,
-    input logic                             deskew_done_o,
-    input logic                             deskew_fail_o,
+    input logic [          2:0]                state_q,
+    input logic                                deskew_start_i,
+    input logic                                deskew_done_o,
+    input logic                                deskew_fail_o,
     // Per lane (index m*(PL+1)+p, p = PL the valid lane)
-    input logic [NLanes-1:0]                in_use,
-    input logic [NLanes-1:0]                push,
-    input logic [NLanes-1:0]                drop,
-    input logic [NLanes-1:0]                pop,
-    input logic [NLanes-1:0]                out_valid,
-    input logic [NLanes-1:0]                seen_q,
-    input logic [NLanes-1:0][CountBits-1:0] lane_count,
-    input logic [     M-1:0]                rd_o
+    input logic [   NLanes-1:0]                in_use,
+    input logic [   NLanes-1:0]                push,
+    input logic [   NLanes-1:0]                drop,
+    input logic [   NLanes-1:0]                pop,
+    input logic [   NLanes-1:0]                out_valid,
+    input logic [   NLanes-1:0]                seen_q,
+    input logic [   NLanes-1:0][CountBits-1:0] lane_count,
+    input logic [        M-1:0]                rd_o,
+    // Mapping out and health
+    input logic [   NLanes-1:0]                used,
+    input logic [   NLanes-1:0]                is_vld,
+    input logic [   NLanes-1:0]                err_q,
+    input logic [CountBits-1:0]                tmo_q,
+    input logic                                tmo_done_q,
+    input logic                                all_seen_q,
+    input logic                                health_evt_o
 );
 
   localparam logic [2:0] StPass = 3'd0;
@@ -116,6 +127,46 @@ module dnb_phy_deskew_chk #(
       in_use
   ) |-> failed_empty)
   else $error("dnb_phy_deskew: a failed lane's FIFO holds words while aligned");
+
+  // Deadline reached in SEARCH: the decision the design takes, recomputed from its inputs.
+  logic deadline;
+  assign deadline = (state_q == StSearch) && (32'(tmo_q) == Depth - 3) && !all_seen_q
+                    && !tmo_done_q;
+
+  for (genvar n = 0; n < NLanes; n++) begin : g_map_out
+    a_in_use_used :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_use[n] |-> used[n])
+    else $error("dnb_phy_deskew: lane %0d in use but not used by the lane map", n);
+
+    a_map_out_reason :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !deskew_start_i ##1 (err_q[n] && !$past(
+        err_q[n]
+    )) |-> $past(
+        !is_vld[n] && in_use[n] && ((deadline && !seen_q[n]) || drop[n])
+    ))
+    else $error("dnb_phy_deskew: lane %0d mapped out without a missed deadline or overflow", n);
+
+    a_err_grows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_q[n] && !deskew_start_i |=> err_q[n])
+    else $error("dnb_phy_deskew: lane %0d left the mapped-out mask before a deskew start", n);
+
+    a_vld_not_mapped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) is_vld[n] |-> !err_q[n])
+    else $error("dnb_phy_deskew: valid lane %0d mapped out", n);
+
+    a_aligned_vld :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == StAligned) && is_vld[n] |-> in_use[n] && seen_q[n])
+    else $error("dnb_phy_deskew: aligned while valid lane %0d has not seen its marker", n);
+  end
+
+  a_health_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    health_evt_o |-> (state_q == 3'd4) && ($past(
+      state_q
+  ) == StAligned))
+  else $error("dnb_phy_deskew: health event without a step from ALIGNED to FAIL");
 
   a_aligned_read_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -3,7 +3,8 @@
 // Checks: a received data word only from the lock-step read of aligned FIFOs, in data mode,
 //   with the lane map settled; rx_valid_o only after a data word (full width) or the second
 //   data word of a pair (half width); per-lane pattern error counters saturate at 16'hFFFF
-//   and never wrap.
+//   and never wrap; deskew_start_i never while the lane map walks (the deskew's lanes in use
+//   come from the finished walk).
 // Latency and handshakes: none; input-only module.
 module dnb_phy_rx_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -20,6 +21,7 @@ module dnb_phy_rx_chk #(
     input logic                       aligned,
     input logic                       rd,
     input logic                       map_busy,
+    input logic                       deskew_start_i,
     input logic                       head_word,
     input logic                       data_word,
     input logic                       half_q,
@@ -33,6 +35,10 @@ module dnb_phy_rx_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     head_word |-> aligned && rd && data_mode_i && !map_busy)
   else $error("dnb_phy_rx: data word taken outside an aligned data-mode read");
+
+  a_deskew_map_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deskew_start_i |-> !map_busy)
+  else $error("dnb_phy_rx: deskew started while the lane map walks");
 
   a_rx_valid_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !half_width_i ##1 rx_valid_o |-> $past(
