@@ -163,8 +163,9 @@ All patterns are per lane word, ``W`` = current lane word bits.
 ===================  =====================================================================
 Pattern              Definition
 ===================  =====================================================================
-``PAT_VALID``        valid lane: ``W/2`` ones in the low half of the word, zeros in the high
-                     half (``16'h00FF`` at ``W`` = 16); data lanes zero
+``PAT_VALID``        valid lane, and physical lanes 0 and ``PHY_LANES-1`` (the spare copy
+                     of valid repair): ``W/2`` ones in the low half of the word, zeros in
+                     the high half (``16'h00FF`` at ``W`` = 16); other data lanes zero
 ``PAT_LANE_ID``      data and spare lane ``p`` (physical index within the module, TX side)
                      sends ``{~id, id}`` at ``W`` = 16, ``id`` at ``W`` = 8, with ``id`` =
                      ``8'h80 | p`` (``p`` < 127: never zero nor all ones, so no dead lane
@@ -222,7 +223,11 @@ Substate            Request info / data                          Response info /
                     only (cap), [13:6] spares                    both offers
 ``MB_CAL``          --                                           --
 ``MB_REPAIRCLK``    --                                           info[3:0] clock lock per module
-``MB_REPAIRVAL``    --                                           info[3:0] valid pattern good
+``MB_REPAIRVAL``    --                                           info[3:0] valid usable (valid
+                                                                 lane or its spare copy good)
+                                                                 per module, [7:4] valid moved
+                                                                 to link lane ``PHY_LANES-1``
+                                                                 per module (valid repair)
                                                                  per module
 ``MB_REVERSAL``     --                                           info[3:0] reversed per module,
                                                                  [7:4] lane ID pattern failed

@@ -26,20 +26,26 @@ training message opcodes. Every substate from SBINIT to LINKINIT is an *exchange
 ==================  ================================================  ==============================
 Substate            Local work before sending the response            Exit (both responses seen)
 ==================  ================================================  ==============================
-``SBINIT``          none (entered from RESET when ``LINK_EN`` is set  MB_PARAM
-                    and the adapter does not request RESET); a
-                    repeated SBINIT request (the partner restarted)
-                    sends the response again
+``SBINIT``          none (entered from RESET when ``LINK_EN`` is set  MB_PARAM if the partner's
+                    and the adapter does not request RESET); a        response carries this die's
+                    repeated SBINIT request (the partner restarted)   sideband version
+                    sends the response again                          (``LT_SB_VERSION``), else
+                                                                      TRAINERROR
 ``MB_PARAM``        compute the agreed rate (lower of both max        MB_CAL; TRAINERROR if the
                     rates, after ``RATE_CAP``) and width (half if     partner has another module
                     either offers half only); set ``fe.rate``         count, lane count or spares
 ``MB_CAL``          wait ``relock_time`` and ``pll_lock``             MB_REPAIRCLK
-``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high, or           MB_REPAIRVAL if all modules
-                    ``relock_time`` cycles passed (the response then  locked on both sides, else
-                    reports the modules not locked)                   TRAINERROR
-``MB_REPAIRVAL``    TX sends ``PAT_VALID`` once the partner's         MB_REVERSAL if ``vld_ok`` on
-                    request arrived; RX compares ``pattern_words``    both sides, else TRAINERROR
-                    words
+``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high; a module     MB_REPAIRVAL if all modules
+                    not locked ``relock_time`` cycles after entry     locked on both sides, else
+                    takes its forwarded clock from the track lane     TRAINERROR
+                    (clock repair: ``fe.rx_clk_trk[m]``, kept until
+                    RESET) and gets another ``relock_time``; the
+                    response reports the modules locked
+``MB_REPAIRVAL``    TX sends ``PAT_VALID`` once the partner's         MB_REVERSAL if every module
+                    request arrived; RX compares ``pattern_words``    of both sides has a good
+                    words on the valid lane and, as its spare copy,   valid lane or a good spare
+                    on link lane ``PHY_LANES-1`` (valid repair,       copy, else TRAINERROR
+                    below)
 ``MB_REVERSAL``     TX sends ``PAT_LANE_ID`` (reversal off); RX       MB_REPAIRMB; each TX sets
                     decides ``rev_detect`` per module                 ``reverse`` from the partner's
                                                                       response
@@ -49,7 +55,10 @@ Substate            Local work before sending the response            Exit (both
                                                                       TRAINERROR; the masks of
                                                                       both directions are applied
 ``MT_SPEEDIDLE``    set ``fe.rate``; wait ``relock_time`` and         MT_DESKEW
-                    ``pll_lock`` (PLL relock after a rate change)
+                    ``pll_lock`` (PLL relock after a rate change),
+                    and every module's ``rx_clk_lock`` with the
+                    clock repair of MB_REPAIRCLK (a forwarded clock
+                    lost in ACTIVE is repaired in the retrain)
 ``MT_DESKEW``       TX sends ``PAT_DESKEW`` once the partner's        MT_DATATRAIN if both sides
                     request arrived; RX ``deskew_start``, waits for   aligned, else TRAINERROR
                     ``deskew_done`` (data lanes that miss the
@@ -71,6 +80,23 @@ Substate            Local work before sending the response            Exit (both
                     ``SPARES`` failed lanes, and the half per module
 ``LINKINIT``        pulse ``lfsr_reset``; TX and RX to data mode      ACTIVE
 ==================  ================================================  ==============================
+
+Valid repair: a module whose valid lane failed ``PAT_VALID`` while its link lane
+``PHY_LANES-1`` (the last spare) passed it carries its valid lane on that spare from then on,
+until RESET: the receiver reads its valid words from link lane ``PHY_LANES-1``
+(``dnb_phy_ctrl_if.rx_vld_spare[m]``), the partner's transmitter drives every valid word
+(patterns and data) on link lane ``PHY_LANES-1`` as well (``tx_vld_spare[m]``, from the
+partner's MB_REPAIRVAL response), and that lane is failed in that direction's mask from
+MB_REPAIRMB on, so the map never gives it data. ``PAT_VALID`` is sent on physical lanes 0 and
+``PHY_LANES-1`` too, so the spare copy is found whether the wiring is reversed or not (reversal
+is decided only later).
+
+Clock repair: the track lane carries ``PAT_TRACK`` whenever the mainband is on, a clock
+pattern the front end can lock to. ``fe.rx_clk_trk[m]`` (a flat output of the top,
+``fe_rx_clk_trk_o``) asks the receiving front end to take module ``m``'s forwarded clock from
+its track lane; the LTSM sets it for a module whose ``rx_clk_lock`` stays low ``relock_time``
+cycles in MB_REPAIRCLK or MT_SPEEDIDLE, and clears it in RESET. The front end's lock status
+for the track clock comes back on the same ``rx_clk_lock[m]``.
 
 Lane masks: each direction of the link has its own failed-lane mask, found by the receiving
 die and sent in its response (``MB_REPAIRMB``, ``MT_DATATRAIN``). Each receiver applies the
@@ -110,7 +136,10 @@ Non-exchange states:
 * ``L2``: exchange on entry; mainband off; leaves only to RESET (state lost), on
   ``RDI_REQ_RESET`` or a partner's SBINIT message.
 * ``TRAINERROR``: sends ``TRAINERROR`` (info = the failed state) once, ``state_sts`` =
-  ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT`` or ``ERR_TRAIN_FAIL``; after ``train_timeout``
+  ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT``, ``ERR_PARAM_MISMATCH`` (a failed exit of
+  SBINIT or MB_PARAM: another sideband version, module count, lane count or spares) or
+  ``ERR_TRAIN_FAIL`` (any other failure, or the partner's TRAINERROR message), so
+  ``ERR_FIRST`` names the cause; after ``train_timeout``
   cycles goes to RESET and trains again if ``LINK_EN``. A TRAINERROR message from the partner
   sends the local LTSM to TRAINERROR too.
 
@@ -224,7 +253,12 @@ File                    Function
 Assertions (``dnb_ltsm_chk``, bound by ``dnb_ltsm_bind``): legal state and one state group at
 a time, transmit queue handshake, every receive head classified exactly once, no message
 acted on in a state that does not accept it, the fixed exits of RESET and TRAINERROR and the
-entry of ACTIVE, one-cycle PHY pulses, and the invariant of the next paragraph.
+entry of ACTIVE, one-cycle PHY pulses, and the invariant of the next paragraph;
+``dnb_ltsm_lanes_chk``: the failed-lane masks change only on a clear, the MB_REPAIRMB
+application (to its findings, also applied at a rate step down) or the MT_REPAIR application
+(adding lanes only), so they only grow between two such points; ``dnb_ltsm_rate_chk``: the agreed rate never above ``MAX_RATE``, the
+current rate never above the agreed one and changing only at the MB_PARAM exit, a step down
+of one or RESET, ``fe.rate`` changing only after the first cycle of MB_CAL or MT_SPEEDIDLE.
 
 Early messages: popping a message is not acting on it. The property that makes "no sideband
 message is acted on before the local state machine reaches the state that expects it" exact

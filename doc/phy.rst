@@ -108,6 +108,11 @@ sent) and the track lane. In ``TXM_DATA`` a
 cadence cycle without a chunk sends valid low, zero data words, and holds the LFSRs.
 ``fe.tx_word_valid`` is high in the cycle after the load, while the new words are on the lanes.
 
+Valid repair (``tx_vld_spare[m]``, from the LTSM): link lane ``PHY_LANES-1`` of module ``m``
+carries the valid word of every cycle (pattern or data) instead of its own word, before
+reversal; the receiver (``rx_vld_spare[m]``) writes its valid-lane FIFO from link lane
+``PHY_LANES-1`` instead of the valid lane. Both selects are registered levels.
+
 At half width the chunk's low half goes out in the first cadence cycle while the adapter holds
 ``tx_valid``, and the high half in the next, which is also the handshake.
 
@@ -200,7 +205,15 @@ Timing structure
 Every stage holds at most one of: the 16:1 deskew FIFO read with the ``SPARES+1`` lane map
 level and the descrambler XOR, the stripe mux with the scrambler XOR, the map level and the
 mode and reversal muxes, a 16-bit compare or a 16-bit saturating increment; every wide select
-(map, reversal, width, half, mode) comes from a register. Lane counts of the pattern compare are
+(map, reversal, width, half, mode) comes from a register. The deskew's lock-step read strobe is computed a
+cycle ahead (from each FIFO's next occupancy and the next lanes in use) and registered per
+module, so the strobe that reaches every lane's FIFO and the receive datapath comes from a
+flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two registered
+steps (16:1 by ``lane_sel[3:0]`` within each group of 16 lanes, then the group by
+``lane_sel[7:4]``), two cycles after the select. ``rx_clk_lock`` and ``pll_lock`` enter through
+``dnb_tech_sync``. Not done here: the RDI between adapter and PHY is not registered at the
+boundary at Baseband-DFE (the PHY TX takes ``tx_data`` combinationally into its stripe, XOR,
+lane map, mode and reversal stage; the two units are to be timed together). Lane counts of the pattern compare are
 two-stage population counts.
 
 Limitations
@@ -213,8 +226,9 @@ Limitations
   that differ only in the ``CTRL`` rate and width caps are not affected. Patterns defined per
   byte in the formats section would remove this limit.
 * The track lane is not checked by the logical PHY.
-* A failed valid lane or forwarded-clock lane is not repaired: the training fails
-  (MB_REPAIRVAL or MB_REPAIRCLK, or ``deskew_fail`` in MT_DESKEW).
+* A failed valid lane is repaired onto link lane ``PHY_LANES-1`` and a failed forwarded clock
+  onto the track lane (link training section); a module whose valid lane and last spare both
+  fail, or whose track clock does not lock either, fails the training.
 
 Errors and link health
 ----------------------
@@ -255,9 +269,17 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
   it missed the deadline or overflowed, the error mask only growing between two starts, no
   ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment.
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle (at
-  half width only for the high half), valid framing (valid lane all ones or all zeros, equal on
-  every module), ``tx_word_valid`` timing.
+  half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
+  valid word, equal on every module), the sync valid word on every 16th data word,
+  ``tx_word_valid`` timing.
 * ``dnb_phy_rx_chk``: data words only from aligned lock-step reads in data mode, ``rx_valid``
-  framing per width, error counters saturating.
+  framing per width, error counters saturating, no ``deskew_start`` while the map walks.
+* ``dnb_phy_scrambler_chk``: the LFSR never zero, at its seed (recomputed from the seed rule)
+  after a load, ``W`` serial steps of the polynomial (computed bit by bit) after an advance,
+  held otherwise, the keystream the state's top bits.
+* ``dnb_phy_pattern_gen_chk``: every training pattern word as the formats section defines it
+  (valid, lane IDs, LFSR valid lane, one deskew marker per run after a zero word, track lane).
+* ``dnb_phy_pattern_cmp_chk``: error masks from the counters, reversal errors only with own
+  errors, counters moving by at most one (or back to zero), the lane error readout.
 
 The PHY-pair tests of the test plan exercise the unit with the device models.
