@@ -9,7 +9,8 @@
 //    exceeds pattern_err_max, rev_detect/rev_err_mask give the reversal verdict of PAT_LANE_ID.
 //  - deskew_start: the receiver discards words until the deskew marker, then aligns all lanes of
 //    all modules on it; deskew_done or deskew_fail answers.
-//  - reverse, fail_mask, tx_fail_mask, half_width, rate: the lane map and cadence used for
+//  - reverse, fail_mask, tx_fail_mask, half_width, half_upper, rate: the lane map (half_upper:
+//    at half width the upper half of the logical lanes is active) and cadence used for
 //    data. fail_mask is the receive direction's mask (the lanes this die's receiver found
 //    failed), tx_fail_mask the transmit direction's (the lanes the partner's receiver
 //    reported), so both ends of each direction skip the same lanes.
@@ -30,6 +31,7 @@ interface dnb_phy_ctrl_if #(
   logic                  [M-1:0][PL-1:0] fail_mask;
   logic                  [M-1:0][PL-1:0] tx_fail_mask;
   logic                                  half_width;
+  logic                  [M-1:0]         half_upper;
   logic                  [  1:0]         rate;
   logic                                  lfsr_reset;
   // PHY to LTSM.
@@ -43,12 +45,12 @@ interface dnb_phy_ctrl_if #(
 
   modport ltsm(
       output tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
-      output half_width, rate, lfsr_reset,
+      output half_width, half_upper, rate, lfsr_reset,
       input cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
   modport phy(
       input tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
-      input half_width, rate, lfsr_reset,
+      input half_width, half_upper, rate, lfsr_reset,
       output cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
 endinterface

@@ -103,6 +103,8 @@ module dnb_ltsm #(
   logic        [          1:0] cur_rate;
   logic        [          1:0] fe_rate;
   logic                        half_width;
+  logic        [        M-1:0] half_upper;
+  logic        [        M-1:0] cand_upper;
   logic        [        M-1:0] reverse;
   logic                        relock_done;
   logic                        relock_expired;
@@ -413,6 +415,7 @@ module dnb_ltsm #(
       .part_req_half_i (part_req_info[0]),
       .part_rsp_rev_i  (part_rsp_info[M-1:0]),
       .local_half_i    (local_half),
+      .half_upper_i    (cand_upper),
       .rate_cap_i      (csr.ctrl.rate_cap),
       .half_width_cap_i(csr.ctrl.half_width_cap),
       .relock_time_i   (csr.ctrl.relock_time),
@@ -424,6 +427,7 @@ module dnb_ltsm #(
       .cur_rate_o      (cur_rate),
       .fe_rate_o       (fe_rate),
       .half_width_o    (half_width),
+      .half_upper_o    (half_upper),
       .reverse_o       (reverse),
       .relock_done_o   (relock_done),
       .relock_expired_o(relock_expired)
@@ -457,7 +461,8 @@ module dnb_ltsm #(
       .local_good_o   (local_good),
       .part_good_o    (part_good),
       .full_ok_o      (full_ok),
-      .half_ok_o      (half_ok)
+      .half_ok_o      (half_ok),
+      .half_upper_o   (cand_upper)
   );
 
 
@@ -537,6 +542,7 @@ module dnb_ltsm #(
   assign phy.fail_mask    = rx_fail;
   assign phy.tx_fail_mask = tx_fail;
   assign phy.half_width   = half_width;
+  assign phy.half_upper   = half_upper;
   assign phy.rate         = fe_rate;
   assign phy.lfsr_reset   = lfsr_reset;
 

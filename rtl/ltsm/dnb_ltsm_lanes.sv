@@ -8,8 +8,10 @@
 //   tx_fail for its transmitter); the repair and width decisions use the union of the two,
 //   which both dies know after the exchange, so both take the same branch. The candidate mask
 //   of the next decision (the MB_REPAIRMB findings, or the union plus the DATATRAIN findings)
-//   is registered, its failed lanes are counted per module in two registered stages, and the
-//   counts are compared with SPARES (full width possible) and SPARES + LANES/2 (half width).
+//   is registered, its failed lanes are counted per module and window in two registered
+//   stages, and compared with SPARES: full width needs at most SPARES failed lanes in the
+//   module, half width at most SPARES in the lower half window [0, LANES/2 + SPARES) or else the
+//   upper one [LANES/2, PHY_LANES) (half_upper_o).
 // Latency: full_ok_o and half_ok_o follow a mask change 3 cycles later (candidate, group
 //   count and sum registers); the LTSM takes its branch 3 cycles after the last mask load of
 //   a substate (its exit delay).
@@ -50,9 +52,11 @@ module dnb_ltsm_lanes #(
     // DATATRAIN results: no new failed lane on the local / partner receiver
     output logic                  local_good_o,
     output logic                  part_good_o,
-    // Candidate decisions, every module: at most SPARES failed / at most SPARES + LANES/2
+    // Candidate decisions: every module at most SPARES failed (full width) / at most SPARES
+    // failed in one half window (half width), and per module the half to use
     output logic                  full_ok_o,
-    output logic                  half_ok_o
+    output logic                  half_ok_o,
+    output logic [ M-1:0]         half_upper_o
 );
 
   localparam int unsigned CntBits = $clog2(PL + 1);
@@ -60,7 +64,8 @@ module dnb_ltsm_lanes #(
   localparam int unsigned Groups = (PL + GroupLanes - 1) / GroupLanes;
   localparam int unsigned GrpBits = $clog2(GroupLanes + 1);
   localparam int unsigned FullMax = CFG.SPARES;
-  localparam int unsigned HalfMax = CFG.SPARES + CFG.LANES / 2;
+  localparam int unsigned HiBase = CFG.LANES / 2;
+  localparam int unsigned LoEnd = CFG.LANES / 2 + CFG.SPARES;
 
   typedef logic [M-1:0][PL-1:0] mask_t;
 
@@ -73,11 +78,13 @@ module dnb_ltsm_lanes #(
   mask_t applied;
   mask_t cand;
   mask_t cand_q;
-  logic [M-1:0][Groups-1:0][GrpBits-1:0] grp_cnt;
-  logic [M-1:0][Groups-1:0][GrpBits-1:0] grp_cnt_q;
-  logic [M-1:0][CntBits-1:0] fail_cnt;
-  logic [M-1:0][CntBits-1:0] fail_cnt_q;
+  logic [M-1:0][2:0][Groups-1:0][GrpBits-1:0] grp_cnt;
+  logic [M-1:0][2:0][Groups-1:0][GrpBits-1:0] grp_cnt_q;
+  logic [M-1:0][2:0][CntBits-1:0] fail_cnt;
+  logic [M-1:0][2:0][CntBits-1:0] fail_cnt_q;
   logic [M-1:0] full_ok;
+  logic [M-1:0] lo_ok;
+  logic [M-1:0] hi_ok;
   logic [M-1:0] half_ok;
 
   // ---------------------------------------------------------------------------------------
@@ -154,15 +161,20 @@ module dnb_ltsm_lanes #(
     end
   end
 
-  // Stage 1: failed lanes per group of GroupLanes lanes; stage 2: sum of the groups. Each
-  // stage is a short adder tree, so the 68-lane count never sits in one cycle.
+  // Three windows per module: every lane (full width), the lower half window [0, LANES/2 +
+  // SPARES) and the upper half window [LANES/2, PHY_LANES) (half width on either half).
+  // Stage 1: failed lanes per group of GroupLanes lanes and window; stage 2: sum of the groups.
+  // Each stage is a short adder tree, so the 68-lane count never sits in one cycle.
   always_comb begin : p_group_count
     for (int m = 0; m < int'(M); m++) begin
-      for (int g = 0; g < int'(Groups); g++) begin
-        grp_cnt[m][g] = '0;
-        for (int l = g * int'(GroupLanes); l < (g + 1) * int'(GroupLanes); l++) begin
-          if (l < int'(PL)) begin
-            grp_cnt[m][g] = grp_cnt[m][g] + GrpBits'(cand_q[m][l]);
+      for (int w = 0; w < 3; w++) begin
+        for (int g = 0; g < int'(Groups); g++) begin
+          grp_cnt[m][w][g] = '0;
+          for (int l = g * int'(GroupLanes); l < (g + 1) * int'(GroupLanes); l++) begin
+            if ((l < int'(PL)) && ((w == 0) || ((w == 1) && (l < int'(LoEnd)))
+                                   || ((w == 2) && (l >= int'(HiBase))))) begin
+              grp_cnt[m][w][g] = grp_cnt[m][w][g] + GrpBits'(cand_q[m][l]);
+            end
           end
         end
       end
@@ -179,9 +191,11 @@ module dnb_ltsm_lanes #(
 
   always_comb begin : p_count
     for (int m = 0; m < int'(M); m++) begin
-      fail_cnt[m] = '0;
-      for (int g = 0; g < int'(Groups); g++) begin
-        fail_cnt[m] = fail_cnt[m] + CntBits'(grp_cnt_q[m][g]);
+      for (int w = 0; w < 3; w++) begin
+        fail_cnt[m][w] = '0;
+        for (int g = 0; g < int'(Groups); g++) begin
+          fail_cnt[m][w] = fail_cnt[m][w] + CntBits'(grp_cnt_q[m][w][g]);
+        end
       end
     end
   end
@@ -194,9 +208,14 @@ module dnb_ltsm_lanes #(
     end
   end
 
+  // Full width: at most SPARES failed lanes in the module; half width: at most SPARES in one
+  // half window, the lower preferred (the shift level of the lane map reaches SPARES lanes).
   for (genvar m = 0; m < M; m++) begin : g_ok
-    assign full_ok[m] = (32'(fail_cnt_q[m]) <= FullMax);
-    assign half_ok[m] = (32'(fail_cnt_q[m]) <= HalfMax);
+    assign full_ok[m] = (32'(fail_cnt_q[m][0]) <= FullMax);
+    assign lo_ok[m] = (32'(fail_cnt_q[m][1]) <= FullMax);
+    assign hi_ok[m] = (32'(fail_cnt_q[m][2]) <= FullMax);
+    assign half_ok[m] = lo_ok[m] || hi_ok[m];
+    assign half_upper_o[m] = !lo_ok[m];
   end
 
   assign full_ok_o = &full_ok;

@@ -5,11 +5,12 @@
 //   partner's request, and checks the partner's module count, lane count and spares. The
 //   agreed values become the current rate and width when MB_PARAM is left. MB_REVERSAL takes
 //   the partner's reversal verdict as the transmit reversal; MB_REPAIRMB and MT_REPAIR take
-//   the width decision; MT_LINKSPEED steps the rate down by one when it branches to
-//   MT_SPEEDIDLE. MB_CAL and MT_SPEEDIDLE put the current rate on fe.rate in their first cycle
-//   and restart the relock timer there; relock_done_o needs fe.pll_lock and, after a rate
-//   change (always in MB_CAL), CTRL.RELOCK_TIME cycles of the timer. The relock timer also
-//   bounds the forwarded-clock lock wait of MB_REPAIRCLK (restarted on every state change).
+//   the width decision and, at half width, the half per module; MT_LINKSPEED steps the rate
+//   down by one when it branches to MT_SPEEDIDLE. MB_CAL and MT_SPEEDIDLE put the current rate
+//   on fe.rate in their first cycle and restart the relock timer there; relock_done_o needs
+//   fe.pll_lock and, after a rate change (always in MB_CAL), CTRL.RELOCK_TIME cycles of the
+//   timer. The relock timer also bounds the forwarded-clock lock wait of MB_REPAIRCLK
+//   (restarted on every state change).
 // Latency: the values change in the cycle after the state change that takes them; fe_rate_o
 //   in the cycle after the first cycle of MB_CAL or MT_SPEEDIDLE.
 // Handshakes: none.
@@ -31,8 +32,9 @@ module dnb_ltsm_rate #(
     input  logic                 [ 13:0] act_info_i,
     input  logic                         part_req_half_i,
     input  logic                 [M-1:0] part_rsp_rev_i,
-    // Local width decision of the lane check (MB_REPAIRMB, MT_REPAIR)
+    // Local width decision of the lane check (MB_REPAIRMB, MT_REPAIR) and the half per module
     input  logic                         local_half_i,
+    input  logic                 [M-1:0] half_upper_i,
     // Control fields
     input  logic                 [  1:0] rate_cap_i,
     input  logic                         half_width_cap_i,
@@ -48,6 +50,7 @@ module dnb_ltsm_rate #(
     output logic                 [  1:0] cur_rate_o,
     output logic                 [  1:0] fe_rate_o,
     output logic                         half_width_o,
+    output logic                 [M-1:0] half_upper_o,
     output logic                 [M-1:0] reverse_o,
     // Relock wait over (pll_lock and, after a rate change, RELOCK_TIME); relock timer expired
     output logic                         relock_done_o,
@@ -66,6 +69,7 @@ module dnb_ltsm_rate #(
   logic                 param_bad_q;
   logic [          1:0] cur_rate_q;
   logic                 half_width_q;
+  logic [        M-1:0] half_upper_q;
   logic [        M-1:0] reverse_q;
   logic [          1:0] fe_rate_q;
   logic                 relock_need_q;
@@ -96,18 +100,21 @@ module dnb_ltsm_rate #(
     if (!rst_ni || (state_i == LT_RESET)) begin
       cur_rate_q   <= '0;
       half_width_q <= 1'b0;
+      half_upper_q <= '0;
       reverse_q    <= '0;
     end else if (state_chg_i) begin
       unique case (state_i)
         LT_MB_PARAM: begin
           cur_rate_q   <= agreed_rate_q;
           half_width_q <= agreed_half_q;
+          half_upper_q <= '0;
         end
         LT_MB_REVERSAL: begin
           reverse_q <= part_rsp_rev_i;
         end
         LT_MB_REPAIRMB: begin
           half_width_q <= local_half_i;
+          half_upper_q <= local_half_i ? half_upper_i : '0;
         end
         LT_MT_LINKSPEED: begin
           if (state_d_i == LT_MT_SPEEDIDLE) begin
@@ -116,6 +123,7 @@ module dnb_ltsm_rate #(
         end
         LT_MT_REPAIR: begin
           half_width_q <= local_half_i || part_req_half_i;
+          half_upper_q <= (local_half_i || part_req_half_i) ? half_upper_i : '0;
         end
         default: begin
           cur_rate_q <= cur_rate_q;
@@ -161,6 +169,7 @@ module dnb_ltsm_rate #(
   assign cur_rate_o       = cur_rate_q;
   assign fe_rate_o        = fe_rate_q;
   assign half_width_o     = half_width_q;
+  assign half_upper_o     = half_upper_q;
   assign reverse_o        = reverse_q;
 
   // The remaining count is for the checker only.

@@ -12,8 +12,7 @@
 // Data mode of the receiver: pc.tx_mode = TXM_DATA (the LTSM switches both directions to data
 //   mode together on entry to LINKINIT).
 // Latency: transmit one cycle (RDI chunk to front-end words), receive two cycles (front-end
-//   word to RDI chunk at zero skew) with the identity lane map; a repaired lane map adds one
-//   word per registered stage of dnb_phy_lane_map in each direction.
+//   word to RDI chunk at zero skew), with and without lane repair.
 // Link health: in data mode a deskew overflow, a forwarded-clock or PLL lock loss (lock inputs
 //   through dnb_tech_sync) or a run of valid framing errors raises ERR_PHY_LINK on csr.phy_err
 //   and takes the deskew out of alignment (pc.deskew_fail), which makes the LTSM retrain.
@@ -53,6 +52,7 @@ module dnb_phy #(
       .reverse_i         (pc.reverse),
       .fail_mask_i       (pc.tx_fail_mask),
       .half_width_i      (pc.half_width),
+      .half_upper_i      (pc.half_upper),
       .rate_i            (pc.rate),
       .lfsr_reset_i      (pc.lfsr_reset),
       .fe_tx_word_valid_o(fe.tx_word_valid),
@@ -102,6 +102,7 @@ module dnb_phy #(
       .deskew_start_i    (pc.deskew_start),
       .fail_mask_i       (pc.fail_mask),
       .half_width_i      (pc.half_width),
+      .half_upper_i      (pc.half_upper),
       .lfsr_reset_i      (pc.lfsr_reset),
       .err_max_i         (csr.ctrl.pattern_err_max),
       .lane_sel_i        (csr.ctrl.lane_sel),

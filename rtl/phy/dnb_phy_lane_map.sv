@@ -1,22 +1,20 @@
-// dnb_phy_lane_map: spare-lane remap and half-width degrade as a staged, order-preserving shift
-// network with registered one-hot selects (logical PHY section, lane map network).
+// dnb_phy_lane_map: spare-lane remap and half-width degrade as one shift level of up to SPARES
+// lanes with registered one-hot selects (logical PHY section, lane map).
 //
-// Map: logical lane i of module m uses link lane map(i), the i-th link lane whose fail_mask_i
-//   bit is clear, for i < Lact (LANES, or LANES/2 at half width). Offsets d = k - i never
-//   decrease and grow by at most the lane distance, so moving each lane by one base-4 digit of
-//   d per stage, lowest digit first, never makes two lanes meet (the reverse order undoes it).
-//   FORWARD = 1 (receive unmap): link lanes in, logical lanes out, lanes move down.
-//   FORWARD = 0 (transmit map): logical lanes in, link lanes out, highest digit first, moving
-//   up. Positions that receive no lane give zero words.
+// Map: the active logical lanes are 0..LANES-1 (full width) or the half selected by
+//   half_upper_i (LANES/2 lanes from base 0 or LANES/2) at half width. Active logical lane i of
+//   module m uses link lane map(i), the (i-base)-th link lane at or above base whose
+//   fail_mask_i bit is clear, if map(i) - i <= SPARES (the LTSM picks width and halves so that it
+//   is); otherwise the lane is left unmapped. FORWARD = 1 (receive unmap): logical lane i takes
+//   link lane i+j; FORWARD = 0 (transmit map): link lane k takes logical lane k-j; j is the
+//   one-hot select of the row. Rows that take no lane give zero words.
 // Selects: a walker visits one link lane per cycle (all modules in parallel) with a running
-//   count of good lanes and sets, per stage, the one-hot select of the position the lane passes.
-//   It restarts when fail_mask_i or half_width_i differs from its snapshot; busy_o is high for
-//   the PHY_LANES cycles of a walk. identity_o: no link lane below Lact failed (map(i) = i).
-//   used_o: the link lanes taken by a logical lane (the lanes the receiver must align).
-// Datapath: one 4:1 AND-OR level per stage; stages before the last are registered on en_i,
-//   the last is combinational. in_flag_i travels with the words; flush_i clears the flags.
-// Latency: Stages-1 advances of en_i from in_word_i to out_word_o.
-// Reset: synchronous for walker, selects and flags; data stage registers have enables only.
+//   logical lane count and sets the select of the row the lane uses. It restarts when the
+//   mask, width or half differs from its snapshot; busy_o is high for the PHY_LANES cycles of a
+//   walk. used_o: the link lanes taken (the lanes the receiver's deskew must align).
+// Datapath: one AND-OR level of SPARES+1 inputs per lane word, combinational (no register), so
+//   the latency is the same with and without repair; the selects are registers.
+// Reset: synchronous for walker, snapshot, selects and used lanes.
 module dnb_phy_lane_map #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
     parameter  bit                    FORWARD  = 1'b1,
@@ -26,90 +24,64 @@ module dnb_phy_lane_map #(
     localparam int unsigned           W        = CFG.LANE_WORD_BITS,
     localparam int unsigned           InLanes  = FORWARD ? PL : L,
     localparam int unsigned           OutLanes = FORWARD ? L : PL,
-    localparam int unsigned           MaxOff   = CFG.SPARES + CFG.LANES / 2,
-    localparam int unsigned           Stages   = ($clog2(MaxOff + 1) + 1) / 2,
-    localparam int unsigned           Radix    = 4
+    localparam int unsigned           Shifts   = CFG.SPARES + 1
 ) (
     // Clock and reset
     input  logic                              clk_i,
     input  logic                              rst_ni,
-    // Lane mask and width (levels, change only during training)
+    // Lane mask, width and active half (levels, change only during training)
     input  logic [M-1:0][      PL-1:0]        fail_mask_i,
     input  logic                              half_width_i,
-    // Select status
+    input  logic [M-1:0]                      half_upper_i,
+    // Select status and the link lanes the map uses (valid once busy_o is low)
     output logic                              busy_o,
-    output logic                              identity_o,
-    // Link lanes the map uses (valid once busy_o is low)
     output logic [M-1:0][      PL-1:0]        used_o,
-    // Data network: words advance on en_i
-    input  logic                              en_i,
-    input  logic                              flush_i,
+    // Data: combinational
     input  logic [M-1:0][ InLanes-1:0][W-1:0] in_word_i,
-    input  logic                              in_flag_i,
-    output logic [M-1:0][OutLanes-1:0][W-1:0] out_word_o,
-    output logic                              out_flag_o
+    output logic [M-1:0][OutLanes-1:0][W-1:0] out_word_o
 );
 
   localparam int unsigned IdxBits = $clog2(PL);
   localparam int unsigned CntBits = $clog2(L + 1);
-  localparam int unsigned DigitBits = 2 * Stages;
+  localparam int unsigned HL = L / 2;
   localparam logic [IdxBits-1:0] LastIdx = IdxBits'(PL - 1);
-  localparam logic [CntBits-1:0] LactFull = CntBits'(L);
-  localparam logic [CntBits-1:0] LactHalf = CntBits'(L / 2);
 
-  if (Stages < 2) begin : g_chk_stages
-    $error("dnb_phy_lane_map: SPARES + LANES/2 must need at least two base-4 digits");
+  if (Shifts + HL > PL) begin : g_chk_shift
+    $error("dnb_phy_lane_map: SPARES + 1 + LANES/2 must not exceed PHY_LANES");
   end
-  if (MaxOff >= PL) begin : g_chk_off
-    $error("dnb_phy_lane_map: SPARES + LANES/2 must be below PHY_LANES");
-  end
-
-  typedef logic [M-1:0][PL-1:0][Radix-1:0] stage_sel_t;
-  typedef int unsigned stage_of_t[Stages];
-
-  // Network stage that handles digit s of the offset.
-  function automatic stage_of_t stage_of();
-    stage_of_t r;
-    for (int unsigned s = 0; s < Stages; s++) begin
-      r[s] = FORWARD ? s : Stages - 1 - s;
-    end
-    return r;
-  endfunction
-
-  localparam stage_of_t StageOf = stage_of();
-  typedef logic [M-1:0][PL-1:0][W-1:0] stage_word_t;
 
   // =========================================================================================
   // Select walker
   // =========================================================================================
-  logic       [      M-1:0][      PL-1:0]              snap_mask_q;
-  logic                                                snap_half_q;
-  logic                                                restart;
-  logic                                                busy_q;
-  logic                                                ident_q;
-  logic       [IdxBits-1:0]                            idx_q;
-  logic       [      M-1:0][ CntBits-1:0]              cnt_q;
-  logic       [CntBits-1:0]                            lact;
-  logic       [      M-1:0]                            take;
-  logic       [      M-1:0]                            low_fail;
-  logic       [      M-1:0][ IdxBits-1:0]              off;
-  logic       [      M-1:0][    Stages:0][IdxBits-1:0] pos;
-  logic       [      M-1:0][  Stages-1:0][        1:0] digit;
-  stage_sel_t [ Stages-2:0]                            sel_mid_q;
-  logic       [      M-1:0][OutLanes-1:0][  Radix-1:0] sel_last_q;
+  logic [      M-1:0][      PL-1:0]             snap_mask_q;
+  logic                                         snap_half_q;
+  logic [      M-1:0]                           snap_upper_q;
+  logic                                         restart;
+  logic                                         busy_q;
+  logic [IdxBits-1:0]                           idx_q;
+  logic [      M-1:0][ CntBits-1:0]             cnt_q;
+  logic [      M-1:0][ CntBits-1:0]             base;
+  logic [      M-1:0][ CntBits-1:0]             base_in;
+  logic [      M-1:0][ CntBits-1:0]             last_end;
+  logic [      M-1:0]                           take;
+  logic [      M-1:0][ IdxBits-1:0]             off;
+  logic [      M-1:0][OutLanes-1:0][Shifts-1:0] sel_q;
+  logic [      M-1:0][      PL-1:0]             used_q;
 
-  // A change of the mask or width restarts the walk on a fresh snapshot; the snapshot, not the
-  // live input, is walked, so a change in the middle of a walk cannot mix two masks.
-  assign restart = (fail_mask_i != snap_mask_q) || (half_width_i != snap_half_q);
-  assign lact    = snap_half_q ? LactHalf : LactFull;
+  // A change of the mask, width or half restarts the walk on a fresh snapshot; the snapshot,
+  // not the live input, is walked, so a change in the middle of a walk cannot mix two masks.
+  assign restart = (fail_mask_i != snap_mask_q) || (half_width_i != snap_half_q)
+                   || (half_upper_i != snap_upper_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      snap_mask_q <= '0;
-      snap_half_q <= 1'b0;
+      snap_mask_q  <= '0;
+      snap_half_q  <= 1'b0;
+      snap_upper_q <= '0;
     end else if (restart) begin
-      snap_mask_q <= fail_mask_i;
-      snap_half_q <= half_width_i;
+      snap_mask_q  <= fail_mask_i;
+      snap_half_q  <= half_width_i;
+      snap_upper_q <= half_upper_i;
     end
   end
 
@@ -129,166 +101,77 @@ module dnb_phy_lane_map #(
     end
   end
 
-  // One link lane per cycle: it is taken by the next logical lane when it is good, logical
-  // lanes remain and its offset fits the network. Its position before stage s (lowest digit
-  // first) is pos[s]: the lane index minus the digits of the offset below s.
+  // One link lane per cycle: the next active logical lane takes it when it is good, at or
+  // above the base, logical lanes remain and its offset fits the shift level.
   for (genvar m = 0; m < M; m++) begin : g_walk
+    assign base[m] = (snap_half_q && snap_upper_q[m]) ? CntBits'(HL) : '0;
+    assign base_in[m] = (half_width_i && half_upper_i[m]) ? CntBits'(HL) : '0;
+    assign last_end[m] = snap_half_q ? (base[m] + CntBits'(HL)) : CntBits'(L);
     assign off[m] = idx_q - IdxBits'(cnt_q[m]);
-    assign take[m] = busy_q && !snap_mask_q[m][idx_q] && (cnt_q[m] < lact)
-                     && (32'(off[m]) <= MaxOff);
-    assign low_fail[m] = busy_q && snap_mask_q[m][idx_q] && (32'(idx_q) < 32'(lact));
-
-    always_comb begin
-      logic [DigitBits-1:0] off_d;
-      off_d = DigitBits'(off[m]);
-      pos[m][0] = idx_q;
-      for (int unsigned s = 0; s < Stages; s++) begin
-        digit[m][s] = off_d[2*s+:2];
-        pos[m][s+1] = pos[m][s] - IdxBits'(32'(digit[m][s]) << (2 * s));
-      end
-    end
+    assign take[m] = busy_q && !snap_mask_q[m][idx_q] && (cnt_q[m] < last_end[m])
+                     && (32'(idx_q) >= 32'(base[m])) && (32'(off[m]) < Shifts);
 
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || restart) begin
+      if (!rst_ni) begin
         cnt_q[m] <= '0;
+      end else if (restart) begin
+        cnt_q[m] <= base_in[m];
       end else if (take[m]) begin
         cnt_q[m] <= cnt_q[m] + 1'b1;
       end
     end
   end
 
+  // Receive: the row of logical lane cnt selects shift off; transmit: the row of link lane
+  // idx selects shift off.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || restart) begin
-      ident_q <= 1'b1;
-    end else if (|low_fail) begin
-      ident_q <= 1'b0;
-    end
-  end
-
-  // Selects are stored per network stage t (stage t handles digit t on receive and digit
-  // Stages-1-t on transmit). Receive: the stage of digit s selects, at the position the lane
-  // leaves to (pos[s+1]), the input digit that brings it there. Transmit: that stage runs the
-  // other way, so it selects at the position the lane comes from going forward (pos[s]).
-  // The last stage has only OutLanes rows.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || restart) begin
-      sel_mid_q  <= '0;
-      sel_last_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < Stages; s++) begin
-        for (int unsigned m = 0; m < M; m++) begin
-          for (int unsigned q = 0; q < PL; q++) begin
-            if (take[m] && (32'(FORWARD ? pos[m][s+1] : pos[m][s]) == q)) begin
-              if (StageOf[s] < Stages - 1) begin
-                sel_mid_q[StageOf[s]][m][q][digit[m][s]] <= 1'b1;
-              end else if (q < OutLanes) begin
-                sel_last_q[m][q][digit[m][s]] <= 1'b1;
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Lanes taken by a logical lane: the lanes the receiver's deskew must align.
-  logic [M-1:0][PL-1:0] used_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || restart) begin
+      sel_q  <= '0;
       used_q <= '0;
     end else begin
       for (int unsigned m = 0; m < M; m++) begin
-        if (take[m]) begin
-          used_q[m][idx_q] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign used_o     = used_q;
-  assign busy_o     = busy_q;
-  assign identity_o = ident_q;
-
-  // =========================================================================================
-  // Data network: stage t handles digit t (receive) or Stages-1-t (transmit). Stages before
-  // the last are registered on en_i; the last drives out_word_o.
-  // =========================================================================================
-  stage_word_t [Stages-1:0] st_in;
-  stage_word_t [Stages-2:0] mid_out;
-  stage_word_t [Stages-2:0] st_q;
-  logic        [Stages-1:0] flag_q;
-
-  for (genvar m = 0; m < M; m++) begin : g_in_m
-    for (genvar q = 0; q < PL; q++) begin : g_in_q
-      if (q < InLanes) begin : g_in
-        assign st_in[0][m][q] = in_word_i[m][q];
-      end else begin : g_zero
-        assign st_in[0][m][q] = '0;
-      end
-    end
-  end
-
-  for (genvar t = 0; t < Stages; t++) begin : g_stage
-    localparam int unsigned S = FORWARD ? t : Stages - 1 - t;
-    localparam int unsigned Dist = 1 << (2 * S);
-    localparam bit Last = (t == Stages - 1);
-    localparam int unsigned Rows = Last ? OutLanes : PL;
-
-    for (genvar m = 0; m < M; m++) begin : g_m
-      for (genvar q = 0; q < Rows; q++) begin : g_q
-        logic [Radix-1:0]        sel;
-        logic [Radix-1:0][W-1:0] cand;
-        logic [    W-1:0]        word;
-
-        if (Last) begin : g_sel_last
-          assign sel = sel_last_q[m][q];
-        end else begin : g_sel_mid
-          assign sel = sel_mid_q[t][m][q];
-        end
-
-        // A source outside the lanes is never selected (the walker cannot route there); its
-        // select bit stays zero and gates a zero word.
-        for (genvar j = 0; j < Radix; j++) begin : g_j
-          localparam int Src = FORWARD ? q + j * Dist : q - j * Dist;
-          if (Src >= 0 && Src < PL) begin : g_src
-            assign cand[j] = sel[j] ? st_in[t][m][Src] : '0;
-          end else begin : g_none
-            assign cand[j] = {W{sel[j]}} & {W{1'b0}};
+        for (int unsigned q = 0; q < OutLanes; q++) begin
+          for (int unsigned j = 0; j < Shifts; j++) begin
+            if (take[m] && (32'(off[m]) == j)
+                && (32'(FORWARD ? 32'(cnt_q[m]) : 32'(idx_q)) == q)) begin
+              sel_q[m][q][j] <= 1'b1;
+            end
           end
         end
-        assign word = cand[0] | cand[1] | cand[2] | cand[3];
-
-        if (Last) begin : g_out
-          assign out_word_o[m][q] = word;
-        end else begin : g_mid
-          assign mid_out[t][m][q] = word;
+        for (int unsigned k = 0; k < PL; k++) begin
+          if (take[m] && (32'(idx_q) == k)) begin
+            used_q[m][k] <= 1'b1;
+          end
         end
-      end
-    end
-
-    if (!Last) begin : g_reg
-      always_ff @(posedge clk_i) begin
-        if (en_i) begin
-          st_q[t] <= mid_out[t];
-        end
-      end
-      assign st_in[t+1] = st_q[t];
-    end
-  end
-
-  // Flags follow the registered stages; flush_i drops words in flight (mode changes).
-  assign flag_q[0] = in_flag_i;
-  for (genvar t = 1; t < Stages; t++) begin : g_flag
-    always_ff @(posedge clk_i) begin
-      if (!rst_ni || flush_i) begin
-        flag_q[t] <= 1'b0;
-      end else if (en_i) begin
-        flag_q[t] <= flag_q[t-1];
       end
     end
   end
 
-  assign out_flag_o = flag_q[Stages-1];
+  assign busy_o = busy_q;
+  assign used_o = used_q;
+
+  // =========================================================================================
+  // Data: one AND-OR level per output row. A source outside the input lanes is never selected
+  // (the walker cannot route there).
+  // =========================================================================================
+  for (genvar m = 0; m < M; m++) begin : g_m
+    for (genvar q = 0; q < OutLanes; q++) begin : g_q
+      logic [Shifts-1:0][W-1:0] cand;
+      for (genvar j = 0; j < Shifts; j++) begin : g_j
+        localparam int Src = FORWARD ? q + j : q - j;
+        if (Src >= 0 && Src < InLanes) begin : g_src
+          assign cand[j] = sel_q[m][q][j] ? in_word_i[m][Src] : '0;
+        end else begin : g_none
+          assign cand[j] = '0;
+        end
+      end
+      always_comb begin
+        out_word_o[m][q] = '0;
+        for (int unsigned j = 0; j < Shifts; j++) begin
+          out_word_o[m][q] = out_word_o[m][q] | cand[j];
+        end
+      end
+    end
+  end
 
 endmodule

@@ -1,11 +1,10 @@
 // dnb_phy_rx: logical PHY receive (logical PHY section, receive): deskew FIFOs, pattern compare
 // on link lanes, unmap, descramble, destripe and rx_valid.
 //
-// Datapath: with the identity lane map the deskew FIFO heads (combinational from the FIFO
-//   arrays) go in one stage through the XOR with the lane's descrambler keystream (a register)
-//   and the constant destripe byte map (2:1 per byte for the width) into the chunk register
-//   rx_data_o; otherwise through the staged unmap network of dnb_phy_lane_map first (advanced
-//   every cycle, with the data flag alongside).
+// Datapath: the deskew FIFO heads (combinational from the FIFO arrays) go in one stage through
+//   the lane map's shift level (one AND-OR of SPARES+1, registered selects), the XOR with the
+//   lane's descrambler keystream (a register) and the constant destripe byte map (3:1 per byte
+//   for the width and active half) into the chunk register rx_data_o, repaired or not.
 // A word is a data word when the deskew FIFOs are aligned, a lock-step read happens, every
 //   module's valid lane carries a data word (majority of ones), data_mode_i is set and the lane
 //   map is settled. Each data word advances every descrambler. At full width each data word is
@@ -15,8 +14,7 @@
 //   overflow are mapped out and marked in cmp_err_mask_o during the PAT_LFSR compare.
 // Handshake: rx_valid_o for one cycle per chunk, no backpressure.
 // Latency: a word written into the deskew FIFO in cycle t (zero skew) is read in t+1 and its
-//   chunk is on rx_data_o with rx_valid_o in t+2 (identity map; one cycle more per registered
-//   network stage otherwise).
+//   chunk is on rx_data_o with rx_valid_o in t+2.
 // Reset: synchronous for control (rx_valid_o, phase, descramblers); rx_data_o is not reset.
 module dnb_phy_rx #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -43,6 +41,7 @@ module dnb_phy_rx #(
     input  logic                                           deskew_start_i,
     input  logic              [      M-1:0][PL-1:0]        fail_mask_i,
     input  logic                                           half_width_i,
+    input  logic              [      M-1:0]                half_upper_i,
     input  logic                                           lfsr_reset_i,
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
@@ -137,13 +136,9 @@ module dnb_phy_rx #(
   assign cmp_err_mask_o = (rx_pat_i == dnb_pkg::PAT_LFSR) ? lfsr_err_mask : pat_err_mask;
 
   // Unmap ------------------------------------------------------------------------------------
-  // Identity map: logical lane i is link lane i; otherwise the staged network, advanced every
-  // cycle so that its words keep their spacing, with the data flag travelling alongside.
+  // One combinational shift level between the deskew FIFO heads and the descramblers, the same
+  // with and without repair.
   logic                       map_busy;
-  logic                       map_ident;
-  logic                       use_net;
-  logic [M-1:0][L-1:0][W-1:0] net_word;
-  logic                       net_flag;
   logic [M-1:0][L-1:0][W-1:0] unmap_word;
   logic [M-1:0][L-1:0][W-1:0] ks_word;
   logic [M-1:0][L-1:0][W-1:0] plain_word;
@@ -158,25 +153,18 @@ module dnb_phy_rx #(
       .rst_ni      (rst_ni),
       .fail_mask_i (fail_mask_i),
       .half_width_i(half_width_i),
+      .half_upper_i(half_upper_i),
       .busy_o      (map_busy),
-      .identity_o  (map_ident),
       .used_o      (map_used),
-      .en_i        (use_net),
-      .flush_i     (!data_mode_i || map_busy),
       .in_word_i   (head_lane),
-      .in_flag_i   (head_word),
-      .out_word_o  (net_word),
-      .out_flag_o  (net_flag)
+      .out_word_o  (unmap_word)
   );
 
-  assign use_net   = !map_ident;
   assign head_word = aligned && rd[0] && (&head_data) && data_mode_i && !map_busy;
-  assign data_word = use_net ? net_flag : head_word;
+  assign data_word = head_word;
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
     for (genvar i = 0; i < L; i++) begin : g_unmap_i
-      assign unmap_word[m][i] = use_net ? net_word[m][i] : head_lane[m][i];
-
       // Descrambler of logical lane m*LANES + i: advanced once per data word received.
       dnb_phy_scrambler #(
           .WORD_BITS (W),
@@ -224,6 +212,7 @@ module dnb_phy_rx #(
     localparam int unsigned HB = b % HalfBytes;
     localparam int unsigned HM = HB % M;
     localparam int unsigned HLn = (HB / M) % HL;
+    localparam int unsigned HLu = HLn + HL;
     localparam int unsigned HK = HB / (M * HL);
     localparam bit InHigh = (b >= HalfBytes);
     logic load;
@@ -232,8 +221,13 @@ module dnb_phy_rx #(
 
     always_ff @(posedge clk_i) begin
       if (load) begin
-        rx_data_q[8*b+:8] <= half_width_i ? plain_word[HM][HLn][8*HK+:8]
-                                          : plain_word[FM][FL][8*FK+:8];
+        if (!half_width_i) begin
+          rx_data_q[8*b+:8] <= plain_word[FM][FL][8*FK+:8];
+        end else if (half_upper_i[HM]) begin
+          rx_data_q[8*b+:8] <= plain_word[HM][HLu][8*HK+:8];
+        end else begin
+          rx_data_q[8*b+:8] <= plain_word[HM][HLn][8*HK+:8];
+        end
       end
     end
   end

@@ -7,14 +7,13 @@
 // Handshake: tx_ready_o in a slot of TXM_DATA once the lane map is settled; at half width every
 //   second word (the low half goes out in the first slot while tx_valid_i is held, the high half
 //   in the next, which is the handshake). tx_valid_i and tx_data_i hold until tx_ready_o.
-// Datapath: stripe (constant byte maps, 2:1 byte mux at half width), XOR with the lane's
-//   keystream (a register); with the identity lane map straight to the output stage, else
-//   through the staged network of dnb_phy_lane_map (advanced per slot). The output stage picks
-//   data, pattern or zero, applies reversal (2:1, registered select) and registers the lanes.
-// Latency: a chunk accepted in slot t is on fe_tx_lane_o in the next cycle with the identity
-//   map, one slot later per registered network stage otherwise.
-// Reset: synchronous for control (cadence, half-width phase, flags, valid and track lanes,
-//   tx_en); data-lane output and network registers are loaded per slot and not reset.
+// Datapath: stripe (constant byte maps, 3:1 byte mux for the width and chunk half), XOR with
+//   the lane's keystream (a register), the lane map's shift level (one AND-OR of SPARES+1,
+//   registered selects), then the output stage picks data, pattern or zero, applies reversal
+//   (2:1, registered select) and registers the lanes.
+// Latency: a chunk accepted in slot t is on fe_tx_lane_o in the next cycle, repaired or not.
+// Reset: synchronous for control (cadence, half-width phase, valid and track lanes, tx_en);
+//   data-lane output registers are loaded per slot and not reset.
 module dnb_phy_tx #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned           M       = CFG.NUM_MODULES,
@@ -36,6 +35,7 @@ module dnb_phy_tx #(
     input  logic                  [      M-1:0]                reverse_i,
     input  logic                  [      M-1:0][PL-1:0]        fail_mask_i,
     input  logic                                               half_width_i,
+    input  logic                  [      M-1:0]                half_upper_i,
     input  logic                  [        1:0]                rate_i,
     input  logic                                               lfsr_reset_i,
     // Front end transmit
@@ -99,7 +99,7 @@ module dnb_phy_tx #(
   logic map_busy;
   logic half_pend_q;
   logic send_word;
-  logic upper;
+  logic high_half;
 
   assign data_mode = (tx_mode_i == TXM_DATA);
   assign pat_mode  = (tx_mode_i == TXM_PATTERN);
@@ -117,7 +117,7 @@ module dnb_phy_tx #(
 
   assign tx_ready_o = slot && data_mode && !map_busy && (!half_width_i || half_pend_q);
   assign send_word  = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
-  assign upper      = half_width_i && half_pend_q;
+  assign high_half  = half_width_i && half_pend_q;
 
   // Striping: byte b goes to module b mod M, logical lane (b div M) mod Lw, word byte
   // b div (M*Lw), with Lw = LANES (full width) or LANES/2 (each chunk half at half width).
@@ -127,22 +127,19 @@ module dnb_phy_tx #(
 
   for (genvar m = 0; m < M; m++) begin : g_str_m
     for (genvar l = 0; l < L; l++) begin : g_str_l
+      // At half width both halves of the logical lanes carry the chunk half; the lane map
+      // routes the active half only.
       for (genvar k = 0; k < WB; k++) begin : g_str_b
         localparam int unsigned FullByte = k * M * L + l * M + m;
-        if (l < HL) begin : g_lo
-          localparam int unsigned HalfByte = k * M * HL + l * M + m;
-          always_comb begin
-            if (!half_width_i) begin
-              stripe_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
-            end else if (upper) begin
-              stripe_word[m][l][8*k+:8] = tx_data_i[8*(HalfByte+HalfBytes)+:8];
-            end else begin
-              stripe_word[m][l][8*k+:8] = tx_data_i[8*HalfByte+:8];
-            end
+        localparam int unsigned HalfByte = k * M * HL + (l % HL) * M + m;
+        always_comb begin
+          if (!half_width_i) begin
+            stripe_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
+          end else if (high_half) begin
+            stripe_word[m][l][8*k+:8] = tx_data_i[8*(HalfByte+HalfBytes)+:8];
+          end else begin
+            stripe_word[m][l][8*k+:8] = tx_data_i[8*HalfByte+:8];
           end
-        end else begin : g_hi
-          // Unused at half width: the lane map drops logical lanes from LANES/2 up.
-          assign stripe_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
         end
       end
 
@@ -163,28 +160,11 @@ module dnb_phy_tx #(
   end
 
   // Lane map ---------------------------------------------------------------------------------
-  // Identity map: logical lane k is link lane k below Lact, and the other link lanes carry
-  // zero words (at half width the upper logical lanes hold keystream only).
-  logic [M-1:0][PL-1:0][W-1:0] byp_word;
-  logic [M-1:0][PL-1:0][W-1:0] net_word;
-  logic                        net_flag;
-  logic                        map_ident;
-  logic                        use_net;
+  // One combinational shift level between the scramblers and the output register, the same
+  // with and without repair; link lanes the map does not use carry zero words.
   logic [M-1:0][PL-1:0][W-1:0] link_word;
   logic                        link_flag;
   logic [M-1:0][PL-1:0]        map_used;  // the receiver's deskew set; unused here
-
-  for (genvar m = 0; m < M; m++) begin : g_byp_m
-    for (genvar k = 0; k < PL; k++) begin : g_byp_k
-      if (k < HL) begin : g_low
-        assign byp_word[m][k] = scr_word[m][k];
-      end else if (k < L) begin : g_high
-        assign byp_word[m][k] = half_width_i ? '0 : scr_word[m][k];
-      end else begin : g_spare
-        assign byp_word[m][k] = '0;
-      end
-    end
-  end
 
   dnb_phy_lane_map #(
       .CFG    (CFG),
@@ -194,23 +174,17 @@ module dnb_phy_tx #(
       .rst_ni      (rst_ni),
       .fail_mask_i (fail_mask_i),
       .half_width_i(half_width_i),
+      .half_upper_i(half_upper_i),
       .busy_o      (map_busy),
-      .identity_o  (map_ident),
       .used_o      (map_used),
-      .en_i        (slot && use_net),
-      .flush_i     (!data_mode),
       .in_word_i   (scr_word),
-      .in_flag_i   (send_word),
-      .out_word_o  (net_word),
-      .out_flag_o  (net_flag)
+      .out_word_o  (link_word)
   );
 
-  assign use_net   = !map_ident;
-  assign link_word = use_net ? net_word : byp_word;
+  assign link_flag = send_word;
 
   logic unused_map_used;
   assign unused_map_used = ^map_used;
-  assign link_flag = use_net ? net_flag : send_word;
 
   // Training patterns ----------------------------------------------------------------------
   logic [M-1:0][PL-1:0][W-1:0] pat_lane;

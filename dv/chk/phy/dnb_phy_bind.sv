@@ -8,16 +8,16 @@ module dnb_phy_bind;
       .CFG    (CFG),
       .FORWARD(FORWARD)
   ) u_dnb_phy_lane_map_chk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .busy_q     (busy_q),
-      .ident_q    (ident_q),
-      .snap_mask_q(snap_mask_q),
-      .snap_half_q(snap_half_q),
-      .sel_mid_q  (sel_mid_q),
-      .sel_last_q (sel_last_q),
-      .flush_i    (flush_i),
-      .out_flag_o (out_flag_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .busy_q      (busy_q),
+      .snap_mask_q (snap_mask_q),
+      .snap_half_q (snap_half_q),
+      .snap_upper_q(snap_upper_q),
+      .sel_q       (sel_q),
+      .used_q      (used_q),
+      .in_word_i   (in_word_i),
+      .out_word_o  (out_word_o)
   );
 
   bind dnb_phy_deskew dnb_phy_deskew_chk #(
