@@ -157,6 +157,8 @@ Case                   Action
 ``s`` = ``c``          acted on (request: remembered until the response can be sent, and a
                        repeated request after the response went sends the response again;
                        response: remembered as the partner's result) and popped
+Response of the        a late duplicate of a response this die took there (the answer to a
+previous state ``p``   repeated request): popped and dropped, no error logged
 Request of the         the partner missed this die's response there (it is at most one state
 previous state ``p``   behind): popped, and the response(s) of ``p`` are sent again (``p`` is
                        the exchange state this die left by its normal exit; not in RESET or
@@ -178,19 +180,19 @@ Early requests         popped and remembered, acted on (response sent) on the ne
                        that state: SBINIT request in RESET or TRAINERROR, L1 or L2 request in
                        ACTIVE. The next entry to any state other than RESET ends the memory;
                        a TRAINERROR message in RESET or TRAINERROR cancels it
-Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
-                       of a state other than ``c`` (the partner responds only to this die's
-                       request, which goes only in the response's own state, so such a
-                       response is a late duplicate), and the leftovers of an abandoned
+Anything else                       stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
+                       of a state other than ``c`` and ``p`` (the partner responds only to
+                       this die's request, which goes only in the response's own state), and
+                       the leftovers of an abandoned
                        training (a RETRAIN, L1 or L2 message in SBINIT .. MT_REPAIR, any
                        message but an SBINIT request in RESET and TRAINERROR)
 =====================  ======================================================================
 
 Lost and corrupted messages: the sideband drops a bad packet (``ERR_SB_PACKET``). The LTSM sends
-its request again every 512 link cycles (several sideband round trips) while the partner's
+its request again every 1,024 link cycles (several sideband round trips) while the partner's
 response is missing, and answers every repeated request with its response again (for the
 current state, or for the previous one as above). So a lost or corrupted request or response
-costs at most about 512 cycles plus a round trip, far below the substate timeout, instead of a
+costs at most about 1,024 cycles plus a round trip, far below the substate timeout, instead of a
 TRAINERROR; duplicates are harmless because a request is idempotent in its state and a
 response of another state is dropped. A lost TRAINERROR message is not repeated: the partner
 then reaches TRAINERROR through its own timeout.
@@ -248,6 +250,7 @@ File                    Function
 ``dnb_ltsm_xchg``       exchange flags, local work per substate, transmit message register
 ``dnb_ltsm_rate``       agreed rate and width, current rate, width and reversal, relock wait
 ``dnb_ltsm_lanes``      failed-lane masks, repair and width decisions
+``dnb_ltsm_clk``        forwarded-clock lock wait and clock repair (track lane)
 ``dnb_ltsm_timer``      programmable down counter (substate timeout, relock wait)
 ======================  =====================================================================
 
@@ -259,7 +262,10 @@ entry of ACTIVE, one-cycle PHY pulses, and the invariant of the next paragraph;
 application (to its findings, also applied at a rate step down) or the MT_REPAIR application
 (adding lanes only), so they only grow between two such points; ``dnb_ltsm_rate_chk``: the agreed rate never above ``MAX_RATE``, the
 current rate never above the agreed one and changing only at the MB_PARAM exit, a step down
-of one or RESET, ``fe.rate`` changing only after the first cycle of MB_CAL or MT_SPEEDIDLE.
+of one or RESET, ``fe.rate`` changing only after the first cycle of MB_CAL or MT_SPEEDIDLE;
+``dnb_ltsm_clk_chk``: a clock repair bit set only in MB_REPAIRCLK or MT_SPEEDIDLE for a module
+not locked, cleared only in RESET, and the wait over with a clock unlocked only after a
+repair was tried.
 
 Early messages: popping a message is not acting on it. The property that makes "no sideband
 message is acted on before the local state machine reaches the state that expects it" exact

@@ -169,8 +169,9 @@ Receive
 
    Alignment across modules is the same mechanism over all modules' FIFOs. The valid-lane FIFO
    stores, with each word, whether most of its bits are ones (the data flag), decided at the
-   write side. The track lane is the front end's (bit alignment) and is not read by the
-   logical PHY.
+   write side. The track lane is the front end's (bit alignment, and the forwarded clock
+   under clock repair) and is not read by the logical PHY.
+
 2. Pattern compare on link lanes (before unmap): per physical lane a saturating 16-bit error
    counter of words that differ from the expected pattern word (``PAT_LANE_ID``: the lane's own
    ID and, separately, the reversed ID; ``PAT_LFSR``: the lane's compare LFSR, advanced per
@@ -187,6 +188,7 @@ Receive
    ``LANES/2`` good lanes a module keeps at least; ``PAT_LFSR``: a data word arrived), delayed to
    match the results.
    ``csr.phy_lane_err`` shows the counter of lane ``lane_sel`` (``m*PHY_LANES + k``).
+
 3. Unmap (the lane map's shift level), descramble (per
    logical lane, LFSR advanced per data word: a lock-step read of aligned FIFOs in data mode
    with every module's data flag set) and destripe into an RDI chunk; ``rx_valid`` for the

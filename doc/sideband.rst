@@ -34,7 +34,7 @@ Structure
   faster than packets arrive (a packet takes at least 3 ``sbclk`` cycles) and this does not
   happen in operation.
 * Recovery of a lost or corrupted training message is the LTSM's: it repeats its request
-  every 512 link cycles while the partner's response is missing and answers a repeated
+  every 1,024 link cycles while the partner's response is missing and answers a repeated
   request with its response again (link training section), so a lost message costs about one
   repeat period instead of a training timeout. The sideband itself has no acknowledgement.
 * Opcode validity per class: training opcodes with substate index up to ``LT_TRAINERROR``;
