@@ -220,8 +220,7 @@ Substate            Request info / data                          Response info /
 ``SBINIT``          info[3:0] protocol version (1)               info[3:0] version
 ``MB_PARAM``        info: [1:0] max rate (after cap), [3:2]      info: [1:0] agreed rate,
                     modules-1, [4] 64 lanes, [5] half width      [2] half width; the lower of
-                    only (cap), [13:6] spares, [14] 16-bit lane  both offers
-                    words
+                    only (cap), [13:6] spares                    both offers
 ``MB_CAL``          --                                           --
 ``MB_REPAIRCLK``    --                                           info[3:0] clock lock per module
 ``MB_REPAIRVAL``    --                                           info[3:0] valid usable (valid

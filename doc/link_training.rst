@@ -33,8 +33,7 @@ Substate            Local work before sending the response            Exit (both
                                                                       TRAINERROR
 ``MB_PARAM``        compute the agreed rate (lower of both max        MB_CAL; TRAINERROR if the
                     rates, after ``RATE_CAP``) and width (half if     partner has another module
-                    either offers half only); set ``fe.rate``         count, lane count, spares
-                                                                      or lane word width
+                    either offers half only); set ``fe.rate``         count, lane count or spares
 ``MB_CAL``          wait ``relock_time`` and ``pll_lock``             MB_REPAIRCLK
 ``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high; a module     MB_REPAIRVAL if all modules
                     not locked ``relock_time`` cycles after entry     locked on both sides, else

@@ -224,10 +224,11 @@ Limitations
 * The training patterns are defined per lane word. Two dies with different ``LANE_WORD_BITS``
   (different ``MAX_RATE`` by parameter) see each other's words split or joined at the lower
   rate (a 16-bit word every second cycle arrives as two 8-bit words), so neither recognizes the
-  other's ``PAT_VALID``, ``PAT_LANE_ID`` or deskew marker and such a pair does not train: the
-  MB_PARAM exchange compares the lane word widths and fails with ``ERR_PARAM_MISMATCH``. Pairs
-  that differ only in the ``CTRL`` rate and width caps are not affected. Dies with different
-  module counts fail MB_PARAM the same way (training on the modules both have is not built). Patterns defined per
+  other's ``PAT_VALID``, ``PAT_LANE_ID`` or deskew marker and such a pair does not train: it
+  fails in MB_REPAIRVAL or later with ``ERR_TRAIN_FAIL`` (the MB_PARAM request carries no word
+  width to name the cause earlier). Pairs that differ only in the ``CTRL`` rate and width caps
+  are not affected. Dies with different module counts fail MB_PARAM with
+  ``ERR_PARAM_MISMATCH`` (training on the modules both have is not built). Patterns defined per
   byte in the formats section would remove this limit.
 * The track lane is not checked by the logical PHY.
 * A failed valid lane is repaired onto link lane ``PHY_LANES-1`` and a failed forwarded clock
