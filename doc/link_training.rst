@@ -26,48 +26,77 @@ training message opcodes. Every substate from SBINIT to LINKINIT is an *exchange
 ==================  ================================================  ==============================
 Substate            Local work before sending the response            Exit (both responses seen)
 ==================  ================================================  ==============================
-``SBINIT``          none (entered from RESET when ``LINK_EN`` is set  MB_PARAM
-                    and the adapter does not request RESET); a
-                    repeated SBINIT request (the partner restarted)
-                    sends the response again
+``SBINIT``          none (entered from RESET when ``LINK_EN`` is set  MB_PARAM if the partner's
+                    and the adapter does not request RESET); a        response carries this die's
+                    repeated SBINIT request (the partner restarted)   sideband version
+                    sends the response again                          (``LT_SB_VERSION``), else
+                                                                      TRAINERROR
 ``MB_PARAM``        compute the agreed rate (lower of both max        MB_CAL; TRAINERROR if the
                     rates, after ``RATE_CAP``) and width (half if     partner has another module
                     either offers half only); set ``fe.rate``         count, lane count or spares
 ``MB_CAL``          wait ``relock_time`` and ``pll_lock``             MB_REPAIRCLK
-``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high, or           MB_REPAIRVAL if all modules
-                    ``relock_time`` cycles passed (the response then  locked on both sides, else
-                    reports the modules not locked)                   TRAINERROR
-``MB_REPAIRVAL``    TX sends ``PAT_VALID`` once the partner's         MB_REVERSAL if ``vld_ok`` on
-                    request arrived; RX compares ``pattern_words``    both sides, else TRAINERROR
-                    words
+``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high; a module     MB_REPAIRVAL if all modules
+                    not locked ``relock_time`` cycles after entry     locked on both sides, else
+                    takes its forwarded clock from the track lane     TRAINERROR
+                    (clock repair: ``fe.rx_clk_trk[m]``, kept until
+                    RESET) and gets another ``relock_time``; the
+                    response reports the modules locked
+``MB_REPAIRVAL``    TX sends ``PAT_VALID`` once the partner's         MB_REVERSAL if every module
+                    request arrived; RX compares ``pattern_words``    of both sides has a good
+                    words on the valid lane and, as its spare copy,   valid lane or a good spare
+                    on link lane ``PHY_LANES-1`` (valid repair,       copy, else TRAINERROR
+                    below)
 ``MB_REVERSAL``     TX sends ``PAT_LANE_ID`` (reversal off); RX       MB_REPAIRMB; each TX sets
                     decides ``rev_detect`` per module                 ``reverse`` from the partner's
                                                                       response
 ``MB_REPAIRMB``     TX sends ``PAT_LANE_ID`` (reversal on); RX marks  MT_SPEEDIDLE if every module
-                    failed lanes (``cmp_err_mask``)                   keeps ``LANES/2`` good lanes
-                                                                      or more, else TRAINERROR;
-                                                                      the masks of both directions
-                                                                      are applied (below)
+                    failed lanes (``cmp_err_mask``)                   can run at full or half
+                                                                      width (below), else
+                                                                      TRAINERROR; the masks of
+                                                                      both directions are applied
 ``MT_SPEEDIDLE``    set ``fe.rate``; wait ``relock_time`` and         MT_DESKEW
-                    ``pll_lock`` (PLL relock after a rate change)
+                    ``pll_lock`` (PLL relock after a rate change),
+                    and every module's ``rx_clk_lock`` with the
+                    clock repair of MB_REPAIRCLK (a forwarded clock
+                    lost in ACTIVE is repaired in the retrain)
 ``MT_DESKEW``       TX sends ``PAT_DESKEW`` once the partner's        MT_DATATRAIN if both sides
                     request arrived; RX ``deskew_start``, waits for   aligned, else TRAINERROR
-                    ``deskew_done``
+                    ``deskew_done`` (data lanes that miss the
+                    deadline or overflow are mapped out and do not
+                    stop the alignment; a valid lane does)
 ``MT_DATATRAIN``    TX sends ``PAT_LFSR`` once the partner's          MT_LINKSPEED
                     request arrived; RX compares ``pattern_words``
-                    words (``cmp_err_mask``)
+                    words (``cmp_err_mask``, which also marks the
+                    lanes the deskew mapped out)
 ``MT_LINKSPEED``    result good = no lane outside the applied mask    LINKINIT if both good;
-                    (spare lanes included) failed in DATATRAIN on     MT_REPAIR if a failed lane
-                    the local RX                                      can be replaced by a spare or
+                    failed in DATATRAIN on the local RX (only the     MT_REPAIR if a failed lane
+                    lanes the map uses have a DATATRAIN verdict)      can be replaced by a spare or
                                                                       by going to half width;
                                                                       MT_SPEEDIDLE one rate lower
                                                                       otherwise (if not at the
                                                                       lowest rate); else TRAINERROR
 ``MT_REPAIR``       add the failed lanes to ``fail_mask``; choose     MT_SPEEDIDLE at the same rate
-                    half width if the good lanes are fewer than
-                    ``LANES``
+                    half width if some module has more than
+                    ``SPARES`` failed lanes, and the half per module
 ``LINKINIT``        pulse ``lfsr_reset``; TX and RX to data mode      ACTIVE
 ==================  ================================================  ==============================
+
+Valid repair: a module whose valid lane failed ``PAT_VALID`` while its link lane
+``PHY_LANES-1`` (the last spare) passed it carries its valid lane on that spare from then on,
+until RESET: the receiver reads its valid words from link lane ``PHY_LANES-1``
+(``dnb_phy_ctrl_if.rx_vld_spare[m]``), the partner's transmitter drives every valid word
+(patterns and data) on link lane ``PHY_LANES-1`` as well (``tx_vld_spare[m]``, from the
+partner's MB_REPAIRVAL response), and that lane is failed in that direction's mask from
+MB_REPAIRMB on, so the map never gives it data. ``PAT_VALID`` is sent on physical lanes 0 and
+``PHY_LANES-1`` too, so the spare copy is found whether the wiring is reversed or not (reversal
+is decided only later).
+
+Clock repair: the track lane carries ``PAT_TRACK`` whenever the mainband is on, a clock
+pattern the front end can lock to. ``fe.rx_clk_trk[m]`` (a flat output of the top,
+``fe_rx_clk_trk_o``) asks the receiving front end to take module ``m``'s forwarded clock from
+its track lane; the LTSM sets it for a module whose ``rx_clk_lock`` stays low ``relock_time``
+cycles in MB_REPAIRCLK or MT_SPEEDIDLE, and clears it in RESET. The front end's lock status
+for the track clock comes back on the same ``rx_clk_lock[m]``.
 
 Lane masks: each direction of the link has its own failed-lane mask, found by the receiving
 die and sent in its response (``MB_REPAIRMB``, ``MT_DATATRAIN``). Each receiver applies the
@@ -76,16 +105,24 @@ reported (``tx_fail_mask``), so the two ends of every direction apply the same m
 that fails in one direction stays in use in the other. The repair and width decisions count
 the union of both directions' masks, so both dies take the same branch. Width is link wide:
 if either direction needs half width, both use it (``MT_REPAIR`` carries the choice both ways
-and both take the OR). The width and repair decisions count the failed lanes per module in a
-registered pipeline (failed lanes at most ``SPARES``: full width; at most ``SPARES+LANES/2``:
-half width).
+and both take the OR). The width and repair decisions count the failed lanes of the union per
+module in a registered pipeline, over three windows: the whole module, the lower half window
+(lanes ``0 .. LANES/2+SPARES-1``) and the upper half window (``LANES/2 .. PHY_LANES-1``). Full
+width needs at most ``SPARES`` failed lanes in the module; half width needs at most ``SPARES``
+in one half window, and uses the lower half if its window qualifies, else the upper
+(``half_upper[m]``, to the PHY for both directions). The lane map's shift reaches ``SPARES``
+lanes, which is why a half window may hold no more failed lanes than the spares. Both dies
+count the same union and take the same half; the half is not exchanged.
 
 Non-exchange states:
 
 * ``RESET``: PHY off; stays until ``CTRL.LINK_EN``; entered from every state on reset and from
   TRAINERROR after ``train_timeout`` cycles.
 * ``ACTIVE``: PHY in data mode, ``state_sts`` = ``RDI_ACTIVE``. Leaves on the adapter's
-  ``RDI_REQ_RETRAIN`` or ``CTRL.RETRAIN_REQ`` or a partner's RETRAIN request (to RETRAIN), on
+  ``RDI_REQ_RETRAIN``, ``CTRL.RETRAIN_REQ``, a partner's RETRAIN request or the PHY's
+  ``deskew_fail`` (link health: deskew, clock-lock or valid-framing loss, logical PHY section;
+  request info[0] = 0) (to RETRAIN), on a partner's SBINIT request (the partner restarted: to
+  RESET, sequence table below), on
   ``RDI_REQ_L1``/``RDI_REQ_L2`` (to L1/L2 after the exchange), on ``RDI_REQ_RESET`` (RESET).
 * ``RETRAIN``: exchange substate (request info[0] tells whether the adapter asked); exit to
   MT_SPEEDIDLE, keeping the rate, reversal and masks (the DATATRAIN that follows finds a lane that
@@ -99,7 +136,10 @@ Non-exchange states:
 * ``L2``: exchange on entry; mainband off; leaves only to RESET (state lost), on
   ``RDI_REQ_RESET`` or a partner's SBINIT message.
 * ``TRAINERROR``: sends ``TRAINERROR`` (info = the failed state) once, ``state_sts`` =
-  ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT`` or ``ERR_TRAIN_FAIL``; after ``train_timeout``
+  ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT``, ``ERR_PARAM_MISMATCH`` (a failed exit of
+  SBINIT or MB_PARAM: another sideband version, module count, lane count or spares) or
+  ``ERR_TRAIN_FAIL`` (any other failure, or the partner's TRAINERROR message), so
+  ``ERR_FIRST`` names the cause; after ``train_timeout``
   cycles goes to RESET and trains again if ``LINK_EN``. A TRAINERROR message from the partner
   sends the local LTSM to TRAINERROR too.
 
@@ -113,11 +153,24 @@ substate index ``s`` is handled by the current state ``c`` as follows:
 =====================  ======================================================================
 Case                   Action
 =====================  ======================================================================
-``s`` = ``c``          acted on (request: remembered until the response can be sent;
+``s`` = ``c``          acted on (request: remembered until the response can be sent, and a
+                       repeated request after the response went sends the response again;
                        response: remembered as the partner's result) and popped
-``s`` after ``c`` in   held at the head, not popped, until the local LTSM reaches ``s``: the
-the training order     partner is ahead (its state machine left ``c`` first)
-``s`` before ``c``     stale (a repeat from an earlier state): dropped, ``ERR_SB_STALE`` logged
+Response of the        a late duplicate of a response this die took there (the answer to a
+previous state ``p``   repeated request): popped and dropped, no error logged
+Request of the         the partner missed this die's response there (it is at most one state
+previous state ``p``   behind): popped, and the response(s) of ``p`` are sent again (``p`` is
+                       the exchange state this die left by its normal exit; not in RESET or
+                       TRAINERROR)
+SBINIT request in any  the partner restarted its training: popped and remembered as an early
+other state but        SBINIT request, and the LTSM goes to RESET (and from there to SBINIT
+RESET, TRAINERROR,     when ``LINK_EN`` is set, where it answers the remembered request)
+SBINIT and L2
+Request of a later     held at the head, not popped, until the local LTSM reaches ``s``: the
+state the partner may  partner is ahead (its state machine left ``c`` first). Within SBINIT ..
+be in                  LINKINIT these are the requests of ``c+1`` .. LINKINIT, MT_SPEEDIDLE
+                       in MT_LINKSPEED and MT_REPAIR, and in LINKINIT also RETRAIN, L1 and L2
+                       (the partner may be in ACTIVE already)
 ``TRAINERROR``         acted on in every state but RESET and TRAINERROR: go to TRAINERROR
 Exit requests of a     held, and they end the state at once: RETRAIN request in ACTIVE (to
 resting state          RETRAIN); MT_SPEEDIDLE request in RETRAIN; MT_SPEEDIDLE or RETRAIN
@@ -126,9 +179,22 @@ Early requests         popped and remembered, acted on (response sent) on the ne
                        that state: SBINIT request in RESET or TRAINERROR, L1 or L2 request in
                        ACTIVE. The next entry to any state other than RESET ends the memory;
                        a TRAINERROR message in RESET or TRAINERROR cancels it
-Anything else in a     stale: dropped, ``ERR_SB_STALE`` logged (in RESET and TRAINERROR the
-resting state          messages of an abandoned training)
+Anything else                       stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
+                       of a state other than ``c`` and ``p`` (the partner responds only to
+                       this die's request, which goes only in the response's own state), and
+                       the leftovers of an abandoned
+                       training (a RETRAIN, L1 or L2 message in SBINIT .. MT_REPAIR, any
+                       message but an SBINIT request in RESET and TRAINERROR)
 =====================  ======================================================================
+
+Lost and corrupted messages: the sideband drops a bad packet (``ERR_SB_PACKET``). The LTSM sends
+its request again every 1,024 link cycles (several sideband round trips) while the partner's
+response is missing, and answers every repeated request with its response again (for the
+current state, or for the previous one as above). So a lost or corrupted request or response
+costs at most about 1,024 cycles plus a round trip, far below the substate timeout, instead of a
+TRAINERROR; duplicates are harmless because a request is idempotent in its state and a
+response of another state is dropped. A lost TRAINERROR message is not repeated: the partner
+then reaches TRAINERROR through its own timeout.
 
 The training order is the encoding order from SBINIT to LINKINIT, with MT_SPEEDIDLE to
 MT_REPAIR forming a loop: within MBTRAIN a message for MT_SPEEDIDLE is "after" the current
@@ -147,7 +213,12 @@ restarted its training) sends the response again.
 Because a die leaves a substate only after it has received the partner's response, and the
 partner sends that response only in the same substate, a partner is at most one substate
 ahead: at most the request of the next substate waits at the head of the queue, well inside
-its depth of 4.
+its depth of 4. The same argument, with in-order delivery on the sideband, bounds a repeated
+request: it reaches this die while this die is in its state or in the next one.
+
+Rate step: when MT_LINKSPEED steps the rate down, the failed-lane masks and the width go back
+to those found in MB_REPAIRMB (the static faults): lanes that failed the data pattern at the
+higher rate are tried again at the lower one.
 
 Timers
 ------
@@ -161,7 +232,8 @@ restarts on every state change; the relock timer restarts on every state change 
 first cycle of MB_CAL and MT_SPEEDIDLE, when the rate is put on ``fe.rate``. Both count down
 from the register value to zero, so expiry is a zero test. ``relock_time`` must cover the
 front end's delay from a rate change to ``pll_lock`` falling: the LTSM takes ``pll_lock``
-high after the wait as locked.
+high after the wait as locked. ``pll_lock`` and ``rx_clk_lock`` come from the analog front end
+asynchronously and are taken through ``dnb_tech_sync`` (two stages) before any use.
 
 Structure
 ---------
@@ -177,10 +249,31 @@ File                    Function
 ``dnb_ltsm_xchg``       exchange flags, local work per substate, transmit message register
 ``dnb_ltsm_rate``       agreed rate and width, current rate, width and reversal, relock wait
 ``dnb_ltsm_lanes``      failed-lane masks, repair and width decisions
+``dnb_ltsm_clk``        forwarded-clock lock wait and clock repair (track lane)
 ``dnb_ltsm_timer``      programmable down counter (substate timeout, relock wait)
 ======================  =====================================================================
 
 Assertions (``dnb_ltsm_chk``, bound by ``dnb_ltsm_bind``): legal state and one state group at
 a time, transmit queue handshake, every receive head classified exactly once, no message
 acted on in a state that does not accept it, the fixed exits of RESET and TRAINERROR and the
-entry of ACTIVE, one-cycle PHY pulses.
+entry of ACTIVE, one-cycle PHY pulses, and the invariant of the next paragraph;
+``dnb_ltsm_lanes_chk``: the failed-lane masks change only on a clear, the MB_REPAIRMB
+application (to its findings, also applied at a rate step down) or the MT_REPAIR application
+(adding lanes only), so they only grow between two such points; ``dnb_ltsm_rate_chk``: the agreed rate never above ``MAX_RATE``, the
+current rate never above the agreed one and changing only at the MB_PARAM exit, a step down
+of one or RESET, ``fe.rate`` changing only after the first cycle of MB_CAL or MT_SPEEDIDLE;
+``dnb_ltsm_clk_chk``: a clock repair bit set only in MB_REPAIRCLK or MT_SPEEDIDLE for a module
+not locked, cleared only in RESET, and the wait over with a clock unlocked only after a
+repair was tried.
+
+Early messages: popping a message is not acting on it. The property that makes "no sideband
+message is acted on before the local state machine reaches the state that expects it" exact
+is: a training response is loaded for transmission only in the state its substate index
+names, after the first cycle of that state, and only once the partner's request for that
+state has been popped in that state or a request remembered as early was taken at the entry
+to that state. The checker tracks the requests received and remembered independently of the
+exchange flags (from the receive queue handshake and the head classification) and fails on a
+response loaded otherwise. Popping an early request in RESET, TRAINERROR or ACTIVE, or an
+L1/L2 request that is never answered, is allowed. The one response sent outside its own state
+is the repeat of the previous state's responses, and only after the partner's repeated request
+of that state was popped (this die acted in that state already); the checker holds it to that.

@@ -10,19 +10,20 @@ Ports and configuration
 ``dnb_phy`` has the link clock ``clk_i`` and its synchronous reset ``rst_ni``, and four
 interfaces, all in the link clock domain: ``dnb_rdi_if.phy_data`` (RDI chunks; the RDI state
 signals belong to the LTSM, which connects the same instance through ``modport ltsm``),
-``dnb_fe_if.phy`` (front-end lane words; rate, PLL and ``rx_clk_lock`` belong to the LTSM),
-``dnb_phy_ctrl_if.phy`` (LTSM control and training results) and ``dnb_csr_if.phy``
-(``pattern_err_max`` and ``lane_sel`` in, the selected lane's error counter out).
+``dnb_fe_if.phy`` (front-end lane words, and ``rx_clk_lock`` and ``pll_lock`` for the link
+health monitor; the rate belongs to the LTSM), ``dnb_phy_ctrl_if.phy`` (LTSM control and
+training results) and ``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected
+lane's error counter and the PHY's error events out).
 
 ==========================  =========================================  ======  ======
 Value                       Meaning                                    BB-DFE  RF-ctl
 ==========================  =========================================  ======  ======
 ``PHY_LANES``               physical lanes per module (data + spare)   68      18
 ``W``                       lane word bits (``LANE_WORD_BITS``)        16      8
-Lane map offset range       ``SPARES + LANES/2``                       36      10
-Lane map stages             base-4 digits of the offset range          3       2
+Lane map shift range        ``0 .. SPARES`` lanes                      0..4    0..2
+Lane map select inputs      ``SPARES + 1`` (one AND-OR level)          5       3
 ``DESKEW_DEPTH``            deskew FIFO words per lane                 16      8
-Tolerated lane skew         ``DESKEW_DEPTH - 2`` words                 14      6
+Tolerated lane skew         ``DESKEW_DEPTH - 3`` words                 13      5
 ==========================  =========================================  ======  ======
 
 Lane numbering
@@ -31,39 +32,45 @@ Lane numbering
 Per module: *physical lanes* ``0 .. PHY_LANES-1`` (``LANES`` data lanes then ``SPARES`` spares)
 as wired at each die, one valid lane and one track lane. *Link lanes* are the receiver's
 physical lanes; the transmitter maps onto them, applying reversal last. *Logical lanes*
-``0 .. Lact-1`` (``Lact`` = ``LANES``, or ``LANES/2`` at half width) carry the striped data.
+``0 .. LANES-1`` carry the striped data; the *active* logical lanes are all of them at full
+width, and at half width the half that ``half_upper[m]`` selects: ``0 .. LANES/2-1`` (lower,
+base 0) or ``LANES/2 .. LANES-1`` (upper, base ``LANES/2``).
 
-* Map: logical lane ``i`` of module ``m`` uses link lane ``k = map(i)``, the ``i``-th lane (in
-  ascending order) whose bit is clear in ``tx_fail_mask[m]``. Link lanes not used carry zeros.
+* Map: active logical lane ``i`` of module ``m`` uses link lane ``k = map(i)``, the
+  ``(i - base)``-th lane (in ascending order, from the base) at or above the base whose bit is
+  clear in ``tx_fail_mask[m]``. The offset ``map(i) - i`` is at most ``SPARES``: the LTSM
+  chooses full width only with at most ``SPARES`` failed lanes in the module, and half width
+  only on a half whose window (``0 .. LANES/2+SPARES-1`` for the lower half, ``LANES/2 ..
+  PHY_LANES-1`` for the upper) has at most ``SPARES`` failed lanes. Link lanes not used carry
+  zeros.
 * Reversal (TX only): with ``reverse[m]``, link lane ``k`` is driven on TX physical lane
   ``PHY_LANES-1-k``, else on ``k``.
-* Unmap (RX): logical lane ``i`` reads link lane ``map(i)`` of the receive direction's mask
-  ``fail_mask[m]``.
+* Unmap (RX): active logical lane ``i`` reads link lane ``map(i)`` of the receive direction's
+  mask ``fail_mask[m]``.
 
 ``dnb_phy_ctrl_if`` carries one mask per direction: ``tx_fail_mask`` (the lanes the partner's
 receiver reported, for the transmitter's map) and ``fail_mask`` (the lanes this receiver found,
-for its unmap and deskew). The partner's transmitter applies the mask this receiver reported,
-so both ends of each direction skip the same lanes.
+for its unmap and deskew), and one ``half_upper`` bit per module that both directions use. The
+partner's transmitter applies the mask this receiver reported, so both ends of each direction
+skip the same lanes.
 
-Lane map network
-~~~~~~~~~~~~~~~~
+Lane map
+~~~~~~~~
 
-Link lane ``k`` of a used lane moves by its offset ``d(k) = k - map^-1(k)``. Offsets never
-decrease along the lanes and grow by at most the distance between two lanes, so moving every
-lane by one base-4 digit of its offset per stage, lowest digit first, never makes two lanes
-meet; the transmitter runs the same stages in the reverse order (highest digit first, moving
-up). Each stage is one 4:1 AND-OR level per lane word with a registered one-hot select; the
-stages before the last are registered, the last feeds the PHY's own output register.
+The map is one shift level: logical lane ``i`` reads link lane ``i + j`` (receive), link lane
+``k`` reads logical lane ``k - j`` (transmit), with ``j`` in ``0 .. SPARES`` given by a
+registered one-hot select per row. It is one AND-OR level of ``SPARES + 1`` lane words, inside
+the stage that already holds the scrambler XOR (transmit, before the output register) or the
+descrambler XOR (receive, before the chunk register), whether the link is repaired or not. The
+identity map is the select ``j = 0`` on every row; so the latency is the same with and without
+repair, and FDI to FDI stays at the 14 cycles of the performance section on a repaired link.
 
-The selects are computed when ``fail_mask`` or ``half_width`` changes (only in training): a
-walker visits one link lane per cycle with a running count of good lanes and sets, per stage,
-the select of the position the lane passes through. The map is ready ``PHY_LANES`` cycles after
-the change; until then the transmitter takes no chunk and the receiver delivers none. No
-prefix count or wide mux sits on the data path.
-
-When no link lane below ``Lact`` is failed (no repair; the map is the identity), the data
-bypasses the network: the latency figures below are those of the bypass, and a repaired link
-adds one word per registered stage (2 at Baseband-DFE, 1 at RF-control) in each direction.
+The selects are computed when ``fail_mask``, ``half_width`` or ``half_upper`` changes (only in
+training): a walker visits one link lane per cycle with a running count of active logical
+lanes and sets the select of the row the lane uses, and the lane's bit in the *used* mask (the
+lanes the deskew aligns). The map is ready ``PHY_LANES`` cycles after the change; until then
+the transmitter takes no chunk and the receiver delivers none. No prefix count or wide mux
+sits on the data path.
 
 Striping
 --------
@@ -72,7 +79,8 @@ Full width: byte ``b`` of an RDI chunk goes to module ``m = b mod M``, logical l
 ``l = (b div M) mod LANES``, byte ``k = b div (M*LANES)`` of the lane word (``M`` =
 ``NUM_MODULES``). Half width: a chunk takes two lane words; byte ``b < RDI_BYTES/2`` goes in the
 first word and byte ``b + RDI_BYTES/2`` in the second, each half striped as above with
-``LANES/2`` lanes. All divisions are by constants: each byte has one fixed destination per width.
+``LANES/2`` lanes onto the active half's logical lanes (``base + l``). All divisions are by
+constants: each byte has one fixed destination per width and half.
 
 Rate and cadence
 ----------------
@@ -92,13 +100,18 @@ Transmit
 
 Per cadence cycle: stripe the chunk (or its half) into logical lane words and XOR each with its
 scrambler keystream (the LFSR state register, advanced by ``LANE_WORD_BITS`` steps per data
-word, formats section). With the identity map the words go straight to the output stage; else
-through the lane map network, advanced per cadence cycle. The output stage chooses data,
+word, formats section), then through the lane map's shift level. The output stage chooses data,
 training pattern (per link lane, from ``dnb_phy_pattern_gen``) or zero, applies reversal (a 2:1
 mux per physical lane with a registered select) and registers the lanes, the valid lane (all
-ones for a data word, zeros when no chunk was sent) and the track lane. In ``TXM_DATA`` a
+ones for a data word, the sync valid word on every 16th data word, zeros when no chunk was
+sent) and the track lane. In ``TXM_DATA`` a
 cadence cycle without a chunk sends valid low, zero data words, and holds the LFSRs.
 ``fe.tx_word_valid`` is high in the cycle after the load, while the new words are on the lanes.
+
+Valid repair (``tx_vld_spare[m]``, from the LTSM): link lane ``PHY_LANES-1`` of module ``m``
+carries the valid word of every cycle (pattern or data) instead of its own word, before
+reversal; the receiver (``rx_vld_spare[m]``) writes its valid-lane FIFO from link lane
+``PHY_LANES-1`` instead of the valid lane. Both selects are registered levels.
 
 At half width the chunk's low half goes out in the first cadence cycle while the adapter holds
 ``tx_valid``, and the high half in the next, which is also the handshake.
@@ -110,7 +123,8 @@ good lane. ``PAT_LFSR`` uses the seed of lane ``m*PHY_LANES + k`` for link lane 
 the seed while another pattern is sent. ``PAT_DESKEW`` sends four zero words, the marker, then
 zeros. The track lane carries ``PAT_TRACK`` whenever the mainband is on.
 
-Latency: a chunk accepted in cycle ``t`` is on ``fe.tx_lane`` in cycle ``t+1`` (identity map).
+Latency: a chunk accepted in cycle ``t`` is on ``fe.tx_lane`` in cycle ``t+1``, with and
+without repair.
 
 Receive
 -------
@@ -118,18 +132,46 @@ Receive
 1. Deskew FIFOs: one per physical lane and per valid lane, ``DESKEW_DEPTH`` words each, written
    with ``rx_word_valid[m]``. Before the first deskew every module's FIFOs are written and read
    together, unaligned. On ``deskew_start`` every FIFO is emptied and each lane in use drops
-   every word up to and including its marker (all ones), then stores every later word. A FIFO
-   thus holds only words sent after the marker, and all FIFOs in use are read in lock-step, in
-   the cycles in which every one of them holds a word: the first read already takes words of the
-   same transmit cycle from every lane of every module, and so does every later read. Nothing
-   searches the FIFO contents; the marker is recognized at the write side. Once every lane in
-   use has seen its marker, ``deskew_done``. If some lane has not seen its marker
-   ``2*DESKEW_DEPTH`` words (of module 0) after the first lane did, or a word arrives at a full
-   FIFO, ``deskew_fail``; the FIFOs are emptied and run unaligned until the next
-   ``deskew_start``. Lanes marked failed take no part. Alignment across modules is the same
-   mechanism over all modules' FIFOs. The valid-lane FIFO stores, with each word, whether most
-   of its bits are ones (the data flag), decided at the write side. The track lane is the front
-   end's (bit alignment) and is not read by the logical PHY.
+   every word up to and including its marker, then stores every later word. The *marker* is an
+   all-ones word whose previous word on the same lane was not all ones, so a lane stuck at ones
+   never shows one. A FIFO thus holds only words sent after the marker, and all FIFOs in use
+   are read in lock-step, in the cycles in which every one of them holds a word: the first read
+   already takes words of the same transmit cycle from every lane of every module, and so does
+   every later read. Nothing searches the FIFO contents; the marker is recognized at the write
+   side.
+
+   *Lanes in use* are the lanes the receive lane map uses (the first ``Lact`` link lanes whose
+   ``fail_mask`` bit is clear, from the map's select walk) and every module's valid lane. An
+   unused spare, a lane of the idle half at half width and a lane marked failed take no part:
+   their FIFOs are held empty and their words are never looked at. ``deskew_start`` is only
+   given while the map is settled (the LTSM's MT_SPEEDIDLE exchange is longer than the walk).
+
+   *Alignment deadline*: ``DESKEW_DEPTH - 3`` words of module 0 after the first lane in use saw
+   its marker, every data lane in use that has not seen its marker is *mapped out*: it leaves
+   the lanes in use (its FIFO is emptied) and its bit is set in the deskew lane error mask. A
+   data lane in use that receives a word at a full FIFO before alignment completes is mapped
+   out the same way. The remaining lanes are then read in lock-step. The deadline leaves the
+   FIFO of the earliest lane at most ``DESKEW_DEPTH - 1`` words full when the first lock-step
+   read happens (three cycles of registered decision), so no lane in use overflows; the
+   tolerated skew is ``DESKEW_DEPTH - 3`` words. ``deskew_done`` rises once every lane still in
+   use has seen its marker and every valid lane is among them; if a valid lane has not seen
+   its marker at the deadline or overflows, ``deskew_fail`` (valid lanes are not repaired by
+   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``).
+
+   The deskew lane error mask is kept until the next ``deskew_start`` and is reported through
+   the next pattern compare: in ``PAT_LFSR`` (MT_DATATRAIN) every lane in the mask is set in
+   ``cmp_err_mask``. So the LTSM maps a lane that never aligned or overflowed out exactly as a
+   lane that failed the data pattern (repair, then width, then speed), with no extra message.
+   Lanes the map does not use have no verdict in ``PAT_LFSR`` (their words are not aligned):
+   their ``cmp_err_mask`` bits are zero there. They were checked with ``PAT_LANE_ID`` in
+   MB_REPAIRMB; a spare that fails later is found by the deskew and the data pattern once the
+   map uses it.
+
+   Alignment across modules is the same mechanism over all modules' FIFOs. The valid-lane FIFO
+   stores, with each word, whether most of its bits are ones (the data flag), decided at the
+   write side. The track lane is the front end's (bit alignment, and the forwarded clock
+   under clock repair) and is not read by the logical PHY.
+
 2. Pattern compare on link lanes (before unmap): per physical lane a saturating 16-bit error
    counter of words that differ from the expected pattern word (``PAT_LANE_ID``: the lane's own
    ID and, separately, the reversed ID; ``PAT_LFSR``: the lane's compare LFSR, advanced per
@@ -146,22 +188,34 @@ Receive
    ``LANES/2`` good lanes a module keeps at least; ``PAT_LFSR``: a data word arrived), delayed to
    match the results.
    ``csr.phy_lane_err`` shows the counter of lane ``lane_sel`` (``m*PHY_LANES + k``).
-3. Unmap (identity bypass or the lane map network, advanced every cycle), descramble (per
+
+3. Unmap (the lane map's shift level), descramble (per
    logical lane, LFSR advanced per data word: a lock-step read of aligned FIFOs in data mode
    with every module's data flag set) and destripe into an RDI chunk; ``rx_valid`` for the
    chunk (half width: every second data word). The receiver is in data mode while
    ``pc.tx_mode`` is ``TXM_DATA`` (the LTSM switches both directions together on entry to
-   LINKINIT); ``lfsr_reset`` reseeds the descramblers and the half-width phase.
+   LINKINIT); ``lfsr_reset`` reseeds the descramblers and the half-width phase, and so does a
+   data word with the sync valid word (formats section, scrambler: after it); an idle word
+   also ends a half-width pair.
 
 Latency: a word written into the deskew FIFO in cycle ``t`` (skew zero) is read in ``t+1`` and
-the chunk leaves the descramble register in ``t+2`` (identity map).
+the chunk leaves the descramble register in ``t+2``, with and without repair.
 
 Timing structure
 ----------------
 
-Every stage holds at most one of: a 4:1 lane map level, the 16:1 deskew FIFO read, a 16-bit
-compare or a 16-bit saturating increment, each with a few gates of muxing; every wide select
-(map, reversal, width, mode) comes from a register. Lane counts of the pattern compare are
+Every stage holds at most one of: the 16:1 deskew FIFO read with the ``SPARES+1`` lane map
+level and the descrambler XOR, the stripe mux with the scrambler XOR, the map level and the
+mode and reversal muxes, a 16-bit compare or a 16-bit saturating increment; every wide select
+(map, reversal, width, half, mode) comes from a register. The deskew's lock-step read strobe is computed a
+cycle ahead (from each FIFO's next occupancy and the next lanes in use) and registered per
+module, so the strobe that reaches every lane's FIFO and the receive datapath comes from a
+flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two registered
+steps (16:1 by ``lane_sel[3:0]`` within each group of 16 lanes, then the group by
+``lane_sel[7:4]``), two cycles after the select. ``rx_clk_lock`` and ``pll_lock`` enter through
+``dnb_tech_sync``. Not done here: the RDI between adapter and PHY is not registered at the
+boundary at Baseband-DFE (the PHY TX takes ``tx_data`` combinationally into its stripe, XOR,
+lane map, mode and reversal stage; the two units are to be timed together). Lane counts of the pattern compare are
 two-stage population counts.
 
 Limitations
@@ -170,35 +224,67 @@ Limitations
 * The training patterns are defined per lane word. Two dies with different ``LANE_WORD_BITS``
   (different ``MAX_RATE`` by parameter) see each other's words split or joined at the lower
   rate (a 16-bit word every second cycle arrives as two 8-bit words), so neither recognizes the
-  other's ``PAT_VALID``, ``PAT_LANE_ID`` or deskew marker and such a pair does not train. Pairs
-  that differ only in the ``CTRL`` rate and width caps are not affected. Patterns defined per
+  other's ``PAT_VALID``, ``PAT_LANE_ID`` or deskew marker and such a pair does not train: it
+  fails in MB_REPAIRVAL or later with ``ERR_TRAIN_FAIL`` (the MB_PARAM request carries no word
+  width to name the cause earlier). Pairs that differ only in the ``CTRL`` rate and width caps
+  are not affected. Dies with different module counts fail MB_PARAM with
+  ``ERR_PARAM_MISMATCH`` (training on the modules both have is not built). Patterns defined per
   byte in the formats section would remove this limit.
 * The track lane is not checked by the logical PHY.
+* A failed valid lane is repaired onto link lane ``PHY_LANES-1`` and a failed forwarded clock
+  onto the track lane (link training section); a module whose valid lane and last spare both
+  fail, or whose track clock does not lock either, fails the training.
 
-Errors
-------
+Errors and link health
+----------------------
 
-The logical PHY raises no error event (``csr.phy_err`` is zero): deskew and pattern results go
-to the LTSM, which logs training failures.
+While the receiver is in data mode and aligned (LINKINIT, ACTIVE and the L1/L2 exchanges), a
+link health monitor watches for a receiver that can no longer deliver correct data:
+
+* *deskew loss*: a word arrives at a full deskew FIFO of a lane in use (for example one
+  module's forwarded clock stopped, so the lock-step read stops and the other modules'
+  FIFOs fill);
+* *clock lock loss*: ``rx_clk_lock`` of some module low, or ``pll_lock`` low (both brought into
+  the link clock through ``dnb_tech_sync``, two stages);
+* *valid framing loss*: ``VLD_ERR_RUN`` (8) lock-step reads in a row in which some module's
+  valid word is neither all zeros, nor all ones, nor the scrambler's sync valid word.
+
+The first of these raises one ``ERR_PHY_LINK`` event on ``csr.phy_err`` and takes the deskew
+out of alignment (``deskew_fail`` high, FIFOs emptied, no further data word delivered). The LTSM
+leaves ACTIVE for RETRAIN on ``deskew_fail`` (link training section), which counts
+``CNT_RETRAIN``; the retrain's deskew and data pattern then find and map out the lanes at fault,
+or the training fails with its own error if nothing usable is left. A valid lane stuck at zero
+looks like an idle link and is not a health event. Training results (deskew, pattern compare)
+outside data mode raise no event: they go to the LTSM, which logs training failures.
 
 Verification
 ------------
 
 Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
 
-* ``dnb_phy_lane_map_chk``: every map select one-hot or zero, no source feeding two positions,
-  and the network routing logical lane ``i`` to ``map(i)`` of the specification, computed
-  independently from the mask (so the map is a permutation of the good lanes), the identity
-  flag, and the flag pipeline empty after a flush.
+* ``dnb_phy_lane_map_chk``: every map select one-hot or zero, no source feeding two rows, the
+  selects and the used lanes equal to ``map(i)`` of the specification computed independently
+  from the mask, width and half, and every output word equal to the input word the map
+  names (or zero).
 * ``dnb_phy_deskew_chk``: FIFO occupancy within ``DESKEW_DEPTH``, no push into a full FIFO and
   no pop of an empty one, equal counts per module before alignment, no stored word before a
   lane's marker, lock-step reads across all modules only when every lane in use holds a word,
-  constant occupancy differences while aligned, failed lanes' FIFOs empty, done and fail never
-  together.
+  constant occupancy differences while aligned, FIFOs of lanes not in use empty, done and fail
+  never together, lanes in use only among the lanes the map uses, a lane mapped out only when
+  it missed the deadline or overflowed, the error mask only growing between two starts, no
+  ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment.
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle (at
-  half width only for the high half), valid framing (valid lane all ones or all zeros, equal on
-  every module), ``tx_word_valid`` timing.
+  half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
+  valid word, equal on every module), the sync valid word on every 16th data word,
+  ``tx_word_valid`` timing.
 * ``dnb_phy_rx_chk``: data words only from aligned lock-step reads in data mode, ``rx_valid``
-  framing per width, error counters saturating.
+  framing per width, error counters saturating, no ``deskew_start`` while the map walks.
+* ``dnb_phy_scrambler_chk``: the LFSR never zero, at its seed (recomputed from the seed rule)
+  after a load, ``W`` serial steps of the polynomial (computed bit by bit) after an advance,
+  held otherwise, the keystream the state's top bits.
+* ``dnb_phy_pattern_gen_chk``: every training pattern word as the formats section defines it
+  (valid, lane IDs, LFSR valid lane, one deskew marker per run after a zero word, track lane).
+* ``dnb_phy_pattern_cmp_chk``: error masks from the counters, reversal errors only with own
+  errors, counters moving by at most one (or back to zero), the lane error readout.
 
 The PHY-pair tests of the test plan exercise the unit with the device models.

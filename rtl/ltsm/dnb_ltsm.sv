@@ -13,6 +13,8 @@
 // Latency: PHY, front-end, RDI and status outputs are registered, one cycle after the state.
 //   Training messages leave through a one-entry register one or more cycles after the
 //   condition that sends them.
+// Link health: the PHY's deskew_fail in ACTIVE (deskew, lock or valid framing lost) starts a
+//   retrain. fe.pll_lock and fe.rx_clk_lock pass through dnb_tech_sync before any use.
 // Handshakes: sb_tx and sb_rx are valid/ready (dnb_sb_msg_if); a loaded message stays until
 //   taken, across state changes. rdi.state_req is a level held by the adapter until
 //   rdi.state_sts answers. csr.ctrl.retrain_req is a one-cycle pulse.
@@ -101,6 +103,8 @@ module dnb_ltsm #(
   logic        [          1:0] cur_rate;
   logic        [          1:0] fe_rate;
   logic                        half_width;
+  logic        [        M-1:0] half_upper;
+  logic        [        M-1:0] cand_upper;
   logic        [        M-1:0] reverse;
   logic                        relock_done;
   logic                        relock_expired;
@@ -126,6 +130,26 @@ module dnb_ltsm #(
   logic        [          3:0] rx_eq_q;
   logic        [  NUM_ERR-1:0] err_q;
   logic        [  NUM_CNT-1:0] cnt_q;
+
+  // Lock status from the analog front end, brought into the link clock before any use.
+  logic        [        M-1:0] clk_lock_sync;
+  logic                        pll_lock_sync;
+
+  for (genvar m = 0; m < M; m++) begin : g_lock_sync
+    dnb_tech_sync u_clk_lock_sync (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (fe.rx_clk_lock[m]),
+        .q_o   (clk_lock_sync[m])
+    );
+  end
+
+  dnb_tech_sync u_pll_lock_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fe.pll_lock),
+      .q_o   (pll_lock_sync)
+  );
 
   // =========================================================================================
   // State register: reset and load only.
@@ -201,7 +225,7 @@ module dnb_ltsm #(
       .rev_fail_i          (rev_fail),
       .deskew_done_i       (phy.deskew_done),
       .deskew_fail_i       (phy.deskew_fail),
-      .rx_clk_lock_i       (fe.rx_clk_lock),
+      .rx_clk_lock_i       (clk_lock_sync),
       .relock_done_i       (relock_done),
       .relock_expired_i    (relock_expired),
       .local_max_rate_i    (local_max_rate),
@@ -297,7 +321,8 @@ module dnb_ltsm #(
           state_d = LT_RESET;
           go      = 1'b1;
         end else if ((rdi.state_req == RDI_REQ_RETRAIN) || csr.ctrl.retrain_req
-                     || trig_retrain) begin
+                     || trig_retrain || phy.deskew_fail) begin
+          // deskew_fail in ACTIVE: the PHY's link health monitor lost the receiver.
           state_d = LT_RETRAIN;
           go      = 1'b1;
         end else if (rdi.state_req == RDI_REQ_L1) begin
@@ -390,10 +415,11 @@ module dnb_ltsm #(
       .part_req_half_i (part_req_info[0]),
       .part_rsp_rev_i  (part_rsp_info[M-1:0]),
       .local_half_i    (local_half),
+      .half_upper_i    (cand_upper),
       .rate_cap_i      (csr.ctrl.rate_cap),
       .half_width_cap_i(csr.ctrl.half_width_cap),
       .relock_time_i   (csr.ctrl.relock_time),
-      .pll_lock_i      (fe.pll_lock),
+      .pll_lock_i      (pll_lock_sync),
       .local_max_rate_o(local_max_rate),
       .agreed_rate_o   (agreed_rate),
       .agreed_half_o   (agreed_half),
@@ -401,6 +427,7 @@ module dnb_ltsm #(
       .cur_rate_o      (cur_rate),
       .fe_rate_o       (fe_rate),
       .half_width_o    (half_width),
+      .half_upper_o    (half_upper),
       .reverse_o       (reverse),
       .relock_done_o   (relock_done),
       .relock_expired_o(relock_expired)
@@ -434,7 +461,8 @@ module dnb_ltsm #(
       .local_good_o   (local_good),
       .part_good_o    (part_good),
       .full_ok_o      (full_ok),
-      .half_ok_o      (half_ok)
+      .half_ok_o      (half_ok),
+      .half_upper_o   (cand_upper)
   );
 
 
@@ -514,6 +542,7 @@ module dnb_ltsm #(
   assign phy.fail_mask    = rx_fail;
   assign phy.tx_fail_mask = tx_fail;
   assign phy.half_width   = half_width;
+  assign phy.half_upper   = half_upper;
   assign phy.rate         = fe_rate;
   assign phy.lfsr_reset   = lfsr_reset;
 

@@ -1,20 +1,20 @@
 // dnb_phy_rx: logical PHY receive (logical PHY section, receive): deskew FIFOs, pattern compare
 // on link lanes, unmap, descramble, destripe and rx_valid.
 //
-// Datapath: with the identity lane map the deskew FIFO heads (combinational from the FIFO
-//   arrays) go in one stage through the XOR with the lane's descrambler keystream (a register)
-//   and the constant destripe byte map (2:1 per byte for the width) into the chunk register
-//   rx_data_o; otherwise through the staged unmap network of dnb_phy_lane_map first (advanced
-//   every cycle, with the data flag alongside).
+// Datapath: the deskew FIFO heads (combinational from the FIFO arrays) go in one stage through
+//   the lane map's shift level (one AND-OR of SPARES+1, registered selects), the XOR with the
+//   lane's descrambler keystream (a register) and the constant destripe byte map (3:1 per byte
+//   for the width and active half) into the chunk register rx_data_o, repaired or not.
 // A word is a data word when the deskew FIFOs are aligned, a lock-step read happens, every
 //   module's valid lane carries a data word (majority of ones), data_mode_i is set and the lane
 //   map is settled. Each data word advances every descrambler. At full width each data word is
 //   one chunk; at half width the first word fills the chunk's low half and the second its high
 //   half and raises rx_valid_o. lfsr_reset_i reseeds the descramblers and the half-width phase.
+// Deskew: only the lanes the unmap uses take part; lanes that miss the alignment deadline or
+//   overflow are mapped out and marked in cmp_err_mask_o during the PAT_LFSR compare.
 // Handshake: rx_valid_o for one cycle per chunk, no backpressure.
 // Latency: a word written into the deskew FIFO in cycle t (zero skew) is read in t+1 and its
-//   chunk is on rx_data_o with rx_valid_o in t+2 (identity map; one cycle more per registered
-//   network stage otherwise).
+//   chunk is on rx_data_o with rx_valid_o in t+2.
 // Reset: synchronous for control (rx_valid_o, phase, descramblers); rx_data_o is not reset.
 module dnb_phy_rx #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -41,9 +41,12 @@ module dnb_phy_rx #(
     input  logic                                           deskew_start_i,
     input  logic              [      M-1:0][PL-1:0]        fail_mask_i,
     input  logic                                           half_width_i,
+    input  logic              [      M-1:0]                half_upper_i,
     input  logic                                           lfsr_reset_i,
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
+    // Every forwarded clock and the PLL locked (synchronized), for the health monitor
+    input  logic                                           lock_ok_i,
     // Results (LTSM and registers)
     output logic              [       15:0]                cmp_words_o,
     output logic              [      M-1:0][PL-1:0]        cmp_err_mask_o,
@@ -52,7 +55,9 @@ module dnb_phy_rx #(
     output logic              [      M-1:0][PL-1:0]        rev_err_mask_o,
     output logic                                           deskew_done_o,
     output logic                                           deskew_fail_o,
-    output logic              [       15:0]                lane_err_o
+    output logic              [       15:0]                lane_err_o,
+    // Link health event (deskew, lock or valid framing lost in data mode), one-cycle pulse
+    output logic                                           health_evt_o
 );
 
   localparam int unsigned HL = L / 2;
@@ -72,6 +77,9 @@ module dnb_phy_rx #(
   logic [M-1:0]                head_data;
   logic [M-1:0]                rd;
   logic                        aligned;
+  logic [M-1:0][PL-1:0]        map_used;
+  logic [M-1:0][PL-1:0]        ds_err_mask;
+  logic [M-1:0][PL-1:0]        pat_err_mask;
 
   dnb_phy_deskew #(
       .CFG(CFG)
@@ -82,20 +90,24 @@ module dnb_phy_rx #(
       .rx_lane_i      (fe_rx_lane_i),
       .rx_vld_lane_i  (fe_rx_vld_lane_i),
       .deskew_start_i (deskew_start_i),
-      .fail_mask_i    (fail_mask_i),
+      .used_i         (map_used),
+      .data_mode_i    (data_mode_i),
+      .lock_ok_i      (lock_ok_i),
       .head_lane_o    (head_lane),
       .head_vld_o     (head_vld),
       .head_data_o    (head_data),
       .rd_o           (rd),
       .aligned_o      (aligned),
       .deskew_done_o  (deskew_done_o),
-      .deskew_fail_o  (deskew_fail_o)
+      .deskew_fail_o  (deskew_fail_o),
+      .err_mask_o     (ds_err_mask),
+      .health_evt_o   (health_evt_o)
   );
 
   // Pattern compare on link lanes ------------------------------------------------------------
   dnb_phy_pattern_cmp #(
       .CFG(CFG)
-  ) u_pattern_chk (
+  ) u_pattern_cmp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .rd_i          (rd),
@@ -107,21 +119,26 @@ module dnb_phy_rx #(
       .err_max_i     (err_max_i),
       .lane_sel_i    (lane_sel_i),
       .cmp_words_o   (cmp_words_o),
-      .cmp_err_mask_o(cmp_err_mask_o),
+      .cmp_err_mask_o(pat_err_mask),
       .vld_ok_o      (vld_ok_o),
       .rev_detect_o  (rev_detect_o),
       .rev_err_mask_o(rev_err_mask_o),
       .lane_err_o    (lane_err_o)
   );
 
+  // Data pattern compare (MT_DATATRAIN, aligned reads): only the lanes the map uses have a
+  // verdict (the others take no part in the deskew, their heads are not aligned words), and
+  // the lanes the deskew mapped out count as failed, so the LTSM repairs them as it repairs
+  // pattern failures. The unaligned compares before (PAT_VALID, PAT_LANE_ID) cover every lane.
+  logic [M-1:0][PL-1:0] lfsr_err_mask;
+
+  assign lfsr_err_mask  = (pat_err_mask & map_used) | ds_err_mask;
+  assign cmp_err_mask_o = (rx_pat_i == dnb_pkg::PAT_LFSR) ? lfsr_err_mask : pat_err_mask;
+
   // Unmap ------------------------------------------------------------------------------------
-  // Identity map: logical lane i is link lane i; otherwise the staged network, advanced every
-  // cycle so that its words keep their spacing, with the data flag travelling alongside.
+  // One combinational shift level between the deskew FIFO heads and the descramblers, the same
+  // with and without repair.
   logic                       map_busy;
-  logic                       map_ident;
-  logic                       use_net;
-  logic [M-1:0][L-1:0][W-1:0] net_word;
-  logic                       net_flag;
   logic [M-1:0][L-1:0][W-1:0] unmap_word;
   logic [M-1:0][L-1:0][W-1:0] ks_word;
   logic [M-1:0][L-1:0][W-1:0] plain_word;
@@ -136,24 +153,18 @@ module dnb_phy_rx #(
       .rst_ni      (rst_ni),
       .fail_mask_i (fail_mask_i),
       .half_width_i(half_width_i),
+      .half_upper_i(half_upper_i),
       .busy_o      (map_busy),
-      .identity_o  (map_ident),
-      .en_i        (use_net),
-      .flush_i     (!data_mode_i || map_busy),
+      .used_o      (map_used),
       .in_word_i   (head_lane),
-      .in_flag_i   (head_word),
-      .out_word_o  (net_word),
-      .out_flag_o  (net_flag)
+      .out_word_o  (unmap_word)
   );
 
-  assign use_net   = !map_ident;
   assign head_word = aligned && rd[0] && (&head_data) && data_mode_i && !map_busy;
-  assign data_word = use_net ? net_flag : head_word;
+  assign data_word = head_word;
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
     for (genvar i = 0; i < L; i++) begin : g_unmap_i
-      assign unmap_word[m][i] = use_net ? net_word[m][i] : head_lane[m][i];
-
       // Descrambler of logical lane m*LANES + i: advanced once per data word received.
       dnb_phy_scrambler #(
           .WORD_BITS (W),
@@ -201,6 +212,7 @@ module dnb_phy_rx #(
     localparam int unsigned HB = b % HalfBytes;
     localparam int unsigned HM = HB % M;
     localparam int unsigned HLn = (HB / M) % HL;
+    localparam int unsigned HLu = HLn + HL;
     localparam int unsigned HK = HB / (M * HL);
     localparam bit InHigh = (b >= HalfBytes);
     logic load;
@@ -209,8 +221,13 @@ module dnb_phy_rx #(
 
     always_ff @(posedge clk_i) begin
       if (load) begin
-        rx_data_q[8*b+:8] <= half_width_i ? plain_word[HM][HLn][8*HK+:8]
-                                          : plain_word[FM][FL][8*FK+:8];
+        if (!half_width_i) begin
+          rx_data_q[8*b+:8] <= plain_word[FM][FL][8*FK+:8];
+        end else if (half_upper_i[HM]) begin
+          rx_data_q[8*b+:8] <= plain_word[HM][HLu][8*HK+:8];
+        end else begin
+          rx_data_q[8*b+:8] <= plain_word[HM][HLn][8*HK+:8];
+        end
       end
     end
   end
