@@ -18,7 +18,10 @@ Roles on one die:
 Supported AXI4: all of ID, ADDR, LEN (1 to 256 beats), SIZE (up to the data width), BURST
 (INCR, WRAP; FIXED is carried too), LOCK, CACHE, PROT, QOS, REGION, WSTRB (narrow and sparse),
 RRESP/BRESP. No USER signals. Exclusive accesses are passed through unchanged (LOCK), and the
-partner's subordinate decides EXOKAY.
+partner's subordinate (its exclusive monitor) decides EXOKAY. Because the monitor pairs an
+exclusive read with an exclusive write by their AXI ID, which on the partner's manager port is
+the tag, the tracker gives an ID's exclusive read and exclusive write the same tag value
+(exclusive pairs, below).
 
 ID remap and tracker
 --------------------
@@ -35,10 +38,25 @@ so same-ID order holds on the subordinate port without a reorder buffer; respons
 IDs come back in whatever order the partner's SoC returns them (AXI4 allows it). Every access is
 indexed by an ID, a tag or a list head; no lookup compares or searches the table. A request waits
 (``AWREADY``/``ARREADY`` low) only when ``OUTSTANDING`` requests of its direction are in flight
-(then a tag is free whenever its ID is not mapped). For reads the tracker also keeps each
+or when its ID is not mapped and no ordinary tag is free (``OUTSTANDING - EXCL_TAGS`` tags
+serve ordinary IDs). For reads the tracker also keeps each
 outstanding read's beat count in a record linked into a per-tag list in issue order (head, tail
 and the beats the head read still owes per tag, one free list of records), so the RX bridge
 knows the original ID, which beat is the last and how many beats a read still owes.
+
+Exclusive pairs: the top ``EXCL_TAGS`` tags of each direction (``dnb_cfg_pkg``, 2) are kept off
+both free lists. An exclusive read (``ARLOCK`` set) pins one of them to its ID and takes it as
+its read tag; the same ID's exclusive write (``AWLOCK`` set) takes the same value as its write
+tag, so the partner's monitor sees one AXI ID for the pair. An ID reuses its pin for its next
+exclusive read. Another ID's exclusive read takes a pin that is unused, or whose exclusive write
+has been allocated and which has nothing outstanding in either direction; failing that, any pin
+with nothing outstanding (the earlier owner's exclusive write then takes an ordinary tag and
+fails at the monitor with ``OKAY``, which AXI4 allows: an exclusive access may always fail); with
+no pin usable the read waits. An exclusive request also waits while its ID has requests of its
+direction outstanding on another tag, so same-ID order holds at the partner. Ordinary requests
+of a pinned ID follow the ID map as usual (they take the pinned tag while it holds requests of
+the ID, an ordinary tag otherwise), and an exclusive write of an ID without a pin takes an
+ordinary tag.
 
 The tracker is instantiated beside the two bridges (``dnb_d2d_top`` holds ``dnb_prot_tracker``,
 ``dnb_prot_tx`` and ``dnb_prot_rx``, joined by one ``dnb_trk_if`` with its ``tracker``,
@@ -118,6 +136,10 @@ When ``link_up`` falls (it crosses to ``aclk`` through ``dnb_tech_sync``):
   down get ``SLVERR`` the same way without leaving the die. Once the link is back, new requests
   wait (``hold``) until the drain has answered everything. One ``ERR_AXI_LINKLOSS`` event is
   logged per drain period, at its first ``SLVERR`` answer.
+* Deadness is recorded with each AW or AR header when it is allocated: a header allocated, or
+  still waiting in the TX bridge, while requests do not go to the link (``live`` low) has been
+  answered by the drain and is dropped when its turn comes, even if the link is live again by
+  then, and so are its W beats.
 * Manager port: bursts in flight are completed on the local SoC: owed W beats are sent with
   ``WSTRB`` zero, and the B and R responses are accepted and discarded. The TX bridge counts,
   per tag, the manager-port requests whose responses are owed (AW or AR accepted by the RX
@@ -127,6 +149,17 @@ When ``link_up`` falls (it crosses to ``aclk`` through ``dnb_tech_sync``):
   Because responses of one tag keep their order, the first responses of a tag after a link loss
   are exactly its stale ones, so no response to a request from before the loss reaches the
   partner, even when the local SoC returns it after the link is back.
+* Stream packets cut by the loss: the RX bridge keeps, per TDEST, whether its packet is open
+  on ``m_axis`` (its last beat had no TLAST). From the loss on, it closes every open packet
+  with one abort beat: TLAST high, TKEEP all zero, TUSER all ones, TDATA zero, with that TDEST
+  (no other beat has TLAST with TKEEP zero, since the TX bridge carries TLAST beats with at
+  least byte 0 kept), and logs ``ERR_AXI_LINKLOSS`` (merged with the drain's event while it
+  crosses). Received stream items wait, once the link is up again, until every open packet is
+  closed (a scan of one TDEST per cycle). The TX bridge keeps, per TDEST, whether its packet
+  has sent a message without TLAST; when requests stop going to the link those packets are
+  cut, and every later stream message of a cut packet (and of a packet whose first message was
+  dropped) is dropped up to and including its TLAST, also after the link is back, so the tail
+  of a cut packet never reaches the partner as a packet of its own.
 * Receive pools and FIFOs are flushed (a pool's two-item output stage still drains into its
   FIFO, whose AXI side drops everything while it sees the link down); credit counters return to
   ``CREDIT_SLOTS`` and freed-slot counts to zero. The link must stay down for more than the

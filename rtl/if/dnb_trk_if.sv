@@ -2,7 +2,8 @@
 // by the TX bridge (allocation) and the RX bridge (completion and link-loss drain).
 //  - wr_alloc / rd_alloc: valid/ready; the tracker answers with the tag in the same cycle as
 //    ready (tag and ready are combinational from the registered tables and the request ID).
-//    rd_alloc_len is the read's AXI LEN.
+//    rd_alloc_len is the read's AXI LEN; wr_alloc_lock / rd_alloc_lock mark an exclusive access
+//    (AxLOCK), whose read and write of one ID take the same tag value.
 //  - wr_done: one-cycle pulse with the tag of a B response received from the partner; the
 //    tracker returns the original ID combinationally (wr_done_id) and retires one write.
 //  - rd_beat: one-cycle pulse per R beat received for rd_beat_tag; the tracker returns the
@@ -20,10 +21,12 @@ interface dnb_trk_if #(
   logic           wr_alloc_valid;
   logic           wr_alloc_ready;
   logic [IDW-1:0] wr_alloc_id;
+  logic           wr_alloc_lock;
   logic [ TW-1:0] wr_alloc_tag;
   logic           rd_alloc_valid;
   logic           rd_alloc_ready;
   logic [IDW-1:0] rd_alloc_id;
+  logic           rd_alloc_lock;
   logic [    7:0] rd_alloc_len;
   logic [ TW-1:0] rd_alloc_tag;
   logic           wr_done;
@@ -43,14 +46,15 @@ interface dnb_trk_if #(
   logic [    7:0] rd_count;
 
   modport tracker(
-      input wr_alloc_valid, wr_alloc_id, rd_alloc_valid, rd_alloc_id, rd_alloc_len,
-      input wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
+      input wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
+      input rd_alloc_lock, rd_alloc_len, wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
       output wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag, wr_done_id, rd_beat_id,
       output rd_beat_last, drain_valid, drain_is_read, drain_id, drain_beats, drain_empty,
       output wr_count, rd_count
   );
   modport tx_bridge(
-      output wr_alloc_valid, wr_alloc_id, rd_alloc_valid, rd_alloc_id, rd_alloc_len,
+      output wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
+      output rd_alloc_lock, rd_alloc_len,
       input wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag
   );
   modport rx_bridge(

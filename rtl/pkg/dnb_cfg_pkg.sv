@@ -116,6 +116,10 @@ package dnb_cfg_pkg;
     return (c.FDI_BYTES == 256) ? 15 : 4;
   endfunction
 
+  // Tags of each direction kept for exclusive pairs (an exclusive read and its write take the
+  // same tag value); the other OUTSTANDING - EXCL_TAGS tags serve ordinary IDs.
+  localparam int unsigned EXCL_TAGS = 2;
+
   function automatic int unsigned tag_bits(dnb_cfg_t c);
     return $clog2(c.OUTSTANDING);
   endfunction

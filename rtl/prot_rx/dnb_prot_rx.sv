@@ -127,6 +127,7 @@ module dnb_prot_rx #(
   logic err_proto_rsp;
   logic err_proto_str;
   logic err_linkloss;
+  logic err_stream_cut;
 
   dnb_prot_rx_req #(
       .CFG(CFG)
@@ -176,7 +177,8 @@ module dnb_prot_rx #(
       .item_hdr_i  (item_hdr[CL_STR]),
       .item_data_i (item_data[CL_STR]),
       .m_axis      (m_axis),
-      .err_proto_o (err_proto_str)
+      .err_proto_o (err_proto_str),
+      .err_cut_o   (err_stream_cut)
   );
 
   // Outstanding counts to lclk: resampled whenever the previous value has crossed ---------------
@@ -239,7 +241,7 @@ module dnb_prot_rx #(
   dnb_pulse_sync u_loss_sync (
       .src_clk_i  (clk_a_i),
       .src_rst_ni (rst_a_ni),
-      .src_pulse_i(err_linkloss && !loss_busy),
+      .src_pulse_i((err_linkloss || err_stream_cut) && !loss_busy),
       .src_busy_o (loss_busy),
       .dst_clk_i  (clk_l_i),
       .dst_rst_ni (rst_l_ni),

@@ -46,10 +46,25 @@ module dnb_prot_rx_req #(
   localparam int unsigned TW = tag_bits(CFG);
   localparam int unsigned NPARTS = strb_slots(CFG);
   localparam int unsigned WS_STRB = 120;
-  localparam int unsigned AxBits = TW + ADW + 29;
   localparam int unsigned WBits = DW + SW + 1;
   localparam int unsigned BurstBits = $clog2(CFG.OUTSTANDING + 1);
   localparam int unsigned BeatBits = 9;
+
+  // One AW or AR request for the manager port; its ID is the tag.
+  typedef struct packed {
+    logic [TW-1:0]  id;
+    logic [ADW-1:0] addr;
+    logic [7:0]     len;
+    logic [2:0]     size;
+    logic [1:0]     burst;
+    logic           lock;
+    logic [3:0]     cache;
+    logic [2:0]     prot;
+    logic [3:0]     qos;
+    logic [3:0]     region;
+  } ax_mgr_t;
+
+  localparam int unsigned AxBits = $bits(ax_mgr_t);
 
   if (NPARTS > 2) begin : g_chk_parts
     $error("dnb_prot_rx_req: more than two WS parts per beat");
@@ -190,23 +205,23 @@ module dnb_prot_rx_req #(
   );
 
   // Output channels ----------------------------------------------------------------------------
-  logic [AxBits-1:0] ax_in;
-  logic [AxBits-1:0] aw_out;
-  logic [AxBits-1:0] ar_out;
-  logic [ WBits-1:0] w_out;
+  ax_mgr_t             ax_in;
+  ax_mgr_t             aw_out;
+  ax_mgr_t             ar_out;
+  logic    [WBits-1:0] w_out;
 
-  assign ax_in = {
-    TW'(ax.tag),
-    ADW'(ax.addr),
-    ax.len,
-    ax.size,
-    ax.burst,
-    ax.lock,
-    ax.cache,
-    ax.prot,
-    ax.qos,
-    ax.region
-  };
+  always_comb begin
+    ax_in.id     = TW'(ax.tag);
+    ax_in.addr   = ADW'(ax.addr);
+    ax_in.len    = ax.len;
+    ax_in.size   = ax.size;
+    ax_in.burst  = ax.burst;
+    ax_in.lock   = ax.lock;
+    ax_in.cache  = ax.cache;
+    ax_in.prot   = ax.prot;
+    ax_in.qos    = ax.qos;
+    ax_in.region = ax.region;
+  end
 
   // AW queue of OUTSTANDING entries: a subordinate may wait for WVALID before it raises
   // AWREADY (AMBA AXI4), and the AW items of the partner's outstanding writes (at most
@@ -258,10 +273,26 @@ module dnb_prot_rx_req #(
   );
 
   // The manager port's ID is the tag (the interface has TAG_BITS of ID in dnb_d2d_top).
-  assign {m_axi.aw_id, m_axi.aw_addr, m_axi.aw_len, m_axi.aw_size, m_axi.aw_burst,
-          m_axi.aw_lock, m_axi.aw_cache, m_axi.aw_prot, m_axi.aw_qos, m_axi.aw_region} = aw_out;
-  assign {m_axi.ar_id, m_axi.ar_addr, m_axi.ar_len, m_axi.ar_size, m_axi.ar_burst,
-          m_axi.ar_lock, m_axi.ar_cache, m_axi.ar_prot, m_axi.ar_qos, m_axi.ar_region} = ar_out;
+  assign m_axi.aw_id                                = aw_out.id;
+  assign m_axi.aw_addr                              = aw_out.addr;
+  assign m_axi.aw_len                               = aw_out.len;
+  assign m_axi.aw_size                              = aw_out.size;
+  assign m_axi.aw_burst                             = aw_out.burst;
+  assign m_axi.aw_lock                              = aw_out.lock;
+  assign m_axi.aw_cache                             = aw_out.cache;
+  assign m_axi.aw_prot                              = aw_out.prot;
+  assign m_axi.aw_qos                               = aw_out.qos;
+  assign m_axi.aw_region                            = aw_out.region;
+  assign m_axi.ar_id                                = ar_out.id;
+  assign m_axi.ar_addr                              = ar_out.addr;
+  assign m_axi.ar_len                               = ar_out.len;
+  assign m_axi.ar_size                              = ar_out.size;
+  assign m_axi.ar_burst                             = ar_out.burst;
+  assign m_axi.ar_lock                              = ar_out.lock;
+  assign m_axi.ar_cache                             = ar_out.cache;
+  assign m_axi.ar_prot                              = ar_out.prot;
+  assign m_axi.ar_qos                               = ar_out.qos;
+  assign m_axi.ar_region                            = ar_out.region;
   assign {m_axi.w_last, m_axi.w_strb, m_axi.w_data} = w_out;
 
   logic unused;

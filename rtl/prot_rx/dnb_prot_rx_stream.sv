@@ -7,7 +7,9 @@
 //   every other beat TKEEP all ones. The TLAST beat's TKEEP is decoded when the header is
 //   taken. Beats leave through a skid buffer. A header with an unknown code, a header inside
 //   a group or a data item outside one is dropped and raises err_proto_o.
-// Link loss: while link_up_i is low items are dropped and the open group is abandoned.
+// Link loss: while link_up_i is low items are dropped and the open group is abandoned; every
+//   packet left open on m_axis (last beat without TLAST) is closed by an abort beat (TLAST,
+//   TKEEP zero, TUSER all ones, err_cut_o), and received items wait until all are closed.
 // Latency: item to TVALID 1 cycle.
 // Handshakes: valid/ready.
 module dnb_prot_rx_stream #(
@@ -25,8 +27,9 @@ module dnb_prot_rx_stream #(
     input  logic           [CFG.STREAM_DATA_BITS-1:0] item_data_i,
     // AXI4-Stream output
            dnb_axis_if.src                            m_axis,
-    // Protocol error (one-cycle event)
-    output logic                                      err_proto_o
+    // Protocol error; packet closed after a link loss (one-cycle events)
+    output logic                                      err_proto_o,
+    output logic                                      err_cut_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -65,9 +68,43 @@ module dnb_prot_rx_stream #(
   logic               take_bad;
   logic               final_beat;
 
-  assign take_hdr = link_up_i && item_valid_i && is_sh && !grp_q;
-  assign take_beat = link_up_i && item_valid_i && !item_hdr_i && grp_q && out_ready;
-  assign take_bad = link_up_i && item_valid_i &&
+  // Packets cut by a link loss ------------------------------------------------------------------
+  // open_q marks TDESTs whose last beat on m_axis had no TLAST. From the loss on (closing_q),
+  // a scan closes each open packet with one beat of TLAST, TKEEP zero and TUSER all ones (the
+  // abort beat; no other beat has TLAST with TKEEP zero); received items wait, once the link
+  // is up again, until every open packet is closed.
+  localparam int unsigned NDest = 1 << DB;
+
+  logic [NDest-1:0] open_q;
+  logic             closing_q;
+  logic [   DB-1:0] scan_q;
+  logic             close_beat;
+  logic             run;
+
+  assign run = link_up_i && !closing_q;
+  assign close_beat = closing_q && open_q[scan_q] && out_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      closing_q <= 1'b0;
+      scan_q    <= '0;
+    end else begin
+      if (!link_up_i) begin
+        closing_q <= 1'b1;
+      end else if (open_q == '0) begin
+        closing_q <= 1'b0;
+      end
+      if (closing_q && (!open_q[scan_q] || out_ready)) begin
+        scan_q <= scan_q + 1'b1;
+      end
+    end
+  end
+
+  assign err_cut_o = close_beat;
+
+  assign take_hdr = run && item_valid_i && is_sh && !grp_q;
+  assign take_beat = run && item_valid_i && !item_hdr_i && grp_q && out_ready;
+  assign take_bad = run && item_valid_i &&
                     ((item_hdr_i && (!is_sh || grp_q)) || (!item_hdr_i && !grp_q));
   assign item_ready_o = !link_up_i || take_hdr || take_beat || take_bad;
   assign err_proto_o = take_bad;
@@ -113,14 +150,29 @@ module dnb_prot_rx_stream #(
   assign o_keep = o_last ? keep_last_q : '1;
   assign o_user = user_q[UW*idx_q+:UW];
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (close_beat) begin
+      open_q[scan_q] <= 1'b0;
+    end else if (take_beat) begin
+      open_q[dest_q] <= !o_last;
+    end
+  end
+
+  logic [OutBits-1:0] o_in;
+
+  assign o_in = close_beat ? {scan_q, {UW{1'b1}}, 1'b1, {KW{1'b0}}, {DW{1'b0}}}
+                           : {dest_q, o_user, o_last, o_keep, item_data_i};
+
   dnb_skid_buffer #(
       .WIDTH(OutBits)
   ) u_out_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (take_beat),
+      .in_valid_i (take_beat || close_beat),
       .in_ready_o (out_ready),
-      .in_data_i  ({dest_q, o_user, o_last, o_keep, item_data_i}),
+      .in_data_i  (o_in),
       .out_valid_o(m_axis.t_valid),
       .out_ready_i(m_axis.t_ready),
       .out_data_o (o_data)

@@ -7,12 +7,12 @@
 //   count returns to zero is unmapped and pushed back. Reads also keep one record per
 //   outstanding read {beats, next}, linked per tag in issue order (head, tail, beats the head
 //   read still owes), with a second free list of records, so rd_beat tells the RX bridge the
-//   read's original ID and whether the beat is its last. No lookup searches a table: every
-//   access is indexed by an ID, a tag or a list head.
-// Drain: a scan index steps over the read tags and then the write tags, one per cycle while
-//   the indexed tag has nothing outstanding, and stays on a tag while it has; drain_* offers
-//   that tag's oldest request (a read with its remaining beats, or one write). drain_ready
-//   retires it. The scan wraps, so a request allocated behind it is offered on a later pass.
+//   read's original ID and whether the beat is its last. Every access is indexed by an ID, a
+//   tag or a list head. Exclusive pairs: the top EXCL_TAGS tags stay off the free lists; an
+//   exclusive read pins one to its ID and the ID's exclusive write takes the same value.
+// Drain: a scan index steps over the read tags, then the write tags, and stays on a tag with
+//   requests outstanding; drain_* offers its oldest request (a read with its remaining beats,
+//   or one write), drain_ready retires it. The scan wraps (later allocations: a later pass).
 // Latency: alloc tag, wr_done_id, rd_beat_id, rd_beat_last and drain_* are combinational from
 //   registers (one indexed read); the tables update at the clock edge.
 // Handshakes: wr_alloc and rd_alloc valid/ready; wr_done, rd_beat and drain_ready are
@@ -37,12 +37,18 @@ module dnb_prot_tracker #(
   localparam int unsigned BeatBits = 9;
   localparam int unsigned TotBits = 8;
   localparam int unsigned ScanBits = TW + 1;  // read tags, then write tags
+  localparam int unsigned XT = EXCL_TAGS;  // tags reserved for exclusive pairs
+  localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1;
+  localparam int unsigned NT = N - XT;  // tags on the free lists
 
   if (N > 128) begin : g_chk_n
     $error("dnb_prot_tracker: OUTSTANDING above the 8-bit count fields");
   end
   if ((N < 2) || ((N & (N - 1)) != 0)) begin : g_chk_pow2
     $error("dnb_prot_tracker: OUTSTANDING must be a power of two, at least 2");
+  end
+  if (N < 2 * XT) begin : g_chk_excl
+    $error("dnb_prot_tracker: OUTSTANDING below twice the exclusive tags");
   end
   if (IDW > 10) begin : g_chk_idw
     $error("dnb_prot_tracker: AXI_ID_BITS above 10 makes the ID maps too large");
@@ -62,6 +68,44 @@ module dnb_prot_tracker #(
   assign drain_rd_take = drain_take && scan_rd;
   assign drain_wr_take = drain_take && !scan_rd;
 
+  // Exclusive pairs ---------------------------------------------------------------------------
+  // The partner's exclusive monitor pairs an exclusive read and write by their AXI ID, which is
+  // the tag, so an ID's exclusive read and exclusive write must carry the same tag value. The
+  // top XT tags (N-XT .. N-1) are kept off both free lists; an exclusive read pins one of them
+  // to its ID (x_v_q, x_owner_q; per ID id_x_v_q, id_x_q) and takes it as read tag, and the
+  // ID's exclusive write takes the same value as write tag. A pin is reused by its ID's next
+  // exclusive read; another ID's exclusive read takes a pin that is free, or whose pair is done
+  // (exclusive write allocated) and idle (nothing outstanding on the tag either way), else any
+  // idle pin (the earlier owner's exclusive write then takes an ordinary tag and fails at the
+  // monitor, which AXI allows). An exclusive request waits while its ID has requests of the
+  // same direction outstanding on another tag, so same-ID order holds at the partner.
+  logic [ XT-1:0]          x_v_q;
+  logic [ XT-1:0][IDW-1:0] x_owner_q;
+  logic [ XT-1:0]          x_wrote_q;  // the pin's exclusive write has been allocated
+  logic [NID-1:0]          id_x_v_q;
+  logic [NID-1:0][ XB-1:0] id_x_q;
+  logic [ XT-1:0]          x_idle;
+  logic [ XT-1:0]          x_free;
+  logic [ XT-1:0]          x_spare;
+  logic                    x_any;
+  logic [ XB-1:0]          x_pick;
+  logic                    rd_x_have;  // the read's ID holds a pin
+  logic [ XB-1:0]          rd_x_idx;  // pin the exclusive read uses
+  logic                    rd_x_ok;
+  logic                    rd_x_alloc;
+  logic                    rd_x_claim;  // the read takes a pin it did not hold
+  logic                    wr_x_have;
+  logic [ XB-1:0]          wr_x_idx;
+  logic                    wr_x_alloc;
+
+  function automatic logic [TW-1:0] x_tag(logic [XB-1:0] x);
+    return TW'(NT) + TW'(x);
+  endfunction
+
+  function automatic logic is_x_tag(logic [TW-1:0] t);
+    return t >= TW'(NT);
+  endfunction
+
   // Write side -----------------------------------------------------------------------------
   logic [    NID-1:0]          wr_map_v_q;
   logic [    NID-1:0][ TW-1:0] wr_map_tag_q;
@@ -78,11 +122,22 @@ module dnb_prot_tracker #(
   logic                        wr_retire;
   logic [     TW-1:0]          wr_retire_tag;
   logic                        wr_release;  // the retiring tag becomes free
+  logic                        wr_push;  // and goes back on the free list
 
   assign wr_hit = wr_map_v_q[trk.wr_alloc_id];
-  assign wr_tag = wr_hit ? wr_map_tag_q[trk.wr_alloc_id] : wr_free_q[wr_free_rd_q];
-  // Fewer than N writes outstanding: the ID is mapped or a free tag exists.
-  assign trk.wr_alloc_ready = (wr_total_q < TotBits'(N));
+  assign wr_x_have = trk.wr_alloc_lock && id_x_v_q[trk.wr_alloc_id];
+  assign wr_x_idx = id_x_q[trk.wr_alloc_id];
+  assign wr_tag = wr_x_have ? x_tag(
+      wr_x_idx
+  ) : wr_hit ? wr_map_tag_q[trk.wr_alloc_id] : wr_free_q[wr_free_rd_q];
+  // Fewer than N writes outstanding, and the ID is mapped or a free tag exists; an exclusive
+  // write with a pin waits until its ID has no write on another tag.
+  assign trk.wr_alloc_ready = (wr_total_q < TotBits'(N)) &&
+                              (wr_x_have ? (!wr_hit ||
+                                            (wr_map_tag_q[trk.wr_alloc_id] == x_tag(
+      wr_x_idx
+  ))) : (wr_hit || (wr_free_rd_q != wr_free_wr_q)));
+  assign wr_x_alloc = wr_alloc && wr_x_have;
   assign trk.wr_alloc_tag = wr_tag;
   assign wr_alloc = trk.wr_alloc_valid && trk.wr_alloc_ready;
   assign wr_alloc_new = wr_alloc && !wr_hit;
@@ -93,6 +148,8 @@ module dnb_prot_tracker #(
   // An allocation hitting the retiring tag in the same cycle keeps it in use.
   assign wr_release = wr_retire && (wr_cnt_q[wr_retire_tag] == CW'(1)) &&
                       !(wr_alloc && (wr_tag == wr_retire_tag));
+  // Exclusive tags never enter the free list.
+  assign wr_push = wr_release && !is_x_tag(wr_retire_tag);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -133,15 +190,15 @@ module dnb_prot_tracker #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wr_free_rd_q <= '0;
-      wr_free_wr_q <= '0;
+      wr_free_wr_q <= TW'(NT);
       for (int unsigned i = 0; i < N; i++) begin
         wr_free_q[i] <= TW'(i);
       end
     end else begin
-      if (wr_alloc_new) begin
+      if (wr_alloc_new && !wr_x_have) begin
         wr_free_rd_q <= wr_free_rd_q + TW'(1);
       end
-      if (wr_release) begin
+      if (wr_push) begin
         wr_free_q[wr_free_wr_q] <= wr_retire_tag;
         wr_free_wr_q            <= wr_free_wr_q + TW'(1);
       end
@@ -174,16 +231,30 @@ module dnb_prot_tracker #(
   logic [      TW-1:0]               rd_step_tag;
   logic                              rd_retire;  // the oldest read of rd_step_tag is done
   logic                              rd_release;  // and the tag becomes free
+  logic                              rd_push;  // and goes back on the free list
   logic                              rd_list_empty;  // the tag's list empties in this cycle
   logic [      TW-1:0]               ret_rec;  // record of the retiring read
   logic [      TW-1:0]               ret_next;  // the read after it
   logic [BeatBits-1:0]               alloc_beats;
 
   assign rd_hit = rd_map_v_q[trk.rd_alloc_id];
-  assign rd_tag = rd_hit ? rd_map_tag_q[trk.rd_alloc_id] : rd_free_q[rd_free_rd_q];
+  assign rd_x_have = id_x_v_q[trk.rd_alloc_id];
+  assign rd_x_idx = rd_x_have ? id_x_q[trk.rd_alloc_id] : x_pick;
+  // An exclusive read uses its ID's pin or claims one, once its ID has no read on another tag.
+  assign rd_x_ok = (rd_x_have || x_any) && (!rd_hit || (rd_map_tag_q[trk.rd_alloc_id] == x_tag(
+      rd_x_idx
+  )));
+  assign rd_tag = trk.rd_alloc_lock ? x_tag(
+      rd_x_idx
+  ) : rd_hit ? rd_map_tag_q[trk.rd_alloc_id] : rd_free_q[rd_free_rd_q];
   assign rec_new = rec_free_q[rec_free_rd_q];
-  // Fewer than N reads outstanding: a record is free, and the ID is mapped or a tag is free.
-  assign trk.rd_alloc_ready = (rd_total_q < TotBits'(N));
+  // Fewer than N reads outstanding (so a record is free), and the ID is mapped or a tag is
+  // free (for an exclusive read: a pin is usable).
+  assign trk.rd_alloc_ready = (rd_total_q < TotBits'(N)) &&
+                              (trk.rd_alloc_lock ? rd_x_ok
+                                                 : (rd_hit || (rd_free_rd_q != rd_free_wr_q)));
+  assign rd_x_alloc = rd_alloc && trk.rd_alloc_lock;
+  assign rd_x_claim = rd_x_alloc && !rd_x_have;
   assign trk.rd_alloc_tag = rd_tag;
   assign rd_alloc = trk.rd_alloc_valid && trk.rd_alloc_ready;
   assign rd_alloc_new = rd_alloc && !rd_hit;
@@ -197,6 +268,7 @@ module dnb_prot_tracker #(
   assign rd_retire = drain_rd_take || (trk.rd_beat && trk.rd_beat_last);
   assign rd_list_empty = rd_retire && (rd_cnt_q[rd_step_tag] == CW'(1));
   assign rd_release = rd_list_empty && !(rd_alloc && (rd_tag == rd_step_tag));
+  assign rd_push = rd_release && !is_x_tag(rd_step_tag);
   assign ret_rec = rd_head_q[rd_step_tag];
   assign ret_next = rec_next_q[ret_rec];
 
@@ -237,7 +309,7 @@ module dnb_prot_tracker #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rd_free_rd_q  <= '0;
-      rd_free_wr_q  <= '0;
+      rd_free_wr_q  <= TW'(NT);
       rec_free_rd_q <= '0;
       rec_free_wr_q <= '0;
       for (int unsigned i = 0; i < N; i++) begin
@@ -245,10 +317,10 @@ module dnb_prot_tracker #(
         rec_free_q[i] <= TW'(i);
       end
     end else begin
-      if (rd_alloc_new) begin
+      if (rd_alloc_new && !trk.rd_alloc_lock) begin
         rd_free_rd_q <= rd_free_rd_q + TW'(1);
       end
-      if (rd_release) begin
+      if (rd_push) begin
         rd_free_q[rd_free_wr_q] <= rd_step_tag;
         rd_free_wr_q            <= rd_free_wr_q + TW'(1);
       end
@@ -284,6 +356,62 @@ module dnb_prot_tracker #(
         rec_next_q[rd_tail_q[rd_tag]] <= rec_new;
       end
       rd_tail_q[rd_tag] <= rec_new;
+    end
+  end
+
+  // Pin choice ------------------------------------------------------------------------------
+  for (genvar x = 0; x < XT; x++) begin : g_x
+    // A pin whose owner's exclusive write is offered in this cycle is not idle either.
+    assign x_idle[x]  = (rd_cnt_q[NT+x] == '0) && (wr_cnt_q[NT+x] == '0) &&
+                        !(trk.wr_alloc_valid && wr_x_have && (wr_x_idx == XB'(x)));
+    assign x_free[x] = !x_v_q[x] || (x_wrote_q[x] && x_idle[x]);
+    assign x_spare[x] = x_idle[x];
+  end
+
+  // Lowest free pin, else lowest idle one (XT is small: a short priority pick).
+  always_comb begin
+    x_any  = 1'b0;
+    x_pick = '0;
+    for (int i = XT - 1; i >= 0; i--) begin
+      if (x_spare[i]) begin
+        x_any  = 1'b1;
+        x_pick = XB'(i);
+      end
+    end
+    for (int i = XT - 1; i >= 0; i--) begin
+      if (x_free[i]) begin
+        x_pick = XB'(i);
+      end
+    end
+  end
+
+  // Pins: an exclusive read claims or reuses its pin; the pin's exclusive write marks it done.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      x_v_q     <= '0;
+      x_wrote_q <= '0;
+      id_x_v_q  <= '0;
+    end else begin
+      if (rd_x_claim) begin
+        if (x_v_q[rd_x_idx]) begin
+          id_x_v_q[x_owner_q[rd_x_idx]] <= 1'b0;
+        end
+        id_x_v_q[trk.rd_alloc_id] <= 1'b1;
+        x_v_q[rd_x_idx]           <= 1'b1;
+      end
+      if (rd_x_alloc) begin
+        x_wrote_q[rd_x_idx] <= 1'b0;
+      end
+      if (wr_x_alloc) begin
+        x_wrote_q[wr_x_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_x_claim) begin
+      x_owner_q[rd_x_idx]     <= trk.rd_alloc_id;
+      id_x_q[trk.rd_alloc_id] <= rd_x_idx;
     end
   end
 

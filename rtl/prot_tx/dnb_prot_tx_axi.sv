@@ -8,9 +8,11 @@
 // Ordering: a W item leaves only while more AW headers have left than W bursts have finished
 //   (AXI4 write data follows AW order). Headers and W items take turns when both wait.
 // Link loss: while live_i is low, AW and AR are still allocated (the RX bridge answers them
-//   from the tracker) and their headers are dropped; every W burst open when live_i fell and
-//   every burst whose AW was dropped is dropped beat by beat, so WREADY stays high. hold_i
-//   (link back, drain not finished) stops new AW and AR until the drain is done.
+//   from the tracker) and their headers are dropped; a header allocated or waiting while
+//   live_i was low stays dead when live_i rises (recorded per header FIFO entry). Every W burst
+//   open when live_i fell and every burst whose AW was dropped is dropped beat by beat, so
+//   WREADY stays high. hold_i (link back, drain not finished) stops new AW and AR until the
+//   drain is done.
 // Latency: AW to header item 3 cycles (skid, tracker, header FIFO); W beat to item 3 cycles.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_axi #(
@@ -45,7 +47,6 @@ module dnb_prot_tx_axi #(
   localparam int unsigned NPARTS = strb_slots(CFG);
   localparam int unsigned PartBits = 2;
   localparam int unsigned WS_STRB = 120;
-  localparam int unsigned AxBits = IDW + ADW + 29;  // id, addr, len..region
   localparam int unsigned WBits = DW + SW + 1;  // data, strobes, last
   localparam int unsigned ItemBits = DW + 1;
   localparam int unsigned BurstBits = 10;  // open W bursts, two OUTSTANDING windows at most
@@ -59,39 +60,57 @@ module dnb_prot_tx_axi #(
   end
 
   // AW and AR input registers -------------------------------------------------------------------
-  logic [AxBits-1:0] aw_in;
-  logic [AxBits-1:0] aw_q;
-  logic              aw_q_valid;
-  logic              aw_q_ready;
-  logic [AxBits-1:0] ar_in;
-  logic [AxBits-1:0] ar_q;
-  logic              ar_q_valid;
-  logic              ar_q_ready;
+  // One AW or AR request as registered at the port: its ID and the fields carried unchanged.
+  typedef struct packed {
+    logic [ADW-1:0] addr;
+    logic [7:0]     len;
+    logic [2:0]     size;
+    logic [1:0]     burst;
+    logic           lock;
+    logic [3:0]     cache;
+    logic [2:0]     prot;
+    logic [3:0]     qos;
+    logic [3:0]     region;
+  } ax_fields_t;
 
-  assign aw_in = {
-    s_axi.aw_id,
-    s_axi.aw_addr,
-    s_axi.aw_len,
-    s_axi.aw_size,
-    s_axi.aw_burst,
-    s_axi.aw_lock,
-    s_axi.aw_cache,
-    s_axi.aw_prot,
-    s_axi.aw_qos,
-    s_axi.aw_region
-  };
-  assign ar_in = {
-    s_axi.ar_id,
-    s_axi.ar_addr,
-    s_axi.ar_len,
-    s_axi.ar_size,
-    s_axi.ar_burst,
-    s_axi.ar_lock,
-    s_axi.ar_cache,
-    s_axi.ar_prot,
-    s_axi.ar_qos,
-    s_axi.ar_region
-  };
+  typedef struct packed {
+    logic [IDW-1:0] id;
+    ax_fields_t     f;
+  } ax_req_t;
+
+  localparam int unsigned AxBits = $bits(ax_req_t);
+
+  ax_req_t aw_in;
+  ax_req_t aw_q;
+  logic    aw_q_valid;
+  logic    aw_q_ready;
+  ax_req_t ar_in;
+  ax_req_t ar_q;
+  logic    ar_q_valid;
+  logic    ar_q_ready;
+
+  always_comb begin
+    aw_in.id       = s_axi.aw_id;
+    aw_in.f.addr   = s_axi.aw_addr;
+    aw_in.f.len    = s_axi.aw_len;
+    aw_in.f.size   = s_axi.aw_size;
+    aw_in.f.burst  = s_axi.aw_burst;
+    aw_in.f.lock   = s_axi.aw_lock;
+    aw_in.f.cache  = s_axi.aw_cache;
+    aw_in.f.prot   = s_axi.aw_prot;
+    aw_in.f.qos    = s_axi.aw_qos;
+    aw_in.f.region = s_axi.aw_region;
+    ar_in.id       = s_axi.ar_id;
+    ar_in.f.addr   = s_axi.ar_addr;
+    ar_in.f.len    = s_axi.ar_len;
+    ar_in.f.size   = s_axi.ar_size;
+    ar_in.f.burst  = s_axi.ar_burst;
+    ar_in.f.lock   = s_axi.ar_lock;
+    ar_in.f.cache  = s_axi.ar_cache;
+    ar_in.f.prot   = s_axi.ar_prot;
+    ar_in.f.qos    = s_axi.ar_qos;
+    ar_in.f.region = s_axi.ar_region;
+  end
 
   dnb_skid_buffer #(
       .WIDTH(AxBits)
@@ -119,22 +138,22 @@ module dnb_prot_tx_axi #(
       .out_data_o (ar_q)
   );
 
-  // Header slot of an AW or AR from the registered request (without its ID) and its tag.
-  function automatic logic [SLOT_BITS-1:0] ax_slot(logic [3:0] msg, logic [AxBits-IDW-1:0] ax,
+  // Header slot of an AW or AR from the registered request (its ID replaced by the tag).
+  function automatic logic [SLOT_BITS-1:0] ax_slot(logic [3:0] msg, ax_fields_t ax,
                                                    logic [TW-1:0] tag);
     slot_ax_t s;
     s        = '0;
     s.msg    = msg;
     s.tag    = 8'(tag);
-    s.region = ax[3:0];
-    s.qos    = ax[7:4];
-    s.prot   = ax[10:8];
-    s.cache  = ax[14:11];
-    s.lock   = ax[15];
-    s.burst  = ax[17:16];
-    s.size   = ax[20:18];
-    s.len    = ax[28:21];
-    s.addr   = 48'(ax[28+ADW:29]);
+    s.region = ax.region;
+    s.qos    = ax.qos;
+    s.prot   = ax.prot;
+    s.cache  = ax.cache;
+    s.lock   = ax.lock;
+    s.burst  = ax.burst;
+    s.size   = ax.size;
+    s.len    = ax.len;
+    s.addr   = 48'(ax.addr);
     return s;
   endfunction
 
@@ -148,16 +167,18 @@ module dnb_prot_tx_axi #(
 
   // Valid only when the result can be taken, so the tracker's handshake is the allocation.
   assign trk.wr_alloc_valid = aw_q_valid && awh_in_ready && !hold_i;
-  assign trk.wr_alloc_id = aw_q[AxBits-1-:IDW];
+  assign trk.wr_alloc_id = aw_q.id;
+  assign trk.wr_alloc_lock = aw_q.f.lock;
   assign trk.rd_alloc_valid = ar_q_valid && arh_in_ready && !hold_i;
-  assign trk.rd_alloc_id = ar_q[AxBits-1-:IDW];
-  assign trk.rd_alloc_len = ar_q[28:21];
+  assign trk.rd_alloc_id = ar_q.id;
+  assign trk.rd_alloc_lock = ar_q.f.lock;
+  assign trk.rd_alloc_len = ar_q.f.len;
   assign aw_alloc = trk.wr_alloc_valid && trk.wr_alloc_ready;
   assign ar_alloc = trk.rd_alloc_valid && trk.rd_alloc_ready;
   assign aw_q_ready = aw_alloc;
   assign ar_q_ready = ar_alloc;
-  assign awh_in = ax_slot(MSG_AW, aw_q[AxBits-IDW-1:0], trk.wr_alloc_tag);
-  assign arh_in = ax_slot(MSG_AR, ar_q[AxBits-IDW-1:0], trk.rd_alloc_tag);
+  assign awh_in = ax_slot(MSG_AW, aw_q.f, trk.wr_alloc_tag);
+  assign arh_in = ax_slot(MSG_AR, ar_q.f, trk.rd_alloc_tag);
 
   logic                 awh_valid;
   logic                 awh_take;
@@ -167,6 +188,10 @@ module dnb_prot_tx_axi #(
   logic [SLOT_BITS-1:0] arh_slot;
   logic [          1:0] awh_count;
   logic [          1:0] arh_count;
+  logic [          1:0] awh_dead_q;  // oldest header FIFO entries that are dead
+  logic [          1:0] arh_dead_q;
+  logic                 awh_dead;  // the head header is dropped when taken
+  logic                 arh_dead;
 
   dnb_sync_fifo #(
       .WIDTH       (SLOT_BITS),
@@ -201,6 +226,31 @@ module dnb_prot_tx_axi #(
       .out_data_o (arh_slot),
       .count_o    (arh_count)
   );
+
+  // Deadness is recorded with the header: a header allocated, or still waiting, while the link
+  // is not live was answered by the RX bridge's drain, so it is dropped when taken even if the
+  // link is live again by then (the drain may already have retired its tag). Dead headers are
+  // always the oldest in their FIFO: every entry present while live_i is low is dead.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      awh_dead_q <= '0;
+      arh_dead_q <= '0;
+    end else begin
+      if (!live_i) begin
+        awh_dead_q <= awh_count + 2'(aw_alloc) - 2'(awh_take);
+      end else if (awh_take && (awh_dead_q != '0)) begin
+        awh_dead_q <= awh_dead_q - 2'd1;
+      end
+      if (!live_i) begin
+        arh_dead_q <= arh_count + 2'(ar_alloc) - 2'(arh_take);
+      end else if (arh_take && (arh_dead_q != '0)) begin
+        arh_dead_q <= arh_dead_q - 2'd1;
+      end
+    end
+  end
+
+  assign awh_dead = !live_i || (awh_dead_q != '0);
+  assign arh_dead = !live_i || (arh_dead_q != '0);
 
   // Write-data buffer and W formatter ---------------------------------------------------------
   logic             wb_valid;
@@ -287,7 +337,8 @@ module dnb_prot_tx_axi #(
   assign sel_w = hold_q ? hold_sel_q[2] : fresh_w;
   assign sel_aw = hold_q ? hold_sel_q[1] : (!fresh_w && awh_valid);
   assign sel_ar = hold_q ? hold_sel_q[0] : (!fresh_w && !awh_valid && arh_valid);
-  assign sel_dead = !hold_q && (!live_i || (sel_w && (dead_q != '0)));
+  assign sel_dead = !hold_q && (!live_i || (sel_w && (dead_q != '0)) || (sel_aw && awh_dead) ||
+                                (sel_ar && arh_dead));
   // A dropped item is consumed at once, without the output register.
   assign taken = (sel_w || sel_aw || sel_ar) && (sel_dead || out_in_ready);
   assign out_in_valid = (sel_w || sel_aw || sel_ar) && !sel_dead;
@@ -326,11 +377,11 @@ module dnb_prot_tx_axi #(
     end else begin
       bursts_q <= bursts_next;
       // While the link is not live every open burst is dead; afterwards the dead ones are the
-      // oldest, and W bursts finish in AW order.
+      // oldest (a dead AW header leaves before any live one), and W bursts finish in AW order.
       if (!live_i) begin
         dead_q <= bursts_next;
-      end else if (w_fin && (dead_q != '0)) begin
-        dead_q <= dead_q - BurstBits'(1);
+      end else begin
+        dead_q <= dead_q + BurstBits'(awh_take && awh_dead) - BurstBits'(w_fin && (dead_q != '0));
       end
       if (taken) begin
         prefer_w_q <= !sel_w;
@@ -378,8 +429,5 @@ module dnb_prot_tx_axi #(
   end
 
   assign w_open_o = w_open_q;
-
-  logic unused;
-  assign unused = ^{awh_count, arh_count};
 
 endmodule

@@ -7,6 +7,8 @@
 // TKEEP: all ones on a beat without TLAST, contiguous from byte 0 on a TLAST beat; any other
 //   pattern is carried as all ones and raises err_proto_o for one cycle.
 // Link loss: while live_i is low every message is dropped as it is sent (TREADY stays high).
+//   A packet cut by the loss (a message without TLAST sent, or a message of it dropped) has
+//   the rest of its messages dropped up to its TLAST, even once the link is live again.
 // Latency: beat to its SH header item 3 cycles at the earliest (skid, group, sender).
 // Throughput: one beat per cycle accepted; a message of n beats takes n+1 items.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
@@ -168,7 +170,35 @@ module dnb_prot_tx_stream #(
     end
   end
 
-  assign sel_dead = busy_q ? dead_q : (!hold_q && !live_i);
+  // Packets cut by a link loss: open_q marks TDESTs whose packet has sent a message without
+  // TLAST (the partner holds an open packet); when live_i falls they become cut (cut_q), and
+  // every later message of a cut TDEST is dropped up to and including its TLAST, so the tail
+  // of a cut packet never reaches the partner as a packet of its own (the partner closes the
+  // open packet itself on the loss).
+  localparam int unsigned NDest = 1 << KeyBits;
+
+  logic [NDest-1:0] open_q;
+  logic [NDest-1:0] cut_q;
+
+  assign sel_dead = busy_q ? dead_q : (!hold_q && (!live_i || cut_q[d_dest]));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      cut_q  <= '0;
+    end else begin
+      if (!live_i) begin
+        open_q <= '0;
+        cut_q  <= cut_q | open_q;
+      end
+      if (desc_take && sel_dead) begin
+        open_q[d_dest] <= 1'b0;
+        cut_q[d_dest]  <= !d_last;
+      end else if (desc_take) begin
+        open_q[d_dest] <= !d_last;
+      end
+    end
+  end
   assign taken = (sel_beat || sel_hdr) && (sel_dead || out_in_ready);
   assign out_in_valid = (sel_beat || sel_hdr) && !sel_dead;
   assign desc_take = sel_hdr && taken;
