@@ -108,4 +108,82 @@ module dnb_prot_rx_bind;
       .rd_total_q   (rd_total_q)
   );
 
+  bind dnb_prot_rx_req dnb_prot_rx_req_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_rx_req_chk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .link_up_i (link_up_i),
+      .aw_valid  (m_axi.aw_valid),
+      .aw_ready  (m_axi.aw_ready),
+      .aw_payload(aw_out),
+      .ar_valid  (m_axi.ar_valid),
+      .ar_ready  (m_axi.ar_ready),
+      .ar_payload(ar_out),
+      .w_valid   (m_axi.w_valid),
+      .w_ready   (m_axi.w_ready),
+      .w_last    (m_axi.w_last),
+      .w_in_valid(w_in_valid),
+      .w_in_last (w_in[WBits-1]),
+      .bq_valid  (bq_valid),
+      .bq_len    (bq_len),
+      .bq_count  (bq_count),
+      .beat_q    (beat_q),
+      .dead_q    (dead_q),
+      .take_aw   (take_aw),
+      .bq_room   (bq_room),
+      .item_taken(take_aw || take_ar || take_ws || take_w || take_bad)
+  );
+
+  bind dnb_prot_rx_rsp dnb_prot_rx_rsp_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_rx_rsp_chk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .b_valid       (s_axi.b_valid),
+      .b_ready       (s_axi.b_ready),
+      .b_payload     ({s_axi.b_id, s_axi.b_resp}),
+      .r_valid       (s_axi.r_valid),
+      .r_ready       (s_axi.r_ready),
+      .r_payload     ({s_axi.r_id, s_axi.r_resp, s_axi.r_last, s_axi.r_data}),
+      .b_in_valid    (b_in_valid),
+      .b_in_ready    (b_in_ready),
+      .r_in_valid    (r_in_valid),
+      .r_in_ready    (r_in_ready),
+      .r_in          (r_in),
+      .grp_q         (grp_q),
+      .grp_rem_q     (grp_rem_q),
+      .dg_busy_q     (dg_busy_q),
+      .dg_rem_q      (dg_rem_q),
+      .drain_mode    (drain_mode),
+      .drain_ready   (trk.drain_ready),
+      .dg_take_wr    (dg_take_wr),
+      .w_open_i      (w_open_i),
+      .live_o        (live_o),
+      .hold_o        (hold_o),
+      .err_linkloss_o(err_linkloss_o)
+  );
+
+  bind dnb_prot_rx_stream dnb_prot_rx_stream_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_rx_stream_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .link_up_i   (link_up_i),
+      .t_valid     (m_axis.t_valid),
+      .t_ready     (m_axis.t_ready),
+      .t_payload   (o_data),
+      .grp_q       (grp_q),
+      .rem_q       (rem_q),
+      .take_hdr    (take_hdr),
+      .take_beat   (take_beat),
+      .take_bad    (take_bad),
+      .closing_q   (closing_q),
+      .close_beat  (close_beat),
+      .open_q      (open_q),
+      .scan_q      (scan_q),
+      .out_in_valid(take_beat || close_beat),
+      .out_ready   (out_ready)
+  );
+
 endmodule

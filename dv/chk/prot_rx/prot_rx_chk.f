@@ -3,5 +3,8 @@
 dv/chk/prot_rx/dnb_prot_rx_chk.sv
 dv/chk/prot_rx/dnb_prot_rx_pool_chk.sv
 dv/chk/prot_rx/dnb_prot_tracker_chk.sv
+dv/chk/prot_rx/dnb_prot_rx_req_chk.sv
+dv/chk/prot_rx/dnb_prot_rx_rsp_chk.sv
+dv/chk/prot_rx/dnb_prot_rx_stream_chk.sv
 // Binds last: they name the checkers above.
 dv/chk/prot_rx/dnb_prot_rx_bind.sv

@@ -58,4 +58,99 @@ module dnb_prot_tx_bind;
       .ram_count_q   (ram_count_q)
   );
 
+  bind dnb_prot_tx_axi dnb_prot_tx_axi_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_tx_axi_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .item_valid_o(item_valid_o),
+      .item_ready_i(item_ready_i),
+      .item_hdr_o  (item_hdr_o),
+      .item_data_o (item_data_o),
+      .aw_alloc    (aw_alloc),
+      .ar_alloc    (ar_alloc),
+      .awh_in_ready(awh_in_ready),
+      .arh_in_ready(arh_in_ready),
+      .part_q      (part_q),
+      .bursts_q    (bursts_q),
+      .dead_q      (dead_q),
+      .awh_count   (awh_count),
+      .arh_count   (arh_count),
+      .awh_dead_q  (awh_dead_q),
+      .arh_dead_q  (arh_dead_q),
+      .owed_q      (owed_q),
+      .awh_take    (awh_take),
+      .arh_take    (arh_take),
+      .awh_dead    (awh_dead),
+      .arh_dead    (arh_dead),
+      .hold_q      (hold_q),
+      .out_in_valid(out_in_valid),
+      .sel_aw      (sel_aw),
+      .sel_ar      (sel_ar)
+  );
+
+  bind dnb_prot_tx_rsp dnb_prot_tx_rsp_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_tx_rsp_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .live_i      (live_i),
+      .item_valid_o(item_valid_o),
+      .item_ready_i(item_ready_i),
+      .item_hdr_o  (item_hdr_o),
+      .item_data_o (item_data_o),
+      .wr_owed_q   (wr_owed_q),
+      .wr_stale_q  (wr_stale_q),
+      .rd_owed_q   (rd_owed_q),
+      .rd_stale_q  (rd_stale_q),
+      .b_done      (b_done),
+      .r_done      (r_done),
+      .b_tag       (b_q[TW+1:2]),
+      .d_tag       (d_tag),
+      .msg_drop    (msg_drop),
+      .hold_q      (hold_q),
+      .busy_q      (busy_q),
+      .rem_q       (rem_q)
+  );
+
+  bind dnb_prot_tx_stream dnb_prot_tx_stream_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_tx_stream_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .live_i      (live_i),
+      .item_valid_o(item_valid_o),
+      .item_ready_i(item_ready_i),
+      .item_hdr_o  (item_hdr_o),
+      .item_data_o (item_data_o),
+      .busy_q      (busy_q),
+      .rem_q       (rem_q),
+      .open_q      (open_q),
+      .cut_q       (cut_q),
+      .desc_take   (desc_take),
+      .sel_dead    (sel_dead),
+      .hold_q      (hold_q),
+      .d_dest      (d_dest)
+  );
+
+  bind dnb_prot_tx_group dnb_prot_tx_group_chk #(
+      .DATA_BITS(DATA_BITS),
+      .DESC_BITS(DescBits)
+  ) u_dnb_prot_tx_group_chk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .desc_valid_o (desc_valid_o),
+      .desc_ready_i (desc_ready_i),
+      .desc_o       (desc_o),
+      .data_valid_o (data_valid_o),
+      .data_ready_i (data_ready_i),
+      .data_o       (data_o),
+      .open_q       (open_q),
+      .sealed_q     (sealed_q),
+      .cnt_q        (cnt_q),
+      .join_grp     (join_grp),
+      .push         (push),
+      .desc_in_ready(desc_in_ready)
+  );
+
 endmodule

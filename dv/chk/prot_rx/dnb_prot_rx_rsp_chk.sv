@@ -1,0 +1,104 @@
+// dnb_prot_rx_rsp_chk: assertions for dnb_prot_rx_rsp, bound from dnb_prot_rx_bind.
+//
+// Checks: subordinate-port B and R hold valid with a stable payload until ready (AXI4); a B
+//   (from an item or the drain) is offered only when its output register takes it, so none is
+//   lost while BREADY is low; an R beat offered and not taken is offered again unchanged; the
+//   R group's beats left within 1..8 and the drain's beats left within 1..256; the drain
+//   answers only in drain mode, a write only once every tracked write has its W beats; hold_o
+//   only with live_o low; at most one link-loss event per drain period.
+// Latency and handshakes: none; input-only module.
+module dnb_prot_rx_rsp_chk #(
+    parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned           IDW      = CFG.AXI_ID_BITS,
+    localparam int unsigned           DW       = CFG.AXI_DATA_BITS,
+    localparam int unsigned           BBits    = IDW + 2,
+    localparam int unsigned           RBits    = IDW + DW + 3,
+    localparam int unsigned           CntBits  = $clog2(dnb_pkg::MAX_GROUP_BEATS + 1),
+    localparam int unsigned           BeatBits = 9
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                b_valid,
+    input logic                b_ready,
+    input logic [   BBits-1:0] b_payload,
+    input logic                r_valid,
+    input logic                r_ready,
+    input logic [   RBits-1:0] r_payload,
+    input logic                b_in_valid,
+    input logic                b_in_ready,
+    input logic                r_in_valid,
+    input logic                r_in_ready,
+    input logic [   RBits-1:0] r_in,
+    input logic                grp_q,
+    input logic [ CntBits-1:0] grp_rem_q,
+    input logic                dg_busy_q,
+    input logic [BeatBits-1:0] dg_rem_q,
+    input logic                drain_mode,
+    input logic                drain_ready,
+    input logic                dg_take_wr,
+    input logic                w_open_i,
+    input logic                live_o,
+    input logic                hold_o,
+    input logic                err_linkloss_o
+);
+
+  a_b_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid && !b_ready |=> b_valid && $stable(
+      b_payload
+  ))
+  else $error("dnb_prot_rx_rsp: BVALID dropped or B changed before BREADY");
+
+  a_r_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid && !r_ready |=> r_valid && $stable(
+      r_payload
+  ))
+  else $error("dnb_prot_rx_rsp: RVALID dropped or R changed before RREADY");
+
+  a_b_in_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_in_valid |-> b_in_ready)
+  else $error("dnb_prot_rx_rsp: B offered to a full output register (it would be lost)");
+
+  a_r_in_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_in_valid && !r_in_ready |=> r_in_valid && $stable(
+      r_in
+  ))
+  else $error("dnb_prot_rx_rsp: R beat withdrawn or changed before its output register took it");
+
+  a_grp_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grp_q |-> (grp_rem_q != '0) && (int'(grp_rem_q) <= int'(dnb_pkg::MAX_GROUP_BEATS)))
+  else $error("dnb_prot_rx_rsp: R group with %0d beats left", grp_rem_q);
+
+  a_drain_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dg_busy_q |-> (dg_rem_q != '0) && (dg_rem_q <= BeatBits'(256)))
+  else $error("dnb_prot_rx_rsp: drained read with %0d beats left", dg_rem_q);
+
+  a_drain_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (drain_ready -> drain_mode) && (dg_take_wr -> !w_open_i))
+  else $error("dnb_prot_rx_rsp: drain answer outside drain mode, or a write before its W beats");
+
+  a_hold_not_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o |-> !live_o)
+  else $error("dnb_prot_rx_rsp: hold_o with live_o high");
+
+  // One event per drain period: a checker-side flag remembers the period's event.
+  logic logged_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !drain_mode) begin
+      logged_q <= 1'b0;
+    end else if (err_linkloss_o) begin
+      logged_q <= 1'b1;
+    end
+  end
+
+  a_one_loss_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_linkloss_o |-> !logged_q)
+  else $error("dnb_prot_rx_rsp: two link-loss events in one drain period");
+
+endmodule
