@@ -271,8 +271,20 @@ Message      msg  Fields
                   0..7 (8 bits each)
 ===========  ===  ============================================================================
 
-W strobes: a W beat whose ``WSTRB`` is all ones is sent as data slots alone. A beat with any
-strobe bit clear is preceded by its ``WS`` header slots (part 0 first), then its data slots.
+W strobes. Every W beat has an implied strobe: the byte lanes its burst's ``AWADDR``,
+``AWSIZE``, ``AWBURST`` and ``AWLEN`` give beat ``n`` by the AXI4 rules for the address of each
+transfer and its byte lanes (AMBA AXI protocol specification, transfer address and byte lane
+equations): with ``B = 2^AWSIZE`` bytes per transfer and ``D = AXI_DATA_BITS/8`` bytes per
+beat, transfer ``n`` starts at ``A_0 = AWADDR`` and, for ``n > 0``, at ``A_n =
+floor(AWADDR/B)*B + n*B`` (INCR), ``A_n = W + ((AWADDR - W + n*B) mod L)`` with ``L =
+B*(AWLEN+1)`` and ``W = floor(AWADDR/L)*L`` (WRAP, whose ``AWADDR`` is a multiple of ``B``), or
+``A_n = AWADDR`` (FIXED); its lanes are ``A_n mod D`` up to ``(floor(A_n/B)*B + B - 1) mod D``. A full-width aligned burst's implied strobes are all ones;
+a narrow or unaligned burst's are its active lanes. A beat whose ``WSTRB`` equals its implied
+strobe carries no strobe information: the receiver regenerates it. Any other beat is preceded
+in the class stream by its ``WS`` header slots (part 0 first; 2 at 1,024-bit data, 1 at 256 or
+512 bits), which may travel in the same FDI item as the beat (interfaces section) and then cost
+no cycle of their own. A receiver that finds no ``WS`` slot before a beat's data slots uses the
+beat's implied strobe.
 
 Data: a beat of ``AXI_DATA_BITS`` is ``BEAT_SLOTS`` data slots, slot ``k`` holding beat bits
 ``[128k +: 128]``. Messages of one class are sent in order and never interleaved with each other
@@ -281,10 +293,12 @@ a message may span flits. The receiver rebuilds each class's slot stream from th
 slot order.
 
 Request class stream: ``AW`` headers, ``AR`` headers and W beats (each optionally preceded by
-``WS`` slots), where the W beats of a burst follow its ``AW`` (not necessarily at once) and W
-beats are in ``AW`` order (AXI4 has no write interleaving). Response class stream: ``B``
+its ``WS`` slots), where the W beats of a burst follow its ``AW`` (not necessarily at
+once; an ``AW`` header and its first W beat may be one FDI item) and W beats are in ``AW`` order
+(AXI4 has no write interleaving). Response class stream: ``B``
 headers and ``R`` headers each followed by its data beats. Stream class stream: ``SH`` headers
-each followed by its beats.
+each followed by its beats. An ``R`` or ``SH`` header and the first beat of its group may be one
+FDI item (beat item with header); the slots in the flit are the same either way.
 
 Credits
 -------
@@ -293,9 +307,13 @@ Each die has three receive buffers, one per class (REQ, RSP, STREAM), of ``CREDI
 each; requests and responses never share a pool, so a full request buffer never blocks the
 response that would drain it. The transmitter's protocol TX bridge holds one credit counter per
 class, reset and cleared to ``CREDIT_SLOTS``, and sends a header or beat only when the class
-has credits for all its slots (1 for a header, ``BEAT_SLOTS`` for a beat). The receiver's
+has credits for all its slots (1 for a header item, ``BEAT_SLOTS`` plus its lead header slots
+for a beat item; interfaces section, FDI). The receiver's
 protocol RX bridge counts the slots it has freed per class, cumulatively modulo 4096, and the
 adapter sends these counts in flit headers (256B format, one class per flit, in rotation) and in
 CTRL flits (all three). The transmitter adds back ``(new - last) mod 4096`` each time a count
-arrives. Because counts are cumulative, a dropped or corrupted flit loses no credit; because a
-pool is at most 2,048 slots, less than half of 4,096, a count is never ambiguous.
+arrives. Because counts are cumulative, a dropped or corrupted flit loses no credit as long as a
+later flit carries the count: DATA flits are replayed with the current counts, and every count is
+resent in a CTRL flit at the latest ``16 x CTRL.CREDIT_TIMEOUT + 15`` cycles after a flit last
+carried it (flit packer section), so a count lost with a CTRL flit is repaired. Because a pool is
+at most 2,048 slots, less than half of 4,096, a count is never ambiguous.

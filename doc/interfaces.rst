@@ -36,15 +36,55 @@ Interface              Boundary                                    Modports
 FDI (flit-aware boundary)
 -------------------------
 
-The FDI is where the protocol layer hands messages to the adapter: per class, one header slot or
-one data beat per cycle with valid/ready, and per class up to ``FLIT_SLOTS`` received slots per
-cycle (compacted, in order) with no backpressure. The adapter's packer builds flits from the
-three classes, so the FDI carries slots, not flits; the adapter owns the flit header, the CRC
-and the sequence numbers, and the protocol layer owns message contents and credits. The
-protocol layer may present an item only when it holds the class's credits for it, so the
-adapter can always accept received slots. Latency is measured at this boundary: an item is
-"sent" in the cycle ``tx_valid && tx_ready`` and "received" in the cycle its slots appear on
-``rx_slot``.
+The FDI is where the protocol layer hands messages to the adapter: per class one item per cycle
+with valid/ready, and per class up to ``FLIT_SLOTS`` received slots per cycle (compacted, in
+order) with no backpressure. The adapter's packer builds flits from the three classes, so the
+FDI carries slots, not flits; the adapter owns the flit header, the CRC and the sequence
+numbers, and the protocol layer owns message contents and credits. The protocol layer may
+present an item only when it holds the class's credits for all its slots, so the adapter can
+always accept received slots. Latency is measured at this boundary: an item is "sent" in the
+cycle ``tx_valid && tx_ready`` and "received" in the cycle its slots appear on ``rx_slot``.
+
+Transmit items. Per class ``c``:
+
+===================  ==================  =====================================================
+Signal               Width               Meaning
+===================  ==================  =====================================================
+``tx_valid``         1                   an item is offered; it holds, with stable payload,
+                                         until ``tx_ready``
+``tx_ready``         1                   the adapter takes the item in this cycle
+``tx_hdr``           1                   header item: one header slot in ``tx_data[127:0]``
+                                         and nothing else
+``tx_data``          ``AXI_DATA_BITS``   beat item (``tx_hdr`` low): one data beat of
+                                         ``BEAT_SLOTS`` slots, slot ``k`` = bits
+                                         ``[128k +: 128]``
+``tx_lead_count``    2                   beat item only: header slots that lead the beat in
+                                         the same item, 0 to ``MAX_LEAD_SLOTS`` (3)
+``tx_lead``          3 x 128             those header slots, ``tx_lead[0]`` first
+===================  ==================  =====================================================
+
+An item puts its slots into the class's slot stream in order: a header item its one header
+slot; a beat item its ``tx_lead_count`` lead header slots (``tx_lead[0]`` first), then the
+beat's data slots. Its credit cost is its slot count: 1, or ``tx_lead_count + BEAT_SLOTS``.
+Lead slots are header slots of the class like any other (typed as headers in the flit): the
+header of the message whose first beat the item carries (``AW`` with its burst's first W beat,
+``R`` or ``SH`` with the first beat of a group) and the beat's ``WS`` strobe slots (formats
+section, protocol messages): one message header and up to two ``WS`` slots, hence
+``MAX_LEAD_SLOTS`` = 3. So a header costs no cycle of its own when its first beat is ready with
+it, and strobes never do.
+
+Header items and beat items with ``tx_lead_count`` zero are the complete item set of earlier
+revisions: a unit that only sends them ties ``tx_lead_count`` to zero and stays valid, and a
+message may always be sent as header items followed by beat items: the slots in the flits are
+the same either way.
+
+Receive. Per class: ``rx_count`` slots this cycle, compacted in class order to ``rx_slot[0 ..
+rx_count-1]``, with ``rx_hdr`` marking header slots; the receiver rebuilds items from the marks
+(a header slot, or ``BEAT_SLOTS`` data slots in order), whichever way they were sent.
+
+Credits: ``cred_released`` (protocol layer to adapter) and ``cred_partner`` (adapter to protocol
+layer), cumulative freed-slot counts per class modulo 4096 (formats section, credits);
+``link_up`` (adapter to protocol layer), high while the logical link holds.
 
 RDI (raw boundary)
 ------------------
