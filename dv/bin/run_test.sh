@@ -1,34 +1,50 @@
 #!/usr/bin/env bash
-# Build and run one test folder of dv/tests with Verilator; print PASS/FAIL/XFAIL per seed.
+# Build and run one test folder of dv/tests with Verilator; print PASS/FAIL/XFAIL per run.
 # Usage: dv/bin/run_test.sh NAME [BUILD_DIR]
 # A test.cfg may list RUNS="label:+a,+b label2:+c": each run (plusargs comma-separated, added
 # to ARGS) uses the one build, once per seed, and is reported as NAME/label. RUNS_ONLY=label
-# in the environment runs only that run.
-# Exit status: 0 when every seed passed (or the test is a known issue), 1 otherwise.
+# in the environment runs only that run; a RUNS_ONLY that selects nothing is a failure.
+# Known issues: KNOWN_ISSUE="reason" marks the runs listed in KNOWN_RUNS (all runs when empty)
+# as expected to fail, and KNOWN_FAIL="regex" is what their log must show (grep -E; default
+# "TEST FAILED"). Such a run is XFAIL only when it failed, did not time out, and its log
+# matches KNOWN_FAIL; any other failure (a crash, a timeout, another message) is FAIL,
+# and a listed run that passes is XPASS, also a failure (the known issue is stale). A build
+# error is always FAIL.
+# Build threads: VERILATOR_JOBS (default 2). HEAVY=1 in test.cfg builds under a lock in the
+# build folder, so only one such build runs at a time.
+# Exit status: 0 when every run is PASS or XFAIL, 1 otherwise.
 set -u
 name="$1"
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-build="${2:-$root/build/tests}/$name"
+build_root="${2:-$root/build/tests}"
+build="$build_root/$name"
 cfg="$root/dv/tests/$name/test.cfg"
-TOP="" FILES="" ARGS="" SEEDS="1" KNOWN_ISSUE="" VFLAGS="" RUNS=""
+TOP="" FILES="" ARGS="" SEEDS="1" KNOWN_ISSUE="" KNOWN_RUNS="" KNOWN_FAIL="" VFLAGS="" RUNS=""
+HEAVY=""
 [ -f "$cfg" ] || { echo "FAIL $name: no test.cfg"; exit 1; }
 # shellcheck disable=SC1090
 . "$cfg"
+# Without KNOWN_FAIL, a listed run must at least reach the bench's own verdict.
+[ -n "$KNOWN_FAIL" ] || KNOWN_FAIL="TEST FAILED"
 mkdir -p "$build"
 cd "$root"
-if ! verilator --binary --timing --assert -j 0 -Wall -Wno-fatal \
-    --x-assign unique --x-initial unique -Irtl/pkg -Irtl/if \
-    --top-module "$TOP" -f "$FILES" $VFLAGS \
-    --Mdir "$build/obj" -o "V$TOP" >"$build/build.log" 2>&1; then
-  if [ -n "$KNOWN_ISSUE" ]; then
-    echo "XFAIL $name: build error (known issue: $KNOWN_ISSUE)"
-    exit 0
-  fi
+vjobs="${VERILATOR_JOBS:-2}"
+build_cmd=(verilator --binary --timing --assert -j "$vjobs" -Wall -Wno-fatal
+  --x-assign unique --x-initial unique -Irtl/pkg -Irtl/if
+  --top-module "$TOP" -f "$FILES")
+# shellcheck disable=SC2206
+build_cmd+=($VFLAGS)
+build_cmd+=(--Mdir "$build/obj" -o "V$TOP")
+if [ -n "$HEAVY" ]; then
+  build_cmd=(flock "$build_root/.heavy_build.lock" "${build_cmd[@]}")
+fi
+if ! "${build_cmd[@]}" >"$build/build.log" 2>&1; then
   echo "FAIL $name: build error (see $build/build.log)"
   tail -n 20 "$build/build.log"
   exit 1
 fi
 status=0
+ran=0
 [ -n "$RUNS" ] || RUNS=":"
 for run in $RUNS; do
   label="${run%%:*}"
@@ -36,22 +52,42 @@ for run in $RUNS; do
   run_args="${run#*:}"
   run_args="${run_args//,/ }"
   tag="$name${label:+/$label}"
+  known=0
+  if [ -n "$KNOWN_ISSUE" ]; then
+    if [ -z "$KNOWN_RUNS" ] || [[ " $KNOWN_RUNS " == *" $label "* ]]; then
+      known=1
+    fi
+  fi
   for seed in $SEEDS; do
+    ran=$((ran + 1))
     log="$build/run${label:+_$label}_seed$seed.log"
+    # shellcheck disable=SC2086
     timeout 1200 "$build/obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +seed="$seed" $ARGS $run_args >"$log" 2>&1
     rc=$?
-    if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q -e "TEST FAILED" -e "%Error" "$log"
-    then
+    passed=0
+    if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" &&
+      ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
+      passed=1
+    fi
+    if [ $known -eq 0 ] && [ $passed -eq 1 ]; then
       echo "PASS $tag seed=$seed"
-    elif [ -n "$KNOWN_ISSUE" ]; then
-      echo "XFAIL $tag seed=$seed (known issue: $KNOWN_ISSUE)"
+    elif [ $known -eq 1 ] && [ $passed -eq 1 ]; then
+      echo "XPASS $tag seed=$seed (listed as known issue, passed: update test.cfg)"
+      status=1
+    elif [ $known -eq 1 ] && [ $rc -ne 124 ] && grep -q -E -e "$KNOWN_FAIL" "$log"; then
+      echo "XFAIL $tag seed=$seed rc=$rc (known issue: $KNOWN_ISSUE)"
     else
       echo "FAIL $tag seed=$seed rc=$rc (see $log)"
+      [ $known -eq 0 ] || echo "  known issue listed, but the log lacks: $KNOWN_FAIL"
       grep -m 5 -e "TEST FAILED" -e "%Error" -e "ERROR" "$log"
       status=1
     fi
     grep -h "^MEASURED" "$log" || true
   done
 done
+if [ $ran -eq 0 ]; then
+  echo "FAIL $name: no run selected (RUNS_ONLY=${RUNS_ONLY:-})"
+  exit 1
+fi
 exit $status

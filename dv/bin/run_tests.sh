@@ -1,11 +1,19 @@
 #!/usr/bin/env bash
 # Run every test folder of dv/tests (or the names given) in parallel and print one summary line
-# "N passed, N failed". Known-issue tests (KNOWN_ISSUE set in test.cfg) are reported as XFAIL
-# and counted apart. Exit status 1 when any other test failed.
+# "N passed, N failed". Known-issue runs that failed as listed (XFAIL) are counted apart.
+# Parallelism: JOBS folders at a time (default nproc / 2), each Verilator build with
+# nproc / JOBS threads, so the builds together never use more threads than the machine has.
+# Exit status 1 when any folder's run_test.sh failed, when a result is missing, or when
+# nothing ran.
 set -u
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${BUILD_DIR:-$root/build/tests}"
-jobs="${JOBS:-$(nproc)}"
+cpus="$(nproc)"
+jobs="${JOBS:-$((cpus / 2))}"
+[ "$jobs" -ge 1 ] || jobs=1
+vjobs=$((cpus / jobs))
+[ "$vjobs" -ge 1 ] || vjobs=1
+export VERILATOR_JOBS="$vjobs"
 cd "$root"
 if [ $# -gt 0 ]; then
   names="$*"
@@ -14,15 +22,32 @@ else
 fi
 [ -n "$names" ] || { echo "no tests found"; echo "0 passed, 1 failed"; exit 1; }
 mkdir -p "$build"
+for n in $names; do rm -f "$build/$n.result" "$build/$n.rc"; done
+echo "running $(echo "$names" | wc -w) test folder(s), $jobs at a time, $vjobs build threads each"
 printf '%s\n' $names | xargs -P "$jobs" -I{} sh -c \
   "dv/bin/run_test.sh {} '$build' > '$build/{}.result' 2>&1; echo \$? > '$build/{}.rc'"
-pass=0; fail=0; xfail=0
+pass=0; fail=0; xfail=0; bad=0
 for n in $names; do
+  if [ ! -f "$build/$n.result" ] || [ ! -f "$build/$n.rc" ]; then
+    echo "FAIL $n: no result"
+    bad=$((bad + 1))
+    continue
+  fi
   cat "$build/$n.result"
-  p=$(grep -c '^PASS' "$build/$n.result"); f=$(grep -c '^FAIL' "$build/$n.result")
+  p=$(grep -c '^PASS' "$build/$n.result"); f=$(grep -c -e '^FAIL' -e '^XPASS' "$build/$n.result")
   x=$(grep -c '^XFAIL' "$build/$n.result")
   pass=$((pass + p)); fail=$((fail + f)); xfail=$((xfail + x))
+  rc="$(cat "$build/$n.rc")"
+  if [ "$rc" != "0" ] && [ "$f" -eq 0 ]; then
+    echo "FAIL $n: exit status $rc"
+    bad=$((bad + 1))
+  fi
 done
-[ "$xfail" -gt 0 ] && echo "known issues: $xfail run(s) failed as listed in README (not counted)"
+fail=$((fail + bad))
+[ "$xfail" -eq 0 ] || echo "known issues: $xfail run(s) failed as their test.cfg lists (apart)"
 echo "$pass passed, $fail failed"
+if [ $((pass + xfail)) -eq 0 ]; then
+  echo "nothing ran"
+  exit 1
+fi
 [ "$fail" -eq 0 ]
