@@ -7,11 +7,12 @@ SV_FILES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw test elab perf clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test elab perf \
+  core clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-sw
+lint: lint-verilator lint-slang lint-format lint-sw lint-regs
 
 lint-verilator:
 	@for c in $(CONFIGS); do \
@@ -36,10 +37,52 @@ lint-format:
 # The register header and driver compile cleanly (they are not run here).
 lint-sw:
 	@echo "gcc syntax check: sw/dnb_drv.c"
-	@gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only sw/dnb_drv.c
+	@gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only sw/dnb_drv.c
+
+# Register map: rtl/regs/dnb_regs.rdl is the source; PeakRDL generates the C header and one
+# IP-XACT description per configuration (CAP0, CAP1 and CTRL.RATE_CAP reset values differ).
+# The header carries Baseband-DFE's reset values of those fields. make regs rewrites the
+# committed files; lint-regs regenerates them in the build folder and fails on a difference.
+RDL := rtl/regs/dnb_regs.rdl
+RDL_BBDFE := -P CFG_NUM_MODULES=2 -P CFG_LANES=64 -P CFG_SPARES=4 -P CFG_MAX_RATE=2 \
+  -P CFG_FORMATS=7 -P CFG_LANE_WORD_BITS=16 -P CFG_RETRY_DEPTH=64 -P CFG_OUTSTANDING=64 \
+  -P CFG_CREDIT_SLOTS=512 -P CFG_DESKEW_LOG2=4
+RDL_RFCTL := -P CFG_NUM_MODULES=1 -P CFG_LANES=16 -P CFG_SPARES=2 -P CFG_MAX_RATE=1 \
+  -P CFG_FORMATS=3 -P CFG_LANE_WORD_BITS=8 -P CFG_RETRY_DEPTH=16 -P CFG_OUTSTANDING=8 \
+  -P CFG_CREDIT_SLOTS=64 -P CFG_DESKEW_LOG2=3
+IPXACT_FLAGS := --vendor danube-d2d --library dnb --name dnb_regs --version 1.0
+
+define gen_regs
+	peakrdl c-header $(RDL) $(RDL_BBDFE) -o $(1)/dnb_regs.h
+	peakrdl ip-xact $(RDL) $(RDL_BBDFE) $(IPXACT_FLAGS) -o $(2)/dnb_regs_bbdfe.xml
+	peakrdl ip-xact $(RDL) $(RDL_RFCTL) $(IPXACT_FLAGS) -o $(2)/dnb_regs_rfctl.xml
+endef
+
+regs:
+	$(call gen_regs,sw,rtl/regs)
+
+lint-regs:
+	@echo "peakrdl: generated register files up to date"
+	@rm -rf $(BUILD)/regs && mkdir -p $(BUILD)/regs
+	@$(call gen_regs,$(BUILD)/regs,$(BUILD)/regs)
+	@diff -q $(BUILD)/regs/dnb_regs.h sw/dnb_regs.h
+	@diff -q $(BUILD)/regs/dnb_regs_bbdfe.xml rtl/regs/dnb_regs_bbdfe.xml
+	@diff -q $(BUILD)/regs/dnb_regs_rfctl.xml rtl/regs/dnb_regs_rfctl.xml
 
 test:
 	@dv/bin/run_tests.sh
+
+# FuseSoC core: its file list must be rtl/dnb_rtl.f expanded in order; then the core is
+# listed and linted through FuseSoC (Verilator, RF-control).
+core:
+	@echo "fusesoc: dnb_d2d.core file list against rtl/dnb_rtl.f"
+	@python3 -c 'import sys; \
+	  ex = lambda f: sum([ex(l[3:].strip()) if l.startswith("-f ") else [l] for l in \
+	    [x.split("//")[0].strip() for x in open(f)] if l and not l.startswith("+")], []); \
+	  core = [l.strip()[2:] for l in open("dnb_d2d.core") if l.strip().startswith("- rtl/")]; \
+	  sys.exit(0 if core == ex("rtl/dnb_rtl.f") else "dnb_d2d.core lists other files than rtl/dnb_rtl.f")'
+	@fusesoc --cores-root . core-info danube:ip:dnb_d2d
+	@fusesoc --cores-root . run --build-root $(BUILD)/fusesoc --target lint_rfctl danube:ip:dnb_d2d
 
 # elab reads the synthesis view (SYNTHESIS defined: RAMs above 4,096 bits become the ASAP7
 # macros, whose simulation models in dv/models/tech stand in for them here), with the

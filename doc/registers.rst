@@ -1,6 +1,16 @@
 Registers
 =========
 
+The register map has one source, the SystemRDL file ``rtl/regs/dnb_regs.rdl``; this table
+gives the same offsets, fields, access types and reset values. PeakRDL generates the C header
+``sw/dnb_regs.h`` (every field: position, mask, width, reset) and one IP-XACT description per
+configuration (``rtl/regs/dnb_regs_bbdfe.xml``, ``rtl/regs/dnb_regs_rfctl.xml``; ``CAP0``,
+``CAP1`` and ``CTRL.RATE_CAP`` reset values differ) with ``make regs``; ``make lint``
+regenerates them and fails when the committed files differ. The register file
+(``rtl/regs/dnb_regs_file.sv``) is written by hand; the test ``regs_map`` checks it for both
+configurations against the IP-XACT descriptions (offsets, reset values, access types,
+``PSLVERR`` on every unmapped offset) and ``top_regs_rf`` does the same at the top on both dies.
+
 APB4 port, 32-bit registers at 4-byte offsets, ``pclk`` domain; each access crosses to the link
 clock register file through ``dnb_handshake_sync`` and ``PREADY`` is low until it completes.
 Offsets outside the map give ``PSLVERR`` (reads return zero), and so does a write with a
@@ -28,7 +38,8 @@ Offset      Register         Access  Fields (reset value)
 ``0x028``   ``TRAIN_TMO``    RW      [23:0] TRAIN_TIMEOUT (200000)
 ``0x02C``   ``RELOCK``       RW      [23:0] RELOCK_TIME (1000)
 ``0x030``   ``PATTERN``      RW      [15:0] PATTERN_WORDS (256), [23:16] PATTERN_ERR_MAX (0)
-``0x034``   ``SB_TMO``       RW      [15:0] SB_TIMEOUT (4096)
+``0x034``   ``SB_TMO``       RW      [15:0] SB_TIMEOUT (4096): remote access timeout,
+                                     counted from the start (send and wait)
 ``0x038``   ``EQ``           RW      [3:0] TX_EQ_PRESET (0), [7:4] RX_EQ_PRESET (0)
 ``0x040``   ``STATUS``       RO      [4:0] LTSM state, [7:5] LSM state, [9:8] rate, [10] half
                                      width, [12:11] format, [13] link up, [17:14] reversed per
@@ -42,8 +53,13 @@ Offset      Register         Access  Fields (reset value)
 ``0x050``   ``LANE_SEL``     RW      [7:0] physical lane for ``LANE_ERR`` (0)
 ``0x054``   ``LANE_ERR``     RO      [15:0] error counter of the selected lane (last pattern
                                      compare)
-``0x060``   ``INT_STATUS``   W1C     bit per ``err_code_e`` [13:1]; [16] link up event,
-                                     [17] link down event, [18] remote access done (0)
+``0x060``   ``INT_STATUS``   W1C     bit per ``err_code_e`` [13:1] (``CRC``, ``SEQ``,
+                                     ``REPLAY_ESC``, ``LINK_DOWN_ERR``, ``TRAIN_TIMEOUT``,
+                                     ``TRAIN_FAIL``, ``SB_PACKET``, ``SB_STALE``,
+                                     ``SB_TIMEOUT``, ``PARAM_MISMATCH``, ``PROTO``,
+                                     ``PM_NAK``, ``AXI_LINKLOSS``); [16] ``LINK_UP`` event,
+                                     [17] ``LINK_DOWN`` event, [18] ``RR_DONE`` remote access
+                                     done (0); set by hardware
 ``0x064``   ``INT_ENABLE``   RW      as ``INT_STATUS`` (0)
 ``0x068``   ``ERR_FIRST``    RO      [3:0] code, [8:4] LTSM state, [11:9] LSM state, [31:16]
                                      cycle stamp; [15] valid. Cleared by ``ERR_CLR``
@@ -59,8 +75,14 @@ Offset      Register         Access  Fields (reset value)
 ``0x0A0``   ``CNT_CLR``      W1P     [0] clear all counters
 ``0x0C0``   ``RR_ADDR``      RW      [15:0] remote register offset (0)
 ``0x0C4``   ``RR_WDATA``     RW      [31:0] remote write data (0)
-``0x0C8``   ``RR_CMD``       W1P     [0] start remote read, [1] start remote write
-``0x0CC``   ``RR_STATUS``    RO      [0] busy, [1] done, [2] error (timeout or partner error)
+``0x0C8``   ``RR_CMD``       W1P     [0] start remote read, [1] start remote write; while
+                                     ``RR_STATUS.BUSY`` the write starts nothing and gets
+                                     ``PSLVERR``
+``0x0CC``   ``RR_STATUS``    RO      [0] ``BUSY``, [1] ``DONE``, [2] ``ERR`` (timeout of the
+                                     send or the wait, or partner error), [3] ``CMD_ERR``
+                                     (an ``RR_CMD`` was refused while busy; cleared by the
+                                     next accepted ``RR_CMD``, which also clears ``DONE`` and
+                                     ``ERR``)
 ``0x0D0``   ``RR_RDATA``     RO      [31:0] remote read data
 ==========  ===============  ======  ==========================================================
 
@@ -68,4 +90,15 @@ The remote register agent serves the partner's ``RR_RD_REQ``/``RR_WR_REQ`` on th
 file (the same offsets; ``RR_*`` registers themselves and ``CMD`` are not remotely writable and
 answer with the error bit).
 
-The C header ``sw/dnb_regs.h`` and the driver ``sw/dnb_drv.c`` use these offsets.
+The driver ``sw/dnb_drv.c`` uses the generated header's names (offsets through the
+``dnb_regs_t`` layout, fields through the ``_bm``/``_bp`` macros). ``rtl/regs/dnb_regs_pkg.sv``
+keeps the offsets the RTL decodes; the ``regs_map`` test, not the package, ties them to the
+source.
+
+Remote register access, as the driver performs it: wait until ``RR_STATUS.BUSY`` is low;
+write ``RR_ADDR`` (and ``RR_WDATA``); write ``RR_CMD``; fail if ``RR_STATUS.CMD_ERR`` is set;
+poll until ``BUSY`` is low and ``DONE`` set; fail if ``ERR`` is set; read ``RR_RDATA``. The
+timeout ``SB_TMO`` covers the send and the wait: ``SB_TMO`` link cycles after the start the
+access ends with ``DONE`` and ``ERR`` and ``ERR_SB_TIMEOUT``. A request that the sideband queue
+had not taken by then stays offered (a queue handshake is never withdrawn) and ``BUSY`` stays
+high until the queue takes it; its completion is dropped, as any completion with an old tag.

@@ -58,8 +58,17 @@ Remote register access
 
 The register file's remote agent uses the ``SBC_REG`` class (registers section): a local
 request sends ``RR_RD_REQ`` or ``RR_WR_REQ`` with a tag; the partner's agent performs the
-access on its own register file and sends the completion; a completion that does not arrive in
-``CTRL.SB_TIMEOUT`` cycles ends the access with an error (``ERR_SB_TIMEOUT``) and a late
-completion with an old tag is dropped. The request tag, the timeout and the pairing of
+access on its own register file and sends the completion. One timeout covers the send and the
+wait: a completion that has not arrived ``SB_TMO.SB_TIMEOUT`` cycles after the start ends the
+access with an error (``ERR_SB_TIMEOUT``, ``RR_STATUS.ERR``), and a late completion with an
+old tag is dropped. A request that the ``SBC_REG`` transmit queue had not taken by then stays
+offered until it is taken (``RR_STATUS.BUSY`` stays high meanwhile); an ``RR_CMD`` written
+while busy is refused with ``PSLVERR`` and ``RR_STATUS.CMD_ERR``. The agent's own completions to
+the partner go first on the transmit queue, except that a local request already offered and
+not yet taken keeps the queue, so that an offered message never changes. Tested at the top
+(``top_regs_rf/remote``): accesses both ways while training and under traffic with a retrain,
+refused ``CMD`` writes, unmapped offsets, ``RR_CMD`` while busy, a timeout with the partner's
+sideband receive stalled and the late completion dropped; the send timeout is tested on the
+register block alone (``regs_map``). The request tag, the timeout and the pairing of
 completions belong to the register file's remote agent (``dnb_regs_remote``); the sideband
 controller carries the ``SBC_REG`` class in order in each direction, like the other classes.

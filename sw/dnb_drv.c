@@ -1,55 +1,124 @@
 /*
  * dnb_drv.c: a small driver for the Danube-D2D link controller (see dnb_drv.h).
  */
+#include <stddef.h>
+
 #include "dnb_drv.h"
 #include "dnb_regs.h"
 
-int dnb_probe(const dnb_dev_t *dev) {
-  return dev->read32(dev->ctx, DNB_ID) == DNB_ID_VALUE ? 0 : -1;
+#define DNB_OFF(reg) ((uint32_t)offsetof(dnb_regs_t, reg))
+#define DNB_LINK_UP DNB_REGS__STATUS__LINK_UP_bm
+#define DNB_RR_BUSY DNB_REGS__RR_STATUS__BUSY_bm
+#define DNB_RR_DONE DNB_REGS__RR_STATUS__DONE_bm
+#define DNB_RR_ERR DNB_REGS__RR_STATUS__ERR_bm
+#define DNB_RR_CMD_ERR DNB_REGS__RR_STATUS__CMD_ERR_bm
+
+static uint32_t rd(const dnb_dev_t *dev, uint32_t offset) {
+  return dev->read32(dev->ctx, offset);
 }
 
-int dnb_wait_link_up(const dnb_dev_t *dev, uint32_t max_polls) {
+static void wr(const dnb_dev_t *dev, uint32_t offset, uint32_t value) {
+  dev->write32(dev->ctx, offset, value);
+}
+
+int dnb_probe(const dnb_dev_t *dev) {
+  return rd(dev, DNB_OFF(ID)) == DNB_REGS__ID__VALUE_reset ? 0 : -1;
+}
+
+static int dnb_wait_status(const dnb_dev_t *dev, uint32_t want_up, uint32_t max_polls) {
   for (uint32_t i = 0; i < max_polls; i++) {
-    if (dev->read32(dev->ctx, DNB_STATUS) & DNB_STATUS_LINK_UP) {
+    uint32_t up = rd(dev, DNB_OFF(STATUS)) & DNB_LINK_UP;
+    if ((up != 0) == (want_up != 0)) {
       return 0;
     }
   }
   return -1;
 }
 
-void dnb_retrain(const dnb_dev_t *dev) {
-  dev->write32(dev->ctx, DNB_CMD, DNB_CMD_RETRAIN);
+int dnb_wait_link_up(const dnb_dev_t *dev, uint32_t max_polls) {
+  return dnb_wait_status(dev, 1, max_polls);
 }
 
-static int dnb_remote_wait(const dnb_dev_t *dev, uint32_t max_polls) {
+int dnb_bring_up(const dnb_dev_t *dev, uint32_t irq_mask, uint32_t max_polls) {
+  if (dnb_probe(dev) != 0) {
+    return -1;
+  }
+  wr(dev, DNB_OFF(INT_STATUS), 0xFFFFFFFFu);
+  wr(dev, DNB_OFF(ERR_CLR), DNB_REGS__ERR_CLR__CLEAR_bm);
+  wr(dev, DNB_OFF(INT_ENABLE), irq_mask);
+  wr(dev, DNB_OFF(CTRL), rd(dev, DNB_OFF(CTRL)) | DNB_REGS__CTRL__LINK_EN_bm);
+  return dnb_wait_link_up(dev, max_polls);
+}
+
+void dnb_retrain(const dnb_dev_t *dev) {
+  wr(dev, DNB_OFF(CMD), DNB_REGS__CMD__RETRAIN_bm);
+}
+
+int dnb_pm_enter(const dnb_dev_t *dev, int l2, uint32_t max_polls) {
+  wr(dev, DNB_OFF(CMD), l2 ? DNB_REGS__CMD__PM_L2_bm : DNB_REGS__CMD__PM_L1_bm);
+  return dnb_wait_status(dev, 0, max_polls);
+}
+
+int dnb_pm_exit(const dnb_dev_t *dev, uint32_t max_polls) {
+  wr(dev, DNB_OFF(CMD), DNB_REGS__CMD__PM_EXIT_bm);
+  return dnb_wait_link_up(dev, max_polls);
+}
+
+/* Waits until the remote agent can take a command. */
+static int dnb_remote_idle(const dnb_dev_t *dev, uint32_t max_polls) {
   for (uint32_t i = 0; i < max_polls; i++) {
-    uint32_t st = dev->read32(dev->ctx, DNB_RR_STATUS);
-    if (!(st & DNB_RR_STATUS_BUSY) && (st & DNB_RR_STATUS_DONE)) {
-      return (st & DNB_RR_STATUS_ERR) ? -1 : 0;
+    if (!(rd(dev, DNB_OFF(RR_STATUS)) & DNB_RR_BUSY)) {
+      return 0;
+    }
+  }
+  return -1;
+}
+
+/*
+ * Starts one access and waits for its own result: the agent must be idle first (a command
+ * written while it is busy is refused with RR_STATUS.CMD_ERR), and an accepted command clears
+ * DONE, so the DONE seen afterwards is this access's.
+ */
+static int dnb_remote_run(const dnb_dev_t *dev, uint32_t cmd, uint32_t max_polls) {
+  if (dnb_remote_idle(dev, max_polls) != 0) {
+    return -1;
+  }
+  wr(dev, DNB_OFF(RR_CMD), cmd);
+  for (uint32_t i = 0; i < max_polls; i++) {
+    uint32_t st = rd(dev, DNB_OFF(RR_STATUS));
+    if (st & DNB_RR_CMD_ERR) {
+      return -1;
+    }
+    if (!(st & DNB_RR_BUSY) && (st & DNB_RR_DONE)) {
+      return (st & DNB_RR_ERR) ? -1 : 0;
     }
   }
   return -1;
 }
 
 int dnb_remote_read(const dnb_dev_t *dev, uint16_t offset, uint32_t *value, uint32_t max_polls) {
-  dev->write32(dev->ctx, DNB_RR_ADDR, offset);
-  dev->write32(dev->ctx, DNB_RR_CMD, DNB_RR_CMD_READ);
-  if (dnb_remote_wait(dev, max_polls) != 0) {
+  if (dnb_remote_idle(dev, max_polls) != 0) {
     return -1;
   }
-  *value = dev->read32(dev->ctx, DNB_RR_RDATA);
+  wr(dev, DNB_OFF(RR_ADDR), offset);
+  if (dnb_remote_run(dev, DNB_REGS__RR_CMD__READ_bm, max_polls) != 0) {
+    return -1;
+  }
+  *value = rd(dev, DNB_OFF(RR_RDATA));
   return 0;
 }
 
 int dnb_remote_write(const dnb_dev_t *dev, uint16_t offset, uint32_t value, uint32_t max_polls) {
-  dev->write32(dev->ctx, DNB_RR_ADDR, offset);
-  dev->write32(dev->ctx, DNB_RR_WDATA, value);
-  dev->write32(dev->ctx, DNB_RR_CMD, DNB_RR_CMD_WRITE);
-  return dnb_remote_wait(dev, max_polls);
+  if (dnb_remote_idle(dev, max_polls) != 0) {
+    return -1;
+  }
+  wr(dev, DNB_OFF(RR_ADDR), offset);
+  wr(dev, DNB_OFF(RR_WDATA), value);
+  return dnb_remote_run(dev, DNB_REGS__RR_CMD__WRITE_bm, max_polls);
 }
 
 uint32_t dnb_irq_ack(const dnb_dev_t *dev) {
-  uint32_t pending = dev->read32(dev->ctx, DNB_INT_STATUS);
-  dev->write32(dev->ctx, DNB_INT_STATUS, pending);
+  uint32_t pending = rd(dev, DNB_OFF(INT_STATUS));
+  wr(dev, DNB_OFF(INT_STATUS), pending);
   return pending;
 }

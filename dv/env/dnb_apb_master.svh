@@ -1,4 +1,4 @@
-// dnb_apb_master: APB4 requester (part of dnb_env_pkg). One access at a time: the setup phase,
+// dnb_apb_master: APB4 requester (part of dnb_reg_pkg). One access at a time: the setup phase,
 // then the access phase held until PREADY (the AMBA APB protocol, sections on write and read
 // transfers). A PSLVERR on an access the caller expects to succeed is an error of the report.
 class dnb_apb_master;
@@ -27,8 +27,8 @@ class dnb_apb_master;
   endfunction
 
   // One access; returns read data and PSLVERR.
-  task access (bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-               output bit slverr);
+  task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+               output bit [31:0] rdata, output bit slverr);
     int unsigned waited;
     @(posedge vif.clk_i);
     vif.psel <= 1'b1;
@@ -36,7 +36,7 @@ class dnb_apb_master;
     vif.pwrite <= write;
     vif.paddr <= addr;
     vif.pwdata <= wdata;
-    vif.pstrb <= write ? 4'hF : 4'h0;
+    vif.pstrb <= write ? strb : 4'h0;
     vif.pprot <= 3'b000;
     @(posedge vif.clk_i);
     vif.penable <= 1'b1;
@@ -55,13 +55,13 @@ class dnb_apb_master;
   task write(bit [11:0] addr, bit [31:0] data);
     bit [31:0] unused_rdata;
     bit        err;
-    access (1'b1, addr, data, unused_rdata, err);
+    access (1'b1, addr, data, 4'hF, unused_rdata, err);
     rpt.check(!err, $sformatf("%s: PSLVERR on write 0x%03h", name, addr));
   endtask
 
   task read(bit [11:0] addr, output bit [31:0] data);
     bit err;
-    access (1'b0, addr, 32'h0, data, err);
+    access (1'b0, addr, 32'h0, 4'h0, data, err);
     rpt.check(!err, $sformatf("%s: PSLVERR on read 0x%03h", name, addr));
   endtask
 endclass

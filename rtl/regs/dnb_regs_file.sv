@@ -2,7 +2,9 @@
 // Two access ports: port A from the APB crossing, port B from the remote register agent (the
 // partner's accesses). Port A has priority; an access is accepted in the cycle valid and ready
 // are high and answered one cycle later (rsp_valid pulse with read data and error). Port B
-// cannot write CMD or the RR_* registers (error). Counters count the units' event pulses,
+// cannot write CMD or the RR_* registers (error). An RR_CMD write while the remote agent is
+// busy starts nothing and is answered with an error (PSLVERR) and RR_STATUS.CMD_ERR, which the
+// next accepted RR_CMD clears. Counters count the units' event pulses,
 // INT_STATUS collects error events and link up/down, ERR_FIRST holds the first error since
 // ERR_CLR. irq_o is a level: any enabled INT_STATUS bit.
 module dnb_regs_file #(
@@ -141,7 +143,20 @@ module dnb_regs_file #(
     end
   end
 
+  logic rr_cmd_refused;
+  logic rr_cmd_err_q;
   assign rr_start_o = (rr_cmd_pulse != 2'd0) && !rr_busy_i;
+  assign rr_cmd_refused = (rr_cmd_pulse != 2'd0) && rr_busy_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rr_cmd_err_q <= 1'b0;
+    end else if (rr_start_o) begin
+      rr_cmd_err_q <= 1'b0;
+    end else if (rr_cmd_refused) begin
+      rr_cmd_err_q <= 1'b1;
+    end
+  end
   assign rr_write_o = rr_cmd_pulse[1];
   assign rr_addr_o  = rr_addr_q;
   assign rr_wdata_o = rr_wdata_q;
@@ -357,7 +372,7 @@ module dnb_regs_file #(
       R_RR_ADDR: rdata = {16'd0, rr_addr_q};
       R_RR_WDATA: rdata = rr_wdata_q;
       R_RR_CMD: rdata = 32'd0;
-      R_RR_STATUS: rdata = {29'd0, rr_err_q, rr_done_q, rr_busy_i};
+      R_RR_STATUS: rdata = {28'd0, rr_cmd_err_q, rr_err_q, rr_done_q, rr_busy_i};
       R_RR_RDATA: rdata = rr_rdata_q;
       default: begin
         if (acc_req.addr >= R_CNT_BASE && acc_req.addr < R_CNT_BASE + 12'(4 * NUM_CNT) &&
@@ -368,7 +383,7 @@ module dnb_regs_file #(
         end
       end
     endcase
-    if (remote_denied) rerr = 1'b1;
+    if (remote_denied || rr_cmd_refused) rerr = 1'b1;
   end
 
   // Response register.

@@ -1,8 +1,11 @@
 // dnb_regs_remote: remote register agent on the sideband's register-access class, link clock.
-// Local side: rr_start_i (pulse, ignored while busy) sends RR_RD_REQ or RR_WR_REQ with a new
-// tag; the matching completion (same tag) ends the access with rr_done_o (pulse), rr_err_o and
-// rr_rdata_o; no completion within sb_timeout_i cycles ends it with an error and an
-// ERR_SB_TIMEOUT event; a completion with another tag is dropped.
+// Local side: rr_start_i (pulse, ignored while busy; the register file refuses it then) sends
+// RR_RD_REQ or RR_WR_REQ with a new tag; the matching completion (same tag) ends the access
+// with rr_done_o (pulse), rr_err_o and rr_rdata_o. One timer covers the send and the wait: the
+// access ends with an error and an ERR_SB_TIMEOUT event sb_timeout_i cycles after the start
+// if the completion has not come. A request that the queue had not taken by then stays offered
+// (valid holds until ready) and busy stays high until the queue takes it; its completion, like
+// any completion with another tag, is dropped.
 // Partner side: each RR_RD_REQ/RR_WR_REQ is performed on the register file's port B and
 // answered with RR_RD_CPL/RR_WR_CPL carrying the request's tag; one at a time, in order.
 // Completions to the partner have priority over local requests on the transmit queue.
@@ -35,9 +38,10 @@ module dnb_regs_remote (
 
   // Local requests -------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    LOC_IDLE = 2'd0,
-    LOC_SEND = 2'd1,
-    LOC_WAIT = 2'd2
+    LOC_IDLE  = 2'd0,
+    LOC_SEND  = 2'd1,
+    LOC_WAIT  = 2'd2,
+    LOC_ABORT = 2'd3
   } loc_state_e;
 
   loc_state_e        loc_q;
@@ -50,6 +54,8 @@ module dnb_regs_remote (
   logic              cpl_match;
   logic              timeout;
   logic              loc_send_ok;
+  logic              loc_offered;
+  logic              loc_hold_q;
 
   // Partner requests ------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -74,25 +80,28 @@ module dnb_regs_remote (
   assign rx_is_cpl = sb_rx.valid && (sb_rx.msg.opcode == RR_RD_CPL ||
                                      sb_rx.msg.opcode == RR_WR_CPL);
   assign cpl_match = rx_is_cpl && (loc_q == LOC_WAIT) && (sb_rx.msg.tag == tag_q);
-  assign timeout = (loc_q == LOC_WAIT) && (timer_q == sb_timeout_i);
+  assign timeout = (loc_q == LOC_SEND || loc_q == LOC_WAIT) && (timer_q == sb_timeout_i);
 
   // Completions are consumed at once; a request waits until the server is idle.
   assign sb_rx.ready = rx_is_cpl || !rx_is_req || (srv_q == SRV_IDLE);
 
-  // Transmit: the server's completion first, then the local request.
-  assign loc_send_ok = (loc_q == LOC_SEND) && (srv_q != SRV_SEND);
+
+  // Transmit: the server's completion first, then the local request; a local request already
+  // offered and not taken keeps the queue, so the offered message never changes.
+  assign loc_offered = (loc_q == LOC_SEND || loc_q == LOC_ABORT);
+  assign loc_send_ok = loc_offered && (srv_q != SRV_SEND || loc_hold_q);
   always_comb begin
     sb_tx.valid = 1'b0;
     sb_tx.msg = '0;
     sb_tx.msg.mclass = SBC_REG;
-    if (srv_q == SRV_SEND) begin
+    if (srv_q == SRV_SEND && !loc_hold_q) begin
       sb_tx.valid = 1'b1;
       sb_tx.msg.opcode = (srv_opcode_q == RR_RD_REQ) ? RR_RD_CPL : RR_WR_CPL;
       sb_tx.msg.tag = srv_tag_q;
       sb_tx.msg.info = {31'd0, srv_rsp_q.err};
       sb_tx.msg.has_data = (srv_opcode_q == RR_RD_REQ);
       sb_tx.msg.data = {32'd0, srv_rsp_q.rdata};
-    end else if (loc_q == LOC_SEND) begin
+    end else if (loc_offered) begin
       sb_tx.valid = 1'b1;
       sb_tx.msg.opcode = write_q ? RR_WR_REQ : RR_RD_REQ;
       sb_tx.msg.tag = tag_q;
@@ -106,22 +115,28 @@ module dnb_regs_remote (
   always_comb begin
     loc_d = loc_q;
     unique case (loc_q)
-      LOC_IDLE: if (rr_start_i) loc_d = LOC_SEND;
-      LOC_SEND: if (loc_send_ok && sb_tx.ready) loc_d = LOC_WAIT;
-      LOC_WAIT: if (cpl_match || timeout) loc_d = LOC_IDLE;
-      default:  loc_d = LOC_IDLE;
+      LOC_IDLE:  if (rr_start_i) loc_d = LOC_SEND;
+      LOC_SEND: begin
+        if (loc_send_ok && sb_tx.ready) loc_d = timeout ? LOC_IDLE : LOC_WAIT;
+        else if (timeout) loc_d = LOC_ABORT;
+      end
+      LOC_WAIT:  if (cpl_match || timeout) loc_d = LOC_IDLE;
+      LOC_ABORT: if (loc_send_ok && sb_tx.ready) loc_d = LOC_IDLE;
+      default:   loc_d = LOC_IDLE;
     endcase
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      loc_q   <= LOC_IDLE;
-      tag_q   <= 5'd0;
+      loc_q <= LOC_IDLE;
+      tag_q <= 5'd0;
       timer_q <= 16'd0;
+      loc_hold_q <= 1'b0;
     end else begin
       loc_q <= loc_d;
       if (loc_q == LOC_IDLE && rr_start_i) tag_q <= tag_q + 5'd1;
-      timer_q <= (loc_q == LOC_WAIT) ? timer_q + 16'd1 : 16'd0;
+      timer_q <= (loc_q == LOC_SEND || loc_q == LOC_WAIT) ? timer_q + 16'd1 : 16'd0;
+      loc_hold_q <= loc_send_ok && !sb_tx.ready;
     end
   end
 
@@ -150,7 +165,7 @@ module dnb_regs_remote (
       SRV_IDLE: if (rx_is_req) srv_d = SRV_ACCESS;
       SRV_ACCESS: if (b_ready_i) srv_d = SRV_WAIT;
       SRV_WAIT: if (b_rsp_valid_i) srv_d = SRV_SEND;
-      SRV_SEND: if (sb_tx.ready) srv_d = SRV_IDLE;
+      SRV_SEND: if (sb_tx.ready && !loc_hold_q) srv_d = SRV_IDLE;
       default: srv_d = SRV_IDLE;
     endcase
   end

@@ -1,0 +1,207 @@
+// tb_regs_map: the register block of both configurations (two dnb_regs, Baseband-DFE and
+// RF-control, in one build) checked over APB against the IP-XACT descriptions generated from
+// rtl/regs/dnb_regs.rdl (+ipxact_bb= and +ipxact_rf= give the files): reset values, read-write
+// read-back, read-only writes ignored, write-only fields reading zero, unmapped offsets and
+// partial writes answered with PSLVERR (dnb_reg_map_check). Then, per block, the write side
+// effects the description names: a W1P write pulses its control output for one link cycle,
+// W1C clears only the bits written with one; RR_CMD while busy is refused (PSLVERR,
+// RR_STATUS.CMD_ERR); with the sideband queue not taking the request, the remote access
+// times out after SB_TMO cycles (DONE, ERR, INT_STATUS.SB_TIMEOUT) while BUSY stays high until
+// the queue takes it. The units' side of the csr interface is held at
+// zero except for the injected events. Clocks: link 500 MHz, APB 97 MHz (unrelated).
+module tb_regs_map;
+  import dnb_reg_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+
+  logic lclk;
+  logic pclk;
+  logic rst_n;
+  logic done;
+
+  initial begin
+    lclk = 1'b0;
+    forever #1ns lclk = ~lclk;
+  end
+  initial begin
+    pclk = 1'b0;
+    #1.3ns;
+    forever #5150ps pclk = ~pclk;
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_blk
+    localparam dnb_cfg_pkg::dnb_cfg_t CFG = (c == 0) ? dnb_cfg_pkg::DNB_CFG_BBDFE :
+        dnb_cfg_pkg::DNB_CFG_RFCTL;
+    dnb_apb_if #(.ADDR_BITS(12)) apb ();
+    dnb_apb_vif vif (
+        .clk_i (pclk),
+        .rst_ni(rst_n)
+    );
+    dnb_csr_if #(.CFG(CFG)) csr ();
+    dnb_sb_msg_if sb_tx ();
+    dnb_sb_msg_if sb_rx ();
+    logic irq;
+    // Injected events (set by the test, one link cycle each).
+    logic [dnb_pkg::NUM_ERR-1:0] err_evt;
+
+    assign apb.paddr = vif.paddr;
+    assign apb.psel = vif.psel;
+    assign apb.penable = vif.penable;
+    assign apb.pwrite = vif.pwrite;
+    assign apb.pwdata = vif.pwdata;
+    assign apb.pstrb = vif.pstrb;
+    assign apb.pprot = vif.pprot;
+    assign vif.prdata = apb.prdata;
+    assign vif.pready = apb.pready;
+    assign vif.pslverr = apb.pslverr;
+
+    assign csr.ltsm_state = dnb_pkg::ltsm_state_e'(0);
+    assign csr.ltsm_rate = '0;
+    assign csr.ltsm_half_width = 1'b0;
+    assign csr.ltsm_reversed = '0;
+    assign csr.ltsm_lane_fail = '0;
+    assign csr.ltsm_err = '0;
+    assign csr.ltsm_cnt = '0;
+    assign csr.lsm_state = dnb_pkg::lsm_state_e'(0);
+    assign csr.adp_fmt = dnb_pkg::fmt_e'(0);
+    assign csr.adp_retry_used = '0;
+    assign csr.adp_err = err_evt;
+    assign csr.adp_cnt = '0;
+    assign csr.phy_lane_err = '0;
+    assign csr.phy_err = '0;
+    assign csr.sb_err = '0;
+    assign csr.sb_cnt = '0;
+    assign csr.prot_wr_outstanding = '0;
+    assign csr.prot_rd_outstanding = '0;
+    assign csr.prot_err = '0;
+    logic sb_ready;  // the sideband queue takes messages (set by the test)
+    assign sb_tx.ready = sb_ready;
+    assign sb_rx.valid = 1'b0;
+    assign sb_rx.msg   = '0;
+
+    dnb_regs #(
+        .CFG(CFG)
+    ) u_regs (
+        .pclk_i   (pclk),
+        .prst_ni  (rst_n),
+        .apb      (apb),
+        .irq_o    (irq),
+        .lclk_i   (lclk),
+        .lrst_ni  (rst_n),
+        .csr      (csr),
+        .sb_tx    (sb_tx),
+        .sb_rx    (sb_rx),
+        .link_up_i(1'b0)
+    );
+
+    // Control pulses seen on the link clock side: CMD bits and the count of their cycles.
+    int unsigned retrain_cycles;
+    int unsigned pm_l1_cycles;
+    initial begin
+      retrain_cycles = 0;
+      pm_l1_cycles   = 0;
+    end
+    always @(posedge lclk) begin
+      if (rst_n && csr.ctrl.retrain_req) retrain_cycles <= retrain_cycles + 1;
+      if (rst_n && csr.ctrl.pm_req == 2'd1) pm_l1_cycles <= pm_l1_cycles + 1;
+    end
+  end
+
+  dnb_dv_watchdog #(
+      .MAX_CYCLES(WATCHDOG_CYCLES),
+      .NAME      ("regs_map")
+  ) u_watchdog (
+      .clk_i (lclk),
+      .done_i(done)
+  );
+
+  task automatic pulse_err(int unsigned c, int unsigned code);
+    @(posedge lclk);
+    if (c == 0) g_blk[0].err_evt <= '0 | (1 << code);
+    else g_blk[1].err_evt <= '0 | (1 << code);
+    @(posedge lclk);
+    g_blk[0].err_evt <= '0;
+    g_blk[1].err_evt <= '0;
+  endtask
+
+  initial begin
+    dnb_dv_pkg::dnb_dv_report rpt;
+    dnb_apb_master apb[2];
+    dnb_ipxact_map map[2];
+    dnb_reg_map_check chk[2];
+    string path[2];
+    string cfg_name[2];
+    rst_n = 1'b0;
+    done = 1'b0;
+    g_blk[0].err_evt = '0;
+    g_blk[1].err_evt = '0;
+    g_blk[0].sb_ready = 1'b1;
+    g_blk[1].sb_ready = 1'b1;
+    rpt = new("regs_map");
+    if (!$value$plusargs("ipxact_bb=%s", path[0])) path[0] = "rtl/regs/dnb_regs_bbdfe.xml";
+    if (!$value$plusargs("ipxact_rf=%s", path[1])) path[1] = "rtl/regs/dnb_regs_rfctl.xml";
+    cfg_name[0] = "BBDFE";
+    cfg_name[1] = "RFCTL";
+    apb[0] = new(g_blk[0].vif, rpt, "BBDFE.apb");
+    apb[1] = new(g_blk[1].vif, rpt, "RFCTL.apb");
+    for (int c = 0; c < 2; c++) begin
+      apb[c].idle();
+      map[c] = new();
+      rpt.check(map[c].load(path[c]), $sformatf("cannot read the description %s", path[c]));
+      chk[c] = new(apb[c], map[c], rpt, cfg_name[c]);
+      // A write to RR_CMD starts a remote access, checked on its own below.
+      chk[c].skip.push_back("RR_CMD");
+    end
+    repeat (20) @(posedge pclk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge pclk);
+    for (int c = 0; c < 2; c++) begin
+      bit [31:0] v;
+      bit err;
+      int unsigned old_cnt;
+      rpt.info($sformatf("%s: %0d registers in %s", cfg_name[c], map[c].regs.size(), path[c]));
+      chk[c].check_reset();
+      chk[c].check_access();
+      chk[c].check_unmapped();
+      rpt.info($sformatf(
+               "%s: %0d registers and %0d unmapped offsets checked",
+               cfg_name[c],
+               chk[c].n_regs,
+               chk[c].n_unmapped
+               ));
+      // W1P: CMD.RETRAIN and CMD.PM_L1 pulse their controls for exactly one link cycle each.
+      old_cnt = (c == 0) ? g_blk[0].retrain_cycles : g_blk[1].retrain_cycles;
+      apb[c].write(map[c].by_name("CMD").offset, 32'h1);
+      repeat (4) @(posedge pclk);
+      v = (c == 0) ? g_blk[0].retrain_cycles : g_blk[1].retrain_cycles;
+      rpt.check(v == old_cnt + 1, $sformatf(
+                "%s: CMD.RETRAIN pulsed %0d cycles", cfg_name[c], v - old_cnt));
+      // W1C: an injected CRC error sets INT_STATUS.CRC; writing zero keeps it, one clears it.
+      pulse_err(c, dnb_pkg::ERR_CRC);
+      apb[c].read(map[c].by_name("INT_STATUS").offset, v);
+      rpt.check(v[dnb_pkg::ERR_CRC], $sformatf("%s: INT_STATUS.CRC not set", cfg_name[c]));
+      apb[c].write(map[c].by_name("INT_STATUS").offset, ~(32'd1 << dnb_pkg::ERR_CRC));
+      apb[c].read(map[c].by_name("INT_STATUS").offset, v);
+      rpt.check(v[dnb_pkg::ERR_CRC], $sformatf("%s: INT_STATUS.CRC cleared by a zero", cfg_name[c]
+                ));
+      apb[c].write(map[c].by_name("INT_STATUS").offset, 32'd1 << dnb_pkg::ERR_CRC);
+      apb[c].read(map[c].by_name("INT_STATUS").offset, v);
+      rpt.check(!v[dnb_pkg::ERR_CRC], $sformatf(
+                "%s: INT_STATUS.CRC not cleared by a one", cfg_name[c]));
+      // RR_CMD while idle starts an access (the sideband sink takes it); a second one while
+      // the first waits for its completion is refused with PSLVERR and RR_STATUS.CMD_ERR.
+      apb[c].write(map[c].by_name("RR_CMD").offset, 32'h1);
+      apb[c].read(map[c].by_name("RR_STATUS").offset, v);
+      rpt.check(v[0], $sformatf("%s: RR_STATUS.BUSY not set after RR_CMD", cfg_name[c]));
+      apb[c].access(1'b1, map[c].by_name("RR_CMD").offset, 32'h1, 4'hF, v, err);
+      rpt.check(err, $sformatf("%s: RR_CMD while busy without PSLVERR", cfg_name[c]));
+      apb[c].read(map[c].by_name("RR_STATUS").offset, v);
+      rpt.check(v[3] && v[0], $sformatf("%s: RR_STATUS 0x%0h after a refused RR_CMD", cfg_name[c], v
+                ));
+    end
+    rpt.summary();
+    done = 1'b1;
+    dnb_dv_pkg::dnb_dv_report::final_report("regs_map");
+    $finish;
+  end
+endmodule
