@@ -31,19 +31,58 @@ Technology wrappers (``rtl/tech``)
   Behaviour: a read (``req_i`` and not ``we_i``) returns the word on ``rdata_o`` one cycle
   later and ``rdata_o`` holds until the next read. A write stores ``wdata_i``; ``rdata_o`` after
   a write is undefined (the macros give no write-through). No reset.
-  Synthesis: an array of ``WIDTH*DEPTH <= 4096`` bits is a flop array; a larger one is built from
-  ASAP7 ``fakeram7_<words>x<bits>`` one-port macros tiled in width and depth (macro ports
-  ``addr_in``, ``we_in``, ``wd_in``, ``ce_in``, ``rd_out``, ``clk``). Simulation uses the
-  behavioural array. The choice is made by the ``SYNTHESIS`` define and the size, inside the
-  wrapper only.
+  Synthesis: ASAP7 ``fakeram7_<words>x<bits>`` one-port macros (macro ports ``addr_in``,
+  ``we_in``, ``wd_in``, ``ce_in``, ``rd_out``, ``clk``) tiled in width and depth, or a flop
+  array, by the storage rule below. Simulation uses the behavioural array. The choice is made
+  by the ``SYNTHESIS`` define and the size, inside the wrapper only.
+
+``dnb_tech_ram_2p_2clk`` -- two-port (one write, one read) synchronous RAM, two clocks
+  Parameters: ``WIDTH``, ``DEPTH``.
+  Ports: write side ``wr_clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``; read side ``rd_clk_i``,
+  ``re_i``, ``raddr_i``, ``rdata_o``.
+  Behaviour: registered read, data one ``rd_clk_i`` cycle after ``re_i``, held until the next
+  read. The two clocks may be one clock (then a read and a write of one address in one cycle
+  return the old word) or unrelated; with unrelated clocks the user never reads a word in the
+  write cycle that writes it (the asynchronous FIFO reads a word only after its write pointer
+  has crossed). Synthesis: ASAP7 ``fakeregfile_<words>x<bits>`` macros, which have a write
+  port and a registered read port on separate clocks, tiled in width and depth, or a flop array
+  with a registered read, by the storage rule below.
 
 ``dnb_tech_ram_2p`` -- two-port (one write, one read) synchronous RAM, one clock
   Parameters: ``WIDTH``, ``DEPTH``.
   Ports: ``clk_i``; ``we_i``, ``waddr_i``, ``wdata_i``; ``re_i``, ``raddr_i``, ``rdata_o``.
   Behaviour: read data one cycle after ``re_i``; a read and a write of the same address in the
-  same cycle return the old word. In synthesis an array over 4,096 bits is built from ASAP7
-  ``fakeregfile_<words>x<bits>`` macros (one write and one read port) tiled in width and depth;
-  the simulation model is the behavioural array.
+  same cycle return the old word. It is ``dnb_tech_ram_2p_2clk`` with both ports on ``clk_i``.
+
+Storage rule (``dnb_tech_pkg``)
+  The physical flow refuses a plain memory over 4,096 bits, and a flop array costs about
+  0.8 um2 per bit at ASAP7 (the flop and its share of the write enable and read select; an
+  8 x 289 array measured 1,890 um2 in ``make synth``), several times a register-file macro's
+  area per bit. In synthesis the wrappers use macros for an array over 4,096 bits, and for a
+  smaller one of at least 1,024 bits and 8 words whose grid, with a 2 um placement halo around
+  each macro, takes less area than the flops; otherwise flops (a few hundred flops are not worth
+  a macro's halo and routing). The macro size is the one of least footprint (LEF size plus
+  halo) among the sizes whose grid has at most
+  ``max(8, 2 * fewest)`` macros, where ``fewest`` is the smallest grid any size gives: the
+  bound keeps one array's address and enable fanout small and its macros placeable together
+  (a 16 x 544 array takes three 64 x 256 macros, not 26 of 64 x 21). Address and enable go from
+  the user's registers to the macro pins through the row decode only. Sizes in use (both
+  configurations):
+
+  ==============================  ==============  ===================================
+  Array                           Words x bits    Storage (synthesis)
+  ==============================  ==============  ===================================
+  Retry buffer, RF-control        16 x 544        3 x ``fakeram7_64x256``
+  Protocol crossing FIFO, RF-ctl  16 x 257        6 x ``fakeregfile_32x46``
+  Receive pool bank, RF-control   16 x 128        3 x ``fakeregfile_32x46`` (4 banks)
+  Crossing FIFO, Baseband-DFE     16 x 1,025      23 x ``fakeregfile_32x46``
+  Receive pool bank, BB-DFE       32 x 128        3 x ``fakeregfile_32x46`` (16 banks)
+  RX bridge AW queue, BB-DFE      64 x 83         2 x ``fakeregfile_64x64``
+  TX bridge write buffer, RF-ctl  8 x 289         7 x ``fakeregfile_32x46``
+  TX bridge data FIFOs, RF-ctl    16 x 256        6 x ``fakeregfile_32x46``
+  Sideband crossing FIFOs         4 x 70 or less  flops (under 1,024 bits)
+  PHY deskew FIFOs                16 x 16         flops (under 1,024 bits)
+  ==============================  ==============  ===================================
 
 ``dnb_tech_clkgate`` -- integrated clock gate
   Ports: ``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``. ``clk_o`` follows ``clk_i`` while the
@@ -89,13 +128,30 @@ Generic cells (``rtl/common``)
   Ports: write side ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i``;
   read side ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``.
   Binary and gray pointers with one extra wrap bit; gray pointers cross through
-  ``dnb_tech_sync``. Storage is a flop array written from the write clock and read
-  combinationally by the read pointer (``rd_data_o`` is valid with ``rd_valid_o``, first-word
-  fall-through). Full and empty are computed from registered gray pointers only. Latency of the
-  first word: ``SYNC_STAGES`` + 1 to ``SYNC_STAGES`` + 2 read cycles. Throughput: one word per
-  cycle on each side. Reset: both sides must be reset together (from one source through two
-  ``dnb_reset_sync``); during a reset on either side the FIFO is empty and refuses writes, and
-  no word written before the reset appears after it.
+  ``dnb_tech_sync``. Storage is a ``dnb_tech_ram_2p_2clk`` written on the write clock and read,
+  registered, on the read clock (the two-clock register files in synthesis). The read side
+  reads ahead into a two-word fall-through stage: a storage read is issued when the
+  synchronized write pointer differs from the read pointer and the stage words plus the read in
+  flight are below two, so ``rd_data_o`` is valid with ``rd_valid_o`` (first-word
+  fall-through) and one word per cycle passes. The read pointer counts the reads issued: a word
+  leaves the storage, and its place is offered back to the write side, when it is read into
+  the stage. The storage address and enable come from registers and one pointer compare. Full
+  is a registered flag from the synchronized read pointer. Latency of the first word:
+  ``SYNC_STAGES`` + 1 to ``SYNC_STAGES`` + 2 read cycles (the storage read takes the cycle of
+  the registered empty flag it replaces). Capacity: ``DEPTH`` words in storage plus up to two
+  in the stage. Throughput: one word per cycle on each side. Reset: both sides must be reset
+  together (from one source through two ``dnb_reset_sync``); during a reset on either side the
+  FIFO is empty (the stage is flushed) and refuses writes, and no word written before the reset
+  appears after it.
+
+  Depth. A writer at full rate keeps going only while the storage holds the words written
+  during one pointer round trip: the write pointer's register, ``SYNC_STAGES`` read cycles of
+  synchronizer, the storage read, then the read pointer's register, ``SYNC_STAGES`` write cycles
+  back and the full flag's register, about ``2 * SYNC_STAGES + 4`` = 8 cycles at equal clocks,
+  plus one cycle of phase on each crossing, 10 cycles. The protocol crossings run between two
+  500 MHz clocks, so 10 words must fit; ``DEPTH`` is the power of two above it, 16 (the
+  common cell test measures one word per cycle at depth 16 and less at depth 8). The sideband
+  crossings carry a message per several hundred cycles and use depth 4.
 
 ``dnb_sync_fifo`` -- synchronous FIFO
   Parameters: ``WIDTH``; ``DEPTH`` (>= 1; any value, not only powers of two);
@@ -106,6 +162,12 @@ Generic cells (``rtl/common``)
   ``count_o`` (``$clog2(DEPTH+1)`` bits). Full throughput: a write and a read can happen in the
   same cycle, also when full (with ``FALL_THROUGH``=0 a full FIFO accepts a write in the cycle it
   is read only if ``in_ready_o`` says so: ``in_ready_o`` = not full, registered-path only).
+  Storage: a flop array, or where the storage rule above puts the array in macros (the RX
+  bridge's AW queue at Baseband-DFE, 64 x 83; the TX bridge's descriptor FIFOs), a
+  ``dnb_tech_ram_2p`` with a two-word fall-through stage read ahead of demand and a direct
+  register: a word written while the RAM holds nothing goes straight to the stage (a RAM
+  read in flight lands before it), any other word goes to the RAM. Latency, throughput,
+  ``count_o`` and ``in_ready_o`` are the flop array's; the test runs a 64 x 80 FIFO this way.
 
 ``dnb_skid_buffer`` -- two-entry spill register that cuts both valid and ready paths
   Parameters: ``WIDTH``.
@@ -146,7 +208,7 @@ Verification
 The common cells are tested from this section alone (``dv/tests/common_*``): the asynchronous
 FIFO between unrelated clocks with random backpressure on both sides and resets under traffic
 (every word read in order, none lost or duplicated, nothing from before a reset after it); the
-synchronous FIFO against a queue model for every depth used in the design; the skid buffer with
+synchronous FIFO against a queue model for small depths and for RAM storage; the skid buffer with
 random valid and ready; the credit counter against a model with random take and give, never
 below zero or above its pool; the weighted round-robin arbiter's share measured over many grants
 against (w+1)/sum(w+1) and its worst-case wait; the RAM wrappers against an array model with

@@ -1,8 +1,11 @@
 // dnb_sync_fifo: synchronous FIFO of any depth.
 //
-// Function: DEPTH words of WIDTH bits in a flop array with wrapping read and write pointers
-//   and an occupancy counter (count_o). flush_i empties the FIFO, including a word written in
-//   the same cycle.
+// Function: DEPTH words of WIDTH bits with wrapping read and write pointers and an occupancy
+//   counter (count_o). flush_i empties the FIFO, including a word written in the same cycle.
+//   Storage: a flop array, or where dnb_tech_pkg::use_macros says so (always above 4096 bits),
+//   dnb_tech_ram_2p (registered read) with a two-word fall-through stage read ahead of demand
+//   and a direct register that takes a word straight to the stage while the RAM is empty, so
+//   latency and throughput are the same as the flop array's.
 // Latency: FALL_THROUGH=0: a word is on out_data_o the cycle after it is written; in_ready_o
 //   is "not full" from the registered count only. FALL_THROUGH=1: a word written into an empty
 //   FIFO is on out_data_o in the same cycle (it bypasses the array when read at once), and a
@@ -45,7 +48,10 @@ module dnb_sync_fifo #(
   localparam logic [PtrBits-1:0] LastPtr = PtrBits'(DEPTH - 1);
   localparam logic [CountBits-1:0] FullCount = CountBits'(DEPTH);
 
-  logic [    WIDTH-1:0] mem_q    [DEPTH];
+  // Storage in the RAM wrapper where the wrappers' rule puts it in macros (always above the
+  // flow's plain-memory limit); the same choice in simulation, so both run the same logic.
+  localparam bit UseRam = dnb_tech_pkg::use_macros(1'b1, WIDTH, DEPTH);
+
   logic [  PtrBits-1:0] wr_ptr_q;
   logic [  PtrBits-1:0] rd_ptr_q;
   logic [CountBits-1:0] count_q;
@@ -55,48 +61,172 @@ module dnb_sync_fifo #(
   logic                 store;
   logic                 unload;
 
-  assign empty = (count_q == '0);
-  assign full  = (count_q == FullCount);
+  if (UseRam) begin : g_ram
+    localparam int unsigned StageDepth = 2;
+    localparam int unsigned StageBits = $clog2(StageDepth + 1);
 
-  if (FALL_THROUGH) begin : g_fall_through
-    // A word meeting an empty FIFO and a ready reader passes straight through.
-    assign in_ready_o  = !full || out_ready_i;
-    assign out_valid_o = !empty || in_valid_i;
-    assign out_data_o  = empty ? in_data_i : mem_q[rd_ptr_q];
-    assign bypass      = empty && in_valid_i && out_ready_i;
-  end else begin : g_registered
-    assign in_ready_o  = !full;
-    assign out_valid_o = !empty;
-    assign out_data_o  = mem_q[rd_ptr_q];
-    assign bypass      = 1'b0;
-  end
+    logic [CountBits-1:0] ram_count_q;  // words in the RAM not yet read
+    logic                 ram_pending_q;  // a RAM read issued last cycle
+    logic                 direct_pending_q;  // a word taken straight to the stage last cycle
+    logic [    WIDTH-1:0] direct_q;
+    logic                 room;
+    logic                 direct;
+    logic                 ram_we;
+    logic                 ram_re;
+    logic [    WIDTH-1:0] ram_rdata;
+    logic [StageBits-1:0] stage_count;
+    logic [    WIDTH-1:0] stage_data;
+    logic                 stage_in_ready;
+    logic                 stage_valid;
 
-  assign store  = in_valid_i && in_ready_o && !bypass;
-  assign unload = out_valid_o && out_ready_i && !empty;
+    assign empty = (count_q == '0);
+    assign full  = (count_q == FullCount);
 
-  always_ff @(posedge clk_i) begin
-    if (store) begin
-      mem_q[wr_ptr_q] <= in_data_i;
+    if (FALL_THROUGH) begin : g_fall_through
+      assign in_ready_o  = !full || out_ready_i;
+      assign out_valid_o = !empty || in_valid_i;
+      assign out_data_o  = empty ? in_data_i : stage_data;
+      assign bypass      = empty && in_valid_i && out_ready_i;
+    end else begin : g_registered
+      assign in_ready_o  = !full;
+      assign out_valid_o = !empty;
+      assign out_data_o  = stage_data;
+      assign bypass      = 1'b0;
+    end
+
+    assign store = in_valid_i && in_ready_o && !bypass;
+    assign unload = out_valid_o && out_ready_i && !empty;
+
+    // Room in the stage for one more word once the word in flight has landed. A stored word
+    // goes straight to the stage while the RAM holds nothing (a RAM read in flight lands in
+    // this cycle, before the direct word lands in the next, so the order holds); otherwise it
+    // goes to the RAM, which is read ahead. The two never land in the same cycle: a RAM read
+    // needs a word in the RAM and a direct word needs none.
+    assign room = (StageBits + 1)'(stage_count) + (StageBits + 1)'(ram_pending_q) +
+        (StageBits + 1)'(direct_pending_q) < (StageBits + 1)'(StageDepth);
+    assign direct = store && (ram_count_q == '0) && room && !flush_i;
+    // No RAM access in reset: the pointers and counts are not defined before it.
+    assign ram_we = rst_ni && store && !direct && !flush_i;
+    assign ram_re = rst_ni && (ram_count_q != '0) && room && !flush_i;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i) begin
+        ram_count_q      <= '0;
+        ram_pending_q    <= 1'b0;
+        direct_pending_q <= 1'b0;
+      end else begin
+        ram_count_q      <= ram_count_q + CountBits'(ram_we) - CountBits'(ram_re);
+        ram_pending_q    <= ram_re;
+        direct_pending_q <= direct;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (direct) begin
+        direct_q <= in_data_i;
+      end
+    end
+
+    // The RAM spans the pointers' whole range, so a pointer is a valid address even before
+    // the first reset (DEPTH need not be a power of two).
+    dnb_tech_ram_2p #(
+        .WIDTH(WIDTH),
+        .DEPTH(1 << PtrBits)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (ram_we),
+        .waddr_i(wr_ptr_q),
+        .wdata_i(in_data_i),
+        .re_i   (ram_re),
+        .raddr_i(rd_ptr_q),
+        .rdata_o(ram_rdata)
+    );
+
+    // The room rule keeps the stage from overflowing, so stage_in_ready is high whenever a
+    // word lands (asserted by this cell's own checker on the stage instance).
+    dnb_sync_fifo #(
+        .WIDTH       (WIDTH),
+        .DEPTH       (StageDepth),
+        .FALL_THROUGH(1'b1)
+    ) u_stage (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .in_valid_i (ram_pending_q || direct_pending_q),
+        .in_ready_o (stage_in_ready),
+        .in_data_i  (direct_pending_q ? direct_q : ram_rdata),
+        .out_valid_o(stage_valid),
+        .out_ready_i(unload),
+        .out_data_o (stage_data),
+        .count_o    (stage_count)
+    );
+
+    logic unused_stage;
+    assign unused_stage = stage_in_ready ^ stage_valid;
+
+    // RAM pointers: the write pointer moves with RAM writes, the read pointer with RAM reads.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i) begin
+        wr_ptr_q <= '0;
+      end else if (ram_we) begin
+        wr_ptr_q <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i) begin
+        rd_ptr_q <= '0;
+      end else if (ram_re) begin
+        rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
+      end
+    end
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+
+    assign empty = (count_q == '0);
+    assign full  = (count_q == FullCount);
+
+    if (FALL_THROUGH) begin : g_fall_through
+      // A word meeting an empty FIFO and a ready reader passes straight through.
+      assign in_ready_o  = !full || out_ready_i;
+      assign out_valid_o = !empty || in_valid_i;
+      assign out_data_o  = empty ? in_data_i : mem_q[rd_ptr_q];
+      assign bypass      = empty && in_valid_i && out_ready_i;
+    end else begin : g_registered
+      assign in_ready_o  = !full;
+      assign out_valid_o = !empty;
+      assign out_data_o  = mem_q[rd_ptr_q];
+      assign bypass      = 1'b0;
+    end
+
+    assign store  = in_valid_i && in_ready_o && !bypass;
+    assign unload = out_valid_o && out_ready_i && !empty;
+
+    always_ff @(posedge clk_i) begin
+      if (store) begin
+        mem_q[wr_ptr_q] <= in_data_i;
+      end
+    end
+
+    // Pointers wrap at DEPTH-1 by comparison, so DEPTH need not be a power of two.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i) begin
+        wr_ptr_q <= '0;
+      end else if (store) begin
+        wr_ptr_q <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || flush_i) begin
+        rd_ptr_q <= '0;
+      end else if (unload) begin
+        rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
+      end
     end
   end
 
-  // Pointers wrap at DEPTH-1 by comparison, so DEPTH need not be a power of two.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
-      wr_ptr_q <= '0;
-    end else if (store) begin
-      wr_ptr_q <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
-      rd_ptr_q <= '0;
-    end else if (unload) begin
-      rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
-    end
-  end
-
+  // Occupancy: every word held, in the flops or in the RAM, the stage and in flight.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       count_q <= '0;

@@ -2,8 +2,10 @@
 //
 // Checks: write valid held with stable data until ready (connected unit); read valid held with
 //   stable data until ready (the cell), except when a reset clears the read side; no write
-//   when the FIFO is full and no read when it is empty, measured with the actual pointers of
-//   both domains (simulation can see both at once); occupancy never above DEPTH.
+//   when the storage is full and no read when the FIFO is empty, measured with the actual
+//   pointers of both domains (simulation can see both at once) and, on the read side, the
+//   words in the read-ahead stage and in flight; storage occupancy never above DEPTH; the
+//   stage never overflows.
 // Latency and handshakes: none; input-only module. The pointer checks are off while either
 //   side is cleared by a reset, when the pointers are being zeroed at different times, and all
 //   checks start once each side has been reset.
@@ -28,10 +30,13 @@ module dnb_async_fifo_chk #(
     input logic               wr_clear,
     input logic               rd_clear,
     input logic [PtrBits-1:0] wr_bin_q,
-    input logic [PtrBits-1:0] rd_bin_q
+    input logic [PtrBits-1:0] rd_bin_q,
+    input logic [        1:0] stage_count,
+    input logic               inflight_q
 );
 
-  logic [PtrBits-1:0] occupancy;
+  logic [PtrBits-1:0] occupancy;  // words in the storage
+  logic [PtrBits+1:0] held;  // words in the storage, in flight and in the stage
   logic               pointers_valid;
   logic               wr_reset_seen;
   logic               rd_reset_seen;
@@ -55,7 +60,8 @@ module dnb_async_fifo_chk #(
     end
   end
 
-  assign occupancy      = wr_bin_q - rd_bin_q;
+  assign occupancy = wr_bin_q - rd_bin_q;
+  assign held = (PtrBits + 2)'(occupancy) + (PtrBits + 2)'(stage_count) + (PtrBits + 2)'(inflight_q);
   assign pointers_valid = wr_reset_seen && rd_reset_seen && !wr_clear && !rd_clear;
 
   a_wr_valid_held :
@@ -78,13 +84,17 @@ module dnb_async_fifo_chk #(
   else $error("dnb_async_fifo: write accepted while full");
 
   a_no_read_when_empty :
-  assert property (@(posedge rd_clk_i)
-    pointers_valid && rd_valid_o && rd_ready_i |-> (occupancy != '0))
+  assert property (@(posedge rd_clk_i) pointers_valid && rd_valid_o && rd_ready_i |-> (held != '0))
   else $error("dnb_async_fifo: read accepted while empty");
 
   a_occupancy_bound :
   assert property (@(posedge wr_clk_i) pointers_valid |-> (32'(occupancy) <= DEPTH))
   else $error("dnb_async_fifo: occupancy %0d above DEPTH", occupancy);
+
+  a_stage_bound :
+  assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni || !rd_reset_seen)
+    (32'(stage_count) + 32'(inflight_q)) <= 2)
+  else $error("dnb_async_fifo: read-ahead stage overflow");
 
   a_no_transfer_in_reset :
   assert property (@(posedge wr_clk_i) !wr_rst_ni |-> !wr_ready_o)

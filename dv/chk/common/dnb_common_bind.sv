@@ -54,7 +54,9 @@ module dnb_common_bind;
       .wr_clear  (wr_clear),
       .rd_clear  (rd_clear),
       .wr_bin_q  (wr_bin_q),
-      .rd_bin_q  (rd_bin_q)
+      .rd_bin_q   (rd_bin_q),
+      .stage_count(stage_count),
+      .inflight_q (inflight_q)
   );
 
   bind dnb_sync_fifo dnb_sync_fifo_chk #(

@@ -28,35 +28,47 @@ module dnb_sync_fifo_chk #(
     input logic                 unload
 );
 
+  // Nothing is defined before the first reset (a FIFO whose reset comes from a synchronizer
+  // can run on its random initial state for a few cycles), so the checks start after it.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_in_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_data_i
   ))
   else $error("dnb_sync_fifo: in_valid_i dropped or in_data_i changed before ready");
 
   a_out_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(
       out_data_o
   ))
   else $error("dnb_sync_fifo: out_valid_o dropped or out_data_o changed before ready");
 
   a_no_store_when_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     store |-> (32'(count_o) < DEPTH) || unload)
   else $error("dnb_sync_fifo: word stored while full");
 
   a_no_unload_when_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) unload |-> (count_o != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) unload |-> (count_o != '0))
   else $error("dnb_sync_fifo: word read while empty");
 
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) <= DEPTH)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) 32'(count_o) <= DEPTH)
   else $error("dnb_sync_fifo: count_o %0d above DEPTH", count_o);
 
   a_count_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !flush_i |=> (32'(count_o) == 32'($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) !flush_i |=> (32'(count_o) == 32'($past(
       count_o
   )) + 32'($past(
       store
@@ -66,16 +78,16 @@ module dnb_sync_fifo_chk #(
   else $error("dnb_sync_fifo: count_o does not follow the stores and unloads");
 
   a_flush_empties :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> (count_o == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) flush_i |=> (count_o == '0))
   else $error("dnb_sync_fifo: not empty after flush_i");
 
   if (!FALL_THROUGH) begin : g_registered
     a_valid_is_nonempty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o == (count_o != '0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) out_valid_o == (count_o != '0))
     else $error("dnb_sync_fifo: out_valid_o does not match count_o");
 
     a_ready_is_not_full :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_o == (32'(count_o) < DEPTH))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) in_ready_o == (32'(count_o) < DEPTH))
     else $error("dnb_sync_fifo: in_ready_o does not match count_o");
   end
 

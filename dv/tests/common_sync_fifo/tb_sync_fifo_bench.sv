@@ -6,6 +6,7 @@
 // out_data_o is the model's oldest word (or the offered word when empty with fall-through).
 // Flush is driven only in cycles with in_valid_i and out_ready_i low.
 module tb_sync_fifo_bench #(
+    parameter int unsigned WIDTH        = 16,
     parameter int unsigned DEPTH        = 4,
     parameter int unsigned FALL_THROUGH = 0,
     parameter int unsigned CYCLES       = 20000
@@ -14,7 +15,6 @@ module tb_sync_fifo_bench #(
 );
   import dnb_dv_pkg::*;
 
-  localparam int unsigned WIDTH = 16;
   localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1);
   localparam int unsigned SEGMENT = 500;
 
@@ -161,7 +161,7 @@ module tb_sync_fifo_bench #(
         flush <= 1'b0;
         if (!holding) begin
           in_valid <= ($urandom_range(99, 0) < in_pct);
-          in_data  <= WIDTH'($urandom);
+          in_data  <= WIDTH'({$urandom, $urandom, $urandom});
         end
         out_ready <= ($urandom_range(99, 0) < out_pct);
       end
