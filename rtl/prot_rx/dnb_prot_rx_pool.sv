@@ -1,9 +1,11 @@
 // dnb_prot_rx_pool: receive pool of one credit class in the protocol RX bridge (link clock).
 //
-// Function: CREDIT_SLOTS slots in 16 one-slot-wide banks of dnb_tech_ram_2p; slot number s
-//   lives in bank s mod 16 at word s / 16. Up to FLIT_SLOTS received slots per cycle (compacted,
-//   in order) are registered and then written round-robin from the write pointer, so a run of
-//   up to 16 consecutive slots lands in distinct banks. The header flags are kept in flops
+// Function: CREDIT_SLOTS slots in NB one-slot-wide banks of dnb_tech_ram_2p (the register-file
+//   macros in synthesis), NB the power of two at or above both FLIT_SLOTS and the slots of a
+//   beat; slot number s lives in bank s mod NB at word s / NB. Up to FLIT_SLOTS received slots
+//   per cycle (compacted, in order, from the unpacker's output registers) are written
+//   round-robin from the write pointer, so a run of up to NB consecutive slots lands in
+//   distinct banks. The header flags are kept in flops
 //   beside the banks, so the head item's size is known before its read: one slot for a header,
 //   BEAT_SLOTS consecutive slots (distinct banks, read in one cycle) for a beat. One item per
 //   cycle is read into a two-entry fall-through output stage towards the asynchronous FIFO.
@@ -13,8 +15,8 @@
 //   slots are ignored, so the counts restart at zero with the partner's counters. The output
 //   stage is not flushed: its items (two at most) still go to the FIFO, whose AXI side drops
 //   everything while it sees the link down, so out_valid_o keeps the valid/ready rules.
-// Latency: slots on rx_slot in cycle t are written at the end of t+1 and can be read in t+2;
-//   an item is on out_* 1 cycle after its read (t+3 at the earliest).
+// Latency: slots on rx_slot in cycle t are written at the end of t and can be read in t+1;
+//   an item is on out_* 1 cycle after its read (t+2 at the earliest).
 // Hazard: a read and a write of one bank word in one cycle return the old word; the occupancy
 //   and header flags are updated with the write, so a slot is read only after its write.
 // Handshakes: no backpressure on the slot input (credits bound it); valid/ready on out_*.
@@ -45,8 +47,9 @@ module dnb_prot_rx_pool #(
   localparam int unsigned SB = SLOT_BITS;
   localparam int unsigned DW = CFG.AXI_DATA_BITS;
   localparam int unsigned BS = beat_slots(CFG);
-  localparam int unsigned NB = 16;  // banks
-  localparam int unsigned BankBits = 4;
+  // Banks: enough for the slots written in one cycle and for the slots of one beat read in one.
+  localparam int unsigned BankBits = $clog2((FSLOTS > BS) ? FSLOTS : BS);
+  localparam int unsigned NB = 1 << BankBits;
   localparam int unsigned Slots = CFG.CREDIT_SLOTS;
   localparam int unsigned BD = Slots / NB;  // words per bank
   localparam int unsigned WordBits = $clog2(BD);
@@ -55,34 +58,19 @@ module dnb_prot_rx_pool #(
   localparam int unsigned NeedBits = $clog2(BS + 1);
   localparam int unsigned CB = CRED_CNT_BITS;
   localparam int unsigned StageBits = 2;
-  localparam int unsigned CmpBits = 5;  // bank offsets (0..15) against slot counts (0..16)
+  localparam int unsigned CmpBits = BankBits + 1;  // bank offsets against slot counts
 
-  if (FSLOTS > NB) begin : g_chk_fslots
-    $error("dnb_prot_rx_pool: FLIT_SLOTS above the 16 banks");
-  end
   if (BD < 2) begin : g_chk_depth
-    $error("dnb_prot_rx_pool: CREDIT_SLOTS must be at least 32");
+    $error("dnb_prot_rx_pool: CREDIT_SLOTS must be at least twice the bank count");
+  end
+  if (Slots % NB != 0) begin : g_chk_banks
+    $error("dnb_prot_rx_pool: CREDIT_SLOTS must be a multiple of the bank count");
   end
 
-  // Input register --------------------------------------------------------------------------
-  logic [  CNTW-1:0]         in_cnt_q;
-  logic [FSLOTS-1:0]         in_hdr_q;
-  logic [FSLOTS-1:0][SB-1:0] in_slot_q;
+  // Slots written this cycle: none while the link is down or in reset.
+  logic [CNTW-1:0] wr_cnt;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || !link_up_i) begin
-      in_cnt_q <= '0;
-    end else begin
-      in_cnt_q <= rx_count_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rx_count_i != '0) begin
-      in_hdr_q  <= rx_hdr_i;
-      in_slot_q <= rx_slot_i;
-    end
-  end
+  assign wr_cnt = (rst_ni && link_up_i) ? rx_count_i : '0;
 
   // Pointers and occupancy -------------------------------------------------------------------
   logic [ PtrBits-1:0] wptr_q;
@@ -107,15 +95,22 @@ module dnb_prot_rx_pool #(
       rptr_q <= '0;
       occ_q  <= '0;
     end else begin
-      wptr_q <= wptr_q + PtrBits'(in_cnt_q);
+      wptr_q <= wptr_q + PtrBits'(wr_cnt);
       if (rd_issue) begin
         rptr_q <= rptr_q + PtrBits'(need);
       end
-      occ_q <= occ_q + OccBits'(in_cnt_q) - (rd_issue ? OccBits'(need) : '0);
+      occ_q <= occ_q + OccBits'(wr_cnt) - (rd_issue ? OccBits'(need) : '0);
     end
   end
 
-  // Bank writes: bank b takes slot (b - wlo) mod 16 of the registered group.
+  // The received group padded to NB slots, for an indexed select per bank.
+  logic [NB-1:0][SB-1:0] in_slot_pad;
+  logic [NB-1:0]         in_hdr_pad;
+
+  assign in_slot_pad = (NB * SB)'(rx_slot_i);
+  assign in_hdr_pad  = NB'(rx_hdr_i);
+
+  // Bank writes: bank b takes slot (b - wlo) mod NB of the received group.
   logic [NB-1:0]               bank_we;
   logic [NB-1:0][WordBits-1:0] bank_waddr;
   logic [NB-1:0][      SB-1:0] bank_wdata;
@@ -133,18 +128,10 @@ module dnb_prot_rx_pool #(
 
     assign woff = BankBits'(b) - wlo;
     assign wsum = {1'b0, wlo} + {1'b0, woff};
-    assign bank_we[b] = CmpBits'(woff) < CmpBits'(in_cnt_q);
+    assign bank_we[b] = CmpBits'(woff) < CmpBits'(wr_cnt);
     assign bank_waddr[b] = whi + WordBits'(wsum[BankBits]);
-    always_comb begin
-      bank_wdata[b] = '0;
-      bank_whdr[b]  = 1'b0;
-      for (int unsigned j = 0; j < FSLOTS; j++) begin
-        if (woff == BankBits'(j)) begin
-          bank_wdata[b] = in_slot_q[j];
-          bank_whdr[b]  = in_hdr_q[j];
-        end
-      end
-    end
+    assign bank_wdata[b] = in_slot_pad[woff];
+    assign bank_whdr[b] = in_hdr_pad[woff];
 
     assign roff = BankBits'(b) - rlo;
     assign rsum = {1'b0, rlo} + {1'b0, roff};
@@ -199,7 +186,7 @@ module dnb_prot_rx_pool #(
     end
   end
 
-  // Slot k of the item is in bank (rd_lo + k) mod 16.
+  // Slot k of the item is in bank (rd_lo + k) mod NB.
   for (genvar k = 0; k < BS; k++) begin : g_item
     logic [BankBits-1:0] bank;
     assign bank = rd_lo_q + BankBits'(k);

@@ -63,7 +63,7 @@ module dnb_prot_rx_bind;
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .link_up_i     (link_up_i),
-      .in_cnt_q      (in_cnt_q),
+      .wr_cnt        (wr_cnt),
       .occ_q         (occ_q),
       .rd_issue      (rd_issue),
       .need          (need),

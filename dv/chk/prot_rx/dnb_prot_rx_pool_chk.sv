@@ -15,7 +15,7 @@ module dnb_prot_rx_pool_chk #(
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         link_up_i,
-    input logic [             CNTW-1:0] in_cnt_q,
+    input logic [             CNTW-1:0] wr_cnt,
     input logic [          OccBits-1:0] occ_q,
     input logic                         rd_issue,
     input logic [         NeedBits-1:0] need,
@@ -29,8 +29,8 @@ module dnb_prot_rx_pool_chk #(
 
   a_occ_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int'(occ_q) + int'(in_cnt_q) <= int'(CFG.CREDIT_SLOTS))
-  else $error("dnb_prot_rx_pool: pool overrun: %0d + %0d slots", occ_q, in_cnt_q);
+    int'(occ_q) + int'(wr_cnt) <= int'(CFG.CREDIT_SLOTS))
+  else $error("dnb_prot_rx_pool: pool overrun: %0d + %0d slots", occ_q, wr_cnt);
 
   a_read_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> int'(need) <= int'(occ_q))
