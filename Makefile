@@ -63,3 +63,31 @@ perf:
 
 clean:
 	rm -rf $(BUILD)
+
+# synth (not in CI): the stock OpenROAD flow's synthesis on ASAP7 from syn/config.mk and the
+# project's SDC, whole design with its hierarchy kept, then OpenSTA at the slow corner before
+# placement (syn/sta.tcl), then syn/report.py prints the table per configuration and unit.
+# SYNTH_CONFIGS picks the configurations; each run's peak memory is in its time.log.
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_CONFIGS ?= RFCTL BBDFE
+SYNTH_DIR := $(abspath $(BUILD))/synth
+# Slow corner: the platform's SS standard-cell libraries (regular VT) and the macros.
+SYNTH_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := $(foreach g,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,\
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_$(g)) $(wildcard $(SYNTH_LIB_DIR)/fakeram7_*.lib) \
+  $(wildcard $(SYNTH_LIB_DIR)/fakeregfile_*.lib)
+
+.PHONY: synth
+synth:
+	@for c in $(SYNTH_CONFIGS); do \
+	  d=$(SYNTH_DIR)/logs/asap7/dnb_d2d/$$c; mkdir -p $$d; echo "synth: CONFIG=$$c"; \
+	  /usr/bin/time -v -o $$d/time.log $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk DNB_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_DIR) \
+	    DNB_CONFIG=$$c synth > $$d/flow.log 2>&1 \
+	    || { echo "synth failed for $$c (see $$d/flow.log)"; exit 1; }; \
+	  DNB_RESULTS=$(SYNTH_DIR)/results/asap7/dnb_d2d/$$c DNB_SDC=syn/dnb_d2d.sdc \
+	    DNB_LIBS="$(SYNTH_LIBS)" sta -no_init -exit syn/sta.tcl > $$d/sta.log 2>&1 \
+	    || { echo "sta failed for $$c (see $$d/sta.log)"; exit 1; }; \
+	done
+	@python3 syn/report.py $(SYNTH_DIR) $(SYNTH_CONFIGS)

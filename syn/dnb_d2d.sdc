@@ -1,16 +1,14 @@
 # Timing constraints of dnb_d2d_top (either shipped configuration). ASAP7 time unit: ps.
-# Four asynchronous clocks; every port has a delay against its own clock; paths between the
-# clock groups end in the common cells' synchronizers, so the groups are declared asynchronous.
+# Four unrelated clocks, with literal periods (the flow reads the first -period for its
+# mapping): link clock and AXI clock 500 MHz, APB clock and sideband clock 100 MHz.
+create_clock -name lclk -period 2000 [get_ports lclk_i]
+create_clock -name aclk -period 2000 [get_ports aclk_i]
+create_clock -name pclk -period 10000 [get_ports pclk_i]
+create_clock -name sbclk -period 10000 [get_ports sbclk_i]
 set lclk_period 2000
 set aclk_period 2000
 set pclk_period 10000
 set sbclk_period 10000
-
-create_clock -name lclk -period $lclk_period [get_ports lclk_i]
-create_clock -name aclk -period $aclk_period [get_ports aclk_i]
-create_clock -name pclk -period $pclk_period [get_ports pclk_i]
-create_clock -name sbclk -period $sbclk_period [get_ports sbclk_i]
-set_clock_groups -asynchronous -group {lclk} -group {aclk} -group {pclk} -group {sbclk}
 
 # Input and output delays: 30% of the period on each side leaves 40% for the logic at the port.
 proc dnb_io_delays {clk period ports_in ports_out} {
@@ -33,3 +31,49 @@ dnb_io_delays pclk $pclk_period \
 dnb_io_delays sbclk $sbclk_period \
   [concat [get_ports sbrst_ni] [get_ports fe_sb_rx_*]] \
   [get_ports fe_sb_tx_*]
+
+# Clock domain crossings. The clocks are not declared asynchronous as a group: that would make
+# every crossing path false, and a crossing that skips the common cells would go unseen.
+# Instead each kind of crossing path is bounded with set_max_delay on its data path only (no
+# clock latency or edge relation between unrelated clocks; -ignore_clock_latency is OpenSTA's
+# and OpenROAD's form of -datapath_only, which they do not accept), and any other path between
+# two clocks stays timed as a synchronous path, so it shows in the report.
+#
+# The crossing cells are found by the names of their registers, which hold in the flat and the
+# hierarchical netlist of either configuration (a name's brackets are matched with ?). Each
+# bound is 2,000 ps, the shortest period of the design: one cycle of the faster clock at
+# either end of every crossing (the 500 MHz link or AXI clock; the APB and sideband clocks
+# cross only to a 500 MHz clock).
+set dnb_crossing_bound 2000
+
+# 1. Synchronizer inputs (the first flop, sync_q[0], of every dnb_tech_sync): the gray
+#    pointers of the asynchronous FIFOs, the resets they exchange, the request, acknowledge
+#    and toggle flags of the handshake and pulse crossings, and level signals (link up).
+#    The bound keeps the bits of one gray pointer within one cycle of each other, so a
+#    synchronized pointer is never more than one step behind and never a mix of two
+#    non-adjacent values.
+set dnb_sync_first [get_cells -quiet -hierarchical "*sync_q?0?*"]
+if {[llength $dnb_sync_first] > 0} {
+  set_max_delay -ignore_clock_latency $dnb_crossing_bound -to $dnb_sync_first
+}
+
+# 2. FIFO storage read paths: where a two-clock RAM is kept as flops (g_array.mem_q of
+#    dnb_tech_ram_2p_2clk: the small sideband FIFOs), its read register takes the word from
+#    flops of the write clock. A FIFO reads a word only after its write pointer has crossed
+#    (at least SYNC_STAGES read cycles after the write), so the word is stable when it is
+#    read; the bound keeps the path within one cycle. In the register-file macros (the
+#    protocol crossings) the crossing is inside the macro and no path crosses. The storage
+#    flops are the start points (the one-clock RAMs' flops are bounded the same, at their own
+#    500 MHz period).
+set dnb_storage [get_cells -quiet -hierarchical "*g_array.mem_q*"]
+if {[llength $dnb_storage] > 0} {
+  set_max_delay -ignore_clock_latency $dnb_crossing_bound -from $dnb_storage
+}
+
+# 3. Handshake data (the destination data register of dnb_handshake_sync): it copies the
+#    source's held value only after the synchronized request, at least STAGES destination
+#    cycles after the value was registered; the bound keeps the path well inside that.
+set dnb_handshake_data [get_cells -quiet -hierarchical "*dst_data_?*"]
+if {[llength $dnb_handshake_data] > 0} {
+  set_max_delay -ignore_clock_latency $dnb_crossing_bound -to $dnb_handshake_data
+}

@@ -1,0 +1,44 @@
+# OpenSTA at the slow corner (ASAP7 SS libraries and the macros' Liberty files) on one synthesized
+# netlist of `make synth`, before placement: no wire parasitics, ideal clocks. Environment:
+# DNB_RESULTS (the run's results folder), DNB_LIBS (Liberty files), DNB_SDC.
+# Prints, per clock and per top-level unit instance, the worst setup slack of the paths that end
+# there, as "SLACK <clock> <instance or top> <ps>", and "NOPATH <clock>" for a clock without
+# paths; the clock crossings bounded by set_max_delay in the SDC form their own group, printed
+# as clock "crossing". Resets are not yet buffered before placement, so paths from the reset synchronizers and
+# reset ports are left out here (the tool notes' condition for timing a netlist before
+# placement); every other path is timed.
+foreach lib $::env(DNB_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(DNB_RESULTS)/1_2_yosys.v
+link_design dnb_d2d_top
+read_sdc $::env(DNB_SDC)
+
+set_false_path -from [get_ports {lrst_ni arst_ni prst_ni sbrst_ni}]
+set reset_syncs [get_cells -quiet {u_lrst* u_arst* u_prst* u_sbrst*}]
+if {[llength $reset_syncs] == 0} {
+  error "no reset synchronizer cells found at the top level"
+}
+set_false_path -from $reset_syncs
+
+foreach {clk group} {lclk lclk aclk aclk pclk pclk sbclk sbclk crossing {path delay}} {
+  set paths [find_timing_paths -path_group [list $group] -sort_by_slack \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  if {[llength $paths] == 0} {
+    puts "NOPATH $clk"
+    continue
+  }
+  set worst [dict create]
+  foreach p $paths {
+    set ep [get_full_name [get_property $p endpoint]]
+    set slack [get_property $p slack]
+    set unit top
+    regexp {^(u_[A-Za-z0-9_]+)/} $ep -> unit
+    if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+      dict set worst $unit $slack
+    }
+  }
+  dict for {unit slack} $worst {
+    puts [format "SLACK %s %s %.1f" $clk $unit $slack]
+  }
+}
