@@ -12,7 +12,8 @@ Interface              Boundary                                    Modports
                                                                    ``rx_bridge``, ``monitor``
 ``dnb_rdi_if``         RDI: adapter and logical PHY                ``adapter``, ``phy``,
                                                                    ``monitor``
-``dnb_flit_if``        flit stream inside the adapter              ``src``, ``dst``, ``monitor``
+``dnb_flit_if``        flit stream inside the adapter; the CRC     ``src``, ``dst``, ``chk_src``,
+                       check's syndrome and framing mark           ``chk_dst``, ``monitor``
 ``dnb_ack_if``         acks between adapter receive and transmit   ``retry_rx``, ``retry_tx``,
                                                                    ``unpacker``, ``monitor``
 ``dnb_rxdec_if``       retry RX decision to the unpacker           ``retry_rx``, ``unpacker``,
