@@ -7,10 +7,9 @@
 //   dnb_async_fifo (depth 4) to sbclk, where dnb_sb_tx_engine sends the packet. Receive:
 //   dnb_sb_rx_engine checks each packet; good messages cross back through a second
 //   dnb_async_fifo (depth 4) and are sorted by class into three dnb_sync_fifo receive queues
-//   of depth 4. A full receive queue stops the crossing (head of line: the other classes wait
-//   too); the wire has no backpressure, so the receive engine drops a packet only when the
-//   crossing stays full for a whole packet. Bad packets are counted in sbclk and cross to lclk
-//   one by one through dnb_pulse_sync as ERR_SB_PACKET / CNT_SB_ERR events.
+//   of depth 4. The crossing is always read: a message for a full receive queue is dropped
+//   (ERR_SB_PACKET / CNT_SB_ERR), so no class blocks another. Bad packets are counted in
+//   sbclk and cross to lclk one by one through dnb_pulse_sync as the same events.
 // Latency: transmit queue to first word about 3 sbclk cycles (crossing) plus 1; last received
 //   word to the receive queue 3 sbclk cycles plus 3 to 4 lclk cycles (crossing) plus 1.
 // Handshakes: every dnb_sb_msg_if is valid/ready with the message held until ready.
@@ -82,6 +81,8 @@ module dnb_sb_ctrl #(
   logic [NumQueues-1:0] rxq_out_ready;
   sb_msg_t rxq_out_msg[NumQueues];
   logic [NumQueues-1:0] rx_sel;
+  logic rx_drop;  // head of the crossing dropped: its receive queue is full
+  logic rx_drop_q;
   // Queue occupancy: read by the bound checker only.
   logic [$clog2(RxQueueDepth+1)-1:0] rxq_count_unused[NumQueues];
   // Error events
@@ -195,8 +196,14 @@ module dnb_sb_ctrl #(
   assign rx_sel[QTrain] = (rx_cross_msg.mclass == SBC_TRAIN);
   assign rx_sel[QLink]  = (rx_cross_msg.mclass == SBC_LINK);
   assign rx_sel[QReg]   = (rx_cross_msg.mclass == SBC_REG);
+  // The crossing is never stopped by one class: a message whose receive queue is full is
+  // dropped (an overflow, counted as a bad packet), so the three classes never block each
+  // other. The units keep their queues drained (the LTSM pops every head but one held
+  // request); the LTSM's request repeat recovers a dropped training message, the link
+  // manager's and the register agent's timeouts theirs.
   assign rxq_in_valid   = {NumQueues{rx_cross_valid}} & rx_sel;
-  assign rx_cross_ready = |(rx_sel & rxq_in_ready);
+  assign rx_cross_ready = 1'b1;
+  assign rx_drop        = rx_cross_valid && !(|(rx_sel & rxq_in_ready));
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_rxq
     dnb_sync_fifo #(
@@ -256,11 +263,14 @@ module dnb_sb_ctrl #(
       .dst_pulse_o(err_lclk)
   );
 
+  // A bad packet and an overflow drop in the same cycle give one event.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       err_event_q <= 1'b0;
+      rx_drop_q   <= 1'b0;
     end else begin
-      err_event_q <= err_lclk;
+      err_event_q <= err_lclk || rx_drop_q;
+      rx_drop_q   <= rx_drop;
     end
   end
 

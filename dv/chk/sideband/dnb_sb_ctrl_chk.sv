@@ -4,8 +4,10 @@
 //   and every receive queue does the same (this controller), with the message's class matching
 //   the queue; the transmit grant is one-hot or zero, present exactly when some queue is valid,
 //   and the message offered to the crossing holds until the crossing takes it; a message
-//   leaving the receive crossing goes to exactly one receive queue; receive queue occupancy
-//   stays within its depth; the error pulse crossing is never pulsed while busy.
+//   leaving the receive crossing is of exactly one class and goes to its receive queue, or is
+//   dropped only when that queue is full (the crossing is never stopped, so no class blocks
+//   another); receive queue occupancy stays within its depth; the error pulse crossing is
+//   never pulsed while busy.
 // Latency and handshakes: none; input-only module.
 module dnb_sb_ctrl_chk #(
     parameter  int unsigned RX_DEPTH  = 4,
@@ -31,6 +33,9 @@ module dnb_sb_ctrl_chk #(
     // Receive crossing output and class select
     input logic                                  rx_cross_valid,
     input logic             [2:0]                rx_sel,
+    input logic                                  rx_cross_ready,
+    input logic             [2:0]                rxq_in_ready,
+    input logic                                  rx_drop,
     // Sideband clock and reset, error pulse crossing
     input logic                                  sb_clk_i,
     input logic                                  sb_rst_ni,
@@ -91,6 +96,15 @@ module dnb_sb_ctrl_chk #(
   a_rx_sel_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_cross_valid |-> $onehot(rx_sel))
   else $error("dnb_sb_ctrl: received message not of exactly one class");
+
+  a_rx_never_blocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_cross_valid |-> rx_cross_ready)
+  else $error("dnb_sb_ctrl: the receive crossing was stopped");
+
+  a_rx_drop_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rx_cross_valid |-> rx_drop == ((rx_sel & rxq_in_ready) == '0))
+  else $error("dnb_sb_ctrl: received message dropped with room in its queue, or lost");
 
   a_err_not_busy :
   assert property (@(posedge sb_clk_i) disable iff (!sb_rst_ni) err_send |-> !err_busy)
