@@ -156,8 +156,6 @@ Case                   Action
 ``s`` = ``c``          acted on (request: remembered until the response can be sent, and a
                        repeated request after the response went sends the response again;
                        response: remembered as the partner's result) and popped
-Response of the        a late duplicate of a response this die took there (the answer to a
-previous state ``p``   repeated request): popped and dropped, no error logged
 Request of the         the partner missed this die's response there (it is at most one state
 previous state ``p``   behind): popped, and the response(s) of ``p`` are sent again (``p`` is
                        the exchange state this die left by its normal exit; not in RESET or
@@ -180,9 +178,10 @@ Early requests         popped and remembered, acted on (response sent) on the ne
                        ACTIVE. The next entry to any state other than RESET ends the memory;
                        a TRAINERROR message in RESET or TRAINERROR cancels it
 Anything else                       stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
-                       of a state other than ``c`` and ``p`` (the partner responds only to
-                       this die's request, which goes only in the response's own state), and
-                       the leftovers of an abandoned
+                       of a state other than ``c`` (the partner responds only to this die's
+                       request, which goes only in the response's own state; a late duplicate
+                       of a response this die already took is logged the same way), and the
+                       leftovers of an abandoned
                        training (a RETRAIN, L1 or L2 message in SBINIT .. MT_REPAIR, any
                        message but an SBINIT request in RESET and TRAINERROR)
 =====================  ======================================================================

@@ -183,8 +183,8 @@ Receive
    chance match). ``cmp_err_mask`` marks lanes whose counter exceeds
    ``pattern_err_max``; ``rev_err_mask`` lanes above it in both orders. ``rev_detect[m]`` is set
    when more lanes match the reversed ID with no error than match their own ID. ``cmp_words``
-   counts the compared words once every module has started (``PAT_VALID``: its valid lane
-   matched; ``PAT_LANE_ID``: more than a quarter of its lanes matched one order, fewer than the
+   counts the compared words once every module has started (``PAT_VALID``: its valid lane or
+   the spare copy on link lane ``PHY_LANES-1`` matched; ``PAT_LANE_ID``: more than a quarter of its lanes matched one order, fewer than the
    ``LANES/2`` good lanes a module keeps at least; ``PAT_LFSR``: a data word arrived), delayed to
    match the results.
    ``csr.phy_lane_err`` shows the counter of lane ``lane_sel`` (``m*PHY_LANES + k``).

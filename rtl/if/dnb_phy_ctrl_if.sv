@@ -14,6 +14,8 @@
 //    data. fail_mask is the receive direction's mask (the lanes this die's receiver found
 //    failed), tx_fail_mask the transmit direction's (the lanes the partner's receiver
 //    reported), so both ends of each direction skip the same lanes.
+//  - tx_vld_spare, rx_vld_spare: valid repair per module (the valid lane moved to link lane
+//    PHY_LANES-1 in the transmit or receive direction).
 //  - lfsr_reset: one-cycle pulse on entry to LINKINIT that resets every scrambler to its seed.
 interface dnb_phy_ctrl_if #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -32,6 +34,8 @@ interface dnb_phy_ctrl_if #(
   logic                  [M-1:0][PL-1:0] tx_fail_mask;
   logic                                  half_width;
   logic                  [M-1:0]         half_upper;
+  logic                  [M-1:0]         tx_vld_spare;  // valid copy on link lane PL-1 (TX)
+  logic                  [M-1:0]         rx_vld_spare;  // valid read from link lane PL-1 (RX)
   logic                  [  1:0]         rate;
   logic                                  lfsr_reset;
   // PHY to LTSM.
@@ -45,12 +49,12 @@ interface dnb_phy_ctrl_if #(
 
   modport ltsm(
       output tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
-      output half_width, half_upper, rate, lfsr_reset,
+      output half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset,
       input cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
   modport phy(
       input tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
-      input half_width, half_upper, rate, lfsr_reset,
+      input half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset,
       output cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
 endinterface

@@ -46,6 +46,7 @@ module dnb_ltsm #(
   localparam int unsigned ErrTimeout = int'(ERR_TRAIN_TIMEOUT);
   localparam int unsigned ErrFail = int'(ERR_TRAIN_FAIL);
   localparam int unsigned ErrStale = int'(ERR_SB_STALE);
+  localparam int unsigned ErrParam = int'(ERR_PARAM_MISMATCH);
   localparam int unsigned CntRetrain = int'(CNT_RETRAIN);
 
   if (M > 4) begin : g_chk_modules
@@ -66,6 +67,7 @@ module dnb_ltsm #(
   logic                        timed;  // the substate timer applies
   logic                        to_timeout;
   logic                        to_fail;
+  logic                        param_exit;  // SBINIT or MB_PARAM exit (parameter checks)
   // Head of the receive queue
   logic                        act;
   logic                        act_rsp;
@@ -81,7 +83,13 @@ module dnb_ltsm #(
   logic                        trig_retrain;
   logic                        trig_speedidle;
   logic                        trig_sbinit;
+  logic                        repeat_evt;
+  logic                        restart_evt;
   ltsm_state_e                 head_state;
+  ltsm_state_e                 prev_state;
+  logic                        prev_valid;
+  logic                        rep_active;
+  logic                        rate_step;
   // Exchange
   logic                        local_ok;
   logic                        exit_ok;
@@ -108,6 +116,11 @@ module dnb_ltsm #(
   logic        [        M-1:0] reverse;
   logic                        relock_done;
   logic                        relock_expired;
+  logic                        clk_done;
+  logic        [        M-1:0] clk_trk;
+  logic        [        M-1:0] vld_spare_ok;
+  logic        [        M-1:0] rx_vld_spare_q;  // valid repair, receive direction
+  logic        [        M-1:0] tx_vld_spare_q;  // valid repair, transmit direction
   // Substate timer
   logic                        train_expired;
   logic        [TimerBits-1:0] train_count;
@@ -175,11 +188,15 @@ module dnb_ltsm #(
   dnb_ltsm_msg u_msg (
       .rx              (sb_rx),
       .state_i         (state_q),
+      .prev_state_i    (prev_state),
+      .prev_valid_i    (prev_valid),
       .act_o           (act),
       .act_rsp_o       (act_rsp),
       .act_info_o      (act_info),
       .act_data_o      (act_data),
       .stale_o         (stale_evt),
+      .repeat_o        (repeat_evt),
+      .restart_o       (restart_evt),
       .te_o            (te_evt),
       .early_req_o     (early_req_evt),
       .te_idle_o       (te_idle_evt),
@@ -190,10 +207,27 @@ module dnb_ltsm #(
       .head_state_o    (head_state)
   );
 
-  assign act_req_evt   = act && !act_rsp;
-  assign act_rsp_evt   = act && act_rsp;
-  assign part_mask_ext = {act_info[31:16], act_data};
-  assign part_mask     = part_mask_ext[PL-1:0];
+  assign act_req_evt = act && !act_rsp;
+  assign act_rsp_evt = act && act_rsp;
+  // Typed views of the exchanged info fields (formats section, sideband message set).
+  lt_info_mask_t    act_mask_info;
+  lt_info_version_t part_rsp_version;
+  lt_info_modules_t loc_modules;
+  lt_info_modules_t part_rsp_modules;
+  lt_info_flag_t    loc_flag;
+  lt_info_flag_t    part_rsp_flag;
+  lt_info_flag_t    part_req_flag;
+
+  assign act_mask_info    = act_info;
+  assign part_rsp_version = part_rsp_info;
+  assign loc_modules      = result_info;
+  assign part_rsp_modules = part_rsp_info;
+  assign loc_flag         = result_info;
+  assign part_rsp_flag    = part_rsp_info;
+  assign part_req_flag    = part_req_info;
+
+  assign part_mask_ext    = {act_mask_info.mask_hi, act_data};
+  assign part_mask        = part_mask_ext[PL-1:0];
 
   // =========================================================================================
   // Exchange flags, local work and the transmit message register
@@ -214,6 +248,7 @@ module dnb_ltsm #(
       .act_req_i           (act_req_evt),
       .act_rsp_i           (act_rsp_evt),
       .act_info_i          (act_info),
+      .repeat_i            (repeat_evt),
       .early_req_i         (early_req_evt),
       .early_state_i       (head_state),
       .te_idle_i           (te_idle_evt),
@@ -221,13 +256,14 @@ module dnb_ltsm #(
       .cmp_words_i         (phy.cmp_words),
       .pattern_words_i     (csr.ctrl.pattern_words),
       .vld_ok_i            (phy.vld_ok),
+      .vld_spare_ok_i      (vld_spare_ok),
       .rev_detect_i        (phy.rev_detect),
       .rev_fail_i          (rev_fail),
       .deskew_done_i       (phy.deskew_done),
       .deskew_fail_i       (phy.deskew_fail),
       .rx_clk_lock_i       (clk_lock_sync),
+      .clk_done_i          (clk_done),
       .relock_done_i       (relock_done),
-      .relock_expired_i    (relock_expired),
       .local_max_rate_i    (local_max_rate),
       .half_width_cap_i    (csr.ctrl.half_width_cap),
       .agreed_rate_i       (agreed_rate),
@@ -237,6 +273,9 @@ module dnb_ltsm #(
       .local_half_i        (local_half),
       .retrain_by_adapter_i(retrain_by_adapter_q),
       .rsp_mask_i          (rsp_mask),
+      .prev_state_o        (prev_state),
+      .prev_valid_o        (prev_valid),
+      .rep_active_o        (rep_active),
       .local_ok_o          (local_ok),
       .exit_ok_o           (exit_ok),
       .part_req_o          (part_req),
@@ -257,7 +296,12 @@ module dnb_ltsm #(
     xchg_next = state_q;
     xchg_fail = 1'b0;
     unique case (state_q)
-      LT_SBINIT:       xchg_next = LT_MB_PARAM;
+      LT_SBINIT: begin
+        // The partner's sideband protocol version (in its response; a remembered early
+        // request keeps no fields) must be this die's.
+        xchg_next = LT_MB_PARAM;
+        xchg_fail = (part_rsp_version.version != LT_SB_VERSION);
+      end
       LT_MB_PARAM: begin
         xchg_next = LT_MB_CAL;
         xchg_fail = param_bad;
@@ -265,11 +309,11 @@ module dnb_ltsm #(
       LT_MB_CAL:       xchg_next = LT_MB_REPAIRCLK;
       LT_MB_REPAIRCLK: begin
         xchg_next = LT_MB_REPAIRVAL;
-        xchg_fail = !((&result_info[M-1:0]) && (&part_rsp_info[M-1:0]));
+        xchg_fail = !((&loc_modules.per_module[M-1:0]) && (&part_rsp_modules.per_module[M-1:0]));
       end
       LT_MB_REPAIRVAL: begin
         xchg_next = LT_MB_REVERSAL;
-        xchg_fail = !((&result_info[M-1:0]) && (&part_rsp_info[M-1:0]));
+        xchg_fail = !((&loc_modules.per_module[M-1:0]) && (&part_rsp_modules.per_module[M-1:0]));
       end
       LT_MB_REVERSAL:  xchg_next = LT_MB_REPAIRMB;
       LT_MB_REPAIRMB: begin
@@ -279,12 +323,12 @@ module dnb_ltsm #(
       LT_MT_SPEEDIDLE: xchg_next = LT_MT_DESKEW;
       LT_MT_DESKEW: begin
         xchg_next = LT_MT_DATATRAIN;
-        xchg_fail = !(result_info[0] && part_rsp_info[0]);
+        xchg_fail = !(loc_flag.flag && part_rsp_flag.flag);
       end
       LT_MT_DATATRAIN: xchg_next = LT_MT_LINKSPEED;
       LT_MT_LINKSPEED: begin
         // Both dies hold both lane findings, so both take the same branch.
-        if (local_good && part_req_info[0]) begin
+        if (local_good && part_req_flag.flag) begin
           xchg_next = LT_LINKINIT;
         end else if (half_ok) begin
           xchg_next = LT_MT_REPAIR;
@@ -338,7 +382,7 @@ module dnb_ltsm #(
           state_d = LT_RESET;
           go      = 1'b1;
         end else if (exit_ok) begin
-          if (!part_rsp_info[0]) begin
+          if (!part_rsp_flag.flag) begin
             state_d = LT_ACTIVE;  // partner refused
             go      = 1'b1;
           end else if (trig_retrain) begin
@@ -382,7 +426,17 @@ module dnb_ltsm #(
     if (to_timeout || to_fail) begin
       state_d = LT_TRAINERROR;
     end
+    // The partner restarted its training (its SBINIT request, remembered): start over from
+    // RESET, which goes on to SBINIT and answers the remembered request there.
+    if (restart_evt) begin
+      state_d    = LT_RESET;
+      go         = 1'b1;
+      to_timeout = 1'b0;
+      to_fail    = 1'b0;
+    end
   end
+
+  assign param_exit = (state_q inside {LT_SBINIT, LT_MB_PARAM}) && exit_ok;
 
   // =========================================================================================
   // Substate timer (also the TRAINERROR dwell)
@@ -411,9 +465,9 @@ module dnb_ltsm #(
       .entry_i         (entry_q),
       .state_chg_i     (state_chg),
       .act_req_i       (act_req_evt),
-      .act_info_i      (act_info[13:0]),
-      .part_req_half_i (part_req_info[0]),
-      .part_rsp_rev_i  (part_rsp_info[M-1:0]),
+      .act_info_i      (act_info),
+      .part_req_half_i (part_req_flag.flag),
+      .part_rsp_rev_i  (part_rsp_modules.per_module[M-1:0]),
       .local_half_i    (local_half),
       .half_upper_i    (cand_upper),
       .rate_cap_i      (csr.ctrl.rate_cap),
@@ -433,36 +487,43 @@ module dnb_ltsm #(
       .relock_expired_o(relock_expired)
   );
 
+  // A rate step down (MT_LINKSPEED to MT_SPEEDIDLE) restores the masks and width found in
+  // MB_REPAIRMB: lanes that failed at the higher rate get another chance at the lower one.
+  assign rate_step = state_chg && (state_q == LT_MT_LINKSPEED) && (state_d == LT_MT_SPEEDIDLE);
+
   // =========================================================================================
   // Lane masks and decisions
   // =========================================================================================
   dnb_ltsm_lanes #(
       .CFG(CFG)
   ) u_lanes (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (state_q == LT_RESET),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(state_q == LT_RESET),
       .rm_local_load_i(local_ok && (state_q == LT_MB_REPAIRMB)),
-      .rm_part_load_i (act_rsp_evt && (state_q == LT_MB_REPAIRMB)),
-      .dt_clear_i     (state_chg && (state_d == LT_MT_DATATRAIN)),
+      .rm_part_load_i(act_rsp_evt && (state_q == LT_MB_REPAIRMB)),
+      .dt_clear_i(state_chg && (state_d == LT_MT_DATATRAIN)),
       .dt_local_load_i(local_ok && (state_q == LT_MT_DATATRAIN)),
-      .dt_part_load_i (act_rsp_evt && (state_q == LT_MT_DATATRAIN)),
-      .cmp_err_mask_i (phy.cmp_err_mask),
-      .part_mod_i     (act_info[1:0]),
-      .part_mask_i    (part_mask),
-      .apply_rm_i     (state_chg && (state_q == LT_MB_REPAIRMB) && (state_d == LT_MT_SPEEDIDLE)),
-      .apply_dt_i     (state_chg && (state_q == LT_MT_REPAIR) && (state_d == LT_MT_SPEEDIDLE)),
-      .cand_rm_i      (state_q == LT_MB_REPAIRMB),
-      .rsp_mod_i      (rsp_mod),
-      .rsp_dt_i       (state_q == LT_MT_DATATRAIN),
-      .rsp_mask_o     (rsp_mask),
-      .rx_fail_o      (rx_fail),
-      .tx_fail_o      (tx_fail),
-      .local_good_o   (local_good),
-      .part_good_o    (part_good),
-      .full_ok_o      (full_ok),
-      .half_ok_o      (half_ok),
-      .half_upper_o   (cand_upper)
+      .dt_part_load_i(act_rsp_evt && (state_q == LT_MT_DATATRAIN)),
+      .cmp_err_mask_i(phy.cmp_err_mask),
+      .rx_vld_spare_i(rx_vld_spare_q),
+      .tx_vld_spare_i(tx_vld_spare_q),
+      .part_mod_i(act_mask_info.module_idx),
+      .part_mask_i(part_mask),
+      .apply_rm_i     ((state_chg && (state_q == LT_MB_REPAIRMB) && (state_d == LT_MT_SPEEDIDLE))
+                       || rate_step),
+      .apply_dt_i(state_chg && (state_q == LT_MT_REPAIR) && (state_d == LT_MT_SPEEDIDLE)),
+      .cand_rm_i(state_q == LT_MB_REPAIRMB),
+      .rsp_mod_i(rsp_mod),
+      .rsp_dt_i((state_q == LT_MT_DATATRAIN) || (rep_active && (prev_state == LT_MT_DATATRAIN))),
+      .rsp_mask_o(rsp_mask),
+      .rx_fail_o(rx_fail),
+      .tx_fail_o(tx_fail),
+      .local_good_o(local_good),
+      .part_good_o(part_good),
+      .full_ok_o(full_ok),
+      .half_ok_o(half_ok),
+      .half_upper_o(cand_upper)
   );
 
 
@@ -531,7 +592,10 @@ module dnb_ltsm #(
       rx_eq_q           <= csr.ctrl.rx_eq_preset;
       err_q             <= '0;
       err_q[ErrTimeout] <= to_timeout;
-      err_q[ErrFail]    <= to_fail;
+      // A failed exit of SBINIT or MB_PARAM is a parameter mismatch (sideband version, module
+      // count, lanes or spares); other failures are training failures.
+      err_q[ErrFail]    <= to_fail && !(param_exit && xchg_fail);
+      err_q[ErrParam]   <= to_fail && param_exit && xchg_fail;
       err_q[ErrStale]   <= stale_evt;
       cnt_q             <= '0;
       cnt_q[CntRetrain] <= state_chg && (state_d == LT_RETRAIN);
@@ -547,6 +611,43 @@ module dnb_ltsm #(
   assign phy.lfsr_reset   = lfsr_reset;
 
   assign fe.rate          = fe_rate;
+  // Valid repair: the spare copy on the last link lane passed PAT_VALID (no error count above
+  // the limit on that lane).
+  for (genvar m = 0; m < M; m++) begin : g_vld_spare
+    assign vld_spare_ok[m] = !phy.cmp_err_mask[m][PL-1];
+  end
+
+  // Taken when MB_REPAIRVAL is left: this receiver's own finding and the partner's report.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (state_q == LT_RESET)) begin
+      rx_vld_spare_q <= '0;
+      tx_vld_spare_q <= '0;
+    end else if (state_chg && (state_q == LT_MB_REPAIRVAL) && (state_d == LT_MB_REVERSAL)) begin
+      rx_vld_spare_q <= loc_modules.failed[M-1:0];
+      tx_vld_spare_q <= part_rsp_modules.failed[M-1:0];
+    end
+  end
+
+  assign phy.rx_vld_spare = rx_vld_spare_q;
+  assign phy.tx_vld_spare = tx_vld_spare_q;
+
+  // Forwarded-clock wait and clock repair (MB_REPAIRCLK, MT_SPEEDIDLE).
+  dnb_ltsm_clk #(
+      .M(M)
+  ) u_clk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_i      (state_q),
+      .state_chg_i  (state_chg),
+      .relock_done_i(relock_done),
+      .relock_time_i(csr.ctrl.relock_time),
+      .clk_lock_i   (clk_lock_sync),
+      .clk_done_o   (clk_done),
+      .rx_clk_trk_o (clk_trk)
+  );
+
+  assign fe.rx_clk_trk = clk_trk;
+
   for (genvar m = 0; m < M; m++) begin : g_eq
     assign fe.tx_eq[m] = tx_eq_q;
     assign fe.rx_eq[m] = rx_eq_q;
@@ -566,6 +667,9 @@ module dnb_ltsm #(
   // Read by the bound checker only.
   logic unused_chk;
   assign unused_chk = ^{train_count, head_state, head_hold, part_good,
-                        result_info, part_req_info, part_rsp_info, part_mask_ext};
+                        result_info, part_req_info, part_rsp_info, part_mask_ext,
+                        act_mask_info.rsvd, part_rsp_version.rsvd, loc_modules.rsvd,
+                        part_rsp_modules.rsvd,
+                        loc_flag.rsvd, part_rsp_flag.rsvd, part_req_flag.rsvd, relock_expired};
 
 endmodule

@@ -35,6 +35,9 @@ module dnb_ltsm_lanes #(
     input  logic                  dt_part_load_i,
     // Local receiver's compare result (all modules) and a partner report (one module)
     input  logic [ M-1:0][PL-1:0] cmp_err_mask_i,
+    // Valid repair per module: the last link lane carries the valid lane (receive, transmit)
+    input  logic [ M-1:0]         rx_vld_spare_i,
+    input  logic [ M-1:0]         tx_vld_spare_i,
     input  logic [   1:0]         part_mod_i,
     input  logic [PL-1:0]         part_mask_i,
     // Apply the findings: MB_REPAIRMB replaces the masks, MT_REPAIR adds to them
@@ -73,6 +76,8 @@ module dnb_ltsm_lanes #(
   mask_t tx_fail_q;
   mask_t rm_local_q;
   mask_t rm_part_q;
+  mask_t rm_local_eff;  // MB_REPAIRMB findings with the lanes taken by valid repair
+  mask_t rm_part_eff;
   mask_t dt_local_q;
   mask_t dt_part_q;
   mask_t applied;
@@ -124,34 +129,44 @@ module dnb_ltsm_lanes #(
     end
   end
 
+  // The last link lane of a module with valid repair carries the valid lane: failed for data.
+  always_comb begin
+    rm_local_eff = rm_local_q;
+    rm_part_eff  = rm_part_q;
+    for (int m = 0; m < int'(M); m++) begin
+      if (rx_vld_spare_i[m]) rm_local_eff[m][PL-1] = 1'b1;
+      if (tx_vld_spare_i[m]) rm_part_eff[m][PL-1] = 1'b1;
+    end
+  end
+
   // Per direction: the local receiver's findings go to rx_fail, the partner's to tx_fail.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       rx_fail_q <= '0;
       tx_fail_q <= '0;
     end else if (apply_rm_i) begin
-      rx_fail_q <= rm_local_q;
-      tx_fail_q <= rm_part_q;
+      rx_fail_q <= rm_local_eff;
+      tx_fail_q <= rm_part_eff;
     end else if (apply_dt_i) begin
       rx_fail_q <= rx_fail_q | dt_local_q;
       tx_fail_q <= tx_fail_q | dt_part_q;
     end
   end
 
-  assign applied      = rx_fail_q | tx_fail_q;
-  assign rx_fail_o    = rx_fail_q;
-  assign tx_fail_o    = tx_fail_q;
+  assign applied = rx_fail_q | tx_fail_q;
+  assign rx_fail_o = rx_fail_q;
+  assign tx_fail_o = tx_fail_q;
 
   // ---------------------------------------------------------------------------------------
   // DATATRAIN results: a lane already masked takes no part.
   // ---------------------------------------------------------------------------------------
   assign local_good_o = ((dt_local_q & ~applied) == '0);
-  assign part_good_o  = ((dt_part_q & ~applied) == '0);
+  assign part_good_o = ((dt_part_q & ~applied) == '0);
 
   // ---------------------------------------------------------------------------------------
   // Decision pipeline: candidate register, count register, compare.
   // ---------------------------------------------------------------------------------------
-  assign cand         = cand_rm_i ? (rm_local_q | rm_part_q) : (applied | dt_local_q | dt_part_q);
+  assign cand = cand_rm_i ? (rm_local_eff | rm_part_eff) : (applied | dt_local_q | dt_part_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

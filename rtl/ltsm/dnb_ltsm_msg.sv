@@ -1,21 +1,25 @@
 // dnb_ltsm_msg: head of the training receive queue, classified against the LTSM state.
 //
 // Function: the head message (substate index s = opcode[5:1], response bit opcode[0]) is
-//   classified against the current state c as the link training section's table says (the
-//   cases are listed at p_classify): act (s = c: popped, act_o with its fields), hold (the
-//   partner is ahead: left at the head until the LTSM reaches s), early (a request that a
+//   classified against the current state c and the previous state p as the link training
+//   section's table says (the cases are listed at p_classify): act (s = c: popped, act_o with
+//   its fields), hold (a request of a state the partner may legitimately be in ahead of this
+//   die: left at the head until the LTSM reaches s), repeat (the request of p: the partner
+//   missed this die's response there; popped, repeat_o), restart (an SBINIT request where the
+//   partner cannot be in SBINIT: popped, remembered and restart_o), early (a request that a
 //   resting state remembers: popped, early_req_o), TRAINERROR message (popped: te_o, or
 //   te_idle_o in RESET and TRAINERROR), stale (popped and dropped: stale_o, ERR_SB_STALE).
 //   Held heads that end a resting state are reported as triggers: RETRAIN request in ACTIVE
-//   or L1, MT_SPEEDIDLE request in L1, SBINIT message in L2. The LTSM changes state and the
-//   message is acted on in the new state.
-// Latency: combinational from the queue head and the state register to ready and the events.
+//   or L1, MT_SPEEDIDLE request in L1, SBINIT message in L2.
+// Latency: combinational from the queue head and the state registers to ready and events.
 // Handshakes: rx is valid/ready; ready for every head that is not held.
 module dnb_ltsm_msg (
     // Training receive queue
            dnb_sb_msg_if.dst            rx,
-    // Current LTSM state
+    // Current LTSM state; the exchange state it was entered from (prev_valid_i)
     input  dnb_pkg::ltsm_state_e        state_i,
+    input  dnb_pkg::ltsm_state_e        prev_state_i,
+    input  logic                        prev_valid_i,
     // Head acted on (popped): response bit and fields
     output logic                        act_o,
     output logic                        act_rsp_o,
@@ -23,6 +27,11 @@ module dnb_ltsm_msg (
     output logic                 [63:0] act_data_o,
     // Head dropped as stale (popped)
     output logic                        stale_o,
+    // Partner's repeated request of the previous state (popped): send that response again
+    output logic                        repeat_o,
+    // Partner's SBINIT request while this die trains or runs (popped and remembered as an
+    // early request): the partner restarted, go to RESET
+    output logic                        restart_o,
     // Partner's TRAINERROR message (popped)
     output logic                        te_o,
     // Early request to remember (its substate on head_state_o); in RESET or TRAINERROR a
@@ -41,12 +50,14 @@ module dnb_ltsm_msg (
   import dnb_pkg::*;
 
   typedef enum logic [2:0] {
-    H_ACT    = 3'd0,
-    H_HOLD   = 3'd1,
-    H_STALE  = 3'd2,
-    H_TE     = 3'd3,
-    H_IGNORE = 3'd4,
-    H_EARLY  = 3'd5
+    H_ACT     = 3'd0,
+    H_HOLD    = 3'd1,
+    H_STALE   = 3'd2,
+    H_TE      = 3'd3,
+    H_IGNORE  = 3'd4,
+    H_EARLY   = 3'd5,
+    H_REPEAT  = 3'd6,
+    H_RESTART = 3'd7
   } head_class_e;
 
   logic        [4:0] s_idx;
@@ -63,24 +74,39 @@ module dnb_ltsm_msg (
 
   // ---------------------------------------------------------------------------------------
   // Classification: the order of the training table, one case per state group.
-  //  - hold: s is later in the training order: s > c within SBINIT..LINKINIT, plus
-  //    MT_SPEEDIDLE in MT_LINKSPEED and MT_REPAIR (the loop goes round), and the requests that
-  //    end a resting state at once: RETRAIN in ACTIVE, MT_SPEEDIDLE in RETRAIN, MT_SPEEDIDLE
-  //    and RETRAIN in L1, SBINIT in L2 (the partner trains again);
+  //  - repeat: the request of the previous exchange state (the partner resends it because
+  //    this die's response was lost; it is at most one state behind);
+  //  - restart: an SBINIT request in any state but RESET, TRAINERROR, SBINIT and L2 that is
+  //    not a repeat: the partner has restarted its training;
+  //  - hold: a request of a later state of the training order that the partner may be in
+  //    ahead of this die: s in (c, LINKINIT] within SBINIT..LINKINIT, plus MT_SPEEDIDLE in
+  //    MT_LINKSPEED and MT_REPAIR (the loop goes round), RETRAIN, L1 and L2 in LINKINIT (the
+  //    partner is in ACTIVE already), and the requests that end a resting state at once:
+  //    RETRAIN in ACTIVE, MT_SPEEDIDLE in RETRAIN, MT_SPEEDIDLE and RETRAIN in L1, SBINIT in
+  //    L2. A response is never held: the partner responds only to this die's request, sent
+  //    in the response's own state, so a response of another state is stale;
   //  - early: SBINIT request in RESET or TRAINERROR, L1 or L2 request in ACTIVE. A resting
-  //    state has no timer, so it must not hold a message it may never act on: popping keeps
-  //    a partner that retries while this die stays in RESET (LINK_EN low) from filling the
-  //    queue, and keeps a TRAINERROR message from waiting behind an L1 request that the
-  //    local adapter never follows;
+  //    state has no timer, so it must not hold a message it may never act on;
   //  - stale: every other message, including another class or a bad opcode (the sideband
-  //    passes neither).
+  //    passes neither), and a leftover of an abandoned training.
   // ---------------------------------------------------------------------------------------
+  logic is_prev_req;
+  logic in_train;
+
+  assign is_prev_req = prev_valid_i && !s_rsp && (s_idx == 5'(prev_state_i));
+  assign in_train    = state_i inside {[LT_SBINIT : LT_LINKINIT]};
+
   always_comb begin : p_classify
     head_class = H_STALE;
     if (!s_valid_code) begin
       head_class = H_STALE;
     end else if (s_idx == 5'(LT_TRAINERROR)) begin
       head_class = (state_i inside {LT_RESET, LT_TRAINERROR}) ? H_IGNORE : H_TE;
+    end else if (!(state_i inside {LT_RESET, LT_TRAINERROR}) && is_prev_req) begin
+      head_class = H_REPEAT;
+    end else if (!(state_i inside {LT_RESET, LT_TRAINERROR, LT_SBINIT, LT_L2})
+                 && (s_idx == 5'(LT_SBINIT)) && !s_rsp) begin
+      head_class = H_RESTART;
     end else begin
       unique case (state_i)
         LT_RESET, LT_TRAINERROR: begin
@@ -99,7 +125,7 @@ module dnb_ltsm_msg (
         LT_RETRAIN: begin
           if (s_idx == 5'(LT_RETRAIN)) begin
             head_class = H_ACT;
-          end else if (s_idx == 5'(LT_MT_SPEEDIDLE)) begin
+          end else if ((s_idx == 5'(LT_MT_SPEEDIDLE)) && !s_rsp) begin
             head_class = H_HOLD;
           end
         end
@@ -121,10 +147,15 @@ module dnb_ltsm_msg (
           // Exchange substates SBINIT..LINKINIT.
           if (s_idx == 5'(state_i)) begin
             head_class = H_ACT;
-          end else if (s_idx > 5'(state_i)) begin
+          end else if (s_rsp || !in_train) begin
+            head_class = H_STALE;
+          end else if ((s_idx > 5'(state_i)) && (s_idx <= 5'(LT_LINKINIT))) begin
             head_class = H_HOLD;
           end else if ((s_idx == 5'(LT_MT_SPEEDIDLE))
                        && (state_i inside {LT_MT_LINKSPEED, LT_MT_REPAIR})) begin
+            head_class = H_HOLD;
+          end else if ((state_i == LT_LINKINIT)
+                       && (s_idx inside {5'(LT_RETRAIN), 5'(LT_L1), 5'(LT_L2)})) begin
             head_class = H_HOLD;
           end
         end
@@ -144,7 +175,9 @@ module dnb_ltsm_msg (
   assign stale_o = rx.valid && (head_class == H_STALE);
   assign te_o = rx.valid && (head_class == H_TE);
   assign hold_o = rx.valid && (head_class == H_HOLD);
-  assign early_req_o = rx.valid && (head_class == H_EARLY);
+  assign early_req_o = rx.valid && ((head_class == H_EARLY) || (head_class == H_RESTART));
+  assign repeat_o = rx.valid && (head_class == H_REPEAT);
+  assign restart_o = rx.valid && (head_class == H_RESTART);
   assign te_idle_o = rx.valid && (head_class == H_IGNORE);
 
   assign trig_retrain_o   = hold_o && !s_rsp && (s_idx == 5'(LT_RETRAIN))

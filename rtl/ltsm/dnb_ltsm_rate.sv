@@ -6,11 +6,11 @@
 //   agreed values become the current rate and width when MB_PARAM is left. MB_REVERSAL takes
 //   the partner's reversal verdict as the transmit reversal; MB_REPAIRMB and MT_REPAIR take
 //   the width decision and, at half width, the half per module; MT_LINKSPEED steps the rate
-//   down by one when it branches to MT_SPEEDIDLE. MB_CAL and MT_SPEEDIDLE put the current rate
-//   on fe.rate in their first cycle and restart the relock timer there; relock_done_o needs
-//   fe.pll_lock and, after a rate change (always in MB_CAL), CTRL.RELOCK_TIME cycles of the
-//   timer. The relock timer also bounds the forwarded-clock lock wait of MB_REPAIRCLK
-//   (restarted on every state change).
+//   down by one when it branches to MT_SPEEDIDLE, back to the width of MB_REPAIRMB. MB_CAL and
+//   MT_SPEEDIDLE put the current rate on fe.rate in their first cycle and restart the relock
+//   timer there; relock_done_o needs fe.pll_lock and, after a rate change (always in MB_CAL),
+//   CTRL.RELOCK_TIME cycles of the timer. The relock timer also bounds the forwarded-clock
+//   lock wait of MB_REPAIRCLK (restarted on every state change).
 // Latency: the values change in the cycle after the state change that takes them; fe_rate_o
 //   in the cycle after the first cycle of MB_CAL or MT_SPEEDIDLE.
 // Handshakes: none.
@@ -19,42 +19,42 @@ module dnb_ltsm_rate #(
     localparam int unsigned           M   = CFG.NUM_MODULES
 ) (
     // Link clock and reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // LTSM state: current, next, first cycle, change
-    input  dnb_pkg::ltsm_state_e         state_i,
-    input  dnb_pkg::ltsm_state_e         state_d_i,
-    input  logic                         entry_i,
-    input  logic                         state_chg_i,
+    input  dnb_pkg::ltsm_state_e                state_i,
+    input  dnb_pkg::ltsm_state_e                state_d_i,
+    input  logic                                entry_i,
+    input  logic                                state_chg_i,
     // Partner's request acted on and its information (MB_PARAM offer); partner's half-width
     // choice (MT_REPAIR request) and reversal verdict (MB_REVERSAL response)
-    input  logic                         act_req_i,
-    input  logic                 [ 13:0] act_info_i,
-    input  logic                         part_req_half_i,
-    input  logic                 [M-1:0] part_rsp_rev_i,
+    input  logic                                act_req_i,
+    input  dnb_pkg::lt_info_param_req_t         act_info_i,
+    input  logic                                part_req_half_i,
+    input  logic                        [M-1:0] part_rsp_rev_i,
     // Local width decision of the lane check (MB_REPAIRMB, MT_REPAIR) and the half per module
-    input  logic                         local_half_i,
-    input  logic                 [M-1:0] half_upper_i,
+    input  logic                                local_half_i,
+    input  logic                        [M-1:0] half_upper_i,
     // Control fields
-    input  logic                 [  1:0] rate_cap_i,
-    input  logic                         half_width_cap_i,
-    input  logic                 [ 23:0] relock_time_i,
+    input  logic                        [  1:0] rate_cap_i,
+    input  logic                                half_width_cap_i,
+    input  logic                        [ 23:0] relock_time_i,
     // Front-end PLL lock
-    input  logic                         pll_lock_i,
+    input  logic                                pll_lock_i,
     // Local offer and MB_PARAM results
-    output logic                 [  1:0] local_max_rate_o,
-    output logic                 [  1:0] agreed_rate_o,
-    output logic                         agreed_half_o,
-    output logic                         param_bad_o,
+    output logic                        [  1:0] local_max_rate_o,
+    output logic                        [  1:0] agreed_rate_o,
+    output logic                                agreed_half_o,
+    output logic                                param_bad_o,
     // Current rate, rate on the front end, width, reversal
-    output logic                 [  1:0] cur_rate_o,
-    output logic                 [  1:0] fe_rate_o,
-    output logic                         half_width_o,
-    output logic                 [M-1:0] half_upper_o,
-    output logic                 [M-1:0] reverse_o,
+    output logic                        [  1:0] cur_rate_o,
+    output logic                        [  1:0] fe_rate_o,
+    output logic                                half_width_o,
+    output logic                        [M-1:0] half_upper_o,
+    output logic                        [M-1:0] reverse_o,
     // Relock wait over (pll_lock and, after a rate change, RELOCK_TIME); relock timer expired
-    output logic                         relock_done_o,
-    output logic                         relock_expired_o
+    output logic                                relock_done_o,
+    output logic                                relock_expired_o
 );
   import dnb_pkg::*;
 
@@ -70,6 +70,8 @@ module dnb_ltsm_rate #(
   logic [          1:0] cur_rate_q;
   logic                 half_width_q;
   logic [        M-1:0] half_upper_q;
+  logic                 rm_half_q;  // width and halves chosen in MB_REPAIRMB
+  logic [        M-1:0] rm_upper_q;
   logic [        M-1:0] reverse_q;
   logic [          1:0] fe_rate_q;
   logic                 relock_need_q;
@@ -88,10 +90,11 @@ module dnb_ltsm_rate #(
       agreed_half_q <= 1'b0;
       param_bad_q   <= 1'b0;
     end else if (act_req_i && (state_i == LT_MB_PARAM)) begin
-      agreed_rate_q <= (act_info_i[1:0] < local_max_rate_o) ? act_info_i[1:0] : local_max_rate_o;
-      agreed_half_q <= half_width_cap_i || act_info_i[5];
-      param_bad_q   <= (act_info_i[3:2] != ModulesM1) || (act_info_i[4] != Lanes64)
-                       || (act_info_i[13:6] != Spares);
+      agreed_rate_q <= (act_info_i.max_rate < local_max_rate_o) ? act_info_i.max_rate
+                                                                 : local_max_rate_o;
+      agreed_half_q <= half_width_cap_i || act_info_i.half_only;
+      param_bad_q   <= (act_info_i.modules_m1 != ModulesM1) || (act_info_i.lanes64 != Lanes64)
+                       || (act_info_i.spares != Spares);
     end
   end
 
@@ -101,6 +104,8 @@ module dnb_ltsm_rate #(
       cur_rate_q   <= '0;
       half_width_q <= 1'b0;
       half_upper_q <= '0;
+      rm_half_q    <= 1'b0;
+      rm_upper_q   <= '0;
       reverse_q    <= '0;
     end else if (state_chg_i) begin
       unique case (state_i)
@@ -115,10 +120,15 @@ module dnb_ltsm_rate #(
         LT_MB_REPAIRMB: begin
           half_width_q <= local_half_i;
           half_upper_q <= local_half_i ? half_upper_i : '0;
+          rm_half_q    <= local_half_i;
+          rm_upper_q   <= local_half_i ? half_upper_i : '0;
         end
         LT_MT_LINKSPEED: begin
           if (state_d_i == LT_MT_SPEEDIDLE) begin
-            cur_rate_q <= cur_rate_q - 2'd1;
+            // One rate lower, with the width of MB_REPAIRMB (the masks go back too).
+            cur_rate_q   <= cur_rate_q - 2'd1;
+            half_width_q <= rm_half_q;
+            half_upper_q <= rm_upper_q;
           end
         end
         LT_MT_REPAIR: begin
@@ -174,6 +184,6 @@ module dnb_ltsm_rate #(
 
   // The remaining count is for the checker only.
   logic unused_count;
-  assign unused_count = ^relock_count;
+  assign unused_count = ^{relock_count, act_info_i.rsvd};
 
 endmodule

@@ -2,15 +2,16 @@
 // transmit message register, link clock.
 //
 // Function: per exchange substate (SBINIT..LINKINIT, RETRAIN, L1, L2) it keeps the exchange
-//   flags, cleared on every state change, and the local work condition of the substate
-//   (local_ok_o for one cycle, with the result the response reports). The request {state, 0}
-//   is loaded one cycle after entry; the response {state, 1} once the request has gone, the
-//   partner's request has arrived and the local work is done (one response per module, with
-//   that module's failed-lane mask, in MB_REPAIRMB and MT_DATATRAIN); in TRAINERROR the
-//   TRAINERROR message once. exit_ok_o rises ExitDelay cycles after both sides' responses
-//   (the lane decision pipeline of dnb_ltsm_lanes needs them). An early request (early_req_i)
-//   is remembered and taken as the partner's request at the next entry to a state other than
-//   RESET if that is its state; a repeated SBINIT request in SBINIT sends the response again.
+//   flags, cleared on every state change, and the local work condition (local_ok_o for one
+//   cycle, with the result the response reports). The request {state, 0} is loaded one cycle
+//   after entry and again every ResendCycles cycles while the partner's response is missing;
+//   the response {state, 1} once the request has gone, the partner's request has arrived and
+//   the local work is done (one per module, with that module's lane mask, in MB_REPAIRMB and
+//   MT_DATATRAIN), and again for every repeated request; the responses of the previous state
+//   again on repeat_i (the partner missed them); in TRAINERROR the TRAINERROR message once.
+//   exit_ok_o rises ExitDelay cycles after both sides' responses. An early request is
+//   remembered and taken as the partner's request at the next entry to a state other than
+//   RESET if that is its state.
 // Latency: messages leave through a one-entry register one or more cycles after the
 //   condition that sends them; exit_ok_o ExitDelay cycles after the exchange completes.
 // Handshakes: sb_tx is valid/ready; a loaded message stays until taken, across state changes.
@@ -31,6 +32,8 @@ module dnb_ltsm_xchg #(
     input  logic                          act_req_i,
     input  logic                          act_rsp_i,
     input  logic                 [  31:0] act_info_i,
+    // Partner's repeated request of the previous state
+    input  logic                          repeat_i,
     // Early request to remember and its substate; TRAINERROR message that cancels it
     input  logic                          early_req_i,
     input  dnb_pkg::ltsm_state_e          early_state_i,
@@ -40,14 +43,15 @@ module dnb_ltsm_xchg #(
     input  logic                 [  15:0] cmp_words_i,
     input  logic                 [  15:0] pattern_words_i,
     input  logic                 [ M-1:0] vld_ok_i,
+    input  logic                 [ M-1:0] vld_spare_ok_i,
     input  logic                 [ M-1:0] rev_detect_i,
     input  logic                 [ M-1:0] rev_fail_i,
     input  logic                          deskew_done_i,
     input  logic                          deskew_fail_i,
     // Forwarded clock lock, relock wait
     input  logic                 [ M-1:0] rx_clk_lock_i,
+    input  logic                          clk_done_i,
     input  logic                          relock_done_i,
-    input  logic                          relock_expired_i,
     // Rate, width and lane results for the messages
     input  logic                 [   1:0] local_max_rate_i,
     input  logic                          half_width_cap_i,
@@ -58,6 +62,10 @@ module dnb_ltsm_xchg #(
     input  logic                          local_half_i,
     input  logic                          retrain_by_adapter_i,
     input  logic                 [PL-1:0] rsp_mask_i,
+    // Previous exchange state (for a repeat of its responses)
+    output dnb_pkg::ltsm_state_e          prev_state_o,
+    output logic                          prev_valid_o,
+    output logic                          rep_active_o,
     // Exchange state
     output logic                          local_ok_o,
     output logic                          exit_ok_o,
@@ -74,7 +82,10 @@ module dnb_ltsm_xchg #(
   // A lane mask travels in data[63:0] and info[31:16] of a response: at most 80 lanes.
   localparam int unsigned MaskMsgBits = 80;
   localparam int unsigned ExitDelay = 3;  // cycles from exchange done to the branch
-  localparam logic [3:0] SbVersion = 4'd1;
+  // Request repeat period while the partner's response is missing: several sideband round
+  // trips (about 150 link cycles each), far below any training timeout.
+  localparam int unsigned ResendCycles = 1024;
+  localparam int unsigned ResendBits = $clog2(ResendCycles + 1);
   localparam logic [1:0] ModulesM1 = 2'(M - 1);
   localparam logic Lanes64 = (CFG.LANES == 64);
   localparam logic [7:0] Spares = 8'(CFG.SPARES);
@@ -83,38 +94,55 @@ module dnb_ltsm_xchg #(
     $error("dnb_ltsm_xchg: PHY_LANES above 80 does not fit a lane mask response");
   end
 
-  logic                          in_xchg;
-  logic                          multi_rsp;
-  logic                          req_sent_q;
-  logic        [            2:0] rsp_cnt_q;
-  logic                          rsp_done;
-  logic                          part_req_q;
-  logic        [          M-1:0] part_rsp_q;
-  logic                          part_rsp_done;
-  logic                          local_done_q;
-  logic                          local_ok;
-  logic                          xchg_done;
-  logic                          resend;
-  logic                          pend_q;  // a remembered early request
-  ltsm_state_e                   pend_state_q;  // its substate
-  logic                          pend_end;
-  logic                          pend_take;
-  logic        [  ExitDelay-1:0] exit_sr_q;
-  logic                          cmp_done;
-  logic        [           31:0] part_req_info_q;
-  logic        [           31:0] part_rsp_info_q;
-  logic        [           31:0] result_info_q;
-  logic        [           31:0] result_info_d;
-  logic        [           31:0] req_info;
-  logic        [MaskMsgBits-1:0] rsp_mask_ext;
-  logic                          tx_valid_q;
-  sb_msg_t                       tx_msg_q;
-  sb_msg_t                       tx_msg_d;
-  logic                          load_req;
-  logic                          load_rsp;
-  logic                          load_te;
-  logic                          te_sent_q;
+  logic                            in_xchg;
+  logic                            multi_rsp;
+  logic                            req_sent_q;
+  logic          [            2:0] rsp_cnt_q;
+  logic                            rsp_done;
+  logic                            part_req_q;
+  logic          [          M-1:0] part_rsp_q;
+  logic                            part_rsp_done;
+  logic                            local_done_q;
+  logic                            local_ok;
+  logic                            xchg_done;
+  logic                            resend;
+  logic                            pend_q;  // a remembered early request
+  ltsm_state_e                     pend_state_q;  // its substate
+  logic                            pend_end;
+  logic                            pend_take;
+  logic          [  ExitDelay-1:0] exit_sr_q;
+  logic                            cmp_done;
+  logic          [           31:0] part_req_info_q;
+  logic          [           31:0] part_rsp_info_q;
+  logic          [           31:0] result_info_q;
+  logic          [           31:0] result_info_d;
+  logic          [           31:0] req_info;
+  logic          [MaskMsgBits-1:0] rsp_mask_ext;
+  logic                            tx_valid_q;
+  sb_msg_t                         tx_msg_q;
+  sb_msg_t                         tx_msg_d;
+  logic                            load_req;
+  logic                            load_rsp;
+  logic                            load_te;
+  logic                            load_rep;
+  logic                            te_sent_q;
+  logic          [ ResendBits-1:0] resend_q;
+  logic                            resend_due;
+  logic                            req_again_q;
+  ltsm_state_e                     prev_state_q;
+  logic                            prev_valid_q;
+  logic                            prev_multi;
+  logic          [           31:0] prev_info_q;
+  logic                            rep_pend_q;
+  logic          [            2:0] rep_cnt_q;
 
+  lt_info_mask_t                   act_mask_info;
+
+  assign act_mask_info = act_info_i;
+
+  // Only the module index of a lane mask response is read here (the mask goes to the lanes).
+  logic unused_mask_info;
+  assign unused_mask_info = ^{act_mask_info.mask_hi, act_mask_info.rsvd};
   assign in_xchg   = (state_i inside {[LT_SBINIT : LT_LINKINIT]})
                      || (state_i inside {LT_RETRAIN, LT_L1, LT_L2});
   assign multi_rsp = (state_i inside {LT_MB_REPAIRMB, LT_MT_DATATRAIN});
@@ -126,8 +154,9 @@ module dnb_ltsm_xchg #(
   assign part_rsp_done = multi_rsp ? (&part_rsp_q) : part_rsp_q[0];
   assign xchg_done = in_xchg && rsp_done && part_rsp_done;
   assign exit_ok_o = exit_sr_q[ExitDelay-1];
-  // A repeated SBINIT request after the response went: send the response again.
-  assign resend = act_req_i && (state_i == LT_SBINIT) && (rsp_cnt_q != 3'd0);
+  // A repeated request after the response went (the partner restarted in SBINIT, or missed
+  // the response): send the response again.
+  assign resend = act_req_i && (rsp_cnt_q != 3'd0);
   assign pend_end = entry_i && (state_i != LT_RESET);
   assign pend_take = pend_end && pend_q && (pend_state_q == state_i);
 
@@ -157,7 +186,7 @@ module dnb_ltsm_xchg #(
       end
       if (act_rsp_i) begin
         for (int m = 0; m < int'(M); m++) begin
-          if (!multi_rsp || (int'(act_info_i[1:0]) == m)) begin
+          if (!multi_rsp || (int'(act_mask_info.module_idx) == m)) begin
             part_rsp_q[m] <= 1'b1;
           end
         end
@@ -191,6 +220,62 @@ module dnb_ltsm_xchg #(
     end
   end
 
+  // Request repeat: while the request has gone and the partner's response is missing, the
+  // request goes again every ResendCycles cycles (a lost or corrupted request or response is
+  // recovered; the partner answers a repeated request with its response again).
+  assign resend_due = (32'(resend_q) == ResendCycles);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_chg_i || !in_xchg || !req_sent_q || part_rsp_done || load_req) begin
+      resend_q <= '0;
+    end else if (!resend_due) begin
+      resend_q <= resend_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_chg_i || load_req) begin
+      req_again_q <= 1'b0;
+    end else if (resend_due) begin
+      req_again_q <= 1'b1;
+    end
+  end
+
+  // Previous exchange state and its single-response result, kept for a repeat; a move to
+  // RESET or TRAINERROR or out of a resting state forgets it.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      prev_state_q <= LT_RESET;
+    end else if (state_chg_i) begin
+      prev_valid_q <= in_xchg && exit_ok_o;
+      prev_state_q <= state_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_chg_i) begin
+      prev_info_q <= result_info_q;
+    end
+  end
+
+  assign prev_multi = (prev_state_q inside {LT_MB_REPAIRMB, LT_MT_DATATRAIN});
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_chg_i) begin
+      rep_pend_q <= 1'b0;
+      rep_cnt_q  <= '0;
+    end else if (repeat_i) begin
+      rep_pend_q <= 1'b1;
+      rep_cnt_q  <= '0;
+    end else if (load_rep) begin
+      rep_cnt_q <= rep_cnt_q + 3'd1;
+      if (!prev_multi || (rep_cnt_q == 3'(M - 1))) begin
+        rep_pend_q <= 1'b0;
+      end
+    end
+  end
+
   // Exchanged values: datapath, loaded with their events.
   always_ff @(posedge clk_i) begin
     if (act_req_i) begin
@@ -210,60 +295,82 @@ module dnb_ltsm_xchg #(
   assign cmp_done = armed_i && (cmp_words_i >= pattern_words_i);
 
   always_comb begin : p_local_work
+    lt_info_version_t   ver;
+    lt_info_param_rsp_t par;
+    lt_info_modules_t   mods;
+    lt_info_rate_t      rate;
+    lt_info_flag_t      flag;
+    ver           = '0;
+    par           = '0;
+    mods          = '0;
+    rate          = '0;
+    flag          = '0;
     local_ok      = 1'b0;
     result_info_d = '0;
     unique case (state_i)
       LT_SBINIT: begin
-        local_ok           = 1'b1;
-        result_info_d[3:0] = SbVersion;
+        local_ok      = 1'b1;
+        ver.version   = LT_SB_VERSION;
+        result_info_d = ver;
       end
       LT_MB_PARAM: begin
-        local_ok           = part_req_q;
-        result_info_d[1:0] = agreed_rate_i;
-        result_info_d[2]   = agreed_half_i;
+        local_ok      = part_req_q;
+        par.rate      = agreed_rate_i;
+        par.half      = agreed_half_i;
+        result_info_d = par;
       end
       LT_MB_CAL: begin
         local_ok = !entry_i && relock_done_i;
       end
       LT_MB_REPAIRCLK: begin
-        // The relock timer bounds the wait for the forwarded clocks to lock.
-        local_ok             = !entry_i && ((&rx_clk_lock_i) || relock_expired_i);
-        result_info_d[M-1:0] = rx_clk_lock_i;
+        // Every forwarded clock locked, or the wait with the clock repair is over.
+        local_ok               = !entry_i && clk_done_i;
+        mods.per_module[M-1:0] = rx_clk_lock_i;
+        result_info_d          = mods;
       end
       LT_MB_REPAIRVAL: begin
-        local_ok             = cmp_done;
-        result_info_d[M-1:0] = vld_ok_i;
+        // Valid repair: a module whose valid lane failed uses its spare copy if that passed.
+        local_ok               = cmp_done;
+        mods.per_module[M-1:0] = vld_ok_i | vld_spare_ok_i;
+        mods.failed[M-1:0]     = ~vld_ok_i & vld_spare_ok_i;
+        result_info_d          = mods;
       end
       LT_MB_REVERSAL: begin
-        local_ok             = cmp_done;
-        result_info_d[M-1:0] = rev_detect_i;
-        result_info_d[4+:M]  = rev_fail_i;
+        local_ok               = cmp_done;
+        mods.per_module[M-1:0] = rev_detect_i;
+        mods.failed[M-1:0]     = rev_fail_i;
+        result_info_d          = mods;
       end
       LT_MB_REPAIRMB, LT_MT_DATATRAIN: begin
         local_ok = cmp_done;
       end
       LT_MT_SPEEDIDLE: begin
-        local_ok           = !entry_i && relock_done_i;
-        result_info_d[1:0] = cur_rate_i;
+        local_ok      = !entry_i && relock_done_i && clk_done_i;
+        rate.rate     = cur_rate_i;
+        result_info_d = rate;
       end
       LT_MT_DESKEW: begin
-        local_ok         = armed_i && (deskew_done_i || deskew_fail_i);
-        result_info_d[0] = deskew_done_i && !deskew_fail_i;
+        local_ok      = armed_i && (deskew_done_i || deskew_fail_i);
+        flag.flag     = deskew_done_i && !deskew_fail_i;
+        result_info_d = flag;
       end
       LT_MT_LINKSPEED: begin
-        local_ok         = 1'b1;
-        result_info_d[0] = local_good_i;
+        local_ok      = 1'b1;
+        flag.flag     = local_good_i;
+        result_info_d = flag;
       end
       LT_MT_REPAIR: begin
-        local_ok         = 1'b1;
-        result_info_d[0] = local_half_i;
+        local_ok      = 1'b1;
+        flag.flag     = local_half_i;
+        result_info_d = flag;
       end
       LT_LINKINIT, LT_RETRAIN: begin
         local_ok = 1'b1;
       end
       LT_L1, LT_L2: begin
-        local_ok         = 1'b1;
-        result_info_d[0] = 1'b1;  // accepted
+        local_ok      = 1'b1;
+        flag.flag     = 1'b1;  // accepted
+        result_info_d = flag;
       end
       default: begin
         local_ok = 1'b0;
@@ -275,49 +382,77 @@ module dnb_ltsm_xchg #(
   // ---------------------------------------------------------------------------------------
   // Transmit messages: one register; request first, then the response(s); TRAINERROR once.
   // ---------------------------------------------------------------------------------------
-  assign load_req = in_xchg && !req_sent_q && !entry_i && !tx_valid_q;
-  assign load_rsp = in_xchg && req_sent_q && part_req_q && local_done_q && !rsp_done && !tx_valid_q;
+  // Order: TRAINERROR, a repeat of the previous state's responses (the partner cannot answer
+  // anything before it has them), the request, the response.
   assign load_te = (state_i == LT_TRAINERROR) && !te_sent_q && !tx_valid_q;
+  assign load_rep = rep_pend_q && !load_te && !tx_valid_q;
+  assign load_req = in_xchg && (!req_sent_q || req_again_q) && !entry_i && !tx_valid_q && !load_rep;
+  assign load_rsp = in_xchg && req_sent_q && !req_again_q && part_req_q && local_done_q
+                    && !rsp_done && !tx_valid_q && !load_rep;
 
   assign rsp_mask_ext = MaskMsgBits'(rsp_mask_i);
 
   always_comb begin : p_req_info
-    req_info = '0;
+    lt_info_version_t   ver;
+    lt_info_param_req_t par;
+    lt_info_rate_t      rate;
+    lt_info_flag_t      flag;
+    ver            = '0;
+    ver.version    = LT_SB_VERSION;
+    par            = '0;
+    par.max_rate   = local_max_rate_i;
+    par.modules_m1 = ModulesM1;
+    par.lanes64    = Lanes64;
+    par.half_only  = half_width_cap_i;
+    par.spares     = Spares;
+    rate           = '0;
+    rate.rate      = cur_rate_i;
+    flag           = '0;
+    req_info       = '0;
     unique case (state_i)
-      LT_SBINIT:       req_info[3:0] = SbVersion;
-      LT_MB_PARAM: begin
-        req_info[1:0]  = local_max_rate_i;
-        req_info[3:2]  = ModulesM1;
-        req_info[4]    = Lanes64;
-        req_info[5]    = half_width_cap_i;
-        req_info[13:6] = Spares;
+      LT_SBINIT:       req_info = ver;
+      LT_MB_PARAM:     req_info = par;
+      LT_MT_SPEEDIDLE: req_info = rate;
+      LT_MT_LINKSPEED: begin
+        flag.flag = local_good_i;
+        req_info  = flag;
       end
-      LT_MT_SPEEDIDLE: req_info[1:0] = cur_rate_i;
-      LT_MT_LINKSPEED: req_info[0] = local_good_i;
-      LT_MT_REPAIR:    req_info[0] = local_half_i;
-      LT_RETRAIN:      req_info[0] = retrain_by_adapter_i;
+      LT_MT_REPAIR: begin
+        flag.flag = local_half_i;
+        req_info  = flag;
+      end
+      LT_RETRAIN: begin
+        flag.flag = retrain_by_adapter_i;
+        req_info  = flag;
+      end
       default:         req_info = '0;
     endcase
   end
 
   always_comb begin : p_tx_msg
-    tx_msg_d          = '0;
-    tx_msg_d.mclass   = SBC_TRAIN;
-    tx_msg_d.opcode   = sb_train_opcode(state_i, load_rsp);
-    tx_msg_d.tag      = '0;
-    tx_msg_d.info     = req_info;
-    tx_msg_d.has_data = 1'b0;
-    tx_msg_d.data     = '0;
+    lt_info_te_t   te_info;
+    lt_info_mask_t mask_info;
+    tx_msg_d             = '0;
+    tx_msg_d.mclass      = SBC_TRAIN;
+    tx_msg_d.opcode      = sb_train_opcode(load_rep ? prev_state_q : state_i, load_rsp || load_rep);
+    tx_msg_d.tag         = '0;
+    tx_msg_d.info        = req_info;
+    tx_msg_d.has_data    = 1'b0;
+    tx_msg_d.data        = '0;
+    te_info              = '0;
+    te_info.state        = 8'(fail_state_i);
+    mask_info            = '0;
+    mask_info.module_idx = load_rep ? rep_cnt_q[1:0] : rsp_cnt_q[1:0];
+    mask_info.mask_hi    = rsp_mask_ext[MaskMsgBits-1:64];
     if (load_te) begin
-      tx_msg_d.opcode    = sb_train_opcode(LT_TRAINERROR, 1'b0);
-      tx_msg_d.info      = '0;
-      tx_msg_d.info[7:0] = 8'(fail_state_i);
-    end else if (load_rsp && multi_rsp) begin
-      tx_msg_d.has_data    = 1'b1;
-      tx_msg_d.data        = rsp_mask_ext[63:0];
-      tx_msg_d.info        = '0;
-      tx_msg_d.info[1:0]   = rsp_cnt_q[1:0];
-      tx_msg_d.info[31:16] = rsp_mask_ext[MaskMsgBits-1:64];
+      tx_msg_d.opcode = sb_train_opcode(LT_TRAINERROR, 1'b0);
+      tx_msg_d.info   = te_info;
+    end else if ((load_rsp && multi_rsp) || (load_rep && prev_multi)) begin
+      tx_msg_d.has_data = 1'b1;
+      tx_msg_d.data     = rsp_mask_ext[63:0];
+      tx_msg_d.info     = mask_info;
+    end else if (load_rep) begin
+      tx_msg_d.info = prev_info_q;
     end else if (load_rsp) begin
       tx_msg_d.info = result_info_q;
     end
@@ -326,7 +461,7 @@ module dnb_ltsm_xchg #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tx_valid_q <= 1'b0;
-    end else if (load_req || load_rsp || load_te) begin
+    end else if (load_req || load_rsp || load_te || load_rep) begin
       tx_valid_q <= 1'b1;
     end else if (sb_tx.ready) begin
       tx_valid_q <= 1'b0;
@@ -334,7 +469,7 @@ module dnb_ltsm_xchg #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_req || load_rsp || load_te) begin
+    if (load_req || load_rsp || load_te || load_rep) begin
       tx_msg_q <= tx_msg_d;
     end
   end
@@ -347,6 +482,9 @@ module dnb_ltsm_xchg #(
   assign part_req_info_o = part_req_info_q;
   assign part_rsp_info_o = part_rsp_info_q;
   assign result_info_o   = result_info_q;
-  assign rsp_mod_o       = rsp_cnt_q[1:0];
+  assign rsp_mod_o       = rep_pend_q ? rep_cnt_q[1:0] : rsp_cnt_q[1:0];
+  assign prev_state_o    = prev_state_q;
+  assign prev_valid_o    = prev_valid_q;
+  assign rep_active_o    = rep_pend_q;
 
 endmodule

@@ -7,6 +7,7 @@ rtl/ltsm/dnb_ltsm_lanes.sv
 rtl/ltsm/dnb_ltsm_xchg.sv
 rtl/ltsm/dnb_ltsm_out.sv
 // Level 1: built on level 0.
+rtl/ltsm/dnb_ltsm_clk.sv
 rtl/ltsm/dnb_ltsm_rate.sv
 // Level 2: unit top.
 rtl/ltsm/dnb_ltsm.sv

@@ -12,9 +12,11 @@
 //   still in use saw its marker, every valid lane among them. FAIL (deskew_fail_o): a valid lane
 //   missed the deadline or overflowed, or in data mode the health monitor saw deskew, lock or
 //   valid framing loss (health_evt_o, one pulse); FIFOs are emptied and run as PASS.
-// Lanes in use: the lanes the receive map uses (used_i) not mapped out, and every valid lane.
+// Lanes in use: the lanes the receive map uses (used_i) not mapped out, and every valid lane
+//   (written from link lane PL-1 instead with vld_spare_i[m], valid repair).
 // Latency: a word written in cycle t is on head_*_o with rd_o in t+1 at zero skew; head_*_o is
-//   combinational from the FIFO arrays; rd_o is a reduction of registered counts.
+//   combinational from the FIFO arrays; rd_o comes from a register per module (the lock-step
+//   condition computed a cycle ahead from the next occupancies).
 // Reset: synchronous to PASS with every FIFO empty.
 module dnb_phy_deskew #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -29,9 +31,12 @@ module dnb_phy_deskew #(
     input  logic [M-1:0]                rx_word_valid_i,
     input  logic [M-1:0][PL-1:0][W-1:0] rx_lane_i,
     input  logic [M-1:0][ W-1:0]        rx_vld_lane_i,
+    // Valid repair: module m's valid words come on link lane PL-1
+    input  logic [M-1:0]                vld_spare_i,
     // Control (LTSM)
     input  logic                        deskew_start_i,
     input  logic [M-1:0][PL-1:0]        used_i,
+    input  logic [M-1:0][PL-1:0]        used_next_i,
     // Health monitor: receiver in data mode, every forwarded clock and the PLL locked
     input  logic                        data_mode_i,
     input  logic                        lock_ok_i,
@@ -57,6 +62,7 @@ module dnb_phy_deskew #(
   // Lock-step reads in a row with a valid word neither all zeros nor all ones: framing lost.
   localparam int unsigned VldErrRun = 8;
   localparam int unsigned RunBits = $clog2(VldErrRun + 1);
+  localparam logic [W-1:0] SyncVld = W'(dnb_pkg::vld_sync_word(W));
   localparam int unsigned VldOnesBits = $clog2(W + 1);
   localparam int unsigned NLanes = M * (PL + 1);
 
@@ -73,6 +79,7 @@ module dnb_phy_deskew #(
   // Per-lane signals, lane index m*(PL+1) + p, with p = PL the module's valid lane.
   logic [NLanes-1:0] in_use;
   logic [NLanes-1:0] used;
+  logic [NLanes-1:0] used_nx;
   logic [NLanes-1:0] is_vld;
   logic [NLanes-1:0] err_q;  // data lane mapped out
   logic [NLanes-1:0] map_out;  // mapped out in this cycle
@@ -102,21 +109,41 @@ module dnb_phy_deskew #(
   logic [RunBits-1:0] frm_run_q;
   logic outside_pass;
   logic [M-1:0] vld_flag_in;
+  logic [M-1:0][W-1:0] vld_in;  // the valid words: valid lane, or link lane PL-1 (valid repair)
   logic [NLanes-1:0][CountBits-1:0] lane_count;
 
   assign outside_pass = (state_q == DS_SEARCH) || (state_q == DS_ALIGNED);
 
-  // Lock-step read: every FIFO in use holds a word (from registered counts). A lane that has
-  // not seen its marker is empty, so no read happens before every lane is past its marker.
-  assign rd_all = outside_pass && (&(out_valid | ~in_use));
+  // Lock-step read: every FIFO in use holds a word. A lane that has not seen its marker is
+  // empty, so no read happens before every lane is past its marker. The condition is computed
+  // a cycle ahead, from each FIFO's next occupancy and the next lanes in use, and registered
+  // per module, so the read strobe that reaches every lane of a module comes from a flop.
+  logic [NLanes-1:0] hold_next;  // the FIFO holds a word in the next cycle
+  logic [NLanes-1:0] in_use_next;
+  logic              rd_next;
+  logic [     M-1:0] rd_all_q;
+
+  assign rd_next = ((state_next == DS_SEARCH) || (state_next == DS_ALIGNED))
+                   && (&(hold_next | ~in_use_next));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_all_q <= '0;
+    end else begin
+      rd_all_q <= {M{rd_next}};
+    end
+  end
+
+  assign rd_all = rd_all_q[0];
 
   for (genvar m = 0; m < M; m++) begin : g_mod
+    assign vld_in[m] = vld_spare_i[m] ? rx_lane_i[m][PL-1] : rx_vld_lane_i[m];
     // Majority of the valid word's bits: a data word (all ones) survives a few bit errors.
     logic [VldOnesBits-1:0] vld_ones;
     always_comb begin
       vld_ones = '0;
       for (int unsigned b = 0; b < W; b++) begin
-        vld_ones = vld_ones + VldOnesBits'(rx_vld_lane_i[m][b]);
+        vld_ones = vld_ones + VldOnesBits'(vld_in[m][b]);
       end
     end
     assign vld_flag_in[m] = (32'(vld_ones) > W / 2);
@@ -129,12 +156,14 @@ module dnb_phy_deskew #(
 
       if (p == PL) begin : g_vld
         assign used[N]        = 1'b1;
+        assign used_nx[N]     = 1'b1;
         assign is_vld[N]      = 1'b1;
-        assign in_data        = {vld_flag_in[m], rx_vld_lane_i[m]};
+        assign in_data        = {vld_flag_in[m], vld_in[m]};
         assign head_vld_o[m]  = out_data[W-1:0];
         assign head_data_o[m] = out_data[W];
       end else begin : g_data
         assign used[N]           = used_i[m][p];
+        assign used_nx[N]        = used_next_i[m][p];
         assign is_vld[N]         = 1'b0;
         assign in_data           = rx_lane_i[m][p];
         assign head_lane_o[m][p] = out_data;
@@ -142,6 +171,12 @@ module dnb_phy_deskew #(
       end
 
       assign in_use[N] = used[N] && !err_q[N];
+      // A deskew start clears the mapped-out lanes for the next cycle.
+      assign in_use_next[N] = used_nx[N] && (deskew_start_i || (!err_q[N] && !map_out[N]));
+      // Next occupancy non-zero: two or more words, one not read now, or one written now; a
+      // flush empties the FIFO, a word written in the same cycle included.
+      assign hold_next[N] = !flush[N] && ((32'(lane_count[N]) > 1) || push[N]
+                                          || ((lane_count[N] != '0) && !pop[N]));
       // A marker follows a word that is not all ones: a lane stuck at ones never shows one.
       assign marker_in[N] = (&in_data[W-1:0]) && !prev_ones_q[N];
       // Mapped out: a data lane in use without its marker at the deadline, or overflowing
@@ -184,7 +219,7 @@ module dnb_phy_deskew #(
         pop[N] = 1'b0;
         case (state_q)
           DS_PASS, DS_FAIL:      pop[N] = rd_o[m];
-          DS_SEARCH, DS_ALIGNED: pop[N] = rd_all && in_use[N];
+          DS_SEARCH, DS_ALIGNED: pop[N] = rd_all_q[m] && in_use[N];
           default:               pop[N] = 1'b0;
         endcase
       end
@@ -223,7 +258,7 @@ module dnb_phy_deskew #(
       rd_o[m] = 1'b0;
       case (state_q)
         DS_PASS, DS_FAIL:      rd_o[m] = out_valid[m*(PL+1)+PL];
-        DS_SEARCH, DS_ALIGNED: rd_o[m] = rd_all;
+        DS_SEARCH, DS_ALIGNED: rd_o[m] = rd_all_q[m];
         default:               rd_o[m] = 1'b0;
       endcase
     end
@@ -272,7 +307,7 @@ module dnb_phy_deskew #(
   // Health monitor (ALIGNED in data mode). Framing: a valid word neither all zeros nor all ones
   // in a lock-step read, registered, then counted in a run of reads.
   for (genvar m = 0; m < M; m++) begin : g_frm
-    assign frm_bad[m] = (|head_vld_o[m]) && !(&head_vld_o[m]);
+    assign frm_bad[m] = (|head_vld_o[m]) && !(&head_vld_o[m]) && (head_vld_o[m] != SyncVld);
   end
 
   always_ff @(posedge clk_i) begin

@@ -11,7 +11,8 @@
 // Selects: a walker visits one link lane per cycle (all modules in parallel) with a running
 //   logical lane count and sets the select of the row the lane uses. It restarts when the
 //   mask, width or half differs from its snapshot; busy_o is high for the PHY_LANES cycles of a
-//   walk. used_o: the link lanes taken (the lanes the receiver's deskew must align).
+//   walk. used_o: the link lanes taken (the lanes the receiver's deskew must align), and
+//   used_next_o its value in the next cycle.
 // Datapath: one AND-OR level of SPARES+1 inputs per lane word, combinational (no register), so
 //   the latency is the same with and without repair; the selects are registers.
 // Reset: synchronous for walker, snapshot, selects and used lanes.
@@ -36,6 +37,7 @@ module dnb_phy_lane_map #(
     // Select status and the link lanes the map uses (valid once busy_o is low)
     output logic                              busy_o,
     output logic [M-1:0][      PL-1:0]        used_o,
+    output logic [M-1:0][      PL-1:0]        used_next_o,
     // Data: combinational
     input  logic [M-1:0][ InLanes-1:0][W-1:0] in_word_i,
     output logic [M-1:0][OutLanes-1:0][W-1:0] out_word_o
@@ -142,6 +144,20 @@ module dnb_phy_lane_map #(
           if (take[m] && (32'(idx_q) == k)) begin
             used_q[m][k] <= 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Next value of the used lanes (the receiver's deskew computes its read a cycle ahead).
+  always_comb begin
+    used_next_o = used_q;
+    if (restart) begin
+      used_next_o = '0;
+    end else begin
+      for (int unsigned m = 0; m < M; m++) begin
+        if (take[m]) begin
+          used_next_o[m][idx_q] = 1'b1;
         end
       end
     end

@@ -15,7 +15,7 @@
 //   rev_detect_o[m]: more lanes match the reversed ID with no error than their own ID;
 //   vld_ok_o[m]: valid lane started with at most err_max_i errors.
 // Latency: word to counter 3 cycles, masks one more, rev_detect_o four more; cmp_words_o is
-//   delayed to match rev_detect_o. lane_err_o: one register after the counter of lane_sel_i
+//   delayed to match rev_detect_o. lane_err_o: two registers after the counter of lane_sel_i
 //   (m*PHY_LANES + k; other values read zero).
 // Reset: synchronous; counters, windows and results to zero.
 module dnb_phy_pattern_cmp #(
@@ -103,8 +103,9 @@ module dnb_phy_pattern_cmp #(
 
   for (genvar m = 0; m < M; m++) begin : g_cmp_m
     for (genvar k = 0; k < PL; k++) begin : g_cmp_k
-      localparam logic [7:0] OwnId = 8'(k);
-      localparam logic [7:0] RevId = 8'(PL - 1 - k);
+      // Lane IDs: 8'h80 | lane, never zero nor all ones (formats section).
+      localparam logic [7:0] OwnId = 8'h80 | 8'(k);
+      localparam logic [7:0] RevId = 8'h80 | 8'(PL - 1 - k);
       logic [W-1:0] own_word;
       logic [W-1:0] rev_word;
       logic [W-1:0] lfsr_word;
@@ -133,9 +134,13 @@ module dnb_phy_pattern_cmp #(
           .keystream_o(lfsr_word)
       );
 
+      // PAT_VALID: link lanes 0 and PHY_LANES-1 carry the valid pattern too (the spare copy of
+      // valid repair is link lane PHY_LANES-1, reached from either wiring order).
       always_comb begin
         exp_word = '0;
-        if (pat_id) begin
+        if (pat_valid && ((k == 0) || (k == PL - 1))) begin
+          exp_word = ValidWord;
+        end else if (pat_id) begin
           exp_word = own_word;
         end else if (pat_lfsr) begin
           exp_word = lfsr_word;
@@ -301,7 +306,8 @@ module dnb_phy_pattern_cmp #(
     always_comb begin
       win[m] = 1'b0;
       if (pat_valid) begin
-        win[m] = start_vld_q[m];
+        // The valid lane or its spare copy on the last link lane (valid repair) matched.
+        win[m] = start_vld_q[m] || start_own_q[m][PL-1];
       end else if (pat_id) begin
         win[m] = (n_start_own[m] > Quarter) || (n_start_rev[m] > Quarter);
       end else if (pat_lfsr) begin
@@ -330,25 +336,44 @@ module dnb_phy_pattern_cmp #(
     end
   end
 
-  // Lane counter readout.
-  logic [15:0] lane_err_q;
-  logic [15:0] lane_err_sel;
+  // Lane counter readout: an indexed read of the flat counter array in two registered steps
+  // (16:1 within a group of 16 lanes by the low select bits, then the group by the high bits),
+  // so no priority chain over every lane sits in one cycle.
+  localparam int unsigned NLanes = M * PL;
+  localparam int unsigned SelGroups = (NLanes + 15) / 16;
+  logic [SelGroups*16-1:0][15:0] cnt_flat;
+  logic [   SelGroups-1:0][15:0] grp_err_q;
+  logic [             3:0]       sel_hi_q;
+  logic [            15:0]       lane_err_q;
+
   always_comb begin
-    lane_err_sel = '0;
+    cnt_flat = '0;
     for (int unsigned m = 0; m < M; m++) begin
       for (int unsigned k = 0; k < PL; k++) begin
-        if (32'(lane_sel_i) == m * PL + k) begin
-          lane_err_sel = cnt_own_q[m][k];
-        end
+        cnt_flat[m*PL+k] = cnt_own_q[m][k];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lane_err_q <= '0;
+      grp_err_q <= '0;
+      sel_hi_q  <= '0;
     end else begin
-      lane_err_q <= lane_err_sel;
+      for (int unsigned g = 0; g < SelGroups; g++) begin
+        grp_err_q[g] <= cnt_flat[g*16+32'(lane_sel_i[3:0])];
+      end
+      sel_hi_q <= lane_sel_i[7:4];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lane_err_q <= '0;
+    end else if (32'(sel_hi_q) < SelGroups) begin
+      lane_err_q <= grp_err_q[sel_hi_q];
+    end else begin
+      lane_err_q <= '0;
     end
   end
 

@@ -2,9 +2,11 @@
 // section, training patterns).
 //
 // Function: for tx_mode_i = TXM_PATTERN, lane_o/vld_o carry tx_pat_i:
-//   PAT_VALID: data lanes zero, valid lane W/2 ones in the low half.
-//   PAT_LANE_ID: link lane k sends {~k[7:0], k[7:0]} (W = 16) or k[7:0] (W = 8); valid lane
-//     as PAT_VALID. The link lane index equals the TX physical index when reversal is off.
+//   PAT_VALID: valid lane and link lanes 0 and PHY_LANES-1 (the spare copy of valid repair)
+//     W/2 ones in the low half, other data lanes zero.
+//   PAT_LANE_ID: link lane k sends {~id, id} (W = 16) or id (W = 8), id = 8'h80 | k (never
+//     zero nor all ones, like a dead lane); valid lane as PAT_VALID. The link lane index
+//     equals the TX physical index when reversal is off.
 //   PAT_LFSR: link lane k of module m sends the LFSR output seeded for lane m*PHY_LANES + k
 //     (one LFSR per link lane, advanced per word sent, held at its seed whenever the pattern is
 //     not PAT_LFSR); valid lane all ones.
@@ -71,7 +73,7 @@ module dnb_phy_pattern_gen #(
 
   for (genvar m = 0; m < M; m++) begin : g_mod
     for (genvar k = 0; k < PL; k++) begin : g_lane
-      localparam logic [7:0] LaneId = 8'(k);
+      localparam logic [7:0] LaneId = 8'h80 | 8'(k);
       logic [W-1:0] id_word;
 
       if (W == 16) begin : g_id16
@@ -95,6 +97,7 @@ module dnb_phy_pattern_gen #(
         lane_o[m][k] = '0;
         if (pat_mode) begin
           case (tx_pat_i)
+            PAT_VALID:   lane_o[m][k] = ((k == 0) || (k == PL - 1)) ? ValidWord : '0;
             PAT_LANE_ID: lane_o[m][k] = id_word;
             PAT_LFSR:    lane_o[m][k] = lfsr_word[m][k];
             PAT_DESKEW:  lane_o[m][k] = marker ? '1 : '0;

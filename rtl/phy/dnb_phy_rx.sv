@@ -42,6 +42,7 @@ module dnb_phy_rx #(
     input  logic              [      M-1:0][PL-1:0]        fail_mask_i,
     input  logic                                           half_width_i,
     input  logic              [      M-1:0]                half_upper_i,
+    input  logic              [      M-1:0]                vld_spare_i,
     input  logic                                           lfsr_reset_i,
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
@@ -78,6 +79,7 @@ module dnb_phy_rx #(
   logic [M-1:0]                rd;
   logic                        aligned;
   logic [M-1:0][PL-1:0]        map_used;
+  logic [M-1:0][PL-1:0]        map_used_next;
   logic [M-1:0][PL-1:0]        ds_err_mask;
   logic [M-1:0][PL-1:0]        pat_err_mask;
 
@@ -89,8 +91,10 @@ module dnb_phy_rx #(
       .rx_word_valid_i(fe_rx_word_valid_i),
       .rx_lane_i      (fe_rx_lane_i),
       .rx_vld_lane_i  (fe_rx_vld_lane_i),
+      .vld_spare_i    (vld_spare_i),
       .deskew_start_i (deskew_start_i),
       .used_i         (map_used),
+      .used_next_i    (map_used_next),
       .data_mode_i    (data_mode_i),
       .lock_ok_i      (lock_ok_i),
       .head_lane_o    (head_lane),
@@ -156,12 +160,23 @@ module dnb_phy_rx #(
       .half_upper_i(half_upper_i),
       .busy_o      (map_busy),
       .used_o      (map_used),
+      .used_next_o (map_used_next),
       .in_word_i   (head_lane),
       .out_word_o  (unmap_word)
   );
 
   assign head_word = aligned && rd[0] && (&head_data) && data_mode_i && !map_busy;
   assign data_word = head_word;
+
+  // Resynchronization points: a data word with the sync valid word on module 0 (exact match)
+  // reloads every descrambler after it and ends a half-width pair; an idle word (aligned read
+  // without the data flag) also ends a pair, since the transmitter never splits one.
+  localparam logic [W-1:0] SyncVld = W'(dnb_pkg::vld_sync_word(W));
+  logic sync_word;
+  logic idle_word;
+
+  assign sync_word = data_word && (head_vld[0] == SyncVld);
+  assign idle_word = aligned && rd[0] && !(&head_data) && data_mode_i && !map_busy;
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
     for (genvar i = 0; i < L; i++) begin : g_unmap_i
@@ -172,7 +187,7 @@ module dnb_phy_rx #(
       ) u_scr (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .load_i     (lfsr_reset_i),
+          .load_i     (lfsr_reset_i || sync_word),
           .advance_i  (data_word),
           .keystream_o(ks_word[m][i])
       );
@@ -187,7 +202,7 @@ module dnb_phy_rx #(
   logic [RdiBits-1:0] rx_data_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || lfsr_reset_i || !half_width_i) begin
+    if (!rst_ni || lfsr_reset_i || !half_width_i || sync_word || idle_word) begin
       half_q <= 1'b0;
     end else if (data_word) begin
       half_q <= !half_q;

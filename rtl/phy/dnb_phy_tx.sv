@@ -10,7 +10,8 @@
 // Datapath: stripe (constant byte maps, 3:1 byte mux for the width and chunk half), XOR with
 //   the lane's keystream (a register), the lane map's shift level (one AND-OR of SPARES+1,
 //   registered selects), then the output stage picks data, pattern or zero, applies reversal
-//   (2:1, registered select) and registers the lanes.
+//   (2:1, registered select) and registers the lanes; with vld_spare_i[m] (valid repair) the
+//   last link lane of module m carries the valid word.
 // Latency: a chunk accepted in slot t is on fe_tx_lane_o in the next cycle, repaired or not.
 // Reset: synchronous for control (cadence, half-width phase, valid and track lanes, tx_en);
 //   data-lane output registers are loaded per slot and not reset.
@@ -36,6 +37,7 @@ module dnb_phy_tx #(
     input  logic                  [      M-1:0][PL-1:0]        fail_mask_i,
     input  logic                                               half_width_i,
     input  logic                  [      M-1:0]                half_upper_i,
+    input  logic                  [      M-1:0]                vld_spare_i,
     input  logic                  [        1:0]                rate_i,
     input  logic                                               lfsr_reset_i,
     // Front end transmit
@@ -117,7 +119,26 @@ module dnb_phy_tx #(
 
   assign tx_ready_o = slot && data_mode && !map_busy && (!half_width_i || half_pend_q);
   assign send_word  = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
-  assign high_half  = half_width_i && half_pend_q;
+
+  // Scrambler resynchronization: the SCR_SYNC_WORDS-th data word since the last reseed carries
+  // the sync valid word, and every LFSR reloads its seed after it (the receiver does the same
+  // when it sees that valid word), so a misjudged valid word at the receiver desynchronizes
+  // the descramblers for at most SCR_SYNC_WORDS data words.
+  localparam int unsigned SyncBits = $clog2(SCR_SYNC_WORDS);
+  localparam logic [W-1:0] SyncVld = W'(vld_sync_word(W));
+  logic [SyncBits-1:0] sync_cnt_q;
+  logic                sync_word;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || lfsr_reset_i) begin
+      sync_cnt_q <= '0;
+    end else if (send_word) begin
+      sync_cnt_q <= sync_cnt_q + 1'b1;
+    end
+  end
+
+  assign sync_word = send_word && (sync_cnt_q == '1);
+  assign high_half = half_width_i && half_pend_q;
 
   // Striping: byte b goes to module b mod M, logical lane (b div M) mod Lw, word byte
   // b div (M*Lw), with Lw = LANES (full width) or LANES/2 (each chunk half at half width).
@@ -150,7 +171,7 @@ module dnb_phy_tx #(
       ) u_scr (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
-          .load_i     (lfsr_reset_i),
+          .load_i     (lfsr_reset_i || sync_word),
           .advance_i  (send_word),
           .keystream_o(ks_word[m][l])
       );
@@ -165,6 +186,7 @@ module dnb_phy_tx #(
   logic [M-1:0][PL-1:0][W-1:0] link_word;
   logic                        link_flag;
   logic [M-1:0][PL-1:0]        map_used;  // the receiver's deskew set; unused here
+  logic [M-1:0][PL-1:0]        map_used_next;
 
   dnb_phy_lane_map #(
       .CFG    (CFG),
@@ -177,6 +199,7 @@ module dnb_phy_tx #(
       .half_upper_i(half_upper_i),
       .busy_o      (map_busy),
       .used_o      (map_used),
+      .used_next_o (map_used_next),
       .in_word_i   (scr_word),
       .out_word_o  (link_word)
   );
@@ -184,7 +207,7 @@ module dnb_phy_tx #(
   assign link_flag = send_word;
 
   logic unused_map_used;
-  assign unused_map_used = ^map_used;
+  assign unused_map_used = ^{map_used, map_used_next};
 
   // Training patterns ----------------------------------------------------------------------
   logic [M-1:0][PL-1:0][W-1:0] pat_lane;
@@ -216,8 +239,11 @@ module dnb_phy_tx #(
 
   for (genvar m = 0; m < M; m++) begin : g_out_m
     for (genvar k = 0; k < PL; k++) begin : g_out_k
+      // Valid repair: the last link lane carries the module's valid word instead of its own.
       always_comb begin
-        if (data_mode) begin
+        if ((k == PL - 1) && vld_spare_i[m] && (data_mode || pat_mode)) begin
+          mode_word[m][k] = vld_word[m];
+        end else if (data_mode) begin
           mode_word[m][k] = link_flag ? link_word[m][k] : '0;
         end else if (pat_mode) begin
           mode_word[m][k] = pat_lane[m][k];
@@ -231,7 +257,13 @@ module dnb_phy_tx #(
 
     always_comb begin
       if (data_mode) begin
-        vld_word[m] = link_flag ? '1 : '0;
+        if (!link_flag) begin
+          vld_word[m] = '0;
+        end else if (sync_word) begin
+          vld_word[m] = SyncVld;
+        end else begin
+          vld_word[m] = '1;
+        end
       end else begin
         vld_word[m] = pat_vld[m];
       end

@@ -48,4 +48,13 @@ module dnb_cfg_check #(
   if (!cfg_rule(CFG, 13)) begin : g_credit
     $error("dnb_cfg: CREDIT_SLOTS must be a power of two, >= 4*BEAT_SLOTS+16, <= 2048");
   end
+  if (!cfg_rule(CFG, 14)) begin : g_lane_sel
+    $error("dnb_cfg: NUM_MODULES*PHY_LANES must be at most 256 (8-bit LANE_SEL)");
+  end
+  if (!cfg_rule(CFG, 15)) begin : g_gearbox_chunk
+    $error("dnb_cfg: 256-byte flits on RDI chunks between 68 and 256 bytes are unsupported");
+  end
+  if (!cfg_rule(CFG, 16)) begin : g_gearbox_acc
+    $error("dnb_cfg: 68-byte flits must be larger than an RDI chunk or fit the chunk queue");
+  end
 endmodule

@@ -131,7 +131,24 @@ package dnb_cfg_pkg;
   // Elaboration-time checks: returns 0 when every rule holds. Units call it as
   //   if (dnb_cfg_pkg::cfg_errors(CFG) != 0) begin : g_cfg_err $error(...); end
   // and also evaluate cfg_rule() per rule to print which one failed.
-  localparam int unsigned NUM_CFG_RULES = 14;
+  localparam int unsigned NUM_CFG_RULES = 17;
+
+  // The receive gearbox's flit-size rules (adapter section), mirrored here so that this check
+  // rejects every configuration a unit rejects.
+  function automatic bit gearbox_ok(dnb_cfg_t c, bit chunk_queue_rule);
+    int unsigned fmax;
+    int unsigned ring_flit;
+    bit          bypass_ok;
+    bit          small_flits;
+    fmax        = flit_max_bytes(c);
+    bypass_ok   = (fmax == rdi_bytes(c));
+    ring_flit   = bypass_ok ? 68 : fmax;
+    small_flits = (ring_flit / 4 <= rdi_bytes(c) / 4);
+    if (chunk_queue_rule) begin
+      return !(small_flits && ((ring_flit != 68) || (fmt256_supported(c) && !bypass_ok)));
+    end
+    return !(!small_flits && (68 / 4 <= rdi_bytes(c) / 4));
+  endfunction
 
   function automatic bit cfg_rule(dnb_cfg_t c, int unsigned r);
     case (r)
@@ -156,6 +173,9 @@ package dnb_cfg_pkg;
       ) && c.CREDIT_SLOTS >= 4 * beat_slots(
           c
       ) + 16 && c.CREDIT_SLOTS <= 2048;
+      14: return c.NUM_MODULES * phy_lanes(c) <= 256;
+      15: return gearbox_ok(c, 1'b1);
+      16: return gearbox_ok(c, 1'b0);
       default: return 1'b1;
     endcase
   endfunction

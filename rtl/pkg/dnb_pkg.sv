@@ -191,6 +191,66 @@ package dnb_pkg;
     LT_TRAINERROR   = 5'd18
   } ltsm_state_e;
 
+  // Scrambler resynchronization (formats section, scrambler): every SCR_SYNC_WORDS-th data word
+  // since LINKINIT carries this valid word (a data word by the majority rule, at a distance of
+  // 4 bits, or 2 at 8-bit words, from all ones), and after it both sides reload their LFSRs.
+  localparam int unsigned SCR_SYNC_WORDS = 16;
+
+  function automatic logic [15:0] vld_sync_word(int unsigned word_bits);
+    return (word_bits == 8) ? 16'h00E7 : 16'hF0FF;
+  endfunction
+
+  // Sideband protocol version of the SBINIT request and response (formats section).
+  localparam logic [3:0] LT_SB_VERSION = 4'd1;
+
+  // Training message info fields (formats section, sideband message set), one view per layout.
+  typedef struct packed {
+    logic [27:0] rsvd;
+    logic [3:0]  version;
+  } lt_info_version_t;  // SBINIT request and response
+
+  typedef struct packed {
+    logic [17:0] rsvd;
+    logic [7:0]  spares;
+    logic        half_only;
+    logic        lanes64;
+    logic [1:0]  modules_m1;
+    logic [1:0]  max_rate;
+  } lt_info_param_req_t;  // MB_PARAM request
+
+  typedef struct packed {
+    logic [28:0] rsvd;
+    logic        half;
+    logic [1:0]  rate;
+  } lt_info_param_rsp_t;  // MB_PARAM response
+
+  typedef struct packed {
+    logic [23:0] rsvd;
+    logic [3:0]  failed;      // MB_REVERSAL: lane ID pattern failed per module
+    logic [3:0]  per_module;  // clock lock, valid pattern good or reversed, per module
+  } lt_info_modules_t;  // MB_REPAIRCLK, MB_REPAIRVAL, MB_REVERSAL responses
+
+  typedef struct packed {
+    logic [29:0] rsvd;
+    logic [1:0]  rate;
+  } lt_info_rate_t;  // MT_SPEEDIDLE request and response
+
+  typedef struct packed {
+    logic [30:0] rsvd;
+    logic        flag;
+  } lt_info_flag_t;  // MT_DESKEW, MT_LINKSPEED, MT_REPAIR, RETRAIN, L1 and L2 single flags
+
+  typedef struct packed {
+    logic [15:0] mask_hi;  // lane mask bits [79:64]; bits [63:0] travel in the data
+    logic [13:0] rsvd;
+    logic [1:0] module_idx;
+  } lt_info_mask_t;  // MB_REPAIRMB and MT_DATATRAIN responses
+
+  typedef struct packed {
+    logic [23:0] rsvd;
+    logic [7:0]  state;
+  } lt_info_te_t;  // TRAINERROR message
+
   // Logical PHY transmit modes and training patterns (formats section, training patterns).
   typedef enum logic [1:0] {
     TXM_OFF     = 2'd0,  // mainband drivers off, all words zero

@@ -150,6 +150,8 @@ module dnb_d2d_top #(
     input  logic [   M*W-1:0] fe_rx_vld_i,
     input  logic [   M*W-1:0] fe_rx_trk_i,
     input  logic [     M-1:0] fe_rx_clk_lock_i,
+    // Clock repair: module m's forwarded clock taken from its track lane.
+    output logic [     M-1:0] fe_rx_clk_trk_o,
     // Front end, rate, PLL and equalization (lclk).
     output logic [       1:0] fe_rate_o,
     input  logic              fe_pll_lock_i,
@@ -352,6 +354,7 @@ module dnb_d2d_top #(
   assign fe.rx_vld_lane = fe_rx_vld_i;
   assign fe.rx_trk_lane = fe_rx_trk_i;
   assign fe.rx_clk_lock = fe_rx_clk_lock_i;
+  assign fe_rx_clk_trk_o = fe.rx_clk_trk;
   assign fe_rate_o = fe.rate;
   assign fe.pll_lock = fe_pll_lock_i;
   assign fe_tx_eq_o = fe.tx_eq;

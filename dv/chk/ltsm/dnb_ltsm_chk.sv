@@ -39,12 +39,14 @@ module dnb_ltsm_chk (
     input logic                       early_req,
     input logic                       te_idle,
     input logic                       hold,
+    input logic                       repeat_req,
     // PHY pulses
     input logic                       deskew_start,
     input logic                       lfsr_reset,
     // Transmit register load: a response, and the message loaded
     input logic                       entry_q,
     input logic                       load_rsp,
+    input logic                       load_rep,
     input logic                 [7:0] load_opcode
 );
   import dnb_pkg::*;
@@ -80,7 +82,7 @@ module dnb_ltsm_chk (
 
   a_rx_one_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_valid |-> $onehot(
-      {act, stale, te, early_req, te_idle, hold}
+      {act, stale, te, early_req, te_idle, hold, repeat_req}
   ))
   else $error("dnb_ltsm: receive head not classified exactly one way");
 
@@ -93,7 +95,9 @@ module dnb_ltsm_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     early_req |-> !rx_rsp
                   && (((state_q inside {LT_RESET, LT_TRAINERROR}) && (head_state == LT_SBINIT))
-                      || ((state_q == LT_ACTIVE) && (head_state inside {LT_L1, LT_L2}))))
+                      || ((state_q == LT_ACTIVE) && (head_state inside {LT_L1, LT_L2}))
+                      || (!(state_q inside {LT_RESET, LT_TRAINERROR, LT_SBINIT, LT_L2})
+                          && (head_state == LT_SBINIT) && (state_d == LT_RESET))))
   else $error("dnb_ltsm: early request remembered in a state that does not take it");
 
   a_te_fails :
@@ -126,7 +130,10 @@ module dnb_ltsm_chk (
   // Partner's request of the current state: popped in it, or remembered early and taken at its
   // entry (the next entry to a state other than RESET ends the memory; a TRAINERROR message
   // in RESET or TRAINERROR cancels it).
-  logic        req_seen_q;
+  logic req_seen_q;
+  logic in_xchg_or_rest;
+
+  assign in_xchg_or_rest = !(state_q inside {LT_RESET, LT_TRAINERROR});
   logic        mem_q;
   ltsm_state_e mem_state_q;
   logic        mem_take;
@@ -155,6 +162,32 @@ module dnb_ltsm_chk (
       req_seen_q <= 1'b1;
     end
   end
+
+  // A repeat of the previous state's responses: only after a repeated request of that state
+  // was popped in the current state.
+  logic        rep_seen_q;
+  ltsm_state_e rep_state_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_chg) begin
+      rep_seen_q <= 1'b0;
+    end else if (rx_valid && rx_ready && repeat_req) begin
+      rep_seen_q  <= 1'b1;
+      rep_state_q <= head_state;
+    end
+  end
+
+  a_repeat_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_rep |-> rep_seen_q && (load_opcode == sb_train_opcode(
+      rep_state_q, 1'b1
+  )))
+  else $error("dnb_ltsm: previous state's response repeated without a repeated request");
+
+  a_repeat_prev :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    repeat_req |-> !rx_rsp && (head_state != state_q) && in_xchg_or_rest)
+  else $error("dnb_ltsm: a repeat classified for the current state or in RESET/TRAINERROR");
 
   a_rsp_own_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

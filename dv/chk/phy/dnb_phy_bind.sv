@@ -59,6 +59,7 @@ module dnb_phy_bind;
       .slot              (slot),
       .map_busy          (map_busy),
       .half_pend_q       (half_pend_q),
+      .lfsr_reset_i      (lfsr_reset_i),
       .fe_tx_word_valid_o(fe_tx_word_valid_o),
       .fe_tx_vld_lane_o  (fe_tx_vld_lane_o)
   );
@@ -81,6 +82,46 @@ module dnb_phy_bind;
       .rx_valid_o    (rx_valid_o),
       .cnt_own_q     (u_pattern_cmp.cnt_own_q),
       .cnt_rev_q     (u_pattern_cmp.cnt_rev_q)
+  );
+
+  bind dnb_phy_scrambler dnb_phy_scrambler_chk #(
+      .WORD_BITS (WORD_BITS),
+      .LANE_INDEX(LANE_INDEX)
+  ) u_dnb_phy_scrambler_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (load_i),
+      .advance_i  (advance_i),
+      .state_q    (state_q),
+      .keystream_o(keystream_o)
+  );
+
+  bind dnb_phy_pattern_gen dnb_phy_pattern_gen_chk #(
+      .CFG(CFG)
+  ) u_dnb_phy_pattern_gen_chk (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .tx_mode_i(tx_mode_i),
+      .tx_pat_i (tx_pat_i),
+      .word_i   (word_i),
+      .lane_o   (lane_o),
+      .vld_o    (vld_o),
+      .trk_o    (trk_o)
+  );
+
+  bind dnb_phy_pattern_cmp dnb_phy_pattern_cmp_chk #(
+      .CFG(CFG)
+  ) u_dnb_phy_pattern_cmp_chk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rx_pat_i      (rx_pat_i),
+      .cmp_start_i   (cmp_start_i),
+      .err_max_i     (err_max_i),
+      .lane_sel_i    (lane_sel_i),
+      .cnt_own_q     (cnt_own_q),
+      .cmp_err_mask_o(cmp_err_mask_o),
+      .rev_err_mask_o(rev_err_mask_o),
+      .lane_err_o    (lane_err_o)
   );
 
 endmodule

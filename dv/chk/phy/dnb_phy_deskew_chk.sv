@@ -10,7 +10,8 @@
 //   after it missed the deadline (SEARCH, deadline count reached, no marker) or received a word
 //   at a full FIFO; the mapped-out mask only grows between two deskew starts; ALIGNED holds
 //   only with every valid lane in use and past its marker. Health: an event only on the step
-//   from ALIGNED to FAIL, so one per loss of alignment.
+//   from ALIGNED to FAIL, so one per loss of alignment. The read strobe registered a cycle ahead
+//   equals the lock-step condition of the current cycle.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_deskew_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG       = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -160,6 +161,13 @@ module dnb_phy_deskew_chk #(
       (state_q == StAligned) && is_vld[n] |-> in_use[n] && seen_q[n])
     else $error("dnb_phy_deskew: aligned while valid lane %0d has not seen its marker", n);
   end
+
+  // The read strobe is computed a cycle ahead: it must equal the lock-step condition of the
+  // current cycle, from the current occupancies and lanes in use.
+  a_rd_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StSearch) || (state_q == StAligned) |-> rd_o[0] == all_hold)
+  else $error("dnb_phy_deskew: the registered read strobe differs from the lock-step condition");
 
   a_health_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,8 +4,9 @@
 //   tx_data_i until tx_ready_o, in data mode); tx_ready_o only in a word slot of TXM_DATA with
 //   the lane map settled, and at half width only with the low half already sent; a half-sent
 //   chunk is still offered at the next slot; fe_tx_word_valid_o is the slot of the previous
-//   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones or
-//   all zeros, the same on every module.
+//   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones,
+//   all zeros or the sync valid word, the same on every module; the sync valid word exactly on
+//   every SCR_SYNC_WORDS-th data word since the scrambler reset.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_tx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -27,9 +28,12 @@ module dnb_phy_tx_chk #(
     input logic                      map_busy,
     input logic                      half_pend_q,
     // Front end
+    input logic                      lfsr_reset_i,
     input logic                      fe_tx_word_valid_o,
     input logic [      M-1:0][W-1:0] fe_tx_vld_lane_o
 );
+
+  localparam logic [W-1:0] SyncVld = W'(dnb_pkg::vld_sync_word(W));
 
   logic framing_ok;
 
@@ -38,8 +42,30 @@ module dnb_phy_tx_chk #(
     for (int unsigned m = 0; m < M; m++) begin
       if (fe_tx_vld_lane_o[m] != fe_tx_vld_lane_o[0]) framing_ok = 1'b0;
     end
-    if ((fe_tx_vld_lane_o[0] != '0) && (fe_tx_vld_lane_o[0] != '1)) framing_ok = 1'b0;
+    if ((fe_tx_vld_lane_o[0] != '0) && (fe_tx_vld_lane_o[0] != '1)
+        && (fe_tx_vld_lane_o[0] != SyncVld)) begin
+      framing_ok = 1'b0;
+    end
   end
+
+  // Scrambler resynchronization: data words on the lanes counted since the scrambler reset;
+  // the sync valid word exactly on every SCR_SYNC_WORDS-th.
+  int unsigned data_words_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || lfsr_reset_i) begin
+      data_words_q <= 0;
+    end else if (fe_tx_word_valid_o && (fe_tx_vld_lane_o[0] != '0)) begin
+      data_words_q <= data_words_q + 1;
+    end
+  end
+
+  a_sync_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_tx_word_valid_o && data_mode && (fe_tx_vld_lane_o[0] != '0) |->
+      ((fe_tx_vld_lane_o[0] == SyncVld)
+       == ((data_words_q % dnb_pkg::SCR_SYNC_WORDS) == dnb_pkg::SCR_SYNC_WORDS - 1)))
+  else $error("dnb_phy_tx: sync valid word not on every %0d-th data word", dnb_pkg::SCR_SYNC_WORDS);
 
   a_rdi_tx_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
