@@ -26,6 +26,16 @@ Lane map select inputs      ``SPARES + 1`` (one AND-OR level)          5       3
 Tolerated lane skew         ``DESKEW_DEPTH - 3`` words                 13      5
 ==========================  =========================================  ======  ======
 
+Skew budget and deskew depth: the tolerated skew is ``DESKEW_DEPTH - 3`` lane words between
+the earliest and the latest lane in use of all modules (receive, deskew). A lane word lasts
+2 ns at the top rate of both configurations, so the budget is 10 ns at RF-control and 26 ns at
+Baseband-DFE. RF-control's 8 entries are the requirements' figure. Baseband-DFE keeps 16:
+its two modules run on two independent forwarded clocks, so the skew between the modules adds
+to the lane skew inside each, and no package figure for that skew is given; 16 entries cover
+it with the same 10 ns per module plus 16 ns between the modules. Halving the depth would
+remove about 17,700 flops of deskew storage (138 lanes x 8 words x 16 bits) at Baseband-DFE,
+once a package skew figure of 5 words or less is known.
+
 Lane numbering
 --------------
 
