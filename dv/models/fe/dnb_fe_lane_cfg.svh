@@ -18,7 +18,9 @@
 // random bit errors with probability ber per bit on the lanes marked in err_lane (data and spare
 // lanes; the valid lane with err_vld). The forwarded clock of module m never locks with
 // clk_fail[m]; otherwise it locks clk_lock_delay cycles after both dies' PLLs are locked at the
-// same rate, and the receiver gets no words (rx_word_valid low) while it is not locked.
+// same rate, and the receiver gets no words (rx_word_valid low) while it is not locked. When
+// the receiving die takes module m's clock from the track lane (clock repair, rx_clk_trk[m]),
+// trk_fail[m] is the fault of that clock instead.
 class dnb_fe_lane_cfg;
   localparam int unsigned MAX_M = dnb_cfg_pkg::MAX_MODULES;
   localparam int unsigned MAX_PL = 72;  // widest PHY_LANES of any configuration (64 + 8)
@@ -44,6 +46,7 @@ class dnb_fe_lane_cfg;
   bit                 err_lane       [MAX_M] [MAX_PL];
   bit                 err_vld        [MAX_M];
   bit                 clk_fail       [MAX_M];
+  bit                 trk_fail       [MAX_M];
   int unsigned        clk_lock_delay;
 
   function new();
@@ -65,6 +68,7 @@ class dnb_fe_lane_cfg;
     for (int m = 0; m < MAX_M; m++) begin
       err_vld[m] = 1'b0;
       clk_fail[m] = 1'b0;
+      trk_fail[m] = 1'b0;
       vld_stuck_mask[m] = '0;
       vld_stuck_val[m] = '0;
       for (int p = 0; p < MAX_PL; p++) begin

@@ -8,7 +8,10 @@
 // errors applied (dnb_fe_lane_cfg), together with rx_word_valid[m]. The track lane is delayed
 // only. rx_clk_lock[m] models the forwarded clock: high cfg.clk_lock_delay cycles after both
 // PLLs are locked at the same rate, low at once when either unlocks, the rates differ or
-// cfg.clk_fail[m]; no words are delivered to a module whose clock is not locked.
+// cfg.clk_fail[m]; no words are delivered to a module whose clock is not locked. Clock repair:
+// with rx_clk_trk[m] (from the receiving die) the module's clock is taken from its track lane
+// instead, which fails only with cfg.trk_fail[m]; a change of rx_clk_trk[m] restarts the lock
+// (low, then high cfg.clk_lock_delay cycles later). Unconnected, rx_clk_trk is all zeros.
 // Sides of different widths (RX_WORD_BITS other than WORD_BITS: dies of different MAX_RATE) or
 // module counts (RX_MODULES other than NUM_MODULES): each lane is a bit stream, bit j of a word
 // sent j-th; the receiving front end cuts it into RX_WORD_BITS words, starting at the first bit
@@ -44,6 +47,7 @@ module dnb_fe_lane_channel #(
     // Receiving die: its rate and PLL lock, and its mainband inputs
     input  logic [                                  1:0] rx_rate_i,
     input  logic                                         rx_pll_lock_i,
+    input  logic [                       RX_MODULES-1:0] rx_clk_trk_i = '0,
     output logic [                       RX_MODULES-1:0] rx_word_valid_o,
     output logic [RX_MODULES*PHY_LANES*RX_WORD_BITS-1:0] rx_lane_o,
     output logic [          RX_MODULES*RX_WORD_BITS-1:0] rx_vld_o,
@@ -86,6 +90,8 @@ module dnb_fe_lane_channel #(
   logic                       [BUF_BITS-1:0] cv_trk              [  RM];
   int unsigned                               cv_bits             [  RM];
   int unsigned                               cv_wait             [  RM];
+  // Clock source of the last cycle per receiving module (1: track lane).
+  bit                                        trk_q               [  RM];
   // Bit error process: bits left to the next error on the lanes that take errors.
   longint unsigned                           err_gap;
   real                                       err_ber;
@@ -189,6 +195,7 @@ module dnb_fe_lane_channel #(
       for (int m = 0; m < RM; m++) begin
         words_delivered[m] = 0;
         lock_cnt[m] = 0;
+        trk_q[m] = 1'b0;
         cv_clear(m);
         for (int s = 0; s < SMAX; s++) begin
           hist_vld[m][s] = '0;
@@ -238,8 +245,11 @@ module dnb_fe_lane_channel #(
         automatic rword_t r[PL];
         automatic rword_t rv;
         automatic rword_t rt;
+        automatic bit trk = (rx_clk_trk_i[m] === 1'b1);
         lock_cond = tx_pll_lock_i && rx_pll_lock_i && (tx_rate_i == rx_rate_i);
-        lock_cond = lock_cond && !cfg.clk_fail[m] && (m < LM);
+        lock_cond = lock_cond && (trk ? !cfg.trk_fail[m] : !cfg.clk_fail[m]) && (m < LM);
+        if (trk != trk_q[m]) lock_cnt[m] = 0;
+        trk_q[m] = trk;
         if (!lock_cond) lock_cnt[m] = 0;
         else if (lock_cnt[m] <= cfg.clk_lock_delay) lock_cnt[m]++;
         locked = lock_cond && (lock_cnt[m] > cfg.clk_lock_delay);

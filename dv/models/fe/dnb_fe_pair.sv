@@ -8,6 +8,8 @@
 // Configuration: the test creates the dnb_fe_pkg configuration objects and passes them with
 // set_cfg() (or to each instance's own set_cfg()); without it every model runs its defaults
 // (6-cycle channel, no skew or faults, 200-cycle relock, 4-cycle sideband delay).
+// a_rx_clk_trk_i / b_rx_clk_trk_i take the die's fe_rx_clk_trk_o (clock repair: a module's
+// receive clock from its track lane); left unconnected they are zero.
 // Both dies share the link clock and the sideband clock of the test bench. Die B may have its
 // own configuration (CFG_B: another module count or lane word width); the channels then join
 // or cut lane words and connect the modules both dies have (dnb_fe_lane_channel).
@@ -44,6 +46,8 @@ module dnb_fe_pair #(
     output logic [  MW-1:0] a_rx_vld_o,
     output logic [  MW-1:0] a_rx_trk_o,
     output logic [   M-1:0] a_rx_clk_lock_o,
+    // Clock repair: die A takes module m's receive clock from its track lane (unconnected: no)
+    input  logic [   M-1:0] a_rx_clk_trk_i = '0,
     input  logic [     1:0] a_rate_i,
     output logic            a_pll_lock_o,
     input  logic [ M*4-1:0] a_tx_eq_i,
@@ -63,6 +67,8 @@ module dnb_fe_pair #(
     output logic [ MWB-1:0] b_rx_vld_o,
     output logic [ MWB-1:0] b_rx_trk_o,
     output logic [  MB-1:0] b_rx_clk_lock_o,
+    // Clock repair: die B takes module m's receive clock from its track lane (unconnected: no)
+    input  logic [  MB-1:0] b_rx_clk_trk_i = '0,
     input  logic [     1:0] b_rate_i,
     output logic            b_pll_lock_o,
     input  logic [MB*4-1:0] b_tx_eq_i,
@@ -129,6 +135,7 @@ module dnb_fe_pair #(
       .tx_pll_lock_i  (a_pll_lock_o),
       .rx_rate_i      (b_rate_i),
       .rx_pll_lock_i  (b_pll_lock_o),
+      .rx_clk_trk_i   (b_rx_clk_trk_i),
       .rx_word_valid_o(b_rx_word_valid_o),
       .rx_lane_o      (b_rx_lane_o),
       .rx_vld_o       (b_rx_vld_o),
@@ -154,6 +161,7 @@ module dnb_fe_pair #(
       .tx_pll_lock_i  (b_pll_lock_o),
       .rx_rate_i      (a_rate_i),
       .rx_pll_lock_i  (a_pll_lock_o),
+      .rx_clk_trk_i   (a_rx_clk_trk_i),
       .rx_word_valid_o(a_rx_word_valid_o),
       .rx_lane_o      (a_rx_lane_o),
       .rx_vld_o       (a_rx_vld_o),

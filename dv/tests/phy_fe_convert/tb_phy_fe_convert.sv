@@ -9,7 +9,10 @@
 //  - u_narrow: 2 modules of 8-bit words into 1 module of 16-bit words, at rate 1 (an 8-bit
 //    word every cycle); each received word joins two sent words, low byte first, one word
 //    every 2nd cycle; sending module 1 (no partner) goes nowhere.
-// Also checks base delay, skew in received words and a stuck received lane on u_wide.
+// Also checks base delay, skew in received words and a stuck received lane on u_wide, and the
+// clock repair input: with the forwarded clock failed, rx_clk_trk moves the module to its
+// track-lane clock, which locks clk_lock_delay cycles later and delivers words again until
+// trk_fail.
 module tb_phy_fe_convert;
   localparam int unsigned PL = 4;
   localparam int unsigned N = 400;  // words sent per lane
@@ -30,6 +33,7 @@ module tb_phy_fe_convert;
   logic [15:0] w_rx_vld;
   logic [15:0] w_rx_trk;
   logic [1:0] w_rx_lock;
+  logic [1:0] w_rx_trk_sel;
   logic n_tx_valid;
   logic [2*PL*8-1:0] n_tx_lane;
   logic [15:0] n_tx_vld;
@@ -70,6 +74,7 @@ module tb_phy_fe_convert;
       .tx_pll_lock_i  (1'b1),
       .rx_rate_i      (2'd1),
       .rx_pll_lock_i  (1'b1),
+      .rx_clk_trk_i   (w_rx_trk_sel),
       .rx_word_valid_o(w_rx_wv),
       .rx_lane_o      (w_rx_lane),
       .rx_vld_o       (w_rx_vld),
@@ -144,6 +149,7 @@ module tb_phy_fe_convert;
     rst_n = 1'b0;
     w_tx_valid = 1'b0;
     n_tx_valid = 1'b0;
+    w_rx_trk_sel = '0;
     w_tx_lane = '0;
     n_tx_lane = '0;
     w_tx_vld = '0;
@@ -248,6 +254,39 @@ module tb_phy_fe_convert;
             ));
       end
     join
+    // Clock repair: forwarded clock lost, then the track-lane clock.
+    begin
+      automatic int unsigned lock_at = 0;
+      automatic int unsigned words = 0;
+      cfg_w.clk_fail[0] = 1'b1;
+      fork
+        for (int unsigned t = 0; t < 200; t++) begin
+          @(negedge clk);
+          w_tx_valid = (t % 2 == 0);
+          if (t == 199) w_tx_valid = 1'b0;
+        end
+        begin
+          repeat (10) @(posedge clk);
+          rpt.check(!w_rx_lock[0] && !w_rx_wv[0], "u_wide: locked with the forwarded clock failed");
+          @(negedge clk);
+          w_rx_trk_sel[0] = 1'b1;
+          for (int unsigned c = 1; c <= 60; c++) begin
+            @(posedge clk);
+            if (w_rx_lock[0] && lock_at == 0) lock_at = c;
+            if (w_rx_wv[0]) words++;
+          end
+          rpt.check(lock_at == cfg_w.clk_lock_delay + 2, $sformatf(
+                    "u_wide: track clock locked %0d cycles after rx_clk_trk, expected %0d",
+                    lock_at,
+                    cfg_w.clk_lock_delay + 2
+                    ));
+          rpt.check(words > 20, $sformatf("u_wide: %0d words on the track clock", words));
+          cfg_w.trk_fail[0] = 1'b1;
+          repeat (3) @(posedge clk);
+          rpt.check(!w_rx_lock[0], "u_wide: still locked with the track clock failed");
+        end
+      join
+    end
     done = 1'b1;
     rpt.summary();
     dnb_dv_pkg::dnb_dv_report::final_report("phy_fe_convert");
