@@ -15,6 +15,8 @@
 -f dv/models/fe/dnb_fe.f
 +incdir+dv/tests/phy_common
 dv/tests/phy_common/tb_pair_if.sv
+dv/tests/phy_common/tb_phy_cfg_pkg.sv
 dv/tests/phy_common/tb_phy_pair_pkg.sv
 dv/tests/phy_common/tb_phy_die.sv
 dv/tests/phy_common/tb_phy_pair_bench.sv
+dv/tests/phy_common/tb_phy_mixed_bench.sv

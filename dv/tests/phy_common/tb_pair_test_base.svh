@@ -10,6 +10,9 @@ virtual class tb_pair_test_base #(
   localparam int unsigned MAX_SKEW = CFG.DESKEW_DEPTH / 2 - 1;
   // Training time allowed from reset to ACTIVE (the substate timeout is 20,000 cycles).
   localparam int unsigned TRAIN_MAX = 60000;
+  // The specification's target for a retrain that repairs a lane (performance targets, with
+  // the test-length timers): back in ACTIVE within 4,000 cycles.
+  localparam int unsigned RETRAIN_TARGET = 4000;
 
   tb_phy_pair_env #(CFG) env;
 

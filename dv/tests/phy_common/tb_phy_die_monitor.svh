@@ -9,12 +9,15 @@
 //    the next entry to a state other than RESET ends the memory, a TRAINERROR message taken in
 //    RESET or TRAINERROR cancels it). So neither a request taken early (the LTSM may pop an
 //    early request and remember it) nor one remembered across states is answered before entry
-//    to its state. A die leaves an
+//    to its state. The one exception is the repeat of the previous state: in the state after
+//    exchange state p (left by its normal exit), a request of p taken there is answered with
+//    p's response again (the partner missed it). A die leaves an
 //    exchange substate s for the next substate of the training only after it has sent its
 //    own response in s and taken the partner's response for s while in s (a response taken
 //    ahead of its state and kept would let the die leave s without one).
 //  - Receive queue: a message taken for an earlier state is stale and ERR_SB_STALE must
-//    follow within STALE_WINDOW cycles. A message for a later state may be held at the head
+//    follow within STALE_WINDOW cycles (but for a request of the previous state p, above, and
+//    a restarted partner's SBINIT request). A message for a later state may be held at the head
 //    (held_msgs counts those seen held) or taken (ahead_taken: an early request remembered,
 //    a restarted partner's SBINIT request, or a message of an abandoned session dropped with
 //    ERR_SB_STALE); taking it is not an error by itself, acting on it is (checks above).
@@ -66,6 +69,11 @@ class tb_phy_die_monitor #(
   bit                                   req_taken_here;
   bit                                   req_early_at_entry;
   bit                                   early_req          [state_e];
+  // The exchange state left by its normal exit just before the current state (or RESET when
+  // the current state was entered otherwise), and whether its request was taken again here.
+  state_e                               prev_xchg;
+  bit                                   prev_req_taken;
+  int unsigned                          prev_repeats;
   bit                                   verbose;
 
   function new(string name, int unsigned d, virtual tb_pair_if p, virtual dnb_csr_if #(.CFG(CFG)) c,
@@ -107,6 +115,9 @@ class tb_phy_die_monitor #(
     req_taken_here = 1'b0;
     req_early_at_entry = 1'b0;
     early_req.delete();
+    prev_xchg = dnb_pkg::LT_RESET;
+    prev_req_taken = 1'b0;
+    prev_repeats = 0;
   endfunction
 
   // Next substate of the training after s (where both dies' results agree), for the exit
@@ -195,6 +206,8 @@ class tb_phy_die_monitor #(
       rsp_taken_here = 1'b0;
       req_taken_here = 1'b0;
       req_early_at_entry = early_req.exists(c);
+      prev_xchg = is_xchg_exit(state_q, c) ? state_q : dnb_pkg::LT_RESET;
+      prev_req_taken = 1'b0;
       if (c != dnb_pkg::LT_RESET) early_req.delete();
       trace.push_back(c);
       if (verbose) rpt.info($sformatf("die %0d state %s -> %s", die, sname(state_q), sname(c)));
@@ -232,6 +245,10 @@ class tb_phy_die_monitor #(
         end else if (s == dnb_pkg::LT_MT_SPEEDIDLE && !is_rsp
                      && c inside {dnb_pkg::LT_L1, dnb_pkg::LT_RETRAIN}) begin
           // Partner leaves L1 or RETRAIN.
+        end else if (!is_rsp && s == prev_xchg && prev_xchg != dnb_pkg::LT_RESET) begin
+          // The partner missed this die's response of the previous state: answered again.
+          prev_req_taken = 1'b1;
+          prev_repeats++;
         end else if (o < 0 && !(s == dnb_pkg::LT_SBINIT && !is_rsp)) begin
           stale_taken++;
           stale_pending = STALE_WINDOW;
@@ -275,8 +292,9 @@ class tb_phy_die_monitor #(
     // taken or none was offered); it must be loaded in its own state.
     if (tx.valid && !tx_valid_q && tx.msg.mclass == dnb_pkg::SBC_TRAIN && tx.msg.opcode[0]) begin
       state_e s = state_e'(tx.msg.opcode[5:1]);
+      bit repeat_prev = (s != c) && (s == prev_xchg) && prev_req_taken;
       rsp_checks++;
-      rpt.check(s == c, $sformatf(
+      rpt.check(s == c || repeat_prev, $sformatf(
                 "die %0d: %s response loaded in state %s (a response only in its own state)",
                 die,
                 sname(

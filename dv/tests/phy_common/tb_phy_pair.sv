@@ -1,12 +1,13 @@
-// PHY pair tests in the shipped configuration CONFIG ("BBDFE" or "RFCTL"): two dies of dnb_phy,
-// dnb_ltsm and dnb_sb_ctrl back to back through the front-end device models. The scenario is
-// chosen with +test=NAME (basic, mixed, early, retrain, lanefail, recover; classes
-// tb_pair_test_* of dv/tests/phy_common, whose headers say what each checks). Prints TEST
-// PASSED only if every check passed.
+// PHY pair tests in the configuration CONFIG (a shipped one, "BBDFE" or "RFCTL", or a variant
+// of tb_phy_cfg_pkg): two dies of dnb_phy, dnb_ltsm and dnb_sb_ctrl back to back through the
+// front-end device models. The scenario is chosen with +test=NAME (basic, mixed, early,
+// retrain, lanefail, recover, hardlane, crossed, vldfail, clkloss, sbfault, restart, latency;
+// classes tb_pair_test_* of dv/tests/phy_common, whose headers say what each checks). Prints
+// TEST PASSED only if every check passed.
 module tb_phy_pair #(
     parameter string CONFIG = "BBDFE"
 );
-  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::cfg_by_name(CONFIG);
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = tb_phy_cfg_pkg::cfg_by_name(CONFIG);
   localparam string NAME = {"phy_pair_", CONFIG};
 
   tb_phy_pair_bench #(
@@ -50,6 +51,41 @@ module tb_phy_pair #(
       end
       "recover": begin
         tb_phy_pair_pkg::tb_pair_test_recover #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "hardlane": begin
+        tb_phy_pair_pkg::tb_pair_test_hardlane #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "crossed": begin
+        tb_phy_pair_pkg::tb_pair_test_crossed #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "vldfail": begin
+        tb_phy_pair_pkg::tb_pair_test_vldfail #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "clkloss": begin
+        tb_phy_pair_pkg::tb_pair_test_clkloss #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "sbfault": begin
+        tb_phy_pair_pkg::tb_pair_test_sbfault #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "restart": begin
+        tb_phy_pair_pkg::tb_pair_test_restart #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "latency": begin
+        tb_phy_pair_pkg::tb_pair_test_latency #(CFG) tt;
         tt = new(u_bench.env);
         t  = tt;
       end

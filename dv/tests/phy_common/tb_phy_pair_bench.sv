@@ -67,9 +67,21 @@ module tb_phy_pair_bench #(
     forever #5000ps pif.sbclk = ~pif.sbclk;
   end
 
+  // Reset of each die: the common reset and the die's own.
+  logic a_lrst_n;
+  logic a_sbrst_n;
+  logic b_lrst_n;
+  logic b_sbrst_n;
+  assign a_lrst_n  = pif.lrst_n && pif.die_rst_n[0];
+  assign a_sbrst_n = pif.sbrst_n && pif.die_rst_n[0];
+  assign b_lrst_n  = pif.lrst_n && pif.die_rst_n[1];
+  assign b_sbrst_n = pif.sbrst_n && pif.die_rst_n[1];
+
   initial begin
     pif.lrst_n = 1'b0;
     pif.sbrst_n = 1'b0;
+    pif.die_rst_n[0] = 1'b1;
+    pif.die_rst_n[1] = 1'b1;
     env_ready = 1'b0;
     done = 1'b0;
     env = new(
@@ -120,9 +132,9 @@ module tb_phy_pair_bench #(
       .CFG(CFG)
   ) u_die_a (
       .lclk_i            (pif.lclk),
-      .lrst_ni           (pif.lrst_n),
+      .lrst_ni           (a_lrst_n),
       .sbclk_i           (pif.sbclk),
-      .sbrst_ni          (pif.sbrst_n),
+      .sbrst_ni          (a_sbrst_n),
       .ctrl_i            (pif.ctrl[0]),
       .fe_tx_word_valid_o(a_tx_word_valid),
       .fe_tx_lane_o      (a_tx_lane),
@@ -148,9 +160,9 @@ module tb_phy_pair_bench #(
       .CFG(CFG)
   ) u_die_b (
       .lclk_i            (pif.lclk),
-      .lrst_ni           (pif.lrst_n),
+      .lrst_ni           (b_lrst_n),
       .sbclk_i           (pif.sbclk),
-      .sbrst_ni          (pif.sbrst_n),
+      .sbrst_ni          (b_sbrst_n),
       .ctrl_i            (pif.ctrl[1]),
       .fe_tx_word_valid_o(b_tx_word_valid),
       .fe_tx_lane_o      (b_tx_lane),

@@ -184,6 +184,10 @@ class tb_phy_pair_env #(
     int unsigned start0 = drv[0].sent;
     int unsigned start1 = drv[1].sent;
     int unsigned c = 0;
+    if (!both_active()) begin
+      rpt.error($sformatf("no traffic of %0d chunks: the link is not ACTIVE", n));
+      return;
+    end
     drv[0].enable = 1'b1;
     drv[1].enable = 1'b1;
     while ((drv[0].sent - start0 < n || drv[1].sent - start1 < n) && c < max_cycles) begin
@@ -271,6 +275,16 @@ class tb_phy_pair_env #(
   // Number of error events of code e on die d so far.
   function int unsigned errors(int d, dnb_pkg::err_code_e e);
     return mon[d].err_count[e];
+  endfunction
+
+  // Error code by its name in dnb_pkg (the specification's name), or -1 if the package has no
+  // such code; lets a test name a code the design may not have yet without a build error.
+  static function int err_code_by_name(string n);
+    for (int e = 1; e < NE; e++) begin
+      dnb_pkg::err_code_e c = dnb_pkg::err_code_e'(e);
+      if (c.name() == n) return e;
+    end
+    return -1;
   endfunction
 
   // Error events of every code on die d so far.

@@ -1,5 +1,5 @@
-// Test bench classes of the PHY pair tests (phy_pair_*): RDI scoreboard and driver, die
-// monitor and the environment.
+// Test bench classes of the PHY pair tests (phy_pair_*, phy_mixed_*): RDI scoreboards and
+// drivers, die monitor, the environments and the scenarios.
 package tb_phy_pair_pkg;
 
   `include "tb_rdi_scoreboard.svh"
@@ -13,5 +13,16 @@ package tb_phy_pair_pkg;
   `include "tb_pair_test_retrain.svh"
   `include "tb_pair_test_lanefail.svh"
   `include "tb_pair_test_recover.svh"
+  `include "tb_pair_test_hardlane.svh"
+  `include "tb_pair_test_crossed.svh"
+  `include "tb_pair_test_vldfail.svh"
+  `include "tb_pair_test_clkloss.svh"
+  `include "tb_pair_test_sbfault.svh"
+  `include "tb_pair_test_restart.svh"
+  `include "tb_pair_test_latency.svh"
+  `include "tb_mixed_scoreboard.svh"
+  `include "tb_mixed_driver.svh"
+  `include "tb_phy_mixed_env.svh"
+  `include "tb_mixed_test.svh"
 
 endpackage

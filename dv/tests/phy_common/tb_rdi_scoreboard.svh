@@ -14,8 +14,13 @@ class tb_rdi_scoreboard #(
   virtual tb_pair_if              pif;
   dnb_dv_pkg::dnb_dv_report       rpt;
   chunk_t                         exp_q      [$];
+  time                            push_t_q   [$];
   int unsigned                    checked;
   int unsigned                    mismatches;
+  time                            period;
+  int unsigned                    lat_min;
+  int unsigned                    lat_max;
+  int unsigned                    lat_n;
 
   function new(string name, virtual dnb_rdi_if #(.CFG(CFG)) rx, virtual tb_pair_if p);
     rpt = new(name);
@@ -23,10 +28,19 @@ class tb_rdi_scoreboard #(
     pif = p;
     checked = 0;
     mismatches = 0;
+    period = 0;
+    clear_latency();
+  endfunction
+
+  function void clear_latency();
+    lat_min = '1;
+    lat_max = 0;
+    lat_n   = 0;
   endfunction
 
   function void push(chunk_t c);
     exp_q.push_back(c);
+    push_t_q.push_back($time);
   endfunction
 
   function int unsigned pending();
@@ -59,13 +73,23 @@ class tb_rdi_scoreboard #(
   endfunction
 
   task run();
+    time t_prev = 0;
     forever begin
       @(posedge pif.lclk);
+      if (t_prev != 0 && period == 0) period = $time - t_prev;
+      t_prev = $time;
       if (pif.lrst_n && rx_vif.rx_valid) begin
         if (exp_q.size() == 0) begin
           rpt.error("chunk received with none outstanding");
         end else begin
           chunk_t e = exp_q.pop_front();
+          time t = push_t_q.pop_front();
+          if (period != 0) begin
+            int unsigned lat = int'(($time - t) / period);
+            if (lat < lat_min) lat_min = lat;
+            if (lat > lat_max) lat_max = lat;
+            lat_n++;
+          end
           rpt.check(rx_vif.rx_data === e, $sformatf(
                     "chunk %0d differs:%s", checked, where(rx_vif.rx_data, e, rx_vif.half_width)));
           if (rx_vif.rx_data !== e) mismatches++;
