@@ -26,6 +26,16 @@ Lane map select inputs      ``SPARES + 1`` (one AND-OR level)          5       3
 Tolerated lane skew         ``DESKEW_DEPTH - 3`` words                 13      5
 ==========================  =========================================  ======  ======
 
+Skew budget and deskew depth: the tolerated skew is ``DESKEW_DEPTH - 3`` lane words between
+the earliest and the latest lane in use of all modules (receive, deskew). A lane word lasts
+2 ns at the top rate of both configurations, so the budget is 10 ns at RF-control and 26 ns at
+Baseband-DFE. RF-control's 8 entries are the requirements' figure. Baseband-DFE keeps 16:
+its two modules run on two independent forwarded clocks, so the skew between the modules adds
+to the lane skew inside each, and no package figure for that skew is given; 16 entries cover
+it with the same 10 ns per module plus 16 ns between the modules. Halving the depth would
+remove about 17,700 flops of deskew storage (138 lanes x 8 words x 16 bits) at Baseband-DFE,
+once a package skew figure of 5 words or less is known.
+
 Lane numbering
 --------------
 
@@ -183,8 +193,8 @@ Receive
    chance match). ``cmp_err_mask`` marks lanes whose counter exceeds
    ``pattern_err_max``; ``rev_err_mask`` lanes above it in both orders. ``rev_detect[m]`` is set
    when more lanes match the reversed ID with no error than match their own ID. ``cmp_words``
-   counts the compared words once every module has started (``PAT_VALID``: its valid lane
-   matched; ``PAT_LANE_ID``: more than a quarter of its lanes matched one order, fewer than the
+   counts the compared words once every module has started (``PAT_VALID``: its valid lane or
+   the spare copy on link lane ``PHY_LANES-1`` matched; ``PAT_LANE_ID``: more than a quarter of its lanes matched one order, fewer than the
    ``LANES/2`` good lanes a module keeps at least; ``PAT_LFSR``: a data word arrived), delayed to
    match the results.
    ``csr.phy_lane_err`` shows the counter of lane ``lane_sel`` (``m*PHY_LANES + k``).
