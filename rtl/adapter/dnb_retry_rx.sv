@@ -1,24 +1,16 @@
-// dnb_retry_rx: receive side of the retry engine: expected sequence number, drop of bad flits
-// and duplicates, ack and nak generation, wait for the replay start.
+// dnb_retry_rx: receive side of the retry engine: expected sequence number, drop of bad,
+// rejected and duplicate flits, ack and nak generation, wait for the replay start.
 //
-// Function: decides for each flit from the CRC checker (its stage-1 register, syndrome computed
-//   in that cycle) whether the unpacker delivers it (dec.deliver). A flit is good when it has
-//   no framing mark and its syndrome equals SEQ_TERM(r) for a DATA flit (r: the arrival number
-//   of the next DATA flit, so a deleted, repeated or reordered flit is bad), zero otherwise.
-//   A good DATA flit for a destination not enabled or with a reserved slot type is rejected
-//   (dec.reject): handled as a bad flit in the CRC formats, dropped in Raw; it is never
-//   acknowledged. A good DATA flit whose r equals the expected number e (256B: and whose seq
-//   field equals r) is delivered;
-//   e and r advance. A good DATA flit with r before e is a duplicate from a replay: dropped,
-//   r advances, and an ack is due at once (the partner replayed because an ack was lost). A
-//   bad flit, a 256B DATA flit with seq != r, or r after e enters the error state: nak_due
-//   rises, every DATA flit is dropped until a good CTRL flit with replay start sets
-//   r = replay_seq; nak_due rises again every REPLAY_TIMEOUT/2 cycles in the error state.
-//   Good CTRL and IDLE flits are delivered in every state. ack_due rises once ACK_THRESHOLD
-//   good DATA flits wait for an ack, or ACK_TIMEOUT cycles after the first. While
-//   link_active_i is low (retrain, L1) the ack and nak timers hold and nak_due is cleared (the
-//   partner replays everything after a retrain). Raw format: every flit but a rejected one is
-//   delivered and no ack state changes.
+// Function: decides for each flit from the CRC checker whether the unpacker delivers it. A
+//   flit is good without framing mark and with its syndrome equal to SEQ_TERM(r) for a DATA
+//   flit (r: arrival number of the next DATA flit), zero otherwise. A good DATA flit for a
+//   destination not enabled or with a reserved slot type is rejected (dec.reject): bad in the
+//   CRC formats, dropped in Raw, never acknowledged. A good DATA flit with r equal to the
+//   expected number e (256B: seq field too) is delivered, e and r advance; r before e is a
+//   duplicate: dropped, r advances, an ack is due. A bad flit enters the error state: nak_due,
+//   DATA flits dropped unchecked until a good replay-start CTRL flit sets r; nak_due again
+//   every REPLAY_TIMEOUT/2 cycles. Good CTRL and IDLE flits are always delivered. ack_due after
+//   ACK_THRESHOLD flits or ACK_TIMEOUT cycles. link_active_i low: timers hold, nak_due clear.
 // Latency: dec in the cycle of chk.valid (combinational); ack state registered (ack_due one
 //   cycle after its condition); crc_err_o, seq_err_o, flit_rx_o one cycle after the decision.
 // Handshakes: chk.ready is tied high (no backpressure). ack_sent/nak_sent from the
