@@ -54,7 +54,13 @@ clock.
 Credit return: in 256B format every DATA flit carries one class's cumulative released count in
 its header (rotating REQ, RSP, STREAM). A CTRL flit with all three counts is requested when a
 count has changed and has not been sent for ``CTRL.CREDIT_TIMEOUT`` cycles (68B and Raw formats
-have no header field, so this is their only path). The credit-return request takes part in the
+have no header field, so this is their only path). A CTRL flit is never stored or replayed, so a
+count lost with one would otherwise stay lost while the count does not change; therefore a CTRL
+flit with all three counts is also requested when some class's count has not been carried by any
+flit (CTRL flit or, in 256B format, a DATA flit header) for ``16 x CTRL.CREDIT_TIMEOUT + 15``
+cycles, changed or not (periodic resend, both protected formats and Raw). In steady 256B traffic
+the header rotation carries every count long before that; on an idle link the resend costs one
+CTRL flit per period. The credit-return request takes part in the
 weighted arbitration as a fourth requester (``ARB_WEIGHT[15:12]``). With ``CTRL.IDLE_FILL`` an
 IDLE flit goes out when nothing else is ready. The packer reports itself idle to the LSM when no
 slot is buffered and its flit register holds no DATA flit (an IDLE or CTRL flit there does not

@@ -225,6 +225,8 @@ module dnb_adapter #(
   assign fdi_int.tx_valid      = fdi.tx_valid;
   assign fdi_int.tx_hdr        = fdi.tx_hdr;
   assign fdi_int.tx_data       = fdi.tx_data;
+  assign fdi_int.tx_lead_count = fdi.tx_lead_count;
+  assign fdi_int.tx_lead       = fdi.tx_lead;
   assign fdi_int.cred_released = fdi.cred_released;
   assign fdi.tx_ready          = fdi_int.tx_ready;
   assign fdi.rx_count          = fdi_int.rx_count;

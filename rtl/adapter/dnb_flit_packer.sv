@@ -1,22 +1,23 @@
 // dnb_flit_packer: flit packer and arbiter of the adapter's transmit path.
 //
-// Function: per class (REQ, RSP, STREAM) a dnb_slot_buffer of 3 beats takes one FDI item per
-//   cycle. A dnb_wrr_arbiter over the classes with slots and the credit-return request picks,
+// Function: per class (REQ, RSP, STREAM) a dnb_slot_buffer of 3 beats (at least two of the
+//   largest items) takes one FDI item per cycle (a header, or a beat with its lead slots). A dnb_wrr_arbiter over the classes with slots and the credit-return request picks,
 //   per flit, the class that fills the flit first; the next classes in index order fill the
 //   rest, so one flit may carry slots of all three classes. A DATA flit goes out when it is
 //   full, when the buffered slots have waited PARTIAL_FLIT_TIMEOUT cycles since they arrived
 //   or since the last DATA flit (0: at once), or while stop_i drains the buffers. A credit-
 //   return grant, or a due return with no DATA flit ready, sends a CTRL flit with all three
-//   released counts; with nothing else to send and idle_fill_i an IDLE flit goes out. In 256B
-//   format each DATA flit header carries one class's count, rotating REQ, RSP, STREAM.
+//   released counts; a return is due when a changed count has waited credit_timeout_i cycles,
+//   or when a count has not been sent for 16 x credit_timeout_i + 15 cycles (periodic resend:
+//   CTRL flits are not replayed). With nothing else to send and idle_fill_i an IDLE flit goes
+//   out. In 256B format each DATA flit header carries one class's count, rotating REQ, RSP,
+//   STREAM.
 // Latency: 1 cycle: an FDI item accepted in cycle t is in the flit register in cycle t+1 (the
 //   allocation and the slot mux work on this cycle's items; an item meeting an empty buffer
 //   bypasses it). One flit per cycle while out.ready is high and a full flit's slots wait.
-// Handshakes: fdi.tx_ready[c] is high when the class buffer has room for a whole beat (from the
-//   registered occupancy) and stop_i and link_reset_i are low. out is valid/ready; the flit
-//   register holds until out.ready. Flits carry no sequence number, ack fields or CRC.
-// Reset: synchronous; link_reset_i (level) also empties the buffers and the flit register and
-//   restarts the credit bookkeeping.
+// Handshakes: fdi.tx_ready[c]: room for a whole beat (registered occupancy), stop_i and
+//   link_reset_i low. out is valid/ready from the flit register (no seq, ack fields or CRC).
+// Reset: synchronous; link_reset_i also empties the buffers, flit register and credit state.
 module dnb_flit_packer #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
@@ -47,7 +48,9 @@ module dnb_flit_packer #(
   localparam int unsigned CB = CRED_CNT_BITS;
   localparam int unsigned FS = flit_slots(CFG);
   localparam int unsigned BS = beat_slots(CFG);
-  localparam int unsigned DEPTH = 3 * BS;
+  localparam int unsigned ML = MAX_LEAD_SLOTS;
+  // Three beats, and at least two of the largest items (a beat led by ML header slots).
+  localparam int unsigned DEPTH = (3 * BS > 2 * (BS + ML)) ? 3 * BS : 2 * (BS + ML);
   localparam int unsigned FLIT_BITS = 8 * flit_max_bytes(CFG);
   localparam int unsigned CW = 6;
   localparam int unsigned NREQ = NCL + 1;  // three classes and credit return
@@ -86,21 +89,23 @@ module dnb_flit_packer #(
 
     dnb_slot_buffer #(
         .DEPTH     (DEPTH),
-        .ITEM_SLOTS(BS),
+        .BEAT_SLOTS(BS),
         .VIEW_SLOTS(FS)
     ) u_slot_buffer (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (link_reset_i),
-        .item_valid_i(item_acc[c]),
-        .item_hdr_i  (fdi.tx_hdr[c]),
-        .item_data_i (fdi.tx_data[c]),
-        .ready_o     (buf_ready[c]),
-        .view_o      (view[c]),
-        .view_hdr_o  (view_hdr[c]),
-        .avail_o     (avail_raw[c]),
-        .take_i      (take[c]),
-        .occ_o       (occ[c])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .flush_i          (link_reset_i),
+        .item_valid_i     (item_acc[c]),
+        .item_hdr_i       (fdi.tx_hdr[c]),
+        .item_data_i      (fdi.tx_data[c]),
+        .item_lead_count_i(fdi.tx_lead_count[c]),
+        .item_lead_i      (fdi.tx_lead[c]),
+        .ready_o          (buf_ready[c]),
+        .view_o           (view[c]),
+        .view_hdr_o       (view_hdr[c]),
+        .avail_o          (avail_raw[c]),
+        .take_i           (take[c]),
+        .occ_o            (occ[c])
     );
 
     assign avail[c] = (avail_raw[c] > fs_eff) ? fs_eff : avail_raw[c];
@@ -140,8 +145,11 @@ module dnb_flit_packer #(
   // ---------------------------------------------------------------------------------------
   logic [NCL-1:0][CB-1:0] cred_sent_q;
   logic [NCL-1:0][  15:0] cred_age_q;
+  logic [NCL-1:0][  19:0] cred_quiet_q;  // cycles since the class's count was last sent
   logic [NCL-1:0]         cred_changed;
   logic [NCL-1:0]         cred_late;
+  logic [NCL-1:0]         cred_refresh;
+  logic [   19:0]         refresh_after;
   logic                   cred_due;
   logic [    1:0]         rot_q;  // class whose count the next 256B DATA flit carries
   logic                   hdr_cred;  // this DATA flit carries a header count
@@ -151,6 +159,9 @@ module dnb_flit_packer #(
 
     assign cred_changed[c] = (fdi.cred_released[c] != cred_sent_q[c]);
     assign cred_late[c]    = cred_changed[c] && (cred_age_q[c] >= credit_timeout_i);
+    // A count is resent even unchanged once no flit has carried it for refresh_after cycles:
+    // a CTRL flit is never replayed, so a count lost with one is repaired by the next resend.
+    assign cred_refresh[c] = (cred_quiet_q[c] >= refresh_after);
     assign sent_now        = load_ctrl || (load_data && hdr_cred && (rot_q == 2'(c)));
 
     always_ff @(posedge clk_i) begin
@@ -170,9 +181,21 @@ module dnb_flit_packer #(
         cred_age_q[c] <= cred_age_q[c] + 16'd1;
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || link_reset_i || sent_now) begin
+        cred_quiet_q[c] <= '0;
+      end else if (!cred_refresh[c]) begin
+        cred_quiet_q[c] <= cred_quiet_q[c] + 20'd1;
+      end
+    end
   end
 
-  assign cred_due = |cred_late;
+  // 16 x CREDIT_TIMEOUT + 15 cycles: well above the change timeout, so in steady traffic the
+  // header rotation (256B) or the change-driven CTRL flits carry every count first.
+  assign refresh_after = {credit_timeout_i, 4'hF};
+
+  assign cred_due = |(cred_late | cred_refresh);
   assign hdr_cred = (fmt_i == FMT_256);
 
   always_ff @(posedge clk_i) begin

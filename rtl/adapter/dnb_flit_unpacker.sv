@@ -66,6 +66,7 @@ module dnb_flit_unpacker #(
   logic                                  rsvd_type;
   logic                                  id_err;
   h256_t                                 h256;
+  h68_t                                  h68;
   ctrl_slot_t                            cslot;
   logic                                  ack_v;
   logic                                  nak_v;
@@ -75,9 +76,11 @@ module dnb_flit_unpacker #(
 
   assign lay256 = HAS256 && (in.fmt != FMT_68);
   assign fmt256 = HAS256 && (in.fmt == FMT_256);
-  assign kind   = in.flit[1:0];
   assign h256   = in.flit[H256_BITS-1:0];
-  assign id_err = in.flit[2] || in.flit[3];  // stack_id and proto_id sit at bits 2 and 3
+  assign h68    = in.flit[H68_BITS-1:0];
+  // kind, stack_id and proto_id sit at the same bits in both headers (formats section).
+  assign kind   = h68.kind;
+  assign id_err = h68.stack_id || h68.proto_id;
 
   always_comb begin
     slot = '0;
@@ -91,7 +94,7 @@ module dnb_flit_unpacker #(
       for (int unsigned k = 0; k < SLOTS68; k++) begin
         slot[k] = in.flit[H68_BITS+SB*k+:SB];
       end
-      smap = (FS * TYPE_BITS)'(in.flit[H68_BITS-1:4]);
+      smap = (FS * TYPE_BITS)'(h68.slot_map);
     end
   end
 

@@ -2,7 +2,8 @@
 //
 // Function: a ring of DEPTH 16-byte slots with read and write pointers. The class's slot stream
 //   this cycle is the buffered slots followed by the slots of the FDI item accepted in this
-//   cycle (1 slot for a header item, ITEM_SLOTS for a beat); view_o shows its first VIEW_SLOTS
+//   cycle (1 slot for a header item; for a beat item its item_lead_count_i lead header slots
+//   and then its BEAT_SLOTS data slots); view_o shows its first VIEW_SLOTS
 //   slots, so an item that meets an empty or short buffer goes straight into the flit being
 //   built. take_i slots leave from the front. Every accepted item is written into the ring at
 //   the write pointer; when it is taken at once the read pointer simply moves past it.
@@ -15,9 +16,12 @@
 // Reset: synchronous, pointers and occupancy to zero; entries are datapath and not reset.
 module dnb_slot_buffer #(
     parameter  int unsigned DEPTH      = 24,
-    parameter  int unsigned ITEM_SLOTS = 8,
+    parameter  int unsigned BEAT_SLOTS = 8,
     parameter  int unsigned VIEW_SLOTS = 15,
     localparam int unsigned SB         = dnb_cfg_pkg::SLOT_BITS,
+    localparam int unsigned ML         = dnb_pkg::MAX_LEAD_SLOTS,
+    localparam int unsigned LW         = dnb_pkg::LEAD_COUNT_BITS,
+    localparam int unsigned ITEM_SLOTS = BEAT_SLOTS + ML,
     localparam int unsigned CW         = 6
 ) (
     // Clock and reset
@@ -28,8 +32,10 @@ module dnb_slot_buffer #(
     // Item accepted this cycle
     input  logic                          item_valid_i,
     input  logic                          item_hdr_i,
-    input  logic [ITEM_SLOTS-1:0][SB-1:0] item_data_i,
-    // Room for a whole beat
+    input  logic [BEAT_SLOTS-1:0][SB-1:0] item_data_i,
+    input  logic [        LW-1:0]         item_lead_count_i,
+    input  logic [        ML-1:0][SB-1:0] item_lead_i,
+    // Room for the largest item
     output logic                          ready_o,
     // Slot stream view: first VIEW_SLOTS slots, header flags, and how many are valid
     output logic [VIEW_SLOTS-1:0][SB-1:0] view_o,
@@ -42,10 +48,10 @@ module dnb_slot_buffer #(
 );
 
   localparam int unsigned PW = $clog2(DEPTH);
-  localparam int unsigned IW = (ITEM_SLOTS > 1) ? $clog2(ITEM_SLOTS) : 1;
+  localparam int unsigned IW = $clog2(ITEM_SLOTS);
 
   if (DEPTH < 2 * ITEM_SLOTS) begin : g_chk_depth
-    $error("dnb_slot_buffer: DEPTH must hold at least two beats");
+    $error("dnb_slot_buffer: DEPTH must hold at least two of the largest items");
   end
   if (VIEW_SLOTS > DEPTH) begin : g_chk_view
     $error("dnb_slot_buffer: VIEW_SLOTS must not exceed DEPTH");
@@ -71,11 +77,52 @@ module dnb_slot_buffer #(
   logic [   CW-1:0]         item_slots;
   logic [   CW-1:0]         total;
 
-  assign ready_o    = (occ_q <= ReadyMax);
-  assign occ_o      = occ_q;
-  assign item_slots = !item_valid_i ? '0 : (item_hdr_i ? CW'(1) : CW'(ITEM_SLOTS));
-  assign total      = occ_q + item_slots;
-  assign avail_o    = (total > ViewC) ? ViewC : total;
+  assign ready_o = (occ_q <= ReadyMax);
+  assign occ_o = occ_q;
+  assign item_slots = !item_valid_i ? '0 :
+                      (item_hdr_i ? CW'(1) : CW'(BEAT_SLOTS) + CW'(item_lead_count_i));
+  assign total = occ_q + item_slots;
+  assign avail_o = (total > ViewC) ? ViewC : total;
+
+  // ---------------------------------------------------------------------------------------
+  // The item's slots in stream order: the header slot; or the lead slots, then the beat's
+  // data slots (a shift by the lead count, 0 to ML: one small mux per slot).
+  // ---------------------------------------------------------------------------------------
+  logic [ITEM_SLOTS-1:0][SB-1:0] item_vec;
+  logic [ITEM_SLOTS-1:0]         item_vec_hdr;
+
+  for (genvar j = 0; j < ITEM_SLOTS; j++) begin : g_item
+    // Lead slot index for j below ML (used only there; clamped so every index is in range).
+    localparam int unsigned JL = (j < ML) ? j : ML - 1;
+
+    logic [SB-1:0] v;
+    logic          vh;
+
+    always_comb begin
+      v  = '0;
+      vh = 1'b0;
+      if (item_hdr_i) begin
+        if (j == 0) begin
+          v  = item_data_i[0];
+          vh = 1'b1;
+        end
+      end else begin
+        for (int unsigned l = 0; l <= ML; l++) begin
+          if (LW'(l) == item_lead_count_i) begin
+            if (j < l) begin
+              v  = item_lead_i[JL];
+              vh = 1'b1;
+            end else if (j - l < BEAT_SLOTS) begin
+              v = item_data_i[j-l];
+            end
+          end
+        end
+      end
+    end
+
+    assign item_vec[j]     = v;
+    assign item_vec_hdr[j] = vh;
+  end
 
   // ---------------------------------------------------------------------------------------
   // View: buffered slots from the read pointer, then the item's slots (bypass)
@@ -92,11 +139,9 @@ module dnb_slot_buffer #(
     always_comb begin
       item_slot = '0;
       item_hdr  = 1'b0;
-      if (item_ofs == '0) begin
-        item_slot = item_data_i[0];
-        item_hdr  = item_hdr_i;
-      end else if (!item_hdr_i && (item_ofs < CW'(ITEM_SLOTS))) begin
-        item_slot = item_data_i[IW'(item_ofs)];
+      if (item_ofs < CW'(ITEM_SLOTS)) begin
+        item_slot = item_vec[IW'(item_ofs)];
+        item_hdr  = item_vec_hdr[IW'(item_ofs)];
       end
     end
 
@@ -113,12 +158,12 @@ module dnb_slot_buffer #(
 
     // Offset of this entry from the write pointer, modulo DEPTH.
     assign ofs   = wrap((PW + 1)'(e) + DepthC - (PW + 1)'(wr_q));
-    assign wr_en = item_valid_i && ((ofs == '0) || (!item_hdr_i && (ofs < PW'(ITEM_SLOTS))));
+    assign wr_en = item_valid_i && (CW'(ofs) < item_slots);
 
     always_ff @(posedge clk_i) begin
       if (wr_en) begin
-        ring_q[e]     <= item_data_i[IW'(ofs)];
-        ring_hdr_q[e] <= item_hdr_i;
+        ring_q[e]     <= item_vec[IW'(ofs)];
+        ring_hdr_q[e] <= item_vec_hdr[IW'(ofs)];
       end
     end
   end

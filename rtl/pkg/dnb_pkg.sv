@@ -159,6 +159,11 @@ package dnb_pkg;
 
   localparam int unsigned MAX_GROUP_BEATS = 8;  // beats per R or SH header at most
 
+  // FDI beat items: header slots that may lead the beat in the same item (one message header
+  // and up to two WS slots; interfaces section, FDI).
+  localparam int unsigned MAX_LEAD_SLOTS = 3;
+  localparam int unsigned LEAD_COUNT_BITS = 2;
+
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;

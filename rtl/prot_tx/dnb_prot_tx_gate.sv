@@ -140,9 +140,12 @@ module dnb_prot_tx_gate #(
       end
     end
 
-    assign fdi.tx_valid[c] = out_valid_q[c] && link_up;
-    assign fdi.tx_hdr[c]   = out_hdr_q[c];
-    assign fdi.tx_data[c]  = out_data_q[c];
+    assign fdi.tx_valid[c]      = out_valid_q[c] && link_up;
+    assign fdi.tx_hdr[c]        = out_hdr_q[c];
+    assign fdi.tx_data[c]       = out_data_q[c];
+    // The bridges send header items and plain beat items (no lead slots).
+    assign fdi.tx_lead_count[c] = '0;
+    assign fdi.tx_lead[c]       = '0;
   end
 
   logic unused;

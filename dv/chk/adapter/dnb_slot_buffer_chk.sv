@@ -1,6 +1,6 @@
 // dnb_slot_buffer_chk: assertions for dnb_slot_buffer, bound from dnb_adapter_bind.
 //
-// Checks: an item is accepted only with room for a whole beat; the occupancy never exceeds
+// Checks: an item is accepted only with room for the largest item; the occupancy never exceeds
 //   DEPTH; no more slots are taken than the view offers; the occupancy follows the items
 //   written and the slots taken; the read and write pointers stay DEPTH-consistent with the
 //   occupancy.
@@ -30,7 +30,7 @@ module dnb_slot_buffer_chk #(
 
   a_item_with_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) item_valid_i |-> ready_o)
-  else $error("dnb_slot_buffer: item accepted without room for a beat");
+  else $error("dnb_slot_buffer: item accepted without room for the largest item");
 
   a_occ_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occ_q <= CW'(DEPTH))
