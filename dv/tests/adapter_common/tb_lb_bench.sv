@@ -47,6 +47,9 @@ module tb_lb_bench #(
       assign fdi.tx_valid[c]         = side[d].tx_valid[c];
       assign fdi.tx_hdr[c]           = side[d].tx_hdr[c];
       assign fdi.tx_data[c]          = side[d].tx_data[c][BEAT_BITS-1:0];
+      // The driver sends header items and plain beat items (no lead slots).
+      assign fdi.tx_lead_count[c]    = '0;
+      assign fdi.tx_lead[c]          = '0;
       assign side[d].tx_ready[c]     = fdi.tx_ready[c];
       assign side[d].rx_count[c]     = 4'(fdi.rx_count[c]);
       assign side[d].rx_hdr[c]       = 15'(fdi.rx_hdr[c]);
