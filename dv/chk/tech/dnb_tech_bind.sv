@@ -22,6 +22,17 @@ module dnb_tech_bind;
       .raddr_i(raddr_i)
   );
 
+  bind dnb_tech_ram_2p_2clk dnb_tech_ram_2p_2clk_chk #(
+      .DEPTH(DEPTH)
+  ) u_dnb_tech_ram_2p_2clk_chk (
+      .wr_clk_i(wr_clk_i),
+      .we_i    (we_i),
+      .waddr_i (waddr_i),
+      .rd_clk_i(rd_clk_i),
+      .re_i    (re_i),
+      .raddr_i (raddr_i)
+  );
+
   bind dnb_tech_sync dnb_tech_sync_chk #(
       .STAGES     (STAGES),
       .RESET_VALUE(RESET_VALUE)
