@@ -3,10 +3,9 @@
 // backpressure) into the direction's scoreboard, holds them in a model of the class's receive
 // buffer of CREDIT_SLOTS slots and frees them at a random rate, counting the freed slots
 // cumulatively modulo 4096 on cred_released (credits section of the formats specification).
-// Slots that arrive while link_up is low are dropped, as the protocol RX bridge drops them, and
-// counted (n_dropped_down; the tests require none where link_up never falls). Checks: rx_count
-// within FLIT_SLOTS, the buffer never holds more than CREDIT_SLOTS slots (the partner sent
-// without credits). Knobs: free_pct (chance
+// Checks: no slot arrives while link_up is low (such slots are counted in n_dropped_down and
+// dropped, as the protocol RX bridge drops them), rx_count within FLIT_SLOTS, the buffer never
+// holds more than CREDIT_SLOTS slots (the partner sent without credits). Knobs: free_pct (chance
 // per cycle and class of freeing), free_max (slots freed at most per cycle).
 class tb_lb_fdi_receiver;
   virtual tb_lb_side_if            vif;
@@ -57,10 +56,11 @@ class tb_lb_fdi_receiver;
     for (int c = 0; c < 3; c++) begin
       n = vif.rx_count[c];
       if (n == 0) continue;
-      // The protocol RX bridge drops what arrives while its link_up is low (adapter section,
-      // link state manager); such slots belong to requests the link loss completes. Counted.
+      // No slot while link_up is low (adapter section, unit ports: also in the cycle after it
+      // fell); such slots are counted and dropped, as the protocol RX bridge drops them.
       if (vif.link_up !== 1'b1) begin
         n_dropped_down += n;
+        rpt.error($sformatf("%s class %0d: %0d slots received with link_up low", name, c, n));
         continue;
       end
       rpt.check(n <= fslots, $sformatf(

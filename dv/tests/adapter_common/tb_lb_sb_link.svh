@@ -7,8 +7,8 @@
 // until ready; LM_PARAM_REQ offers the sender's formats after its FMT_MASK (info[2:0]) and its
 // trained rate (info[4:3]) with its receive pool per class (CREDIT_SLOTS) in data [11:0] REQ,
 // [23:12] RSP, [35:24] STREAM and the other data bits zero; LM_PARAM_RSP names the best format
-// both offer (info[1:0]) with the rate and the pools as the request; no LM_LINKERROR, LM_PM_*
-// message.
+// both offer (info[1:0]) with the rate and the pools as the request; no LM_LINKERROR message,
+// and no LM_PM_* message unless pm_ok is set (then they are counted in n_op only).
 // A message that reaches the receiver while its link state manager is still in LS_RESET (the
 // partner is ahead) must stay at the queue head until the receiver leaves LS_RESET (no
 // sideband message is acted on, or dropped, before the local state expects it); such early
@@ -30,6 +30,7 @@ class tb_lb_sb_link;
   dnb_pkg::fmt_e                  exp_fmt;
   int unsigned                    exp_rate;
   int unsigned                    credit_slots;
+  bit                             pm_ok;
   bit                             presenting;
   bit                             early_seen;  // the message at the head arrived early
   bit                             prev_stall;
@@ -47,6 +48,7 @@ class tb_lb_sb_link;
     delay = d;
     ready_pct = 50;
     presenting = 1'b0;
+    pm_ok = 1'b0;
     early_seen = 1'b0;
     prev_stall = 1'b0;
     n_msgs = 0;
@@ -100,6 +102,10 @@ class tb_lb_sb_link;
         check_pools(m, "LM_PARAM_RSP");
       end
       dnb_pkg::LM_ACTIVE_REQ, dnb_pkg::LM_ACTIVE_RSP: ;
+      dnb_pkg::LM_PM_REQ, dnb_pkg::LM_PM_ACK, dnb_pkg::LM_PM_NAK: begin
+        rpt.check(pm_ok, $sformatf(
+                  "%s: message opcode %0d not expected in this test", name, m.opcode));
+      end
       default: begin
         rpt.error($sformatf("%s: message opcode %0d not expected in this test", name, m.opcode));
       end

@@ -34,6 +34,11 @@
 //                   pools: each count change of die 0 must reach die 1 within CREDIT_TIMEOUT
 //                   and the transit of a few flits, not after an ack (adapter section, retry
 //                   engine: a CTRL flit is never stalled by a full buffer);
+//  +pm_retrain=1    (CRC formats) a PHY retrain aborts a PM entry (L1) of die 0, first while it
+//                   drains (packer stopped, flits unacknowledged), then while it waits for the
+//                   partner's answer (its LM_PM_REQ reaches die 1 in LS_RETRAIN and is
+//                   dropped): no further PM message, no L1 request, traffic resumes, nothing
+//                   lost (adapter section, link state manager: a retrain aborts a PM entry);
 //  +cred_loss=1     while die 1 frees its last slots, every CTRL flit with credits from die 1
 //                   is corrupted (dropped by the CRC), then in a second round every CTRL flit
 //                   from die 1 is erased (replaced by a good IDLE flit, as if lost): the
@@ -62,6 +67,7 @@ class tb_lb_test;
   bit                             raw_retrain;
   bit                             cred_full;
   bit                             cred_loss;
+  bit                             pm_retrain;
   int unsigned                    n_link_up_exp;
 
   function new(tb_lb_env e, string n, logic [2:0] sup, logic [2:0] m0, logic [2:0] m1, bit meas,
@@ -90,11 +96,13 @@ class tb_lb_test;
     cred_full = (v != 0);
     if (!$value$plusargs("cred_loss=%d", v)) v = 0;
     cred_loss = (v != 0);
+    if (!$value$plusargs("pm_retrain=%d", v)) v = 0;
+    pm_retrain = (v != 0);
     n_link_up_exp = 1;
   endfunction
 
   function bit fault_run();
-    return hdr_sweep != 0 || long_retrain || raw_retrain || cred_full || cred_loss;
+    return hdr_sweep != 0 || long_retrain || raw_retrain || cred_full || cred_loss || pm_retrain;
   endfunction
 
   // Flit bytes of the negotiated format (Raw: the configuration's layout).
@@ -786,6 +794,84 @@ class tb_lb_test;
     drain(erase ? "cred_loss erased" : "cred_loss corrupted");
   endtask
 
+  // A PHY retrain during die 0's PM entry: k = 0 while it drains, k = 1 while it waits for the
+  // answer to its LM_PM_REQ.
+  task automatic ph_pm_retrain();
+    dnb_pkg::dnb_ctrl_t c;
+    int unsigned        n;
+    int unsigned        req0;
+    int unsigned        ack0;
+    int unsigned        acc0;
+    bit                 reached;
+    for (int d = 0; d < 2; d++) env.sbl[d].pm_ok = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (k == 0) for (int d = 0; d < 2; d++) set_traffic(d, 80, 80, 80, 20);
+      else for (int d = 0; d < 2; d++) set_traffic(d, 10, 10, 10, 50);
+      cycles(300);
+      req0 = env.sbl[0].n_op[dnb_pkg::LM_PM_REQ];
+      c = ctrl_value(0);
+      c.pm_req = 2'd1;
+      env.vif[0].ctrl <= c;
+      cycles(1);
+      env.vif[0].ctrl <= ctrl_value(0);
+      n = 0;
+      reached = 1'b0;
+      while (!reached && n < 1000) begin
+        cycles(1);
+        n++;
+        if (k == 0) begin
+          // Drain step: the packer takes no item and flits are still unacknowledged.
+          reached = env.vif[0].tx_ready == '0 && env.vif[0].adp_retry_used != 0 &&
+              env.sbl[0].n_op[dnb_pkg::LM_PM_REQ] == req0;
+        end else begin
+          reached = env.sbl[0].n_op[dnb_pkg::LM_PM_REQ] != req0;
+        end
+      end
+      rpt.check(reached, $sformatf(
+                "%s: pm_retrain %0d: die 0 never %s",
+                name,
+                k,
+                k == 0 ? "drained with flits unacknowledged" : "sent LM_PM_REQ"
+                ));
+      req0 = env.sbl[0].n_op[dnb_pkg::LM_PM_REQ];
+      ack0 = env.sbl[1].n_op[dnb_pkg::LM_PM_ACK];
+      env.ltsm.retrain(1);
+      n = 0;
+      while (env.vif[0].lsm_state == dnb_pkg::LS_ACTIVE && n < 50) begin
+        cycles(1);
+        n++;
+      end
+      n = 0;
+      while (!(env.vif[0].lsm_state == dnb_pkg::LS_ACTIVE &&
+               env.vif[1].lsm_state == dnb_pkg::LS_ACTIVE) && n < 2000) begin
+        cycles(1);
+        n++;
+      end
+      acc0 = env.drv[0].n_accepted[0] + env.drv[0].n_accepted[1] + env.drv[0].n_accepted[2];
+      for (int d = 0; d < 2; d++) set_traffic(d, 50, 50, 50, 20);
+      cycles(600);
+      rpt.check(
+          env.drv[0].n_accepted[0] + env.drv[0].n_accepted[1] + env.drv[0].n_accepted[2] > acc0,
+          $sformatf("%s: pm_retrain %0d: die 0 took no FDI item after the retrain", name, k));
+      drain($sformatf("pm_retrain %0d", k));
+      rpt.check(
+          env.sbl[0].n_op[dnb_pkg::LM_PM_REQ] == req0 &&
+                    env.sbl[1].n_op[dnb_pkg::LM_PM_ACK] == ack0,
+          $sformatf(
+          "%s: pm_retrain %0d: after the retrain die 0 sent %0d LM_PM_REQ, die 1 %0d %s",
+          name,
+          k,
+          env.sbl[0].n_op[dnb_pkg::LM_PM_REQ] - req0,
+          env.sbl[1].n_op[dnb_pkg::LM_PM_ACK] - ack0,
+          "LM_PM_ACK"
+          ));
+      for (int d = 0; d < 2; d++) begin
+        rpt.check(env.vif[d].lsm_state == dnb_pkg::LS_ACTIVE, $sformatf(
+                  "%s: pm_retrain %0d: die %0d in %s", name, k, d, env.vif[d].lsm_state.name()));
+      end
+    end
+  endtask
+
   task automatic run_faults();
     bit crc;
     crc = (exp_fmt != dnb_pkg::FMT_RAW);
@@ -801,6 +887,10 @@ class tb_lb_test;
     if (raw_retrain) begin
       rpt.check(!crc, $sformatf("%s: raw_retrain asked for in a CRC format", name));
       if (!crc) ph_raw_retrain();
+    end
+    if (pm_retrain) begin
+      rpt.check(crc, $sformatf("%s: pm_retrain asked for in Raw format", name));
+      if (crc) ph_pm_retrain();
     end
     if (cred_full) ph_cred_full();
     if (cred_loss) begin
@@ -841,10 +931,18 @@ class tb_lb_test;
         rpt.check(env.sbl[d].n_early > 0, $sformatf(
                   "%s: no message of die %0d reached die %0d ahead of its state", name, d, 1 - d));
       end
-      if (!raw_retrain) begin
-        rpt.check(
-            env.rcv[d].n_dropped_down == 0, $sformatf(
-            "%s: die %0d received %0d slots with link_up low", name, d, env.rcv[d].n_dropped_down));
+      rpt.check(
+          env.rcv[d].n_dropped_down == 0, $sformatf(
+          "%s: die %0d received %0d slots with link_up low", name, d, env.rcv[d].n_dropped_down));
+      // Dies with different pools: each transmit model must have run out of the partner's
+      // credits at some point, so the partner's pool, not its own, bounded its traffic.
+      if (env.pool[0] != env.pool[1]) begin
+        rpt.check(env.drv[d].n_no_credit > 0, $sformatf(
+                  "%s: die %0d never ran out of the credits of the partner's pool of %0d",
+                  name,
+                  d,
+                  env.pool[1-d]
+                  ));
       end
       rpt.check(env.n_link_up[d] == n_link_up_exp, $sformatf(
                 "%s: die %0d raised link_up %0d times, expected %0d",
