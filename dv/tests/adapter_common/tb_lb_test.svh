@@ -936,6 +936,8 @@ class tb_lb_test;
           "%s: die %0d received %0d slots with link_up low", name, d, env.rcv[d].n_dropped_down));
       // Dies with different pools: each transmit model must have run out of the partner's
       // credits at some point, so the partner's pool, not its own, bounded its traffic.
+      // The die with the larger pool must have held more slots than the smaller pool (its
+      // partner counted from the advertised pool, not from its own).
       if (env.pool[0] != env.pool[1]) begin
         rpt.check(env.drv[d].n_no_credit > 0, $sformatf(
                   "%s: die %0d never ran out of the credits of the partner's pool of %0d",
@@ -943,6 +945,18 @@ class tb_lb_test;
                   d,
                   env.pool[1-d]
                   ));
+      end
+      if (env.pool[d] > env.pool[1-d]) begin
+        rpt.check(
+            env.rcv[d].max_occ[0] > env.pool[1-d] || env.rcv[d].max_occ[1] > env.pool[1-d]
+                      || env.rcv[d].max_occ[2] > env.pool[1-d],
+            $sformatf(
+            "%s: die %0d (pool %0d) never held more than the partner's pool of %0d slots",
+            name,
+            d,
+            env.pool[d],
+            env.pool[1-d]
+            ));
       end
       rpt.check(env.n_link_up[d] == n_link_up_exp, $sformatf(
                 "%s: die %0d raised link_up %0d times, expected %0d",
