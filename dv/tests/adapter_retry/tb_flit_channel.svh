@@ -13,6 +13,12 @@
 //  - corrupt_all, corrupt_next_ack (the next N flits that carry an ack or nak),
 //    corrupt_data_at (the DATA flit that many DATA flits from now), corrupt_replay_at (that
 //    many DATA flits after the next replay-start CTRL flit).
+//  - reject (reject_next): the next DATA flits that leave good are sent to a destination that
+//    is not enabled or with a slot type it does not allow (formats section, destinations), in
+//    turn: stack_id 1 (management stack), stack_id and proto_id 1 (reserved), a reserved slot
+//    type in slot 0, proto_id inverted (slot types of the other AXI destination); the CRC is
+//    recomputed with the flit's sequence number (found from the good flit's syndrome), so
+//    only the destination check can catch it, as it would a faulty partner's flit.
 // Removed, repeated and swapped flits reach the receiver unchanged, so only the sequence
 // protection of both protected formats (the 256-byte header's seq, the 68-byte implicit
 // number) can catch them. Raw format: no faults (Raw has no CRC). Each presented flit carries
@@ -31,7 +37,7 @@ class tb_flit_channel;
   string                    name;
   dnb_pkg::fmt_e            fmt;
   int unsigned              raw_bytes;
-  entry_t                   q                                          [$];
+  entry_t                   q                                                        [$];
   int unsigned              last_release;
   // Knobs.
   int unsigned              base_lat;
@@ -50,6 +56,11 @@ class tb_flit_channel;
   bit                       replay_armed;
   // The flit presented in the current cycle.
   bit                       presented_corrupt;
+  bit                       presented_reject;
+  int unsigned              reject_next;
+  int unsigned              reject_vars;  // variants cycled (4; fewer for debugging)
+  int unsigned              n_reject_inj;
+  int unsigned              n_reject_var                                             [4];
   // Counts.
   int unsigned              n_in;
   int unsigned              n_out;
@@ -76,6 +87,12 @@ class tb_flit_channel;
     clean();
     last_release = 0;
     presented_corrupt = 1'b0;
+    presented_reject = 1'b0;
+    reject_next = 0;
+    if (!$value$plusargs("reject_vars=%d", reject_vars) || reject_vars == 0 || reject_vars > 4)
+      reject_vars = 4;
+    n_reject_inj = 0;
+    for (int v = 0; v < 4; v++) n_reject_var[v] = 0;
     n_in = 0;
     n_out = 0;
     n_faulty = 0;
@@ -161,6 +178,36 @@ class tb_flit_channel;
     return tb_crc_model::compute(f, fmt) ^ tb_crc_model::field(f, fmt);
   endfunction
 
+  // Sequence number a good DATA flit was sent with: the one whose SEQ_TERM is its syndrome.
+  function logic [7:0] seq_of(flit_t f);
+    for (int unsigned s = 0; s < 256; s++) begin
+      if (tb_crc_model::seq_term(fmt, 8'(s)) == syndrome(f)) return 8'(s);
+    end
+    rpt.error($sformatf("%s: DATA flit whose syndrome is no sequence term", name));
+    return '0;
+  endfunction
+
+  // The DATA flit f made unacceptable in variant v (see the header), with a good CRC.
+  function flit_t make_reject(flit_t f, int unsigned v);
+    flit_t       r;
+    int unsigned smap;
+    r = f;
+    smap = (fmt == dnb_pkg::FMT_256) ? 36 : 4;
+    case (v)
+      0: begin
+        r[2] = 1'b1;
+        r[3] = 1'b0;
+      end
+      1: begin
+        r[2] = 1'b1;
+        r[3] = 1'b1;
+      end
+      2: r[smap+:3] = dnb_pkg::ST_RSVD;
+      default: r[3] = ~r[3];
+    endcase
+    return tb_crc_model::fill_seq(r, fmt, seq_of(f));
+  endfunction
+
   // Decide the fate of a leaving flit: 0 good, 1 corrupt (CRC field or payload), 2 removed,
   // 3 repeated, 4 swapped with the next one.
   function int unsigned fate(flit_t f);
@@ -209,6 +256,7 @@ class tb_flit_channel;
     flit_t       f;
     tx_vif.out_ready <= ($urandom_range(99, 0) < ready_pct);
     presented_corrupt = 1'b0;
+    presented_reject  = 1'b0;
     rx_vif.rx_valid <= 1'b0;
     while (q.size() != 0 && q[0].release_cyc <= cyc + 1) begin
       e  = q.pop_front();
@@ -254,6 +302,15 @@ class tb_flit_channel;
         end
       end
       presented_corrupt = (fa == 1);
+      if (fa == 0 && reject_next != 0 && fmt != dnb_pkg::FMT_RAW && tb_retry_flit::kind(
+              f
+          ) == dnb_pkg::FK_DATA) begin
+        f = make_reject(f, n_reject_inj % reject_vars);
+        n_reject_var[n_reject_inj%reject_vars]++;
+        n_reject_inj++;
+        reject_next--;
+        presented_reject = 1'b1;
+      end
       rx_vif.rx_valid <= 1'b1;
       rx_vif.rx_flit  <= f;
       n_out++;

@@ -84,7 +84,7 @@ class tb_retry_env;
       return;
     end
     for (int s = 0; s < 2; s++) begin
-      unp[s].sample(ch[1-s].presented_corrupt);
+      unp[s].sample(ch[1-s].presented_corrupt, ch[1-s].presented_reject);
       mon[s].sample(int'(cyc));
       ch[s].sample(cyc);
       src[s].sample();

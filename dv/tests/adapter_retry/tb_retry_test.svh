@@ -10,6 +10,9 @@
 //  timer       every ack lost: the replay timer expires after REPLAY_TIMEOUT cycles;
 //  escalate    every flit corrupted both ways: escalate_o after replay_max replays, then a
 //              retrain modelled as a clean channel and replay_all_i;
+// With +reject=1 (the destination run) the protected formats run clean, then reject: single
+// DATA flits, made unacceptable by the channel with a good CRC, must be rejected, not
+// acknowledged, and replayed.
 // With +seq_faults=1 (the sequence fault run) the protected formats run clean, then seq_faults:
 // segments of random traffic in which the channels also remove, repeat and swap flits (in the
 // 68-byte format too, where the sequence number is implicit), with CRC faults; every direction
@@ -25,6 +28,7 @@ class tb_retry_test;
   string                    name;
   int unsigned              n_scenarios;
   bit                       seq_mode;
+  bit                       reject_mode;
 
   function new(tb_retry_env e, string n);
     int unsigned v;
@@ -34,6 +38,8 @@ class tb_retry_test;
     n_scenarios = 0;
     if (!$value$plusargs("seq_faults=%d", v)) v = 0;
     seq_mode = (v != 0);
+    if (!$value$plusargs("reject=%d", v)) v = 0;
+    reject_mode = (v != 0);
     for (int s = 0; s < 2; s++) env.ch[s].seq_faults = seq_mode;
   endfunction
 
@@ -324,9 +330,46 @@ class tb_retry_test;
     drain("seq_faults");
   endtask
 
+  // Random traffic in both directions while the channels make single DATA flits unacceptable
+  // (destination not enabled, reserved or disallowed slot type) with a good CRC: each must be
+  // rejected before it is acknowledged, naked and replayed, so nothing is lost.
+  task automatic sc_reject(int unsigned n);
+    int unsigned i0[2];
+    for (int s = 0; s < 2; s++) i0[s] = env.ch[s].n_reject_inj;
+    for (int s = 0; s < 2; s++) env.src[s].start(70, 20, 0);
+    for (int unsigned k = 0; k < n; k++) begin
+      env.ch[k%2].reject_next = 1;
+      cycles(200);
+    end
+    drain("reject");
+    for (int s = 0; s < 2; s++) begin
+      rpt.check(
+          env.ch[s].n_reject_inj >= i0[s] + n / 2 - 1 &&
+                    env.ch[s].n_reject_var[env.ch[s].reject_vars-1] > 0,
+          $sformatf(
+          "%s: reject: channel %0d made %0d flits unacceptable (last variant: %0d)",
+          name,
+          s,
+          env.ch[s].n_reject_inj - i0[s],
+          env.ch[s].n_reject_var[env.ch[s].reject_vars-1]
+          ));
+      rpt.check(env.unp[1-s].n_reject == env.ch[s].n_reject_inj, $sformatf(
+                "%s: reject: rx%0d saw %0d of the %0d unacceptable flits",
+                name,
+                1 - s,
+                env.unp[1-s].n_reject,
+                env.ch[s].n_reject_inj
+                ));
+    end
+  endtask
+
   task automatic run();
     do_reset();
     sc_clean();
+    if (reject_mode) begin
+      if (env.fmt != dnb_pkg::FMT_RAW) sc_reject(32);
+      return;
+    end
     if (seq_mode) begin
       if (env.fmt == dnb_pkg::FMT_RAW) sc_random(2, 1'b0);
       else sc_seq_faults(10);

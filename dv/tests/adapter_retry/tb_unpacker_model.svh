@@ -9,9 +9,9 @@
 // are behind one already delivered of their class are counted (n_stale_cred) and reported: the
 // unpacker must not pass such a count on as the partner's count (the adapter loopback test
 // checks that at the FDI). Checks: decision timing, no corrupted flit delivered, every good CTRL
-// delivered, in Raw every flit delivered, no flit rejected (the packer model sends every DATA
-// flit to an enabled destination with slot types it allows); counts the receiver's error
-// pulses.
+// delivered, in Raw every flit delivered, dec.reject exactly for the flits the channel made
+// unacceptable (the packer model sends every DATA flit to an enabled destination with slot
+// types it allows), which are never delivered; counts the receiver's error pulses.
 class tb_unpacker_model;
   typedef tb_crc_model::flit_t flit_t;
 
@@ -25,6 +25,7 @@ class tb_unpacker_model;
   bit                              s1_valid;
   flit_t                           s1_flit;
   bit                              s1_corrupt;
+  bit                              s1_reject;
   // Outputs for the next cycle.
   bit                              o_ack;
   bit                              o_nak;
@@ -44,6 +45,7 @@ class tb_unpacker_model;
   int unsigned                     n_seq_err;
   int unsigned                     n_flit_rx;
   int unsigned                     n_stale_cred;
+  int unsigned                     n_reject;
 
   function new(string n, virtual tb_retry_side_if v, tb_retry_scoreboard s,
                dnb_dv_pkg::dnb_dv_report r);
@@ -63,6 +65,7 @@ class tb_unpacker_model;
     n_seq_err = 0;
     n_flit_rx = 0;
     n_stale_cred = 0;
+    n_reject = 0;
   endfunction
 
   function void configure(dnb_pkg::fmt_e f, int unsigned rb);
@@ -128,8 +131,8 @@ class tb_unpacker_model;
     end
   endfunction
 
-  // corrupt: the channel's tag of the flit on rx_* in this cycle.
-  function void sample (bit corrupt);
+  // corrupt, reject: the channel's tags of the flit on rx_* in this cycle.
+  function void sample (bit corrupt, bit reject);
     dnb_pkg::ctrl_slot_t       c;
     logic                [1:0] k;
     bit                        deliver;
@@ -147,13 +150,25 @@ class tb_unpacker_model;
     if (s1_valid) begin
       n_flits++;
       deliver = vif.dec_deliver;
-      rpt.check(!vif.dec_reject, $sformatf(
-                "%s: dec.reject for a flit of kind %0d to an enabled destination",
-                name,
-                tb_retry_flit::kind(
-                    s1_flit
-                )
-                ));
+      if (s1_reject) begin
+        n_reject++;
+        rpt.check(vif.dec_reject && !deliver, $sformatf(
+                  "%s: a DATA flit for a destination not enabled: reject %0b, deliver %0b (%s %h)",
+                  name,
+                  vif.dec_reject,
+                  deliver,
+                  "header bits 15..0",
+                  s1_flit[15:0]
+                  ));
+      end else begin
+        rpt.check(!vif.dec_reject, $sformatf(
+                  "%s: dec.reject for a flit of kind %0d to an enabled destination",
+                  name,
+                  tb_retry_flit::kind(
+                      s1_flit
+                  )
+                  ));
+      end
       k = tb_retry_flit::kind(s1_flit);
       if (s1_corrupt) begin
         n_drop_bad++;
@@ -163,7 +178,7 @@ class tb_unpacker_model;
             deliver, $sformatf(
             "%s: a good %s flit was not delivered", name, k == dnb_pkg::FK_CTRL ? "CTRL" : "Raw"));
       end
-      if (deliver && !s1_corrupt) begin
+      if (deliver && !s1_corrupt && !s1_reject) begin
         if (k == dnb_pkg::FK_DATA) begin
           sb.delivered(s1_flit);
           n_deliver_data++;
@@ -195,6 +210,7 @@ class tb_unpacker_model;
     s1_valid = vif.rx_valid;
     s1_flit = vif.rx_flit;
     s1_corrupt = corrupt;
+    s1_reject = reject;
   endfunction
 
   function void drive();
