@@ -273,10 +273,11 @@ than the chunk period of the trained rate and width) as the start of a flit. A f
 that way is dropped, and the next flit it presents is marked ``bad``, so the retry receiver
 enters its error state and naks. PDS recognition follows the framing rules of the formats
 section (flits on the raw boundary): the first granule of each flit position is compared with
-``PDS_GRANULE`` and the rest of the chunk with zero; for the chunk queue, a per-granule zero
-flag is computed when a chunk is written and stored with it, so the padding check is an
-AND of one flag per granule above the PDS position; the accumulator compares its few granules
-directly. A framing error drops the rest of the chunk like a PDS and marks the next flit
+``PDS_GRANULE`` and the rest of the chunk with zero; for the chunk queue, three flags per
+granule (all zero, exactly ``PDS_GRANULE``, ``PDS_GRANULE`` with one kind bit cleared) are
+computed when a chunk is written and stored with it, so the decision selects flags by the
+registered flit position and the padding check is an AND of one flag per granule above it;
+the accumulator compares its few granules directly. A framing error drops the rest of the chunk like a PDS and marks the next flit
 presented ``bad``. The TX gearbox writes every PDS as ``PDS_GRANULE`` followed by zero
 granules to the end of the chunk.
 

@@ -72,17 +72,22 @@ module dnb_rx_gearbox #(
   assign bypass  = BYPASS_OK && lay256;
   assign crc_fmt = (fmt_i != FMT_RAW);
 
-  // Framing decision for the first granule of a flit position, given whether every later
+  // Framing decision for the first granule of a flit position, from its classification
+  // (kind PDS, exactly PDS_GRANULE, a PDS with one kind bit cleared) and whether every later
   // granule of its chunk is zero: pds (drop the rest of the chunk) and err (not an exact PDS).
-  function automatic logic [1:0] frame_check(logic [GB-1:0] head, logic rest_zero, logic crc);
-    logic kind_pds;
+  function automatic logic [1:0] frame_decide(logic kind_pds, logic is_pds, logic is_near,
+                                              logic rest_zero, logic crc);
     logic near;
     logic exact;
-    kind_pds = (flit_kind(head[8*H68_BYTES-1:0]) == FK_PDS);
-    near     = crc && rest_zero && ((head == PDS_NEAR_DATA) || (head == PDS_NEAR_CTRL));
-    exact    = (head == PDS_GRANULE) && rest_zero;
+    near  = crc && rest_zero && is_near;
+    exact = is_pds && rest_zero;
     return {(kind_pds || near) && !exact, kind_pds || near};
   endfunction
+
+  function automatic logic granule_near(logic [GB-1:0] g);
+    return (g == PDS_NEAR_DATA) || (g == PDS_NEAR_CTRL);
+  endfunction
+
 
   // ---------------------------------------------------------------------------------------
   // Missed transfer slot: the first chunk after it starts a flit
@@ -153,11 +158,20 @@ module dnb_rx_gearbox #(
       end
     end
 
-    assign fg         = lay256 ? AW'(FG_MAX) : AW'(FG68);
-    assign step       = lay256 ? PW'(STEPMAX) : PW'(STEP68);
-    assign head_frame = frame_check(acc_q[0], &zero_after, crc_fmt);
-    assign head_pds   = (fill_q != '0) && head_frame[0];
-    assign take_flit  = !head_pds && (fill_q >= fg);
+    assign fg   = lay256 ? AW'(FG_MAX) : AW'(FG68);
+    assign step = lay256 ? PW'(STEPMAX) : PW'(STEP68);
+    logic head_kind_pds;
+    logic head_is_pds;
+    logic head_is_near;
+
+    assign head_kind_pds = (flit_kind(acc_q[0][8*H68_BYTES-1:0]) == FK_PDS);
+    assign head_is_pds = (acc_q[0] == PDS_GRANULE);
+    assign head_is_near = granule_near(acc_q[0]);
+    assign head_frame = frame_decide(
+        head_kind_pds, head_is_pds, head_is_near, &zero_after, crc_fmt
+    );
+    assign head_pds = (fill_q != '0) && head_frame[0];
+    assign take_flit = !head_pds && (fill_q >= fg);
 
     always_comb begin
       consume = '0;
@@ -230,7 +244,12 @@ module dnb_rx_gearbox #(
     localparam int unsigned PW = $clog2(2 * RG) + 1;
 
     logic [   CHUNKS-1:0][RDI_BITS-1:0] mem_q;
-    logic [   CHUNKS-1:0][      RG-1:0] zero_q;  // per granule of each chunk: all zero
+    // Per granule of each chunk, classified when the chunk is written so that the framing
+    // decision selects flags instead of comparing granules: all zero, exactly PDS_GRANULE, a
+    // PDS with one kind bit cleared.
+    logic [   CHUNKS-1:0][      RG-1:0] zero_q;
+    logic [   CHUNKS-1:0][      RG-1:0] pds_q;
+    logic [   CHUNKS-1:0][      RG-1:0] near_q;
     logic [   CHUNKS-1:0]               fresh_q;
     logic [       QP-1:0]               wr_q;
     logic [       QP-1:0]               rd_q;
@@ -268,7 +287,7 @@ module dnb_rx_gearbox #(
     logic [RG-1:0] after_mask;
     logic [   1:0] head_frame;
     logic [   1:0] after_frame;
-    logic [GB-1:0] after_gr;
+    logic [8*H68_BYTES-1:0] after_gr;  // kind bits of the granule after the flit
 
     always_comb begin
       for (int unsigned g = 0; g < RG; g++) begin
@@ -277,16 +296,35 @@ module dnb_rx_gearbox #(
       end
     end
 
-    assign after_gr    = window[(phase_q+PW'(FG_MAX))<PW'(2*RG)?phase_q+PW'(FG_MAX) : '0];
-    assign head_frame  = frame_check(cut[0], &head_mask, crc_fmt);
-    assign after_frame = frame_check(after_gr, &after_mask, crc_fmt);
-    assign head_pds    = have_head && head_frame[0];
-    assign fits        = (phase_q + PW'(FG_MAX)) <= PW'(RG);
-    assign take_flit   = have_head && !head_pds && (fits || (have_next && !fresh_q[rd_next]));
-    assign drop_cut    = have_head && !head_pds && !fits && have_next && fresh_q[rd_next];
-    assign ph_after    = phase_q + PW'(FG_MAX);
+    // The granule after the flit is used only when it lies in the head chunk.
+    localparam int unsigned GW = (RG > 1) ? $clog2(RG) : 1;
+
+    logic [PW-1:0] after_idx;
+    logic [GW-1:0] head_idx;
+    logic [GW-1:0] after_in;
+
+    assign after_idx = phase_q + PW'(FG_MAX);
+    assign head_idx  = GW'(phase_q);
+    assign after_in  = (after_idx < PW'(RG)) ? GW'(after_idx) : '0;
+    assign after_gr  = window[(after_idx<PW'(2*RG))?after_idx : '0][8*H68_BYTES-1:0];
+    logic head_kind_pds;
+    logic after_kind_pds;
+
+    assign head_kind_pds = (flit_kind(cut[0][8*H68_BYTES-1:0]) == FK_PDS);
+    assign after_kind_pds = (flit_kind(after_gr) == FK_PDS);
+    assign head_frame = frame_decide(
+        head_kind_pds, pds_q[rd_q][head_idx], near_q[rd_q][head_idx], &head_mask, crc_fmt
+    );
+    assign after_frame = frame_decide(
+        after_kind_pds, pds_q[rd_q][after_in], near_q[rd_q][after_in], &after_mask, crc_fmt
+    );
+    assign head_pds = have_head && head_frame[0];
+    assign fits = (phase_q + PW'(FG_MAX)) <= PW'(RG);
+    assign take_flit = have_head && !head_pds && (fits || (have_next && !fresh_q[rd_next]));
+    assign drop_cut = have_head && !head_pds && !fits && have_next && fresh_q[rd_next];
+    assign ph_after = phase_q + PW'(FG_MAX);
     // A PDS right behind the flit, in the same chunk, is taken with it.
-    assign pds_after   = (ph_after < PW'(RG)) && after_frame[0];
+    assign pds_after = (ph_after < PW'(RG)) && after_frame[0];
 
     always_comb begin
       pops    = 2'd0;
@@ -313,6 +351,8 @@ module dnb_rx_gearbox #(
         fresh_q[wr_q] <= fresh;
         for (int unsigned g = 0; g < RG; g++) begin
           zero_q[wr_q][g] <= (rdi.rx_data[GB*g+:GB] == '0);
+          pds_q[wr_q][g]  <= (rdi.rx_data[GB*g+:GB] == PDS_GRANULE);
+          near_q[wr_q][g] <= granule_near(rdi.rx_data[GB*g+:GB]);
         end
       end
     end
