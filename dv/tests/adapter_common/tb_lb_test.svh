@@ -875,7 +875,10 @@ class tb_lb_test;
   task automatic run_faults();
     bit crc;
     crc = (exp_fmt != dnb_pkg::FMT_RAW);
-    ph_random(1, 0);
+    // Every class of both dies carries traffic at least here.
+    for (int d = 0; d < 2; d++) set_traffic(d, 60, 60, 60, 30);
+    cycles(500);
+    drain("warm-up");
     if (hdr_sweep != 0) begin
       rpt.check(crc, $sformatf("%s: hdr_sweep asked for in Raw format", name));
       if (crc) ph_hdr_sweep(hdr_sweep);

@@ -3,8 +3,8 @@
 // header) carry the side's current cumulative released counts, as the packer takes them from
 // the same FDI counts the retry transmitter gets on cred_i. Knobs:
 // enabled, valid_pct (offer rate), ctrl_pm (CTRL flits per thousand offers), ctrl_when_full
-// (while the side's buffer holds RETRY_DEPTH unacknowledged flits, half the new offers are CTRL
-// flits; a DATA flit offered then is held until an ack makes room) and
+// (while the side's buffer holds RETRY_DEPTH unacknowledged flits, the first new offer and then
+// half of them are CTRL flits; a DATA flit offered then is held until an ack makes room) and
 // data_limit (stop after that many DATA flits; 0: no limit). Accepted DATA flits go to the
 // direction's scoreboard.
 typedef class tb_retry_tx_monitor;
@@ -20,6 +20,7 @@ class tb_retry_source;
   tb_retry_tx_monitor             mon;  // the side's transmitter monitor (unacknowledged count)
   bit                             enabled;
   bit                             ctrl_when_full;
+  bit                             full_ctrl_sent;  // a CTRL flit offered in this full stretch
   int unsigned                    valid_pct;
   int unsigned                    ctrl_pm;
   int unsigned                    data_limit;
@@ -34,6 +35,7 @@ class tb_retry_source;
     id_base = base;
     enabled = 1'b0;
     ctrl_when_full = 1'b0;
+    full_ctrl_sent = 1'b0;
     mon = null;
     valid_pct = 100;
     ctrl_pm = 0;
@@ -88,6 +90,7 @@ class tb_retry_source;
 
   function void drive();
     flit_t f;
+    bit    full;
     if (vif.src_valid && !vif.src_ready) return;  // hold the offer
     if (!enabled || (data_limit != 0 && n_data_phase >= data_limit) || $urandom_range(
             99, 0
@@ -96,12 +99,14 @@ class tb_retry_source;
       vif.src_flit  <= {64{$urandom}};
       return;
     end
+    full = ctrl_when_full && mon != null && mon.unacked() >= mon.depth;
+    if (!full) full_ctrl_sent = 1'b0;
     if ($urandom_range(
             999, 0
-        ) < ctrl_pm ||
-            (ctrl_when_full && mon != null && mon.unacked() >= mon.depth && $urandom_range(
+        ) < ctrl_pm || (full && (!full_ctrl_sent || $urandom_range(
             1, 0
-        ) != 0)) begin
+        ) != 0))) begin
+      if (full) full_ctrl_sent = 1'b1;
       f = tb_retry_flit::make_ctrl(fmt, raw_bytes, cred_now);
     end else begin
       f = tb_retry_flit::make_data(fmt, raw_bytes, id_base + n_data + 1, cred_now);
