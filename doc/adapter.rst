@@ -175,7 +175,9 @@ Receive (``dnb_retry_rx``), after the CRC check:
   on, ``e`` and ``r`` advance; with ``r`` before ``e`` it is a duplicate from a replay and is
   dropped (``r`` advances).
 * Destination check (formats section): a good DATA flit for a destination that is not enabled
-  or with a reserved slot type is rejected:
+  (``stack_id`` = 1) or with a reserved slot type is rejected (its slot types are not checked
+  against ``proto_id``: a flit of ``DST_AXI_STR`` with REQ or RSP slots, or the reverse, is
+  delivered and routed by slot type):
   in the CRC formats it is handled exactly as a bad flit (error state, nak; not delivered, so
   not acknowledged, and ``r`` does not advance), in Raw it is dropped; ``dec.reject`` pulses
   for the count (``CNT_PROTO_DROP``, ``ERR_PROTO``).
