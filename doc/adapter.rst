@@ -181,7 +181,9 @@ Receive (``dnb_retry_rx``), after the CRC check:
   on, ``e`` and ``r`` advance; with ``r`` before ``e`` it is a duplicate from a replay and is
   dropped (``r`` advances).
 * Destination check (formats section): a good DATA flit for a destination that is not enabled
-  or with a reserved slot type is rejected:
+  (``stack_id`` = 1) or with a reserved slot type is rejected (its slot types are not checked
+  against ``proto_id``: a flit of ``DST_AXI_STR`` with REQ or RSP slots, or the reverse, is
+  delivered and routed by slot type):
   in the CRC formats it is handled exactly as a bad flit (error state, nak; not delivered, so
   not acknowledged, and ``r`` does not advance), in Raw it is dropped; ``dec.reject`` pulses
   for the count (``CNT_PROTO_DROP``, ``ERR_PROTO``).
@@ -279,10 +281,11 @@ than the chunk period of the trained rate and width) as the start of a flit. A f
 that way is dropped, and the next flit it presents is marked ``bad``, so the retry receiver
 enters its error state and naks. PDS recognition follows the framing rules of the formats
 section (flits on the raw boundary): the first granule of each flit position is compared with
-``PDS_GRANULE`` and the rest of the chunk with zero; for the chunk queue, a per-granule zero
-flag is computed when a chunk is written and stored with it, so the padding check is an
-AND of one flag per granule above the PDS position; the accumulator compares its few granules
-directly. A framing error drops the rest of the chunk like a PDS and marks the next flit
+``PDS_GRANULE`` and the rest of the chunk with zero; for the chunk queue, three flags per
+granule (all zero, exactly ``PDS_GRANULE``, ``PDS_GRANULE`` with one kind bit cleared) are
+computed when a chunk is written and stored with it, so the decision selects flags by the
+registered flit position and the padding check is an AND of one flag per granule above it;
+the accumulator compares its few granules directly. A framing error drops the rest of the chunk like a PDS and marks the next flit
 presented ``bad``. The TX gearbox writes every PDS as ``PDS_GRANULE`` followed by zero
 granules to the end of the chunk.
 
