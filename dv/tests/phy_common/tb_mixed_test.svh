@@ -1,12 +1,16 @@
 // Mixed-pair scenario: dies of different parameters (CFG_A, CFG_B: another lane word width, so
 // another MAX_RATE, or another module count), random lane skew of 0..MAX_SKEW received words
 // on every lane both ways.
-// +expect=mismatch (default): what the specification builds. MB_PARAM compares the lane word
-// widths and module counts and such a pair fails MB_PARAM (logical PHY section, limitations;
-// link training section, MB_PARAM): both dies go from MB_PARAM to TRAINERROR, never further
-// and never ACTIVE, at least one logs ERR_PARAM_MISMATCH (the named cause in ERR_FIRST) and
-// each logs ERR_PARAM_MISMATCH or ERR_TRAIN_FAIL (the partner's TRAINERROR message), no
-// substate timeout; checked over two training rounds (the dies retry after train_timeout).
+// +expect=mismatch (default): what the specification builds (logical PHY section,
+// limitations; link training section, MB_PARAM), checked over two training rounds (the dies
+// retry after train_timeout), never ACTIVE, no substate timeout:
+//  +mismatch_at=param (another module count): MB_PARAM compares the module counts, both dies
+//   go from MB_PARAM to TRAINERROR and never further, at least one logs ERR_PARAM_MISMATCH
+//   (the cause in ERR_FIRST), each ERR_PARAM_MISMATCH or ERR_TRAIN_FAIL (the partner's
+//   TRAINERROR message).
+//  +mismatch_at=later (another lane word width, which MB_PARAM does not carry): the dies do
+//   not recognise each other's patterns and fail in MB_REPAIRVAL or later, never from
+//   MB_PARAM or earlier, with ERR_TRAIN_FAIL on at least one die.
 // +expect=train: what the requirements ask (mixed pairs train to the lower rate and width):
 // both dies reach ACTIVE with no TRAINERROR at rate min(MAX_RATE_A, MAX_RATE_B), full width,
 // then carry 2,000 random chunks each way, checked as byte streams (tb_mixed_scoreboard).
@@ -42,11 +46,22 @@ class tb_mixed_test #(
     return 1'b1;
   endfunction
 
+  // Each die's trace: every TRAINERROR entered from MB_REPAIRVAL or a later training state.
+  function bit fail_later(dnb_pkg::ltsm_state_e t[$]);
+    foreach (t[i]) begin
+      if (t[i] == dnb_pkg::LT_TRAINERROR && (i == 0 || t[i-1] < dnb_pkg::LT_MB_REPAIRVAL))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task run_mismatch();
     int unsigned cycles = 0;
     int unsigned first = 0;
     int mism = env.err_code_by_name("ERR_PARAM_MISMATCH");
-    env.rpt.check(mism > 0, "dnb_pkg has no ERR_PARAM_MISMATCH");
+    string at = "param";
+    void'($value$plusargs("mismatch_at=%s", at));
+    env.rpt.check(mism > 0 || at == "later", "dnb_pkg has no ERR_PARAM_MISMATCH");
     if (mism > 0) env.err_allowed[mism] = 1'b1;
     env.err_allowed[dnb_pkg::ERR_TRAIN_FAIL] = 1'b1;
     env.err_allowed[dnb_pkg::ERR_SB_STALE]   = 1'b1;
@@ -75,17 +90,28 @@ class tb_mixed_test #(
                   env.mon_a.trace_str(),
                   env.mon_b.trace_str()
                   ));
-    env.rpt.check(only_param_fail(env.mon_a.trace), {
-                  "die A went past MB_PARAM:", env.mon_a.trace_str()});
-    env.rpt.check(only_param_fail(env.mon_b.trace), {
-                  "die B went past MB_PARAM:", env.mon_b.trace_str()});
-    if (mism > 0) begin
-      env.rpt.check(env.mon_a.err_count[mism] + env.mon_b.err_count[mism] >= 1,
-                    "no die logged ERR_PARAM_MISMATCH");
-      env.rpt.check(env.mon_a.err_count[mism] + env.mon_a.err_count[dnb_pkg::ERR_TRAIN_FAIL] >= 1,
-                    "die A logged no cause for its TRAINERROR");
-      env.rpt.check(env.mon_b.err_count[mism] + env.mon_b.err_count[dnb_pkg::ERR_TRAIN_FAIL] >= 1,
-                    "die B logged no cause for its TRAINERROR");
+    if (at == "later") begin
+      env.rpt.check(fail_later(env.mon_a.trace), {
+                    "die A failed before MB_REPAIRVAL:", env.mon_a.trace_str()});
+      env.rpt.check(fail_later(env.mon_b.trace), {
+                    "die B failed before MB_REPAIRVAL:", env.mon_b.trace_str()});
+      env.rpt.check(
+          env.mon_a.err_count[dnb_pkg::ERR_TRAIN_FAIL] + env.mon_b.err_count[
+                    dnb_pkg::ERR_TRAIN_FAIL] >= 1,
+          "no die logged ERR_TRAIN_FAIL");
+    end else begin
+      env.rpt.check(only_param_fail(env.mon_a.trace), {
+                    "die A went past MB_PARAM:", env.mon_a.trace_str()});
+      env.rpt.check(only_param_fail(env.mon_b.trace), {
+                    "die B went past MB_PARAM:", env.mon_b.trace_str()});
+      if (mism > 0) begin
+        env.rpt.check(env.mon_a.err_count[mism] + env.mon_b.err_count[mism] >= 1,
+                      "no die logged ERR_PARAM_MISMATCH");
+        env.rpt.check(env.mon_a.err_count[mism] + env.mon_a.err_count[dnb_pkg::ERR_TRAIN_FAIL] >= 1,
+                      "die A logged no cause for its TRAINERROR");
+        env.rpt.check(env.mon_b.err_count[mism] + env.mon_b.err_count[dnb_pkg::ERR_TRAIN_FAIL] >= 1,
+                      "die B logged no cause for its TRAINERROR");
+      end
     end
   endtask
 

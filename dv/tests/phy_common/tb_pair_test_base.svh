@@ -15,9 +15,30 @@ virtual class tb_pair_test_base #(
   localparam int unsigned RETRAIN_TARGET = 4000;
 
   tb_phy_pair_env #(CFG) env;
+  // Scenario choices (fault lane, module, direction) come from the +seed plusarg through a
+  // hash, so that each seed of a run picks its own case (the simulator's thread generator
+  // gave the same small draws for different seeds).
+  int unsigned           seed;
+  int unsigned           draws;
 
   function new(tb_phy_pair_env#(CFG) e);
     env = e;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    draws = 0;
+  endfunction
+
+  // A value in min_v .. max_v (argument order of $urandom_range), from the seed and the
+  // number of earlier draws (a 32-bit integer hash of both).
+  function int unsigned pick_range(int unsigned max_v, int unsigned min_v = 0);
+    logic [31:0] h = seed * 32'h9E37_79B9 ^ (draws + 1) * 32'h85EB_CA6B;
+    draws++;
+    h = h ^ (h >> 16);
+    h = h * 32'h7FEB_352D;
+    h = h ^ (h >> 15);
+    h = h * 32'h846C_A68B;
+    h = h ^ (h >> 16);
+    if (max_v <= min_v) return min_v;
+    return min_v + (h % (max_v - min_v + 1));
   endfunction
 
   pure virtual task run();

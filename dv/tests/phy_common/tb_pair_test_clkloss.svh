@@ -23,8 +23,8 @@ class tb_pair_test_clkloss #(
 
   task run();
     int unsigned cycles;
-    int unsigned r = $urandom_range(1, 0);
-    int unsigned m = $urandom_range(M - 1, 0);
+    int unsigned r = pick_range(1, 0);
+    int unsigned m = pick_range(M - 1, 0);
     int unsigned errs0;
     string fault = "glitch";
     int unsigned retrains0;

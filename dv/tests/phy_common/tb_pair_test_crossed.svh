@@ -14,12 +14,12 @@ class tb_pair_test_crossed #(
 
   task run();
     int unsigned cycles;
-    int unsigned m = $urandom_range(M - 1, 0);
-    int unsigned a = $urandom_range(CFG.LANES - 1, 0);
+    int unsigned m = pick_range(M - 1, 0);
+    int unsigned a = pick_range(CFG.LANES - 1, 0);
     int unsigned b;
     logic [PL-1:0] exp_mask = '0;
     do begin
-      b = $urandom_range(CFG.LANES - 1, 0);
+      b = pick_range(CFG.LANES - 1, 0);
     end while (b == a || a + b == PL - 1);
     env.rpt.info($sformatf("A to B module %0d: lanes %0d and %0d crossed", m, a, b));
     env.ch[0].cross_lanes(m, a, b);

@@ -26,8 +26,8 @@ class tb_pair_test_hardlane #(
   task run();
     int unsigned cycles;
     string fault = "stuck0";
-    int unsigned r = $urandom_range(1, 0);
-    int unsigned m = $urandom_range(M - 1, 0);
+    int unsigned r = pick_range(1, 0);
+    int unsigned m = pick_range(M - 1, 0);
     int unsigned lane;
     bit half = 1'b0;
     bit exact = 1'b1;
@@ -36,13 +36,13 @@ class tb_pair_test_hardlane #(
     logic [PL-1:0] got_tx;
     void'($value$plusargs("fault=%s", fault));
     case (fault)
-      "stuck0", "stuck1": lane = $urandom_range(CFG.LANES - 1, 0);
+      "stuck0", "stuck1": lane = pick_range(CFG.LANES - 1, 0);
       "spare": begin
-        lane  = $urandom_range(PL - 1, CFG.LANES);
+        lane  = pick_range(PL - 1, CFG.LANES);
         exact = 1'b0;
       end
       "idlehalf": begin
-        lane = $urandom_range(CFG.LANES - 1, CFG.LANES / 2);
+        lane = pick_range(CFG.LANES - 1, CFG.LANES / 2);
         half = 1'b1;
         exact = 1'b0;
         env.pif.ctrl[0].half_width_cap = 1'b1;

@@ -22,8 +22,8 @@ class tb_pair_test_latency #(
 
   task run();
     int unsigned cycles;
-    int unsigned m = $urandom_range(M - 1, 0);
-    int unsigned lane = $urandom_range(CFG.LANES - 1, 0);
+    int unsigned m = pick_range(M - 1, 0);
+    int unsigned lane = pick_range(CFG.LANES - 1, 0);
     logic [PL-1:0] exp_mask = '0;
     env.rpt.info($sformatf("A to B module %0d: link lane %0d stuck at zero", m, lane));
     env.ch[0].set_stuck(m, lane, 1'b0);

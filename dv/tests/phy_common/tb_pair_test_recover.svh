@@ -1,6 +1,7 @@
-// Scenario "recover": a training that fails on one die first, then must recover. One sideband
-// packet from B to A is dropped when B enters MB_CAL (B's MB_CAL request, or its MB_PARAM
-// response if that is still on the link), so both dies wait; die A has a shorter substate
+// Scenario "recover": a training that fails on one die first, then must recover. From the
+// moment die B enters MB_CAL, every sideband packet from B to A is dropped until die A has
+// entered TRAINERROR (a sideband direction dead for longer than the substate timeout: the
+// LTSM's request repeats cannot get through), so both dies wait; die A has a shorter substate
 // timeout (12,000 cycles) than B (20,000), so A times out first, sends TRAINERROR (B follows
 // it on receipt), and leaves TRAINERROR after its train_timeout while B is still in
 // TRAINERROR. A's SBINIT request then reaches B before B's own RESET and SBINIT: it must not
@@ -29,8 +30,11 @@ class tb_pair_test_recover #(
     fork
       begin
         wait (env.csr[1].ltsm_state == dnb_pkg::LT_MB_CAL);
-        env.sbl[1].drop_packets = 1;
-        env.rpt.info("die B in MB_CAL: the next B-to-A sideband packet is dropped");
+        env.sbl[1].drop_packets = 1000000;
+        env.rpt.info("die B in MB_CAL: B-to-A sideband packets dropped until A is in TRAINERROR");
+        wait (env.csr[0].ltsm_state == dnb_pkg::LT_TRAINERROR);
+        env.sbl[1].drop_packets = 0;
+        env.rpt.info("die A in TRAINERROR: B-to-A sideband packets delivered again");
       end
       forever begin
         @(posedge env.pif.lclk);

@@ -27,7 +27,7 @@ class tb_pair_test_sbfault #(
         wait (env.csr[s].ltsm_state == st);
         if (drop) env.sbl[s].drop_packets = 1;
         else begin
-          env.sbl[s].corrupt_bit = $urandom_range(31, 0);
+          env.sbl[s].corrupt_bit = pick_range(31, 0);
           env.sbl[s].corrupt_packets = 1;
         end
         env.rpt.info($sformatf(
@@ -44,7 +44,7 @@ class tb_pair_test_sbfault #(
     int unsigned cycles;
     string fault = "corrupt";
     string phase = "retrain";
-    int unsigned s = $urandom_range(1, 0);
+    int unsigned s = pick_range(1, 0);
     state_e retrain_states[5] = '{
         dnb_pkg::LT_RETRAIN,
         dnb_pkg::LT_MT_SPEEDIDLE,
@@ -62,7 +62,7 @@ class tb_pair_test_sbfault #(
     env.ch[0].random_skew(M, PL, MAX_SKEW);
     env.ch[1].random_skew(M, PL, MAX_SKEW);
     if (phase == "train") begin
-      st = state_e'($urandom_range(dnb_pkg::LT_MT_LINKSPEED, dnb_pkg::LT_MB_PARAM));
+      st = state_e'(pick_range(dnb_pkg::LT_MT_LINKSPEED, dnb_pkg::LT_MB_PARAM));
       hit(s, st, drop);
       train(cycles);
       $display("MEASURED phy_pair sb%s_train_cycles %0d", fault, cycles);
@@ -70,7 +70,7 @@ class tb_pair_test_sbfault #(
       train(cycles);
       env.check_trained(CFG.MAX_RATE, 1'b0);
       env.traffic(500);
-      st = retrain_states[$urandom_range(4, 0)];
+      st = retrain_states[pick_range(4, 0)];
       hit(s, st, drop);
       env.retrain(0, TRAIN_MAX, cycles);
       $display("MEASURED phy_pair sb%s_cycles %0d", fault, cycles);

@@ -28,8 +28,8 @@ class tb_pair_test_vldfail #(
 
   task run();
     int unsigned cycles = 0;
-    int unsigned m = $urandom_range(M - 1, 0);
-    bit rev = $urandom_range(1, 0);
+    int unsigned m = pick_range(M - 1, 0);
+    bit rev = (pick_range(1, 0) != 0);
     string fault = "valid";
     logic [PL-1:0] exp_mask = '0;
     void'($value$plusargs("vld_fault=%s", fault));

@@ -31,6 +31,7 @@ module tb_phy_die #(
     input  logic               [   M*W-1:0] fe_rx_vld_i,
     input  logic               [   M*W-1:0] fe_rx_trk_i,
     input  logic               [     M-1:0] fe_rx_clk_lock_i,
+    output logic               [     M-1:0] fe_rx_clk_trk_o,
     // Front end, rate and equalization
     output logic               [       1:0] fe_rate_o,
     input  logic                            fe_pll_lock_i,
@@ -78,6 +79,7 @@ module tb_phy_die #(
   assign fe.rx_vld_lane = fe_rx_vld_i;
   assign fe.rx_trk_lane = fe_rx_trk_i;
   assign fe.rx_clk_lock = fe_rx_clk_lock_i;
+  assign fe_rx_clk_trk_o = fe.rx_clk_trk;
   assign fe_rate_o = fe.rate;
   assign fe.pll_lock = fe_pll_lock_i;
   assign fe_tx_eq_o = fe.tx_eq;

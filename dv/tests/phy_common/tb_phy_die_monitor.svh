@@ -16,8 +16,8 @@
 //    own response in s and taken the partner's response for s while in s (a response taken
 //    ahead of its state and kept would let the die leave s without one).
 //  - Receive queue: a message taken for an earlier state is stale and ERR_SB_STALE must
-//    follow within STALE_WINDOW cycles (but for a request of the previous state p, above, and
-//    a restarted partner's SBINIT request). A message for a later state may be held at the head
+//    follow within STALE_WINDOW cycles (but for a request or a late duplicate response of the
+//    previous state p, above, and a restarted partner's SBINIT request). A message for a later state may be held at the head
 //    (held_msgs counts those seen held) or taken (ahead_taken: an early request remembered,
 //    a restarted partner's SBINIT request, or a message of an abandoned session dropped with
 //    ERR_SB_STALE); taking it is not an error by itself, acting on it is (checks above).
@@ -248,6 +248,9 @@ class tb_phy_die_monitor #(
         end else if (!is_rsp && s == prev_xchg && prev_xchg != dnb_pkg::LT_RESET) begin
           // The partner missed this die's response of the previous state: answered again.
           prev_req_taken = 1'b1;
+          prev_repeats++;
+        end else if (is_rsp && s == prev_xchg && prev_xchg != dnb_pkg::LT_RESET) begin
+          // A late duplicate of the previous state's response: dropped, no error.
           prev_repeats++;
         end else if (o < 0 && !(s == dnb_pkg::LT_SBINIT && !is_rsp)) begin
           stale_taken++;

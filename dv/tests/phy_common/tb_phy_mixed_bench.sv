@@ -35,6 +35,7 @@ module tb_phy_mixed_bench #(
   logic                                             [       M-1:0] a_rx_clk_lock;
   logic                                             [         1:0] a_rate;
   logic                                                            a_pll_lock;
+  logic                                             [       M-1:0] a_rx_clk_trk;
   logic                                             [     M*4-1:0] a_tx_eq;
   logic                                             [     M*4-1:0] a_rx_eq;
   logic                                             [        31:0] a_sb_tx_word;
@@ -53,6 +54,7 @@ module tb_phy_mixed_bench #(
   logic                                             [      MB-1:0] b_rx_clk_lock;
   logic                                             [         1:0] b_rate;
   logic                                                            b_pll_lock;
+  logic                                             [      MB-1:0] b_rx_clk_trk;
   logic                                             [    MB*4-1:0] b_tx_eq;
   logic                                             [    MB*4-1:0] b_rx_eq;
   logic                                             [        31:0] b_sb_tx_word;
@@ -132,6 +134,7 @@ module tb_phy_mixed_bench #(
       .fe_rx_vld_i       (a_rx_vld),
       .fe_rx_trk_i       (a_rx_trk),
       .fe_rx_clk_lock_i  (a_rx_clk_lock),
+      .fe_rx_clk_trk_o   (a_rx_clk_trk),
       .fe_rate_o         (a_rate),
       .fe_pll_lock_i     (a_pll_lock),
       .fe_tx_eq_o        (a_tx_eq),
@@ -160,6 +163,7 @@ module tb_phy_mixed_bench #(
       .fe_rx_vld_i       (b_rx_vld),
       .fe_rx_trk_i       (b_rx_trk),
       .fe_rx_clk_lock_i  (b_rx_clk_lock),
+      .fe_rx_clk_trk_o   (b_rx_clk_trk),
       .fe_rate_o         (b_rate),
       .fe_pll_lock_i     (b_pll_lock),
       .fe_tx_eq_o        (b_tx_eq),
@@ -188,6 +192,7 @@ module tb_phy_mixed_bench #(
       .a_rx_vld_o       (a_rx_vld),
       .a_rx_trk_o       (a_rx_trk),
       .a_rx_clk_lock_o  (a_rx_clk_lock),
+      .a_rx_clk_trk_i   (a_rx_clk_trk),
       .a_rate_i         (a_rate),
       .a_pll_lock_o     (a_pll_lock),
       .a_tx_eq_i        (a_tx_eq),
@@ -206,6 +211,7 @@ module tb_phy_mixed_bench #(
       .b_rx_vld_o       (b_rx_vld),
       .b_rx_trk_o       (b_rx_trk),
       .b_rx_clk_lock_o  (b_rx_clk_lock),
+      .b_rx_clk_trk_i   (b_rx_clk_trk),
       .b_rate_i         (b_rate),
       .b_pll_lock_o     (b_pll_lock),
       .b_tx_eq_i        (b_tx_eq),
