@@ -5,8 +5,14 @@
 //  - burst rules on AW and AR: BURST not reserved; SIZE within the bus; WRAP has 2, 4, 8 or 16
 //    beats and an address aligned to SIZE; FIXED at most 16 beats; INCR stays inside one 4 KB
 //    page;
-//  - WSTRB only inside the beat's byte lanes is NOT checked here (it needs the address of each
-//    beat; the scoreboards compare strobes), but WLAST must mark the burst's last beat;
+//  - WLAST marks the burst's last beat, and each W beat's WSTRB sets only byte lanes that the
+//    beat may use by the AXI rules for its burst's address, size, burst type and beat number
+//    (a W burst that leads its AW is checked when the AW arrives);
+//  - exclusive accesses (AMBA AXI protocol specification, exclusive accesses section): an
+//    exclusive AW or AR has at most 16 beats, a power of two bytes in all, at most 128, at an
+//    address aligned to that total; EXOKAY answers only an exclusive request; with EXCL_PAIR,
+//    an exclusive write starts only when no exclusive read of its ID is outstanding, and has
+//    the address, size and length of the latest exclusive read of its ID, if there was one;
 //  - one response per request: a B only for an ID with a write whose AW and last W beat were
 //    taken, an R only for an ID with a read outstanding, RLAST on exactly the LEN+1-th beat of
 //    the oldest read of that ID (so same-ID R bursts keep request order);
@@ -19,6 +25,7 @@ module dnb_axi_chk #(
     parameter int unsigned ADDR_BITS = 48,
     parameter int unsigned DATA_BITS = 1024,
     parameter bit          END_CHECK = 1'b1,
+    parameter bit          EXCL_PAIR = 1'b1,
     parameter string       NAME      = "axi"
 ) (
     // Clock and reset of the port
@@ -74,6 +81,53 @@ module dnb_axi_chk #(
   localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstWrap = 2'b10;
   localparam logic [1:0] BurstRsvd = 2'b11;
+  localparam logic [1:0] RespExokay = 2'b01;
+  localparam int unsigned SB = DATA_BITS / 8;
+  localparam int unsigned EXCL_MAX_BYTES = 128;
+  localparam int unsigned EXCL_MAX_BEATS = 16;
+
+  // Address, length, size and burst of a write, kept until its W burst is checked.
+  typedef struct packed {
+    logic [ADDR_BITS-1:0] addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+  } burst_t;
+
+  // Byte lanes beat k of a burst may use (AMBA AXI4 burst address and byte lane rules): the
+  // first beat (and every beat of FIXED) from the start address's lane to the end of its
+  // aligned size; later INCR and WRAP beats the whole aligned size at their address.
+  function automatic logic [SB-1:0] lane_mask(burst_t b, int unsigned k);
+    longint unsigned nb = longint'(1) << b.size;
+    longint unsigned start = longint'(b.addr);
+    longint unsigned aligned = (start / nb) * nb;
+    longint unsigned wrap_bytes = nb * (longint'(b.len) + 1);
+    longint unsigned wrap_base = (start / wrap_bytes) * wrap_bytes;
+    longint unsigned a;
+    longint unsigned lo;
+    longint unsigned hi;
+    logic [SB-1:0] m;
+    if (k == 0 || b.burst == BurstFixed) begin
+      a = start;
+    end else begin
+      a = aligned + longint'(k) * nb;
+      if (b.burst == BurstWrap && a >= wrap_base + wrap_bytes) a -= wrap_bytes;
+    end
+    lo = a % longint'(SB);
+    hi = ((a / nb) * nb) % longint'(SB) + nb - 1;
+    m  = '0;
+    for (int unsigned i = 0; i < SB; i++) m[i] = (longint'(i) >= lo) && (longint'(i) <= hi);
+    return m;
+  endfunction
+
+  // Restrictions on one exclusive request.
+  function automatic bit excl_ok(logic [ADDR_BITS-1:0] addr, logic [7:0] len, logic [2:0] size);
+    int unsigned beats = int'(len) + 1;
+    int unsigned bytes = beats << size;
+    if (beats > EXCL_MAX_BEATS || bytes > EXCL_MAX_BYTES) return 1'b0;
+    if ((bytes & (bytes - 1)) != 0) return 1'b0;
+    return (addr & ADDR_BITS'(bytes - 1)) == '0;
+  endfunction
 
   // Burst rules of one request.
   function automatic bit burst_ok(logic [ADDR_BITS-1:0] addr, logic [7:0] len, logic [2:0] size,
@@ -170,6 +224,18 @@ module dnb_axi_chk #(
         ar_burst
     );
 
+  a_aw_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid && aw_lock |-> excl_ok(
+      aw_addr, aw_len, aw_size
+  ))
+  else $error("%s: illegal exclusive AW addr=%h len=%0d size=%0d", NAME, aw_addr, aw_len, aw_size);
+
+  a_ar_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid && ar_lock |-> excl_ok(
+      ar_addr, ar_len, ar_size
+  ))
+  else $error("%s: illegal exclusive AR addr=%h len=%0d size=%0d", NAME, ar_addr, ar_len, ar_size);
+
   // Bookkeeping: WLAST, one response per request, R order per ID ------------------------------
   int unsigned aw_len_q[$];  // beats of AWs whose W burst has not ended
   int unsigned w_early_q[$];  // beat counts of W bursts that ended before their AW
@@ -179,6 +245,18 @@ module dnb_axi_chk #(
   int unsigned r_count[NID];  // beats received of the oldest read per ID
   int unsigned wr_open;  // writes with AW taken and no B yet
   int unsigned rd_open;  // reads with AR taken and no RLAST yet
+  burst_t aw_info_q[$];  // fields of the AWs in aw_len_q, same order
+  logic [SB-1:0] w_early_strb_q[$];  // WSTRB of W beats taken before their AW, in order
+  logic aw_lock_q[$];  // LOCK of the AWs in aw_len_q
+  logic b_lock_q[NID][$];  // per ID: LOCK of the writes owed a B, oldest first
+  logic rd_lock_q[NID][$];  // per ID: LOCK of the outstanding reads, oldest first
+  int unsigned excl_rd_open[NID];  // per ID: exclusive reads outstanding
+  logic excl_rd_seen[NID];  // per ID: an exclusive read was taken
+  burst_t excl_rd_last[NID];  // per ID: fields of the latest exclusive read
+  logic err_strb_q;
+  logic err_exokay_q;
+  logic err_pair_q;
+  int unsigned err_beat_q;
   logic err_wlast_q;
   logic err_b_q;
   logic err_r_q;
@@ -191,14 +269,42 @@ module dnb_axi_chk #(
     err_r_q = 1'b0;
     err_rlast_q = 1'b0;
     err_info_q = 0;
+    err_strb_q = 1'b0;
+    err_exokay_q = 1'b0;
+    err_pair_q = 1'b0;
+    err_beat_q = 0;
     w_count = 0;
     wr_open = 0;
     rd_open = 0;
     for (int i = 0; i < NID; i++) begin
-      b_owed[i]  = 0;
+      b_owed[i] = 0;
       r_count[i] = 0;
+      excl_rd_open[i] = 0;
+      excl_rd_seen[i] = 1'b0;
     end
   end
+
+  // WSTRB of beat k of burst b inside its lanes; else flag the error.
+  function automatic void check_strb(burst_t b, int unsigned k, logic [SB-1:0] strb);
+    if ((strb & ~lane_mask(b, k)) != '0) begin
+      err_strb_q <= 1'b1;
+      err_beat_q <= k;
+    end
+  endfunction
+
+  // An exclusive write taken on AW with ID id and fields b (EXCL_PAIR rules).
+  function automatic void check_pair(int unsigned id, burst_t b);
+    if (!EXCL_PAIR) return;
+    if (excl_rd_open[id] != 0) begin
+      err_pair_q <= 1'b1;
+      err_info_q <= id;
+    end else if (excl_rd_seen[id] && (excl_rd_last[id].addr != b.addr ||
+                                      excl_rd_last[id].len != b.len ||
+                                      excl_rd_last[id].size != b.size)) begin
+      err_pair_q <= 1'b1;
+      err_info_q <= id;
+    end
+  endfunction
 
   // One rising edge of bookkeeping (a function, so that its blocking updates of the tables
   // are not taken for register assignments).
@@ -209,9 +315,15 @@ module dnb_axi_chk #(
     err_b_q <= 1'b0;
     err_r_q <= 1'b0;
     err_rlast_q <= 1'b0;
+    err_strb_q <= 1'b0;
+    err_exokay_q <= 1'b0;
+    err_pair_q <= 1'b0;
     if (!rst_ni) begin
       aw_len_q.delete();
+      aw_info_q.delete();
+      aw_lock_q.delete();
       w_early_q.delete();
+      w_early_strb_q.delete();
       w_count = 0;
       wr_open = 0;
       rd_open = 0;
@@ -219,6 +331,10 @@ module dnb_axi_chk #(
         b_owed[i]  = 0;
         r_count[i] = 0;
         rd_len_q[i].delete();
+        rd_lock_q[i].delete();
+        b_lock_q[i].delete();
+        excl_rd_open[i] = 0;
+        excl_rd_seen[i] = 1'b0;
       end
     end else begin
       // B first: a B in the same cycle as the last W beat of its write is an error.
@@ -230,44 +346,78 @@ module dnb_axi_chk #(
         end else begin
           b_owed[id]--;
           wr_open--;
+          if (b_lock_q[id].size() != 0 && !b_lock_q[id].pop_front() && b_resp == RespExokay) begin
+            err_exokay_q <= 1'b1;
+            err_info_q   <= id;
+          end
         end
       end
       if (aw_valid && aw_ready) begin
+        burst_t ab;
+        ab.addr  = aw_addr;
+        ab.len   = aw_len;
+        ab.size  = aw_size;
+        ab.burst = aw_burst;
         wr_open++;
+        if (aw_lock) check_pair(int'(aw_id), ab);
         if (w_early_q.size() != 0) begin
           n = w_early_q.pop_front();
           if (n != int'(aw_len) + 1) begin
             err_wlast_q <= 1'b1;
             err_info_q  <= n;
           end
+          for (int unsigned k = 0; k < n; k++) check_strb(ab, k, w_early_strb_q.pop_front());
           b_owed[int'(aw_id)]++;
+          b_lock_q[int'(aw_id)].push_back(aw_lock);
         end else begin
           aw_len_q.push_back(int'(aw_len) + 1);
           // The AW's ID is needed when its W burst ends: keep it beside the length.
           aw_len_q[aw_len_q.size()-1] |= int'(aw_id) << 16;
+          aw_info_q.push_back(ab);
+          aw_lock_q.push_back(aw_lock);
+          // Beats of a W burst that started before this AW (its own) are checked now.
+          for (int unsigned k = 0; w_early_strb_q.size() != 0; k++) begin
+            check_strb(ab, k, w_early_strb_q.pop_front());
+          end
         end
       end
       if (w_valid && w_ready) begin
         w_count++;
         if (aw_len_q.size() != 0) begin
           n = aw_len_q[0] & 32'hFFFF;
+          check_strb(aw_info_q[0], w_count - 1, w_strb);
           if (w_last != (w_count == n)) begin
             err_wlast_q <= 1'b1;
             err_info_q  <= w_count;
           end
           if (w_count == n || w_last) begin
             b_owed[aw_len_q[0]>>16]++;
+            b_lock_q[aw_len_q[0]>>16].push_back(aw_lock_q[0]);
             void'(aw_len_q.pop_front());
+            void'(aw_info_q.pop_front());
+            void'(aw_lock_q.pop_front());
             w_count = 0;
           end
-        end else if (w_last) begin
-          w_early_q.push_back(w_count);
-          w_count = 0;
+        end else begin
+          w_early_strb_q.push_back(w_strb);
+          if (w_last) begin
+            w_early_q.push_back(w_count);
+            w_count = 0;
+          end
         end
       end
       if (ar_valid && ar_ready) begin
         rd_open++;
         rd_len_q[int'(ar_id)].push_back(int'(ar_len) + 1);
+        rd_lock_q[int'(ar_id)].push_back(ar_lock);
+        if (ar_lock) begin
+          excl_rd_open[int'(ar_id)]++;
+          excl_rd_seen[int'(ar_id)] = 1'b1;
+          excl_rd_last[int'(ar_id)].addr = ar_addr;
+          excl_rd_last[int'(ar_id)].len = ar_len;
+          excl_rd_last[int'(ar_id)].size = ar_size;
+          excl_rd_last[int'(ar_id)].burst = ar_burst;
+        end
       end
       if (r_valid && r_ready) begin
         id = int'(r_id);
@@ -280,8 +430,13 @@ module dnb_axi_chk #(
             err_rlast_q <= 1'b1;
             err_info_q  <= id;
           end
+          if (r_resp == RespExokay && !rd_lock_q[id][0]) begin
+            err_exokay_q <= 1'b1;
+            err_info_q   <= id;
+          end
           if (r_last || r_count[id] == rd_len_q[id][0]) begin
             void'(rd_len_q[id].pop_front());
+            if (rd_lock_q[id].pop_front() && excl_rd_open[id] != 0) excl_rd_open[id]--;
             r_count[id] = 0;
             rd_open--;
           end
@@ -307,6 +462,24 @@ module dnb_axi_chk #(
   a_rlast :
   assert property (@(posedge clk_i) !err_rlast_q)
   else $error("%s: RLAST not on the last beat of ID %0h's oldest read", NAME, err_info_q);
+
+  a_wstrb_lanes :
+  assert property (@(posedge clk_i) !err_strb_q)
+  else
+    $error("%s: WSTRB of W beat %0d sets a byte lane outside the beat's lanes", NAME, err_beat_q);
+
+  a_exokay :
+  assert property (@(posedge clk_i) !err_exokay_q)
+  else $error("%s: EXOKAY for ID %0h answers a request that is not exclusive", NAME, err_info_q);
+
+  a_excl_pair :
+  assert property (@(posedge clk_i) !err_pair_q)
+  else
+    $error(
+        "%s: exclusive write of ID %0h while its exclusive read is outstanding, or unlike it",
+        NAME,
+        err_info_q
+    );
 
   // Nothing outstanding at the end: every request got its response.
   final begin

@@ -9,7 +9,8 @@ class dnb_axi_knobs;
   int unsigned narrow_pct = 25;  // bursts with SIZE below the bus width
   int unsigned unaligned_pct = 20;  // INCR bursts with an unaligned start address
   int unsigned sparse_pct = 20;  // W beats with random strobes inside their lanes
-  int unsigned lock_pct = 5;  // exclusive accesses
+  int unsigned lock_pct = 5;  // reads that are exclusive (the read part of an exclusive pair)
+  int unsigned excl_pair_pct = 0;  // writes that complete their ID's pending exclusive read
   bit [47:0] addr_base = 48'h0;  // address window
   bit [47:0] addr_span = 48'h10000;
   // Timing (drivers)
@@ -18,8 +19,11 @@ class dnb_axi_knobs;
   int unsigned max_outstanding = 64;
   int unsigned w_lead_pct = 10;  // writes whose W beats may start before AW is presented
   int unsigned w_gap_pct = 0;  // extra cycles without a W beat (slow write data)
+  bit b_ready_hold = 0;  // BREADY held low (B responses queue at the subordinate)
+  bit r_ready_hold = 0;  // RREADY held low
   // Subordinate responses
   int unsigned rsp_delay_max = 8;  // cycles a response waits at least 0, at most this
   int unsigned err_pct = 0;  // responses SLVERR
   int unsigned r_interleave_pct = 0;  // R beats that switch to another ready ID
+  bit excl_support = 1;  // the subordinate has an exclusive access monitor per ID
 endclass

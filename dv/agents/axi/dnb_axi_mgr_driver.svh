@@ -2,7 +2,15 @@
 // are presented on AW or AR in order, with random valid gaps, at most knobs.max_outstanding of
 // each direction in flight. W beats follow AW order; the W beats of a burst start once its AW
 // is presented (or, for knobs.w_lead_pct of the bursts, as soon as the burst is next in W
-// order), never waiting for AWREADY. BREADY and RREADY are random at knobs.ready_pct.
+// order), never waiting for AWREADY. BREADY and RREADY are random at knobs.ready_pct, or held
+// low by knobs.b_ready_hold and knobs.r_ready_hold. Exclusive accesses keep their send() order
+// per ID across AR and AW (the AMBA AXI rules: the write part starts after the read part has
+// completed, and matches the latest exclusive read of its ID): an exclusive write waits on AW
+// until every exclusive read of its ID sent before it has completed, its W beats never lead its
+// AW, and an exclusive read waits on AR while an exclusive write of its ID sent before it has
+// not been answered (so no bridge or interconnect between can let the read overtake the
+// write: AXI4 orders nothing between the read and write channels).
+// flush() forgets everything in flight (a reset of the manager's domain).
 // Timing: cycle() is called once per rising edge: it samples the handshakes of the edge, then
 // drives the next values with nonblocking assignments. Valid holds with stable payload until
 // ready. Responses are not checked here (see dnb_axi_monitor and dnb_axi_chk).
@@ -37,6 +45,15 @@ class dnb_axi_mgr_driver #(
   int unsigned n_rlast;
   bit enabled;
   bit w_lead_ok[int unsigned];  // serial -> W may lead AW
+  int unsigned excl_rd_sent[int unsigned];  // ID -> exclusive reads given to send()
+  int unsigned excl_rd_done[int unsigned];  // ID -> exclusive reads completed (RLAST)
+  int unsigned excl_wr_need[int unsigned];  // serial -> exclusive reads it waits for
+  int unsigned excl_wr_sent[int unsigned];  // ID -> exclusive writes given to send()
+  int unsigned excl_wr_done[int unsigned];  // ID -> exclusive writes answered (B)
+  bit wr_lock_q[int unsigned][$];  // ID -> LOCK of the writes taken on AW, oldest first
+  dnb_axi_txn aw_cur;  // the write on AW
+  int unsigned excl_rd_need[int unsigned];  // serial -> exclusive writes it waits for
+  bit rd_lock_q[int unsigned][$];  // ID -> LOCK of the reads presented, oldest first
 
   function new(vif_t v, dnb_axi_knobs k);
     vif = v;
@@ -60,9 +77,19 @@ class dnb_axi_mgr_driver #(
     if (t.is_write) begin
       aw_q.push_back(t);
       w_q.push_back(t);
-      w_lead_ok[t.serial] = 1'(dnb_axi_seq::pct(knobs.w_lead_pct));
+      w_lead_ok[t.serial] = !t.lock && 1'(dnb_axi_seq::pct(knobs.w_lead_pct));
+      if (t.lock) begin
+        excl_wr_need[t.serial] = excl_rd_sent.exists(int'(t.id)) ? excl_rd_sent[int'(t.id)] : 0;
+        if (!excl_wr_sent.exists(int'(t.id))) excl_wr_sent[int'(t.id)] = 0;
+        excl_wr_sent[int'(t.id)]++;
+      end
     end else begin
       ar_q.push_back(t);
+      if (t.lock) begin
+        if (!excl_rd_sent.exists(int'(t.id))) excl_rd_sent[int'(t.id)] = 0;
+        excl_rd_sent[int'(t.id)]++;
+        excl_rd_need[t.serial] = excl_wr_sent.exists(int'(t.id)) ? excl_wr_sent[int'(t.id)] : 0;
+      end
     end
   endfunction
 
@@ -89,10 +116,32 @@ class dnb_axi_mgr_driver #(
     ar_busy = 0;
   endfunction
 
+  // Forget every queued and outstanding burst (the manager's domain is reset).
+  function void flush();
+    aw_q.delete();
+    w_q.delete();
+    ar_q.delete();
+    aw_shown.delete();
+    w_lead_ok.delete();
+    excl_rd_sent.delete();
+    excl_rd_done.delete();
+    excl_wr_need.delete();
+    excl_wr_sent.delete();
+    excl_wr_done.delete();
+    wr_lock_q.delete();
+    excl_rd_need.delete();
+    rd_lock_q.delete();
+    w_beat = 0;
+    wr_out = 0;
+    rd_out = 0;
+    aw_cur = null;
+  endfunction
+
   function void sample ();
     if (vif.aw_valid && vif.aw_ready) begin
       aw_busy = 0;
       n_aw++;
+      if (aw_cur != null) wr_lock_q[int'(aw_cur.id)].push_back(aw_cur.lock);
     end
     if (vif.ar_valid && vif.ar_ready) begin
       ar_busy = 0;
@@ -110,12 +159,26 @@ class dnb_axi_mgr_driver #(
       end
     end
     if (vif.b_valid && vif.b_ready) begin
+      int unsigned id = int'(vif.b_id);
       n_b++;
       if (wr_out > 0) wr_out--;
+      if (wr_lock_q.exists(id) && wr_lock_q[id].size() != 0) begin
+        if (wr_lock_q[id].pop_front()) begin
+          if (!excl_wr_done.exists(id)) excl_wr_done[id] = 0;
+          excl_wr_done[id]++;
+        end
+      end
     end
     if (vif.r_valid && vif.r_ready && vif.r_last) begin
+      int unsigned id = int'(vif.r_id);
       n_rlast++;
       if (rd_out > 0) rd_out--;
+      if (rd_lock_q.exists(id) && rd_lock_q[id].size() != 0) begin
+        if (rd_lock_q[id].pop_front()) begin
+          if (!excl_rd_done.exists(id)) excl_rd_done[id] = 0;
+          excl_rd_done[id]++;
+        end
+      end
     end
   endfunction
 
@@ -128,7 +191,16 @@ class dnb_axi_mgr_driver #(
       vif.aw_valid <= 1'b0;
       return;
     end
-    t = aw_q.pop_front();
+    t = aw_q[0];
+    if (t.lock && excl_wr_need[t.serial] != 0 && (!excl_rd_done.exists(
+            int'(t.id)
+        ) || excl_rd_done[int'(t.id)] < excl_wr_need[t.serial])) begin
+      vif.aw_valid <= 1'b0;
+      return;
+    end
+    void'(aw_q.pop_front());
+    aw_cur = t;
+    if (t.lock) excl_wr_need.delete(t.serial);
     vif.aw_valid <= 1'b1;
     vif.aw_id <= IDW'(t.id);
     vif.aw_addr <= AW'(t.addr);
@@ -177,7 +249,16 @@ class dnb_axi_mgr_driver #(
       vif.ar_valid <= 1'b0;
       return;
     end
-    t = ar_q.pop_front();
+    t = ar_q[0];
+    if (t.lock && excl_rd_need[t.serial] != 0 && (!excl_wr_done.exists(
+            int'(t.id)
+        ) || excl_wr_done[int'(t.id)] < excl_rd_need[t.serial])) begin
+      vif.ar_valid <= 1'b0;
+      return;
+    end
+    void'(ar_q.pop_front());
+    if (t.lock) excl_rd_need.delete(t.serial);
+    rd_lock_q[int'(t.id)].push_back(t.lock);
     vif.ar_valid <= 1'b1;
     vif.ar_id <= IDW'(t.id);
     vif.ar_addr <= AW'(t.addr);
@@ -203,8 +284,8 @@ class dnb_axi_mgr_driver #(
     drive_aw();
     drive_w();
     drive_ar();
-    vif.b_ready <= 1'(dnb_axi_seq::pct(knobs.ready_pct));
-    vif.r_ready <= 1'(dnb_axi_seq::pct(knobs.ready_pct));
+    vif.b_ready <= !knobs.b_ready_hold && 1'(dnb_axi_seq::pct(knobs.ready_pct));
+    vif.r_ready <= !knobs.r_ready_hold && 1'(dnb_axi_seq::pct(knobs.ready_pct));
   endfunction
 
   task run();

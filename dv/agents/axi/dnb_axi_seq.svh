@@ -2,10 +2,17 @@
 // legal AMBA AXI4: WRAP with 2, 4, 8 or 16 beats at an address aligned to SIZE, INCR inside
 // one 4 KB page, SIZE up to the bus width, strobes only inside each beat's byte lanes. Data
 // and strobes are filled with $urandom (randomize() is kept off this path).
+// Exclusive accesses follow the restrictions of the AMBA AXI protocol specification (exclusive
+// accesses section): knobs.lock_pct of the reads are exclusive INCR bursts of at most 16 beats
+// and 128 bytes, a power of two bytes in all, at an address aligned to that total; the ID's
+// exclusive read is then pending, and knobs.excl_pair_pct of the writes complete one pending
+// pair: same ID, address, size, length and burst, LOCK set (the manager driver holds such a
+// write until its exclusive read has completed).
 class dnb_axi_seq;
   dnb_axi_knobs knobs;
   int unsigned  bus_bytes;
   int unsigned  serial;
+  dnb_axi_txn   excl_rd[int unsigned];  // ID -> exclusive read whose write has not been made
 
   function new(dnb_axi_knobs k, int unsigned bus_bytes_i);
     knobs = k;
@@ -57,6 +64,32 @@ class dnb_axi_seq;
     end
   endfunction
 
+  // An exclusive read: INCR, 1 to 16 beats (a power of two), at most 128 bytes in all, at an
+  // address aligned to the total.
+  function dnb_axi_txn excl_read(bit [MAX_ID_BITS-1:0] id);
+    int unsigned max_size = $clog2(bus_bytes < 128 ? bus_bytes : 128);
+    int unsigned size = $urandom_range(max_size);
+    int unsigned max_lg = 7 - size;
+    int unsigned lg = $urandom_range(max_lg < 4 ? max_lg : 4);
+    int unsigned total = (1 << size) << lg;
+    bit [MAX_ADDR_BITS-1:0] addr;
+    dnb_axi_txn t;
+    addr = knobs.addr_base + (MAX_ADDR_BITS'($urandom) % knobs.addr_span);
+    addr = addr & ~MAX_ADDR_BITS'(total - 1);
+    t = make(1'b0, id, addr, 8'((1 << lg) - 1), 3'(size), BURST_INCR);
+    t.lock = 1'b1;
+    return t;
+  endfunction
+
+  // The exclusive write that completes the pair of an exclusive read r.
+  function dnb_axi_txn excl_write(dnb_axi_txn r);
+    dnb_axi_txn t = make(1'b1, r.id, r.addr, r.len, r.size, r.burst);
+    t.lock  = 1'b1;
+    t.cache = r.cache;
+    t.prot  = r.prot;
+    return t;
+  endfunction
+
   // One random legal burst.
   function dnb_axi_txn next(bit is_write);
     bit [2:0] max_size;
@@ -67,6 +100,21 @@ class dnb_axi_seq;
     int unsigned nb;
     int unsigned room;
     dnb_axi_txn t;
+    bit [MAX_ID_BITS-1:0] id;
+    id = MAX_ID_BITS'($urandom_range(knobs.id_count - 1));
+    if (is_write && excl_rd.size() != 0 && pct(knobs.excl_pair_pct) != 0) begin
+      int unsigned ids[$];
+      foreach (excl_rd[i]) ids.push_back(i);
+      id = MAX_ID_BITS'(ids[$urandom_range(ids.size()-1)]);
+      t  = excl_write(excl_rd[int'(id)]);
+      excl_rd.delete(int'(id));
+      return t;
+    end
+    if (!is_write && pct(knobs.lock_pct) != 0) begin
+      t = excl_read(id);
+      excl_rd[int'(id)] = t;
+      return t;
+    end
     max_size = 3'($clog2(bus_bytes));
     size = (pct(knobs.narrow_pct) != 0) ? 3'($urandom_range(int'(max_size))) : max_size;
     nb = 1 << size;
@@ -87,9 +135,6 @@ class dnb_axi_seq;
       len  = 8'($urandom_range(knobs.max_len));
       if (int'(len) + 1 > room) len = 8'(room - 1);
     end
-    t = make(is_write, MAX_ID_BITS'($urandom_range(knobs.id_count - 1)), addr, len, size, burst);
-    t.lock = 1'(pct(knobs.lock_pct));
-    if (t.lock && t.beats() * nb > 128) t.lock = 1'b0;
-    return t;
+    return make(is_write, id, addr, len, size, burst);
   endfunction
 endclass

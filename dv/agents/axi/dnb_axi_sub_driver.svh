@@ -6,8 +6,18 @@
 // taken; its data is read from the memory beat by beat as it is sent. Responses of one ID
 // leave in request order; among IDs with a response ready one is picked at random, and with
 // knobs.r_interleave_pct an R burst may be paused for another ID's. knobs.err_pct of the
-// responses are SLVERR; an exclusive access gets EXOKAY or OKAY at random.
+// responses are SLVERR (an exclusive write answered SLVERR writes nothing).
+// Exclusive accesses (AMBA AXI protocol specification, exclusive accesses section), with
+// knobs.excl_support: one monitor per ID. An exclusive read, when its AR is taken, sets its
+// ID's monitor to the bytes it covers (address aligned to the total, LEN+1 beats of SIZE) and
+// gets EXOKAY. An exclusive write, when its AW and last W beat are in, succeeds only when its
+// ID's monitor holds exactly its own address range: it gets EXOKAY and writes memory; else it
+// gets OKAY and memory is unchanged. Every write that changes a byte (including a successful
+// exclusive one, and local_write(), another manager of the same memory) clears every monitor
+// whose range holds that byte. Without knobs.excl_support exclusive accesses are answered OKAY
+// and handled as normal ones (the fail-safe of a subordinate with no monitor).
 // Timing: cycle() per rising edge, sample then drive (nonblocking); valid holds until ready.
+// flush() forgets everything in flight (a reset of the subordinate's domain).
 class dnb_axi_sub_driver #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW  = 48,
@@ -39,6 +49,10 @@ class dnb_axi_sub_driver #(
   int unsigned n_rd;
   bit accept;  // take requests (else all readies low)
   longint unsigned hold_until;  // no response before this cycle
+  bit [MAX_ADDR_BITS-1:0] mon_lo[int unsigned];  // ID -> first byte its monitor holds
+  bit [MAX_ADDR_BITS-1:0] mon_hi[int unsigned];  // ID -> last byte
+  int unsigned n_excl_ok;  // exclusive writes that succeeded
+  int unsigned n_excl_fail;  // exclusive writes that failed (OKAY, memory unchanged)
 
   function new(vif_t v, dnb_axi_knobs k, dnb_axi_mem m);
     vif = v;
@@ -52,6 +66,80 @@ class dnb_axi_sub_driver #(
     n_rd = 0;
     accept = 1;
     hold_until = 0;
+    n_excl_ok = 0;
+    n_excl_fail = 0;
+  endfunction
+
+  // Byte range of an exclusive access (its address is aligned to the total by the rules).
+  function void excl_range(dnb_axi_txn t, output bit [MAX_ADDR_BITS-1:0] lo,
+                           output bit [MAX_ADDR_BITS-1:0] hi);
+    lo = t.addr;
+    hi = t.addr + MAX_ADDR_BITS'(t.beats() * t.size_bytes()) - 1;
+  endfunction
+
+  // A byte changes: every monitor holding it is cleared.
+  function void touch(bit [MAX_ADDR_BITS-1:0] a);
+    int unsigned ids[$];
+    foreach (mon_lo[i]) begin
+      if (a >= mon_lo[i] && a <= mon_hi[i]) ids.push_back(i);
+    end
+    foreach (ids[i]) begin
+      mon_lo.delete(ids[i]);
+      mon_hi.delete(ids[i]);
+    end
+  endfunction
+
+  // Another manager of the same memory writes n bytes from a (data d, byte i at [8i +: 8]).
+  function void local_write(bit [MAX_ADDR_BITS-1:0] a, int unsigned n, bit [MAX_DATA_BITS-1:0] d);
+    for (int unsigned i = 0; i < n; i++) begin
+      mem.write_byte(a + MAX_ADDR_BITS'(i), d[8*i+:8]);
+      touch(a + MAX_ADDR_BITS'(i));
+    end
+  endfunction
+
+  // Write the strobed bytes of a complete write into memory, clearing the monitors they hit.
+  function void commit_write(dnb_axi_txn t);
+    bit [MAX_ADDR_BITS-1:0] base;
+    for (int unsigned k = 0; k < t.beats(); k++) begin
+      base = t.beat_addr(k) & ~MAX_ADDR_BITS'(SB - 1);
+      for (int unsigned b = 0; b < SB; b++) begin
+        if (t.strb[k][b]) touch(base + MAX_ADDR_BITS'(b));
+      end
+      mem.write_beat(t, k, SB);
+    end
+  endfunction
+
+  // A complete write: its response, and its effect on memory and the monitors.
+  function bit [1:0] finish_write(dnb_axi_txn t);
+    bit [MAX_ADDR_BITS-1:0] lo;
+    bit [MAX_ADDR_BITS-1:0] hi;
+    int unsigned id = int'(t.id);
+    bit err = 1'(dnb_axi_seq::pct(knobs.err_pct));
+    if (!(t.lock && knobs.excl_support)) begin
+      commit_write(t);
+      return err ? RESP_SLVERR : RESP_OKAY;
+    end
+    if (err) return RESP_SLVERR;
+    excl_range(t, lo, hi);
+    if (mon_lo.exists(id) && mon_lo[id] == lo && mon_hi[id] == hi) begin
+      commit_write(t);
+      n_excl_ok++;
+      return RESP_EXOKAY;
+    end
+    n_excl_fail++;
+    return RESP_OKAY;
+  endfunction
+
+  // Response of a read when its AR is taken; an exclusive read sets its ID's monitor.
+  function bit [1:0] start_read(dnb_axi_txn t);
+    bit [MAX_ADDR_BITS-1:0] lo;
+    bit [MAX_ADDR_BITS-1:0] hi;
+    if (dnb_axi_seq::pct(knobs.err_pct) != 0) return RESP_SLVERR;
+    if (!(t.lock && knobs.excl_support)) return RESP_OKAY;
+    excl_range(t, lo, hi);
+    mon_lo[int'(t.id)] = lo;
+    mon_hi[int'(t.id)] = hi;
+    return RESP_EXOKAY;
   endfunction
 
   function bit idle();
@@ -69,10 +157,20 @@ class dnb_axi_sub_driver #(
     r_busy = 0;
   endfunction
 
-  function bit [1:0] pick_resp(dnb_axi_txn t);
-    if (dnb_axi_seq::pct(knobs.err_pct) != 0) return RESP_SLVERR;
-    if (t.lock && $urandom_range(1) == 0) return RESP_EXOKAY;
-    return RESP_OKAY;
+  // Forget every request in flight and every monitor (the subordinate's domain is reset; the
+  // memory keeps its contents).
+  function void flush();
+    aw_q.delete();
+    wd_q.delete();
+    ws_q.delete();
+    b_q.delete();
+    r_q.delete();
+    r_beat.delete();
+    mon_lo.delete();
+    mon_hi.delete();
+    r_open_valid = 0;
+    b_busy = 0;
+    r_busy = 0;
   endfunction
 
   function void sample_req();
@@ -104,7 +202,7 @@ class dnb_axi_sub_driver #(
       t.lock = vif.ar_lock;
       t.serial = n_rd++;
       t.t_start = cyc + longint'($urandom_range(knobs.rsp_delay_max));
-      t.resp.push_back(pick_resp(t));
+      t.resp.push_back(start_read(t));
       r_q[int'(t.id)].push_back(t);
     end
     // A write whose beats are all in is written and answered.
@@ -113,10 +211,9 @@ class dnb_axi_sub_driver #(
       for (int unsigned k = 0; k < t.beats(); k++) begin
         t.data.push_back(wd_q.pop_front());
         t.strb.push_back(ws_q.pop_front());
-        mem.write_beat(t, k, SB);
       end
       t.t_start = cyc + longint'($urandom_range(knobs.rsp_delay_max));
-      t.resp.push_back(pick_resp(t));
+      t.resp.push_back(finish_write(t));
       b_q[int'(t.id)].push_back(t);
     end
   endfunction

@@ -2,12 +2,15 @@
 // in reset; once high, TVALID holds with stable TDATA, TKEEP, TLAST, TDEST and TUSER until
 // TREADY; with CHECK_KEEP, TKEEP is all ones on a beat without TLAST and contiguous from byte 0
 // (and not empty) on a TLAST beat, the rule of the protocol section of the specification (an
-// input port that must tolerate other patterns is checked with CHECK_KEEP = 0).
+// input port that must tolerate other patterns is checked with CHECK_KEEP = 0); with ABORT_OK
+// (an output that closes packets cut by a link loss) a TLAST beat may also be the abort beat of
+// that section: TKEEP all zero, TUSER all ones, TDATA zero.
 module dnb_axis_chk #(
     parameter int unsigned DATA_BITS  = 1024,
     parameter int unsigned DEST_BITS  = 8,
     parameter int unsigned USER_BITS  = 8,
     parameter bit          CHECK_KEEP = 1'b1,
+    parameter bit          ABORT_OK   = 1'b0,
     parameter string       NAME       = "axis"
 ) (
     // Clock and reset of the port
@@ -24,8 +27,10 @@ module dnb_axis_chk #(
 );
   localparam int unsigned KB = DATA_BITS / 8;
 
-  function automatic bit keep_ok(logic [KB-1:0] keep, logic last);
+  function automatic bit keep_ok(logic [KB-1:0] keep, logic last, logic [USER_BITS-1:0] user,
+                                 logic [DATA_BITS-1:0] data);
     if (!last) return keep == '1;
+    if (ABORT_OK && keep == '0) return user == '1 && data == '0;
     return keep != '0 && ((keep & (keep + KB'(1))) == '0);
   endfunction
 
@@ -49,7 +54,9 @@ module dnb_axis_chk #(
 
   if (CHECK_KEEP) begin : g_keep
     a_keep :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) t_valid |-> keep_ok(t_keep, t_last))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) t_valid |-> keep_ok(
+        t_keep, t_last, t_user, t_data
+    ))
     else $error("%s: TKEEP %h not allowed (TLAST %0b)", NAME, t_keep, t_last);
   end
 endmodule

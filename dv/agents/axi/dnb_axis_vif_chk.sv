@@ -5,6 +5,7 @@ module dnb_axis_vif_chk #(
     parameter int unsigned DEST_BITS  = 8,
     parameter int unsigned USER_BITS  = 8,
     parameter bit          CHECK_KEEP = 1'b1,
+    parameter bit          ABORT_OK   = 1'b0,
     parameter string       NAME       = "axis"
 ) (
     // The port watched
@@ -15,6 +16,7 @@ module dnb_axis_vif_chk #(
       .DEST_BITS (DEST_BITS),
       .USER_BITS (USER_BITS),
       .CHECK_KEEP(CHECK_KEEP),
+      .ABORT_OK  (ABORT_OK),
       .NAME      (NAME)
   ) u_chk (
       .clk_i  (vif.clk_i),

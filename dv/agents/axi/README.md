@@ -11,14 +11,14 @@ Danube-D2D. File list: `axi_agents.f` (interfaces, connection modules, the packa
 | `dnb_axis_vif_conn_src.sv`, `dnb_axis_vif_conn_dst.sv` | the same for streams (the agent is the source, or the sink) |
 | `dnb_axi_txn.svh` | a burst: request fields, beats, responses; beat addresses and byte lanes by the AXI4 rules |
 | `dnb_axi_knobs.svh` | traffic shape and timing settings |
-| `dnb_axi_seq.svh` | random legal bursts: INCR in one 4 KB page, WRAP of 2/4/8/16 beats aligned to SIZE, FIXED, all sizes, unaligned starts, sparse strobes inside the lanes, IDs, exclusive accesses |
-| `dnb_axi_mgr_driver.svh` | manager: AW/W/AR with valid gaps, W not waiting for AWREADY (optionally before AW), outstanding limit, random BREADY/RREADY |
-| `dnb_axi_sub_driver.svh`, `dnb_axi_mem.svh` | subordinate with a byte memory: random readies, W before AW accepted, response delay, per-ID order with random order across IDs, R interleaving across IDs, SLVERR/EXOKAY injection, a hold of all responses |
+| `dnb_axi_seq.svh` | random legal bursts: INCR in one 4 KB page, WRAP of 2/4/8/16 beats aligned to SIZE, FIXED, all sizes, unaligned starts, sparse strobes inside the lanes, IDs; exclusive reads within the exclusive-access restrictions and exclusive writes that complete a pending pair |
+| `dnb_axi_mgr_driver.svh` | manager: AW/W/AR with valid gaps, W not waiting for AWREADY (optionally before AW), outstanding limit, random or held-low BREADY/RREADY, an exclusive write held until its read part has completed, `flush()` for a reset of its domain |
+| `dnb_axi_sub_driver.svh`, `dnb_axi_mem.svh` | subordinate with a byte memory: random readies, W before AW accepted, response delay, per-ID order with random order across IDs, R interleaving across IDs, SLVERR injection, a hold of all responses; an exclusive access monitor per ID (EXOKAY or OKAY by the AXI rules, a failed exclusive write leaves memory unchanged), `local_write()` for another manager of the memory, `flush()` |
 | `dnb_axi_monitor.svh` | complete write requests, B, AR and R beats into queues; W beat counts for throughput |
 | `dnb_axis_beat.svh`, `dnb_axis_seq.svh` | stream beats and random packets (TDEST, TUSER, short TLAST beats, optional unsupported TKEEP) |
 | `dnb_axis_src_driver.svh`, `dnb_axis_sink_driver.svh`, `dnb_axis_monitor.svh` | stream source with valid gaps, sink with random TREADY, monitor |
-| `dnb_axi_chk.sv`, `dnb_axi_vif_chk.sv` | AXI4 checker: valid low in reset, valid/payload held until ready on all channels, burst rules, WLAST, one response per request, RLAST and same-ID R order, nothing outstanding at the end |
-| `dnb_axis_chk.sv`, `dnb_axis_vif_chk.sv` | stream checker: valid low in reset, valid/payload held, TKEEP rule (optional) |
+| `dnb_axi_chk.sv`, `dnb_axi_vif_chk.sv` | AXI4 checker: valid low in reset, valid/payload held until ready on all channels, burst rules, WLAST, WSTRB inside each beat's byte lanes, exclusive-access restrictions, EXOKAY only for exclusive requests, exclusive write after and like its read (`EXCL_PAIR`), one response per request, RLAST and same-ID R order, nothing outstanding at the end |
+| `dnb_axis_chk.sv`, `dnb_axis_vif_chk.sv` | stream checker: valid low in reset, valid/payload held, TKEEP rule (optional), the link-loss abort beat (optional) |
 
 Timing: every driver and monitor has `cycle()` / `sample()` for one rising edge (sample the
 handshakes of that edge, then drive the next values with nonblocking assignments) and `run()`
@@ -49,6 +49,6 @@ shipped configuration (`MAX_*` in the package), so one scoreboard type serves bo
 
 ## Not covered
 
-`dnb_axi_chk` does not check that WSTRB stays inside each beat's byte lanes (that needs the
-address of each beat; the protocol scoreboards compare strobes end to end), nor the exclusive
-access rules, nor outstanding-count limits.
+`dnb_axi_chk` does not check outstanding-count limits, nor that AxCACHE lets the monitor see
+an exclusive access. The exclusive monitor of `dnb_axi_sub_driver` takes effect when a request
+is complete at the subordinate (AR taken; AW and last W beat in), not when it is answered.
