@@ -1,8 +1,8 @@
 Protocol layer
 ==============
 
-Two bridges (``rtl/prot_tx``: ``dnb_prot_tx``; ``rtl/prot_rx``: ``dnb_prot_rx`` and the
-tracker ``dnb_prot_tracker``) map AXI4 and AXI4-Stream onto the three FDI classes. Each bridge
+Two bridges (``rtl/prot_tx``: ``dnb_prot_tx``; ``rtl/prot_rx``: ``dnb_prot_rx``) and the request
+tracker between them (``rtl/prot_trk``: ``dnb_prot_tracker``) map AXI4 and AXI4-Stream onto the three FDI classes. Each bridge
 has an AXI side in ``aclk`` and an FDI side in ``lclk``, joined by one ``dnb_async_fifo`` per
 class and direction.
 
@@ -68,7 +68,14 @@ it (a new request while the link is down) is offered on a later pass; a full pas
 ``2 x OUTSTANDING`` cycles plus the requests drained.
 
 Interface ``dnb_trk_if`` (``rtl/if``): allocation from the TX bridge, completion from the RX
-bridge, and the link-loss drain.
+bridge, and the link-loss drain. Allocation is registered: the TX bridge hands a request
+(ID, AxLOCK, and for a read its LEN) to the tracker's request register with valid/ready, and
+the tracker allocates it from registers in a later cycle, answering ``alloc_done`` with the
+tag; nothing in the tracker runs from a request input to an output in one cycle. A request in
+the register counts as outstanding for the drain (``drain_empty`` is low while one waits),
+since it is allocated in drain mode and then answered by the drain. The TX bridge keeps the
+request's fields until the answer and hands over a request only when its header FIFO has room
+for it and for the one still pending.
 
 TX bridge
 ---------

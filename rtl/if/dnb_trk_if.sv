@@ -1,8 +1,9 @@
 // dnb_trk_if: the protocol layer's request tracker (dnb_prot_tracker, AXI clock domain), shared
 // by the TX bridge (allocation) and the RX bridge (completion and link-loss drain).
-//  - wr_alloc / rd_alloc: valid/ready; the tracker answers with the tag in the same cycle as
-//    ready (tag and ready are combinational from the registered tables and the request ID).
-//    rd_alloc_len is the read's AXI LEN; wr_alloc_lock / rd_alloc_lock mark an exclusive access
+//  - wr_alloc / rd_alloc: valid/ready into the tracker's request register; the tracker
+//    allocates it in a later cycle from registers and then pulses wr_alloc_done / rd_alloc_done
+//    with the tag on wr_alloc_tag / rd_alloc_tag (ready and the answer depend on registers
+//    only, no path from the request inputs). rd_alloc_len is the read's AXI LEN; wr_alloc_lock / rd_alloc_lock mark an exclusive access
 //    (AxLOCK), whose read and write of one ID take the same tag value.
 //  - wr_done: one-cycle pulse with the tag of a B response received from the partner; the
 //    tracker returns the original ID combinationally (wr_done_id) and retires one write.
@@ -22,12 +23,14 @@ interface dnb_trk_if #(
   logic           wr_alloc_ready;
   logic [IDW-1:0] wr_alloc_id;
   logic           wr_alloc_lock;
+  logic           wr_alloc_done;
   logic [ TW-1:0] wr_alloc_tag;
   logic           rd_alloc_valid;
   logic           rd_alloc_ready;
   logic [IDW-1:0] rd_alloc_id;
   logic           rd_alloc_lock;
   logic [    7:0] rd_alloc_len;
+  logic           rd_alloc_done;
   logic [ TW-1:0] rd_alloc_tag;
   logic           wr_done;
   logic [ TW-1:0] wr_done_tag;
@@ -48,14 +51,16 @@ interface dnb_trk_if #(
   modport tracker(
       input wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
       input rd_alloc_lock, rd_alloc_len, wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
-      output wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag, wr_done_id, rd_beat_id,
+      output wr_alloc_ready, wr_alloc_done, wr_alloc_tag, rd_alloc_ready, rd_alloc_done,
+      output rd_alloc_tag, wr_done_id, rd_beat_id,
       output rd_beat_last, drain_valid, drain_is_read, drain_id, drain_beats, drain_empty,
       output wr_count, rd_count
   );
   modport tx_bridge(
       output wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
       output rd_alloc_lock, rd_alloc_len,
-      input wr_alloc_ready, wr_alloc_tag, rd_alloc_ready, rd_alloc_tag
+      input wr_alloc_ready, wr_alloc_done, wr_alloc_tag, rd_alloc_ready, rd_alloc_done,
+      input rd_alloc_tag
   );
   modport rx_bridge(
       output wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,

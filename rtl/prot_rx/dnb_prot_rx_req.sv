@@ -2,9 +2,9 @@
 // requests replayed on the local AXI4 manager port.
 //
 // Function: one item per cycle from the request class FIFO, in order. An AW header gives an AW
-//   (AWID = tag) and queues its burst length; an AR header gives an AR; WS headers load the
-//   strobe parts of the next beat; a data item gives a W beat with those strobes (all ones
-//   without WS) and WLAST from the burst length. AW leaves through a queue of OUTSTANDING
+//   (AWID = tag) and queues its burst; an AR header gives an AR; WS headers load the strobe
+//   parts of the next beat; a data item gives a W beat with those strobes (without WS: the
+//   strobe its burst implies, dnb_prot_strb_gen) and WLAST from the burst length. AW leaves through a queue of OUTSTANDING
 //   entries (a subordinate may wait for W before AWREADY), AR and W through skid buffers. A
 //   header with an unknown message code is dropped and raises err_proto_o.
 // Link loss: while link_up_i is low the class FIFO is emptied and the items dropped; every
@@ -46,6 +46,7 @@ module dnb_prot_rx_req #(
   localparam int unsigned TW = tag_bits(CFG);
   localparam int unsigned NPARTS = strb_slots(CFG);
   localparam int unsigned WS_STRB = 120;
+  localparam int unsigned AL = $clog2(SW);
   localparam int unsigned WBits = DW + SW + 1;
   localparam int unsigned BurstBits = $clog2(CFG.OUTSTANDING + 1);
   localparam int unsigned BeatBits = 9;
@@ -137,6 +138,10 @@ module dnb_prot_rx_req #(
   logic [2*WS_STRB-1:0] strb_q;
   logic                 strb_set_q;
   logic [       SW-1:0] beat_strb;
+  logic [       AL-1:0] bq_addr;
+  logic [          2:0] bq_size;
+  logic [          1:0] bq_burst;
+  logic [       SW-1:0] implied;  // implied strobe of the head burst's next beat
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -158,7 +163,7 @@ module dnb_prot_rx_req #(
     end
   end
 
-  assign beat_strb = strb_set_q ? strb_q[SW-1:0] : '1;
+  assign beat_strb = strb_set_q ? strb_q[SW-1:0] : implied;
 
   // W channel: from items, or zero-strobe beats for dead bursts.
   // Offered only when the skid buffer has room (its ready is a register), so an offer is
@@ -187,8 +192,9 @@ module dnb_prot_rx_req #(
     end
   end
 
+  // Burst queue: length and what the implied strobes need (low address bits, size, burst).
   dnb_sync_fifo #(
-      .WIDTH       (8),
+      .WIDTH       (8 + AL + 3 + 2),
       .DEPTH       (CFG.OUTSTANDING),
       .FALL_THROUGH(1'b1)
   ) u_burst_fifo (
@@ -197,11 +203,26 @@ module dnb_prot_rx_req #(
       .flush_i    (1'b0),
       .in_valid_i (take_aw),
       .in_ready_o (bq_in_ready),
-      .in_data_i  (ax.len),
+      .in_data_i  ({ax.len, AL'(ax.addr), ax.size, ax.burst}),
       .out_valid_o(bq_valid),
       .out_ready_i(bq_pop),
-      .out_data_o (bq_len),
+      .out_data_o ({bq_len, bq_addr, bq_size, bq_burst}),
       .count_o    (bq_count)
+  );
+
+  // Implied strobe of the head burst's next beat, for beats that come without WS slots.
+  dnb_prot_strb_gen #(
+      .DATA_BITS(DW)
+  ) u_strb_gen (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .addr_i (bq_addr),
+      .size_i (bq_size),
+      .burst_i(bq_burst),
+      .len_i  (bq_len[3:0]),
+      .step_i (w_sent),
+      .last_i (w_last),
+      .strb_o (implied)
   );
 
   // Output channels ----------------------------------------------------------------------------

@@ -13,8 +13,8 @@
 // Drain: a scan index steps over the read tags, then the write tags, and stays on a tag with
 //   requests outstanding; drain_* offers its oldest request (a read with its remaining beats,
 //   or one write), drain_ready retires it. The scan wraps (later allocations: a later pass).
-// Latency: alloc tag, wr_done_id, rd_beat_id, rd_beat_last and drain_* are combinational from
-//   registers (one indexed read); the tables update at the clock edge.
+// Latency: a request taken in cycle t is allocated in t+1 at the earliest (alloc_done, tag);
+//   tags, wr_done_id, rd_beat_* and drain_* are combinational from registers only.
 // Handshakes: wr_alloc and rd_alloc valid/ready; wr_done, rd_beat and drain_ready are
 //   one-cycle events. A drain and a completion of the same direction never come in one cycle.
 // Reset: synchronous; counts zero, maps invalid, free lists full (records: datapath).
@@ -68,6 +68,60 @@ module dnb_prot_tracker #(
   assign drain_rd_take = drain_take && scan_rd;
   assign drain_wr_take = drain_take && !scan_rd;
 
+  // Allocation requests ----------------------------------------------------------------------
+  // A request is registered here and allocated from registers in a later cycle (wr_alloc_done
+  // / rd_alloc_done with the tag), so no path runs from the request ports to the outputs.
+  logic           wq_v_q;
+  logic [IDW-1:0] wq_id_q;
+  logic           wq_lock_q;
+  logic           rq_v_q;
+  logic [IDW-1:0] rq_id_q;
+  logic           rq_lock_q;
+  logic [    7:0] rq_len_q;
+  logic           wr_alloc;  // the registered write request is allocated in this cycle
+  logic           rd_alloc;
+  logic           wr_ok;  // the registered write request can be allocated now
+  logic           rd_ok;
+  logic           wq_take;
+  logic           rq_take;
+
+  assign trk.wr_alloc_ready = !wq_v_q || wr_alloc;
+  assign trk.rd_alloc_ready = !rq_v_q || rd_alloc;
+  assign wq_take = trk.wr_alloc_valid && trk.wr_alloc_ready;
+  assign rq_take = trk.rd_alloc_valid && trk.rd_alloc_ready;
+  assign trk.wr_alloc_done = wr_alloc;
+  assign trk.rd_alloc_done = rd_alloc;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wq_v_q <= 1'b0;
+      rq_v_q <= 1'b0;
+    end else begin
+      if (wq_take) begin
+        wq_v_q <= 1'b1;
+      end else if (wr_alloc) begin
+        wq_v_q <= 1'b0;
+      end
+      if (rq_take) begin
+        rq_v_q <= 1'b1;
+      end else if (rd_alloc) begin
+        rq_v_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wq_take) begin
+      wq_id_q   <= trk.wr_alloc_id;
+      wq_lock_q <= trk.wr_alloc_lock;
+    end
+    if (rq_take) begin
+      rq_id_q   <= trk.rd_alloc_id;
+      rq_lock_q <= trk.rd_alloc_lock;
+      rq_len_q  <= trk.rd_alloc_len;
+    end
+  end
+
   // Exclusive pairs ---------------------------------------------------------------------------
   // The partner's exclusive monitor pairs an exclusive read and write by their AXI ID, which is
   // the tag, so an ID's exclusive read and exclusive write must carry the same tag value. The
@@ -117,29 +171,28 @@ module dnb_prot_tracker #(
   logic [TotBits-1:0]          wr_total_q;
   logic                        wr_hit;
   logic [     TW-1:0]          wr_tag;
-  logic                        wr_alloc;
   logic                        wr_alloc_new;  // allocation maps a new ID
   logic                        wr_retire;
   logic [     TW-1:0]          wr_retire_tag;
   logic                        wr_release;  // the retiring tag becomes free
   logic                        wr_push;  // and goes back on the free list
 
-  assign wr_hit = wr_map_v_q[trk.wr_alloc_id];
-  assign wr_x_have = trk.wr_alloc_lock && id_x_v_q[trk.wr_alloc_id];
-  assign wr_x_idx = id_x_q[trk.wr_alloc_id];
+  assign wr_hit = wr_map_v_q[wq_id_q];
+  assign wr_x_have = wq_lock_q && id_x_v_q[wq_id_q];
+  assign wr_x_idx = id_x_q[wq_id_q];
   assign wr_tag = wr_x_have ? x_tag(
       wr_x_idx
-  ) : wr_hit ? wr_map_tag_q[trk.wr_alloc_id] : wr_free_q[wr_free_rd_q];
+  ) : wr_hit ? wr_map_tag_q[wq_id_q] : wr_free_q[wr_free_rd_q];
   // Fewer than N writes outstanding, and the ID is mapped or a free tag exists; an exclusive
   // write with a pin waits until its ID has no write on another tag.
-  assign trk.wr_alloc_ready = (wr_total_q < TotBits'(N)) &&
+  assign wr_ok = (wr_total_q < TotBits'(N)) &&
                               (wr_x_have ? (!wr_hit ||
-                                            (wr_map_tag_q[trk.wr_alloc_id] == x_tag(
+                                            (wr_map_tag_q[wq_id_q] == x_tag(
       wr_x_idx
   ))) : (wr_hit || (wr_free_rd_q != wr_free_wr_q)));
   assign wr_x_alloc = wr_alloc && wr_x_have;
   assign trk.wr_alloc_tag = wr_tag;
-  assign wr_alloc = trk.wr_alloc_valid && trk.wr_alloc_ready;
+  assign wr_alloc = wq_v_q && wr_ok;
   assign wr_alloc_new = wr_alloc && !wr_hit;
   assign trk.wr_done_id = wr_id_q[trk.wr_done_tag];
 
@@ -174,15 +227,15 @@ module dnb_prot_tracker #(
         wr_map_v_q[wr_id_q[wr_retire_tag]] <= 1'b0;
       end
       if (wr_alloc_new) begin
-        wr_map_v_q[trk.wr_alloc_id] <= 1'b1;
+        wr_map_v_q[wq_id_q] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (wr_alloc_new) begin
-      wr_map_tag_q[trk.wr_alloc_id] <= wr_tag;
-      wr_id_q[wr_tag]               <= trk.wr_alloc_id;
+      wr_map_tag_q[wq_id_q] <= wr_tag;
+      wr_id_q[wr_tag]       <= wq_id_q;
     end
   end
 
@@ -225,7 +278,6 @@ module dnb_prot_tracker #(
   logic                              rd_hit;
   logic [      TW-1:0]               rd_tag;
   logic [      TW-1:0]               rec_new;
-  logic                              rd_alloc;
   logic                              rd_alloc_new;
   logic                              rd_step;  // one beat of a tag's oldest read done
   logic [      TW-1:0]               rd_step_tag;
@@ -237,28 +289,26 @@ module dnb_prot_tracker #(
   logic [      TW-1:0]               ret_next;  // the read after it
   logic [BeatBits-1:0]               alloc_beats;
 
-  assign rd_hit = rd_map_v_q[trk.rd_alloc_id];
-  assign rd_x_have = id_x_v_q[trk.rd_alloc_id];
-  assign rd_x_idx = rd_x_have ? id_x_q[trk.rd_alloc_id] : x_pick;
+  assign rd_hit = rd_map_v_q[rq_id_q];
+  assign rd_x_have = id_x_v_q[rq_id_q];
+  assign rd_x_idx = rd_x_have ? id_x_q[rq_id_q] : x_pick;
   // An exclusive read uses its ID's pin or claims one, once its ID has no read on another tag.
-  assign rd_x_ok = (rd_x_have || x_any) && (!rd_hit || (rd_map_tag_q[trk.rd_alloc_id] == x_tag(
+  assign rd_x_ok = (rd_x_have || x_any) && (!rd_hit || (rd_map_tag_q[rq_id_q] == x_tag(rd_x_idx)));
+  assign rd_tag = rq_lock_q ? x_tag(
       rd_x_idx
-  )));
-  assign rd_tag = trk.rd_alloc_lock ? x_tag(
-      rd_x_idx
-  ) : rd_hit ? rd_map_tag_q[trk.rd_alloc_id] : rd_free_q[rd_free_rd_q];
+  ) : rd_hit ? rd_map_tag_q[rq_id_q] : rd_free_q[rd_free_rd_q];
   assign rec_new = rec_free_q[rec_free_rd_q];
   // Fewer than N reads outstanding (so a record is free), and the ID is mapped or a tag is
   // free (for an exclusive read: a pin is usable).
-  assign trk.rd_alloc_ready = (rd_total_q < TotBits'(N)) &&
-                              (trk.rd_alloc_lock ? rd_x_ok
+  assign rd_ok = (rd_total_q < TotBits'(N)) &&
+                              (rq_lock_q ? rd_x_ok
                                                  : (rd_hit || (rd_free_rd_q != rd_free_wr_q)));
-  assign rd_x_alloc = rd_alloc && trk.rd_alloc_lock;
+  assign rd_x_alloc = rd_alloc && rq_lock_q;
   assign rd_x_claim = rd_x_alloc && !rd_x_have;
   assign trk.rd_alloc_tag = rd_tag;
-  assign rd_alloc = trk.rd_alloc_valid && trk.rd_alloc_ready;
+  assign rd_alloc = rq_v_q && rd_ok;
   assign rd_alloc_new = rd_alloc && !rd_hit;
-  assign alloc_beats = BeatBits'(trk.rd_alloc_len) + BeatBits'(1);
+  assign alloc_beats = BeatBits'(rq_len_q) + BeatBits'(1);
 
   assign trk.rd_beat_id = rd_id_q[trk.rd_beat_tag];
   assign trk.rd_beat_last = (rd_head_rem_q[trk.rd_beat_tag] == BeatBits'(1));
@@ -293,15 +343,15 @@ module dnb_prot_tracker #(
         rd_map_v_q[rd_id_q[rd_step_tag]] <= 1'b0;
       end
       if (rd_alloc_new) begin
-        rd_map_v_q[trk.rd_alloc_id] <= 1'b1;
+        rd_map_v_q[rq_id_q] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_alloc_new) begin
-      rd_map_tag_q[trk.rd_alloc_id] <= rd_tag;
-      rd_id_q[rd_tag]               <= trk.rd_alloc_id;
+      rd_map_tag_q[rq_id_q] <= rd_tag;
+      rd_id_q[rd_tag]       <= rq_id_q;
     end
   end
 
@@ -317,7 +367,7 @@ module dnb_prot_tracker #(
         rec_free_q[i] <= TW'(i);
       end
     end else begin
-      if (rd_alloc_new && !trk.rd_alloc_lock) begin
+      if (rd_alloc_new && !rq_lock_q) begin
         rd_free_rd_q <= rd_free_rd_q + TW'(1);
       end
       if (rd_push) begin
@@ -363,7 +413,7 @@ module dnb_prot_tracker #(
   for (genvar x = 0; x < XT; x++) begin : g_x
     // A pin whose owner's exclusive write is offered in this cycle is not idle either.
     assign x_idle[x]  = (rd_cnt_q[NT+x] == '0) && (wr_cnt_q[NT+x] == '0) &&
-                        !(trk.wr_alloc_valid && wr_x_have && (wr_x_idx == XB'(x)));
+                        !(wq_v_q && wr_x_have && (wr_x_idx == XB'(x)));
     assign x_free[x] = !x_v_q[x] || (x_wrote_q[x] && x_idle[x]);
     assign x_spare[x] = x_idle[x];
   end
@@ -396,8 +446,8 @@ module dnb_prot_tracker #(
         if (x_v_q[rd_x_idx]) begin
           id_x_v_q[x_owner_q[rd_x_idx]] <= 1'b0;
         end
-        id_x_v_q[trk.rd_alloc_id] <= 1'b1;
-        x_v_q[rd_x_idx]           <= 1'b1;
+        id_x_v_q[rq_id_q] <= 1'b1;
+        x_v_q[rd_x_idx]   <= 1'b1;
       end
       if (rd_x_alloc) begin
         x_wrote_q[rd_x_idx] <= 1'b0;
@@ -410,8 +460,8 @@ module dnb_prot_tracker #(
 
   always_ff @(posedge clk_i) begin
     if (rd_x_claim) begin
-      x_owner_q[rd_x_idx]     <= trk.rd_alloc_id;
-      id_x_q[trk.rd_alloc_id] <= rd_x_idx;
+      x_owner_q[rd_x_idx] <= rq_id_q;
+      id_x_q[rq_id_q]     <= rd_x_idx;
     end
   end
 
@@ -423,7 +473,8 @@ module dnb_prot_tracker #(
   assign trk.drain_is_read = scan_rd;
   assign trk.drain_id = scan_rd ? rd_id_q[scan_tag] : wr_id_q[scan_tag];
   assign trk.drain_beats = scan_rd ? rd_head_rem_q[scan_tag] : '0;
-  assign trk.drain_empty = (wr_total_q == '0) && (rd_total_q == '0);
+  // A registered request not yet allocated counts: it is answered by the drain once allocated.
+  assign trk.drain_empty = (wr_total_q == '0) && (rd_total_q == '0) && !wq_v_q && !rq_v_q;
   assign trk.wr_count = wr_total_q;
   assign trk.rd_count = rd_total_q;
 

@@ -8,8 +8,8 @@
 //   owns the link-loss drain; w_open_o tells it when tracked writes owe W beats; mgr_*_i
 //   report the manager-port requests the RX bridge has accepted, so that responses to
 //   requests from before a link loss are discarded even after the link is back.
-// Latency: AXI handshake to fdi.tx_valid about 8 to 10 link cycles (input register, grouping,
-//   output register, asynchronous FIFO of 3 to 4 cycles, credit gate).
+// Latency: AXI handshake to fdi.tx_valid about 6 to 8 link cycles (input register, grouping,
+//   asynchronous FIFO of 3 to 4 cycles, credit gate output register).
 // Throughput: one item per class per cycle; one W beat per cycle with full strobes.
 // Handshakes: valid/ready on every channel; see each submodule.
 // Clocks: clk_a_i/rst_a_ni (aclk), clk_l_i/rst_l_ni (lclk), resets already synchronized to

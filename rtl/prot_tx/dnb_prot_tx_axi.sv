@@ -2,9 +2,9 @@
 //
 // Function: AW and AR enter through skid buffers, take a tag from the tracker and become AW
 //   and AR header slots in two small header FIFOs. W beats enter the write-data buffer
-//   (dnb_prot_ram_fifo, OUTSTANDING beats); a beat with any strobe bit clear is sent as its WS
-//   header items (part 0 first) followed by its data item, a full-strobe beat as its data item
-//   alone. One item per cycle leaves through a skid buffer towards the link clock side.
+//   (dnb_prot_ram_fifo, OUTSTANDING beats); a beat whose WSTRB is not the strobe its burst
+//   implies (dnb_prot_strb_gen) is sent as its WS header items (part 0 first) followed by its
+//   data item, any other beat as its data item alone. One item per cycle goes into the asynchronous FIFO towards the link clock side.
 // Ordering: a W item leaves only while more AW headers have left than W bursts have finished
 //   (AXI4 write data follows AW order). Headers and W items take turns when both wait.
 // Link loss: while live_i is low, AW and AR are still allocated (the RX bridge answers them
@@ -13,7 +13,7 @@
 //   open when live_i fell and every burst whose AW was dropped is dropped beat by beat, so
 //   WREADY stays high. hold_i (link back, drain not finished) stops new AW and AR until the
 //   drain is done.
-// Latency: AW to header item 3 cycles (skid, tracker, header FIFO); W beat to item 3 cycles.
+// Latency: AW to header item 3 cycles (skid, tracker request, header FIFO); W beat 2 cycles.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_axi #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -158,27 +158,70 @@ module dnb_prot_tx_axi #(
   endfunction
 
   // Tracker allocation -----------------------------------------------------------------------
-  logic                 awh_in_ready;
-  logic                 arh_in_ready;
-  logic                 aw_alloc;
-  logic                 ar_alloc;
-  logic [SLOT_BITS-1:0] awh_in;
-  logic [SLOT_BITS-1:0] arh_in;
+  logic                       awh_in_ready;
+  logic                       arh_in_ready;
+  logic                       aw_alloc;
+  logic                       ar_alloc;
+  logic       [SLOT_BITS-1:0] awh_in;
+  logic       [SLOT_BITS-1:0] arh_in;
 
-  // Valid only when the result can be taken, so the tracker's handshake is the allocation.
-  assign trk.wr_alloc_valid = aw_q_valid && awh_in_ready && !hold_i;
+  logic       [          1:0] awh_count;
+  logic       [          1:0] arh_count;
+  logic                       aw_req;  // the AW goes into the tracker's request register
+  logic                       ar_req;
+  logic                       aw_room;
+  logic                       ar_room;
+  logic                       aw_pend_q;  // a request in the tracker, not yet allocated
+  logic                       ar_pend_q;
+  ax_fields_t                 aw_pend_f_q;  // its fields, for the header built at allocation
+  ax_fields_t                 ar_pend_f_q;
+
+  // The tracker allocates a registered request a cycle or more after taking it: a request
+  // goes to it only when its header FIFO has room for it and for the one still pending.
+  assign aw_room = (awh_count == 2'd0) || ((awh_count == 2'd1) && !aw_pend_q);
+  assign ar_room = (arh_count == 2'd0) || ((arh_count == 2'd1) && !ar_pend_q);
+  assign trk.wr_alloc_valid = aw_q_valid && aw_room && !hold_i;
   assign trk.wr_alloc_id = aw_q.id;
   assign trk.wr_alloc_lock = aw_q.f.lock;
-  assign trk.rd_alloc_valid = ar_q_valid && arh_in_ready && !hold_i;
+  assign trk.rd_alloc_valid = ar_q_valid && ar_room && !hold_i;
   assign trk.rd_alloc_id = ar_q.id;
   assign trk.rd_alloc_lock = ar_q.f.lock;
   assign trk.rd_alloc_len = ar_q.f.len;
-  assign aw_alloc = trk.wr_alloc_valid && trk.wr_alloc_ready;
-  assign ar_alloc = trk.rd_alloc_valid && trk.rd_alloc_ready;
-  assign aw_q_ready = aw_alloc;
-  assign ar_q_ready = ar_alloc;
-  assign awh_in = ax_slot(MSG_AW, aw_q.f, trk.wr_alloc_tag);
-  assign arh_in = ax_slot(MSG_AR, ar_q.f, trk.rd_alloc_tag);
+  assign aw_req = trk.wr_alloc_valid && trk.wr_alloc_ready;
+  assign ar_req = trk.rd_alloc_valid && trk.rd_alloc_ready;
+  assign aw_q_ready = aw_req;
+  assign ar_q_ready = ar_req;
+  assign aw_alloc = trk.wr_alloc_done;
+  assign ar_alloc = trk.rd_alloc_done;
+  assign awh_in = ax_slot(MSG_AW, aw_pend_f_q, trk.wr_alloc_tag);
+  assign arh_in = ax_slot(MSG_AR, ar_pend_f_q, trk.rd_alloc_tag);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_pend_q <= 1'b0;
+      ar_pend_q <= 1'b0;
+    end else begin
+      if (aw_req) begin
+        aw_pend_q <= 1'b1;
+      end else if (aw_alloc) begin
+        aw_pend_q <= 1'b0;
+      end
+      if (ar_req) begin
+        ar_pend_q <= 1'b1;
+      end else if (ar_alloc) begin
+        ar_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_req) begin
+      aw_pend_f_q <= aw_q.f;
+    end
+    if (ar_req) begin
+      ar_pend_f_q <= ar_q.f;
+    end
+  end
 
   logic                 awh_valid;
   logic                 awh_take;
@@ -186,28 +229,35 @@ module dnb_prot_tx_axi #(
   logic                 arh_valid;
   logic                 arh_take;
   logic [SLOT_BITS-1:0] arh_slot;
-  logic [          1:0] awh_count;
-  logic [          1:0] arh_count;
   logic [          1:0] awh_dead_q;  // oldest header FIFO entries that are dead
   logic [          1:0] arh_dead_q;
   logic                 awh_dead;  // the head header is dropped when taken
   logic                 arh_dead;
 
+  // With each AW header: what its burst's implied strobes need (low address bits, size,
+  // burst, length bits [3:0]).
+  localparam int unsigned AL = $clog2(SW);
+  localparam int unsigned InfoBits = AL + 3 + 2 + 4;
+
+  logic [InfoBits-1:0] awh_info;
+
   dnb_sync_fifo #(
-      .WIDTH       (SLOT_BITS),
+      .WIDTH       (InfoBits + SLOT_BITS),
       .DEPTH       (2),
       .FALL_THROUGH(1'b0)
   ) u_awh_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (aw_alloc),
-      .in_ready_o (awh_in_ready),
-      .in_data_i  (awh_in),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(aw_alloc),
+      .in_ready_o(awh_in_ready),
+      .in_data_i({
+        AL'(aw_pend_f_q.addr), aw_pend_f_q.size, aw_pend_f_q.burst, aw_pend_f_q.len[3:0], awh_in
+      }),
       .out_valid_o(awh_valid),
       .out_ready_i(awh_take),
-      .out_data_o (awh_slot),
-      .count_o    (awh_count)
+      .out_data_o({awh_info, awh_slot}),
+      .count_o(awh_count)
   );
 
   dnb_sync_fifo #(
@@ -259,7 +309,7 @@ module dnb_prot_tx_axi #(
   logic [   DW-1:0] wb_wdata;
   logic [   SW-1:0] wb_strb;
   logic             wb_last;
-  logic             wb_full_strb;
+  logic             wb_implied;  // the head beat's WSTRB is its implied strobe
 
   dnb_prot_ram_fifo #(
       .WIDTH(WBits),
@@ -276,7 +326,7 @@ module dnb_prot_tx_axi #(
   );
 
   assign {wb_last, wb_strb, wb_wdata} = wb_data;
-  assign wb_full_strb = &wb_strb;
+
 
   logic [ PartBits-1:0] part_q;  // WS parts of the head beat already sent
   logic                 w_is_ws;
@@ -285,7 +335,7 @@ module dnb_prot_tx_axi #(
   logic                 w_take;
   logic                 w_fin;
 
-  assign w_is_ws  = !wb_full_strb && (part_q < PartBits'(NPARTS));
+  assign w_is_ws  = !wb_implied && (part_q < PartBits'(NPARTS));
   assign strb_ext = (2 * WS_STRB)'(wb_strb);
 
   always_comb begin
@@ -308,12 +358,63 @@ module dnb_prot_tx_axi #(
     end
   end
 
+  // Implied strobes of the W bursts in AW order: one entry per AW header taken (live or
+  // dead), popped by the burst's last beat, so the head entry is the head beat's burst.
+  localparam int unsigned InfoDepth = 2 * CFG.OUTSTANDING;  // open bursts, bursts_q bound
+
+  logic                               info_in_ready;
+  logic                               info_valid;
+  logic [               InfoBits-1:0] info;
+  logic [$clog2(InfoDepth + 1) - 1:0] info_count;
+  logic [                     AL-1:0] info_addr;
+  logic [                        2:0] info_size;
+  logic [                        1:0] info_burst;
+  logic [                        3:0] info_len;
+  logic [                     SW-1:0] implied;
+
+
+  dnb_sync_fifo #(
+      .WIDTH       (InfoBits),
+      .DEPTH       (InfoDepth),
+      .FALL_THROUGH(1'b0)
+  ) u_info_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (awh_take),
+      .in_ready_o (info_in_ready),
+      .in_data_i  (awh_info),
+      .out_valid_o(info_valid),
+      .out_ready_i(w_fin),
+      .out_data_o (info),
+      .count_o    (info_count)
+  );
+
+  assign {info_addr, info_size, info_burst, info_len} = info;
+
+  dnb_prot_strb_gen #(
+      .DATA_BITS(DW)
+  ) u_strb_gen (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .addr_i (info_addr),
+      .size_i (info_size),
+      .burst_i(info_burst),
+      .len_i  (info_len),
+      .step_i (wb_pop),
+      .last_i (wb_last),
+      .strb_o (implied)
+  );
+
+  assign wb_implied = (wb_strb == implied);
+
   // Request class multiplexer ------------------------------------------------------------------
   logic [BurstBits-1:0] bursts_q;  // AW headers out minus W bursts finished
   logic [BurstBits-1:0] dead_q;  // the oldest bursts_q that are dropped
   logic [BurstBits-1:0] bursts_next;
   logic                 prefer_w_q;
   logic                 w_ok;
+  logic                 awh_ok;
   logic                 hdr_ok;
   logic                 sel_w;
   logic                 sel_aw;
@@ -331,12 +432,14 @@ module dnb_prot_tx_axi #(
   logic [          2:0] hold_sel_q;  // {w, aw, ar} of the held item
   logic                 fresh_w;
 
-  assign w_ok = wb_valid && (bursts_q != '0);
-  assign hdr_ok = awh_valid || arh_valid;
+  assign w_ok = wb_valid && (bursts_q != '0) && info_valid;
+  // An AW header leaves only with room for its burst's strobe entry.
+  assign awh_ok = awh_valid && info_in_ready;
+  assign hdr_ok = awh_ok || arh_valid;
   assign fresh_w = w_ok && (!hdr_ok || prefer_w_q);
   assign sel_w = hold_q ? hold_sel_q[2] : fresh_w;
-  assign sel_aw = hold_q ? hold_sel_q[1] : (!fresh_w && awh_valid);
-  assign sel_ar = hold_q ? hold_sel_q[0] : (!fresh_w && !awh_valid && arh_valid);
+  assign sel_aw = hold_q ? hold_sel_q[1] : (!fresh_w && awh_ok);
+  assign sel_ar = hold_q ? hold_sel_q[0] : (!fresh_w && !awh_ok && arh_valid);
   assign sel_dead = !hold_q && (!live_i || (sel_w && (dead_q != '0)) || (sel_aw && awh_dead) ||
                                 (sel_ar && arh_dead));
   // A dropped item is consumed at once, without the output register.
@@ -389,18 +492,11 @@ module dnb_prot_tx_axi #(
     end
   end
 
-  dnb_skid_buffer #(
-      .WIDTH(ItemBits)
-  ) u_out_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (out_in_valid),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (out_in),
-      .out_valid_o(item_valid_o),
-      .out_ready_i(item_ready_i),
-      .out_data_o ({item_hdr_o, item_data_o})
-  );
+  // The asynchronous FIFO towards the link clock takes the item directly: its ready is a
+  // registered flag and its storage is the register, so no output register is needed here.
+  assign item_valid_o = out_in_valid;
+  assign out_in_ready = item_ready_i;
+  assign {item_hdr_o, item_data_o} = out_in;
 
   // W data owed by tracked writes ---------------------------------------------------------------
   // Writes allocated in the tracker minus WLAST beats accepted at the port (W may run ahead of

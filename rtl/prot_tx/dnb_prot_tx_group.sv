@@ -8,8 +8,10 @@
 //   a beat arrives that cannot join it, or on demand_i when no descriptor is waiting
 //   (the message is sent with as many beats as are waiting, never waiting for more). At most
 //   one descriptor is pushed per cycle.
-// Latency: a beat is in the data FIFO 2 cycles after it is accepted; its group's descriptor is
-//   pushed in the cycle after demand_i at the earliest.
+// Latency: a beat is on data_o 2 cycles after it is accepted; its group's descriptor is pushed
+//   in the cycle after it is accepted at the earliest and is on desc_o in that cycle (the
+//   descriptor FIFO falls through when empty), so the header leaves one cycle ahead of the
+//   group's first beat.
 // Handshakes: valid/ready on the beat input, the descriptor output and the data output.
 //   The descriptor FIFO holds as many descriptors as the data FIFO holds beats, so it never
 //   blocks a beat the data FIFO can take.
@@ -58,13 +60,17 @@ module dnb_prot_tx_group #(
   logic [        END_BITS-1:0] end_q;
   logic                        data_in_ready;
   logic                        desc_in_ready;
+  logic                        desc_room;
   logic [   DescCountBits-1:0] desc_count;
   logic                        arrive;
   logic                        join_grp;
   logic                        close_now;
   logic                        push;
 
-  assign in_ready_o = data_in_ready && desc_in_ready;
+  // The descriptor FIFO's room from its registered count (its fall-through ready would depend
+  // on the sender, whose header choice depends on the push: a combinational loop).
+  assign desc_room = (desc_count != DescCountBits'(DescDepth));
+  assign in_ready_o = data_in_ready && desc_room;
   assign arrive = in_valid_i && in_ready_o;
   // Demand closes only when nothing is queued, so descriptors stay long while the sender is
   // busy: that is where groups grow under backpressure.
@@ -104,7 +110,7 @@ module dnb_prot_tx_group #(
   dnb_sync_fifo #(
       .WIDTH       (DescBits),
       .DEPTH       (DescDepth),
-      .FALL_THROUGH(1'b0)
+      .FALL_THROUGH(1'b1)
   ) u_desc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

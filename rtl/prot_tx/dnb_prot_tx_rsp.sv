@@ -3,7 +3,7 @@
 // Function: the local SoC's B and R responses on the manager port become B headers and R
 //   messages (an R header followed by up to 8 beats of one ID and response, ending at RLAST;
 //   dnb_prot_tx_group forms the groups). A sender takes one message at a time, B and R in
-//   turn when both wait, and gives one item per cycle to a skid buffer towards the link clock.
+//   turn when both wait, and gives one item per cycle to the FIFO towards the link clock.
 // Link loss: per tag the bridge counts the manager-port requests whose responses are owed
 //   (AW or AR accepted by the RX bridge, minus B or R-with-last sent); while live_i is low
 //   these counts are copied into per-tag stale counts. A message is dropped as it is sent
@@ -12,7 +12,7 @@
 //   the first responses of a tag after a link loss are exactly its stale ones. So BREADY and
 //   RREADY stay high, the manager port's bursts complete, and no response to a request from
 //   before the link loss reaches the partner, even after the link is back.
-// Latency: B to item 2 cycles; R beat to its header item 3 cycles at the earliest.
+// Latency: B to item 1 cycle; R beat to its header item 2 cycles, to its own item 3.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_rsp #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -274,18 +274,11 @@ module dnb_prot_tx_rsp #(
     end
   end
 
-  dnb_skid_buffer #(
-      .WIDTH(ItemBits)
-  ) u_out_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (out_in_valid),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (out_in),
-      .out_valid_o(item_valid_o),
-      .out_ready_i(item_ready_i),
-      .out_data_o ({item_hdr_o, item_data_o})
-  );
+  // The asynchronous FIFO towards the link clock takes the item directly: its ready is a
+  // registered flag and its storage is the register, so no output register is needed here.
+  assign item_valid_o = out_in_valid;
+  assign out_in_ready = item_ready_i;
+  assign {item_hdr_o, item_data_o} = out_in;
 
   logic unused;
   assign unused = ^d_unused;

@@ -3,13 +3,13 @@
 // Function: AXI4-Stream beats are grouped (dnb_prot_tx_group) into messages of up to 8
 //   consecutive beats of one TDEST ending at TLAST: an SH header (TDEST, beat count, TLAST,
 //   valid bytes of the last beat, TUSER of each beat) followed by the beats, one item per cycle
-//   into a skid buffer towards the link clock side.
+//   into the asynchronous FIFO towards the link clock side.
 // TKEEP: all ones on a beat without TLAST, contiguous from byte 0 on a TLAST beat; any other
 //   pattern is carried as all ones and raises err_proto_o for one cycle.
 // Link loss: while live_i is low every message is dropped as it is sent (TREADY stays high).
 //   A packet cut by the loss (a message without TLAST sent, or a message of it dropped) has
 //   the rest of its messages dropped up to its TLAST, even once the link is live again.
-// Latency: beat to its SH header item 3 cycles at the earliest (skid, group, sender).
+// Latency: beat to its SH header item 2 cycles at the earliest (skid, group), to its own 3.
 // Throughput: one beat per cycle accepted; a message of n beats takes n+1 items.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_stream #(
@@ -38,7 +38,6 @@ module dnb_prot_tx_stream #(
   localparam int unsigned KeyBits = CFG.STREAM_DEST_BITS;
   localparam int unsigned UW = CFG.STREAM_USER_BITS;
   localparam int unsigned EndBits = 8;  // valid bytes of the last beat minus one
-  localparam int unsigned ItemBits = DW + 1;
   localparam int unsigned CntBits = $clog2(MAX_GROUP_BEATS + 1);
   localparam int unsigned DescBits = KeyBits + CntBits + 1 + MAX_GROUP_BEATS * UW + EndBits;
   localparam int unsigned InBits = DW + KW + 1 + KeyBits + UW;
@@ -232,17 +231,10 @@ module dnb_prot_tx_stream #(
     end
   end
 
-  dnb_skid_buffer #(
-      .WIDTH(ItemBits)
-  ) u_out_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (out_in_valid),
-      .in_ready_o (out_in_ready),
-      .in_data_i  (sel_beat ? {1'b0, sd_data} : {1'b1, DW'(sh_slot)}),
-      .out_valid_o(item_valid_o),
-      .out_ready_i(item_ready_i),
-      .out_data_o ({item_hdr_o, item_data_o})
-  );
+  // The asynchronous FIFO towards the link clock takes the item directly: its ready is a
+  // registered flag and its storage is the register, so no output register is needed here.
+  assign item_valid_o = out_in_valid;
+  assign out_in_ready = item_ready_i;
+  assign {item_hdr_o, item_data_o} = sel_beat ? {1'b0, sd_data} : {1'b1, DW'(sh_slot)};
 
 endmodule

@@ -2,6 +2,7 @@
 // Needs rtl/pkg, rtl/if, rtl/tech/tech.f and rtl/common/common.f first.
 // Level 0: leaf modules built on the common cells only.
 rtl/prot_tx/dnb_prot_ram_fifo.sv
+rtl/prot_tx/dnb_prot_strb_gen.sv
 // Level 1: modules built on level 0.
 rtl/prot_tx/dnb_prot_tx_group.sv
 rtl/prot_tx/dnb_prot_tx_axi.sv

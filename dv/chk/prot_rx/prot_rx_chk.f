@@ -1,8 +1,8 @@
-// Protocol RX bridge and tracker checkers and their bind file, simulation only. Needs
-// prot_rx.f first.
+// Protocol RX bridge checkers and their bind file, and the tracker's checker list, simulation
+// only. Needs prot_rx.f first.
+-f dv/chk/prot_trk/prot_trk_chk.f
 dv/chk/prot_rx/dnb_prot_rx_chk.sv
 dv/chk/prot_rx/dnb_prot_rx_pool_chk.sv
-dv/chk/prot_rx/dnb_prot_tracker_chk.sv
 dv/chk/prot_rx/dnb_prot_rx_req_chk.sv
 dv/chk/prot_rx/dnb_prot_rx_rsp_chk.sv
 dv/chk/prot_rx/dnb_prot_rx_stream_chk.sv

@@ -1,4 +1,4 @@
-// dnb_prot_tracker_chk: assertions for dnb_prot_tracker, bound from dnb_prot_rx_bind.
+// dnb_prot_tracker_chk: assertions for dnb_prot_tracker, bound from dnb_prot_trk_bind.
 //
 // Checks, per direction: tag allocation is unique: a new ID takes a tag with nothing
 //   outstanding, a mapped ID takes the tag that holds it, and every tag in use is mapped from

@@ -86,7 +86,8 @@ module dnb_prot_tx_bind;
       .hold_q      (hold_q),
       .out_in_valid(out_in_valid),
       .sel_aw      (sel_aw),
-      .sel_ar      (sel_ar)
+      .sel_ar      (sel_ar),
+      .info_count  (info_count)
   );
 
   bind dnb_prot_tx_rsp dnb_prot_tx_rsp_chk #(

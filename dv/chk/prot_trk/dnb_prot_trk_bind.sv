@@ -1,0 +1,40 @@
+// dnb_prot_trk_bind: binds the request tracker's checker into every instance of the tracker.
+//
+// Function: simulation only; not part of the synthesis file list. Internal signals are
+//   connected by their names inside the checked module.
+module dnb_prot_trk_bind;
+
+  bind dnb_prot_tracker dnb_prot_tracker_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_tracker_chk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_alloc     (wr_alloc),
+      .wr_hit       (wr_hit),
+      .wr_tag       (wr_tag),
+      .wr_alloc_id  (wq_id_q),
+      .wr_retire    (wr_retire),
+      .wr_retire_tag(wr_retire_tag),
+      .wr_done      (trk.wr_done),
+      .drain_wr_take(drain_wr_take),
+      .wr_map_v_q   (wr_map_v_q),
+      .wr_map_tag_q (wr_map_tag_q),
+      .wr_id_q      (wr_id_q),
+      .wr_cnt_q     (wr_cnt_q),
+      .wr_total_q   (wr_total_q),
+      .rd_alloc     (rd_alloc),
+      .rd_hit       (rd_hit),
+      .rd_tag       (rd_tag),
+      .rd_alloc_id  (rq_id_q),
+      .rd_step      (rd_step),
+      .rd_step_tag  (rd_step_tag),
+      .rd_beat      (trk.rd_beat),
+      .drain_rd_take(drain_rd_take),
+      .rd_map_v_q   (rd_map_v_q),
+      .rd_map_tag_q (rd_map_tag_q),
+      .rd_id_q      (rd_id_q),
+      .rd_cnt_q     (rd_cnt_q),
+      .rd_total_q   (rd_total_q)
+  );
+
+endmodule

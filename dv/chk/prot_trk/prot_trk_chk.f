@@ -1,0 +1,4 @@
+// Request tracker checker and its bind file, simulation only. Needs prot_trk.f first.
+dv/chk/prot_trk/dnb_prot_tracker_chk.sv
+// Bind last: it names the checker above.
+dv/chk/prot_trk/dnb_prot_trk_bind.sv
