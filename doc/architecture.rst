@@ -51,6 +51,7 @@ Unit                              Layer           Folder
 ================================  ==============  ===========================================
 Protocol TX bridge                protocol        ``rtl/prot_tx``
 Protocol RX bridge                protocol        ``rtl/prot_rx``
+Request tracker                   protocol        ``rtl/prot_trk``
 Flit packer and arbiter           adapter         ``rtl/adapter``
 CRC unit                          adapter         ``rtl/adapter``
 Retry engine                      adapter         ``rtl/adapter``
@@ -124,7 +125,7 @@ Field                     Meaning                                      BB-DFE  R
 ``RETRY_DEPTH``           retry buffer flits (power of two)            64      16
 ``OUTSTANDING``           outstanding reads and writes, each way       64      8
 ``DESKEW_DEPTH``          deskew FIFO words per lane (power of two)    16      8
-``CREDIT_SLOTS``          RX buffer per credit class, in 16-byte slots 512     64
+``CREDIT_SLOTS``          RX buffer per credit class, in 16-byte slots 512     128
 ========================  ===========================================  ======  ========
 
 Rate ladder: index 0 is 2 GT/s, 1 is 4 GT/s, 2 is 8 GT/s. A die supports every rate up to its

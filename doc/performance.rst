@@ -21,6 +21,22 @@ front-end outputs to the receiver's front-end inputs):
 5. A retrain that repairs one lane returns to ACTIVE within **4,000 cycles** with test-length
    timers (``train_timeout`` 20,000, ``relock_time`` 64, ``pattern_words`` 64).
 
+Traffic targets beyond the requirements' (``make perf`` at Baseband-DFE unless stated), which the
+FDI item format (interfaces section: a beat item led by its message header and its ``WS``
+slots) and the implied strobes (formats section) are there to meet:
+
+6. 4 KB AXI writes with 20% of the W beats carrying a strobe other than their implied one:
+   **0.97 beats per cycle**.
+7. 4 KB AXI reads (R beats on each subordinate port): **0.95 beats per cycle**.
+8. A stream whose TDEST changes every beat: **0.95 beats per cycle**.
+9. The 4 KB full-strobe write figure of target 1 is measured in steady state, in a window that
+   starts after the buffers have filled, so that it cannot exceed its bound (32/33 beats per
+   cycle while an ``AW`` header costs an item of its own).
+10. At RF-control, 4 KB writes in both directions: **0.40 beats per cycle** or more per
+    direction (the 16-lane link at 4 GT/s carries 16 bytes per cycle, 64 of every 68 as slots:
+    at most about 0.47 beats of 32 bytes), measured in ``make test``; one class alone can fill
+    the link, because each receive pool covers the credit round trip (below).
+
 ``make perf`` runs the main scenario and prints each measured figure against its target; the
 README quotes the figures with that target's name.
 
@@ -46,18 +62,33 @@ the lane bytes are slots. Per direction, with 4 KB writes one way and their resp
 * Acks ride in every flit header and credit counts rotate in the header, so no CTRL flit is
   needed in steady state.
 * Targets 1 and 2 assume the traffic this budget counts: full strobes on every W beat, and
-  stream packets whose beats share one TDEST. Each header slot is an FDI item of its own, and
-  each class moves one item per cycle, so extra header items lower the figures through the
-  bridges' item rate while the link still has room. A beat with any strobe bit clear costs
-  its two ``WS`` items at Baseband-DFE (128 strobe bits, 120 per part) besides its data item:
-  with a share p of such beats a 4 KB write takes 33 + 64p items, at most 32 / (33 + 64p)
-  beats per cycle (0.70 at p = 20%). A stream header covers consecutive beats of one TDEST
-  only: beats that change TDEST every beat make one-beat messages of two items, 0.5 stream
-  beats per cycle.
+  stream packets whose beats share one TDEST. Each class moves one FDI item per cycle. Where a
+  header slot or a ``WS`` slot is an item of its own, it lowers the figures through the item
+  rate while the link still has room: a beat whose strobe is not its implied one costs its two
+  ``WS`` items at Baseband-DFE (128 strobe bits, 120 per part) besides its data item, so with
+  a share p of such beats a 4 KB write takes 33 + 64p items, at most 32 / (33 + 64p) beats
+  per cycle (0.70 at p = 20%); beats that change TDEST every beat make one-beat messages of
+  two items, 0.5 stream beats per cycle. Targets 6 to 8 need those slots to lead their beat in
+  one item (interfaces section, FDI), which leaves the link (15 slots per flit) as the bound:
+  about 269.8 slots per 4 KB write at p = 20%, and 9 slots per stream beat (its SH header).
 * The window of a measurement lies wholly inside the traffic: the writes queued must outlast
   the settling time and the window at the target rate (at 0.9 beats per cycle, 1,500 + 4,000
   cycles need about 4,950 beats per direction, 155 writes of 4 KB); a window that reaches past
   the last beat reports the idle tail as lost throughput.
+
+Credit round trip and pool size. A slot's credit leaves the transmitter's counter when its
+item enters the credit gate's output register and comes back when the partner's pool has
+passed the item on and a flit has carried the new count back: one FDI-to-FDI trip out, the
+pool's write and read (2 cycles), the wait for a carrier, one FDI-to-FDI trip back and the
+gate's two registers. At Baseband-DFE the carrier is the next DATA flit header of the reverse
+direction that rotates to the class (every third flit), and the 512-slot pools are about 35
+cycles of the full link. At RF-control (68-byte flits) the only carrier is a CTRL flit, sent
+once a changed count has waited ``CTRL.CREDIT_TIMEOUT`` (64 at reset) cycles: FDI to FDI is
+about 24 cycles there (a 68-byte flit spans 4.25 chunks of 16 bytes at each gearbox), so the
+round trip is about 1 + 24 + 2 + 64 + 24 + 2 = 117 cycles, in which the link carries 0.94
+slots per cycle, 110 slots. ``CREDIT_SLOTS`` is therefore 128 at RF-control (the next power of
+two), so that one class alone fills the link; a larger ``CTRL.CREDIT_TIMEOUT`` needs a larger
+pool by 0.94 slots per cycle.
 
 Corrupted flits (target 4): a CRC error costs the replay of the flits sent since the bad one:
 the round trip from the bad flit to the nak's arrival (about 2 x 14 cycles plus the nak's own
@@ -90,7 +121,29 @@ Cycle  Register
 
 Total: 14 cycles, the target, with no margin. Skew in the channel adds the skew in words.
 
-AXI to AXI adds, on the transmit side, the AXI input register and grouping (1), the
-asynchronous FIFO (about 3 to 4 cycles with two synchronizer stages) and the credit gate (1);
-on the receive side the pool write and read (2), the asynchronous FIFO (3 to 4) and the output
-register (1): about 11 to 13 cycles, for 25 to 27 in all against the target of 32.
+AXI to AXI, stream beat, in link cycles (the AXI clock at the same frequency, offset in
+phase); each line is one register on the beat's path (the first beat of a group; its ``SH``
+header leaves one cycle ahead of it):
+
+=====  ========================================================================================
+Cycle  Register
+=====  ========================================================================================
+ 0     ``s_axis`` handshake
+ 1     TX bridge input register (``dnb_prot_tx_stream``'s skid buffer)
+ 2     grouping: the beat is written into the group's data FIFO; the group closes and its
+       descriptor falls through to the sender, whose ``SH`` header goes into the asynchronous
+       FIFO
+ 3     the data FIFO's read register and fall-through stage: the beat goes into the
+       asynchronous FIFO (no output register: the FIFO's ready is a registered flag)
+ 4-6   asynchronous FIFO: write, two synchronizer stages of the write pointer, read side
+ 7     credit gate output register: the FDI handshake
+ 21    FDI to FDI, 14 cycles (budget above)
+ 22-23 receive pool: input register and bank write, bank read
+ 24-27 asynchronous FIFO towards ``aclk``
+ 28    ``dnb_prot_rx_stream`` output register: ``m_axis`` valid
+=====  ========================================================================================
+
+About 28 to 29 cycles against the target of 32 (``make perf`` measures 29). The aim of 26
+cycles or fewer would need two more registers out of the path: the grouping could pass a
+lone beat straight to the sender when its data FIFO is empty (a bypass of the two-cycle RAM
+FIFO), and the receive pool could pass an item that finds it empty to its output.

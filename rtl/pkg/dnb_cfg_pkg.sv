@@ -66,7 +66,9 @@ package dnb_cfg_pkg;
       RETRY_DEPTH: 16,
       OUTSTANDING: 8,
       DESKEW_DEPTH: 8,
-      CREDIT_SLOTS: 64
+      // Covers the credit round trip of 68-byte flits (performance section): about 117 cycles
+      // at 0.94 slots per cycle.
+      CREDIT_SLOTS: 128
   };
 
   // Shipped configuration by name, for tools that set a top-level parameter from the command
