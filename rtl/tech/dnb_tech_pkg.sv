@@ -183,21 +183,18 @@ package dnb_tech_pkg;
   endfunction
 
   // Macros or flops for an array in synthesis: macros above FLOP_ARRAY_MAX_BITS (the flow's
-  // limit); below it, macros when every macro of the chosen grid has at least half of its
-  // words in use and the grid takes less area than the flops would.
+  // limit); below it, macros for an array of at least MACRO_MIN_BITS and MACRO_MIN_DEPTH
+  // whose grid, halos included, takes less area than the flops would.
   function automatic bit use_macros(bit two_port, int unsigned width, int unsigned depth);
     int unsigned idx;
-    int unsigned rows;
-    idx  = best_macro(two_port, width, depth);
-    rows = (depth + macro_words(two_port, idx) - 1) / macro_words(two_port, idx);
     if (width * depth > FLOP_ARRAY_MAX_BITS) begin
       return 1'b1;
     end
-    return (2 * depth >= rows * macro_words(
-        two_port, idx
-    )) && (grid_area(
-        two_port, idx, width, depth
-    ) < width * depth * FLOP_BIT_AREA);
+    if ((width * depth < MACRO_MIN_BITS) || (depth < MACRO_MIN_DEPTH)) begin
+      return 1'b0;
+    end
+    idx = best_macro(two_port, width, depth);
+    return grid_area(two_port, idx, width, depth) < width * depth * FLOP_BIT_AREA;
   endfunction
 
 endpackage
