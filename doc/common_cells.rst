@@ -55,19 +55,18 @@ Technology wrappers (``rtl/tech``)
   same cycle return the old word. It is ``dnb_tech_ram_2p_2clk`` with both ports on ``clk_i``.
 
 Storage rule (``dnb_tech_pkg``)
-  The physical flow refuses a plain memory over 4,096 bits, and a flop array costs about
-  0.8 um2 per bit at ASAP7 (the flop and its share of the write enable and read select; an
-  8 x 289 array measured 1,890 um2 in ``make synth``), several times a register-file macro's
+  The physical flow refuses a plain memory over 4,096 bits, and a flop array costs about 0.8 um2
+  per bit at ASAP7 (the flop and its share of the write enable and read select; an 8 x 289 flop
+  array measured 1,890 um2 in a run of the physical flow), several times a register-file macro's
   area per bit. In synthesis the wrappers use macros for an array over 4,096 bits, and for a
   smaller one of at least 1,024 bits and 8 words whose grid, with a 2 um placement halo around
-  each macro, takes less area than the flops; otherwise flops (a few hundred flops are not worth
-  a macro's halo and routing). The macro size is the one of least footprint (LEF size plus
-  halo) among the sizes whose grid has at most
-  ``max(8, 2 * fewest)`` macros, where ``fewest`` is the smallest grid any size gives: the
-  bound keeps one array's address and enable fanout small and its macros placeable together
-  (a 16 x 544 array takes three 64 x 256 macros, not 26 of 64 x 21). Address and enable go from
-  the user's registers to the macro pins through the row decode only. Sizes in use (both
-  configurations):
+  each macro, takes less area than the flops; otherwise flops (a few hundred flops are not worth a
+  macro's halo and routing). The macro size is the one of least footprint (LEF size plus halo)
+  among the sizes whose grid has at most ``max(8, 2 * fewest)`` macros, where ``fewest`` is the
+  smallest grid any size gives: the bound keeps one array's address and enable fanout small and
+  its macros placeable together (a 16 x 544 array takes three 64 x 256 macros, not 26 of 64 x 21).
+  Address and enable go from the user's registers to the macro pins through the row decode only.
+  Sizes in use (both configurations):
 
   ==============================  ==============  ===================================
   Array                           Words x bits    Storage (synthesis)

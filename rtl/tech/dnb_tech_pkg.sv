@@ -12,8 +12,8 @@ package dnb_tech_pkg;
   localparam int unsigned MACROS_PER_ARRAY_MIN_BOUND = 8;
 
   // Area of one bit of a flop array, in 0.001 um2: the flop (about 0.29 um2 at ASAP7) and its
-  // share of the write enable and the read select. Measured by make synth at RF-control: an
-  // 8 x 289 flop array took 1,890 um2, 0.82 um2 per bit.
+  // share of the write enable and the read select. Measured in a run of the physical flow at
+  // RF-control: an 8 x 289 flop array took 1,890 um2, 0.82 um2 per bit.
   localparam int unsigned FLOP_BIT_AREA = 800;
 
   // Smallest array put in macros by choice (below FLOP_ARRAY_MAX_BITS): a macro is placed with
