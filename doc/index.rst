@@ -17,4 +17,5 @@ Danube-D2D die-to-die link controller
    performance
    common_cells
    integration
+   implementation
    test_plan

@@ -48,6 +48,41 @@ the clocks must run during reset.
 Timing constraints
 ------------------
 
-``syn/dnb_d2d.sdc`` declares the four clocks (link 2.0 ns, AXI 2.0 ns, APB 10 ns, sideband
-10 ns) as asynchronous groups, input and output delays on every port of each clock's group, and
-no other exception: paths between the groups end in the synchronizers of the common cells.
+``syn/dnb_d2d.sdc`` holds the design's constraints for either configuration, in ps:
+
+* Four clocks with literal periods: ``lclk`` 2,000 (link, 500 MHz), ``aclk`` 2,000 (AXI,
+  500 MHz), ``pclk`` 10,000 (APB, 100 MHz), ``sbclk`` 10,000 (sideband, 100 MHz). The flow reads
+  its mapping period from the first ``-period`` in the file, so the periods are numbers, not
+  Tcl variables.
+* Input and output delays of 30% of the period on every port against its own clock, leaving
+  40% for the logic at the port.
+* The clocks are not declared asynchronous as groups: that would make every path between them
+  false, and a crossing that skipped the common cells would go unseen. Instead three kinds of
+  crossing path, and only these, get a ``set_max_delay`` on their data path only (no clock
+  latency or edge relation between unrelated clocks), of 2,000 ps: the shortest period of the
+  design, one cycle of the faster clock at either end of every crossing (the APB and sideband
+  clocks cross only to a 500 MHz clock). The SDC writes it as ``-ignore_clock_latency``,
+  the form of ``-datapath_only`` that OpenSTA and OpenROAD accept (they reject
+  ``-datapath_only``). Each is written with its reason in the file:
+
+  - into the first flop (``sync_q[0]``) of every ``dnb_tech_sync``: the gray pointers of the
+    asynchronous FIFOs, the reset exchange, the request, acknowledge and toggle flags of the
+    handshake and pulse crossings, level signals such as link up. The bound keeps the bits of
+    one gray pointer within one cycle of each other, so a synchronized pointer is at most one
+    step behind;
+  - FIFO storage read paths: where a two-clock RAM is kept as flops (the small sideband
+    FIFOs), its read register takes a word from the write clock's flops; the FIFO reads a word
+    only after its write pointer has crossed, so the word is stable, and the bound keeps the
+    path within one cycle. With the register-file macros (the protocol crossings) the crossing
+    is inside the macro and no path crosses;
+  - handshake data: ``dnb_handshake_sync``'s destination register copies the source's held
+    value at least ``STAGES`` destination cycles after it was registered.
+
+  The constraints find the cells by their register names, so they hold for the flat and the
+  hierarchical netlist. Any other path between two clocks is timed as a synchronous path and
+  shows in the timing report: ``make synth`` found none at RF-control (every path from one
+  clock to another ends in one of the three kinds); Baseband-DFE has not been timed (see the
+  implementation section).
+* Before placement resets are not yet buffered: the timing run of ``make synth``
+  (``syn/sta.tcl``) leaves out paths from the reset ports and reset synchronizers. The SDC
+  itself has no such exception.

@@ -50,7 +50,8 @@ standard. The specification is in `doc/` (reStructuredText, start at `doc/index.
 the common cells and technology wrappers, `.f` file lists, `dnb_rtl.f` at the
 root), `dv/` (agents, environment with the reference model, device models, bound checkers in
 `dv/chk` with `dv/chk/dnb_chk.f`, tests), `doc/`,
-`syn/` (SDC), `lint/` (waivers with reasons), `sw/` (register header and driver).
+`syn/` (SDC, flow settings, the timing script and the synthesis report), `lint/` (waivers with
+reasons), `sw/` (register header and driver).
 
 ## Commands
 
@@ -62,6 +63,10 @@ must be on the machine):
 Run the main scenario and print the measured figures against the targets:
 
     make perf             # top_e2e_bb/perf: two Baseband-DFE dies, 6-cycle channel
+
+Synthesize and time on ASAP7 (not in CI; OpenROAD-flow-scripts in `$FLOW_HOME`):
+
+    make synth            # both configurations; SYNTH_CONFIGS=RFCTL for one
 
 The single targets: `make lint` (Verilator `-Wall` and slang on both configurations, Verible
 format check, C driver syntax), `make elab` (Yosys with read_slang on the synthesis view: no
@@ -89,27 +94,33 @@ What the tests of `make test` show (names are the folders of `dv/tests`):
   with 64 writes outstanding, separate request and response pools (`prot_*`).
 - Common cells and technology wrappers (`common_*`).
 
-Not built or not tested yet: the make targets `coverage`, `formal`, `mutants`, `synth` and
-`pnr`; PM L1 entry and exit, remote register access, interrupts and counters at the top level;
+Not built or not tested yet: the make targets `coverage`, `formal`, `mutants` and `pnr`
+(`synth` runs; see Known issues for what it has measured); PM L1 entry and exit, remote
+register access, interrupts and counters at the top level;
 four-module configurations (they elaborate, nothing more). See Known issues.
 
 ## Measured results
 
 Cycle counts are link-clock cycles, measured by the named test in `make test` (or `make perf`,
-which runs `top_e2e_bb/perf`); targets are the specification's (performance section).
+which runs `top_e2e_bb/perf`, or `make synth`); targets are the specification's (performance and
+implementation sections).
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
 | AXI write beats per cycle, 4 KB writes both ways, 256-byte flits | 0.976 | 0.9 | `make perf` |
 | Payload share of raw lane bandwidth, stream saturated too | 92.7% | 85% | `make perf` |
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
-| Stream beat AXI to AXI | 31 | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 (15 CRC errors in 60,000 cycles) | 1.0% (0.966 against 0.976 beats per cycle) | at most 3% | `make perf` |
+| Stream beat AXI to AXI | 30 | 32 | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (8 CRC errors in 60,000 cycles) | 0.83% (0.968 against 0.976 beats per cycle) | at most 3% | `make perf` |
 | Retrain that repairs one lane, back to ACTIVE | 1,897 (RF-control), 1,946 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`) |
 | Adapter alone: 256-byte flits per cycle while traffic waits | 1.000, 0 bubbles in 4,000 cycles | 1 | `make test` (`adapter_loopback_bbdfe`) |
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make test` (`adapter_loopback_bbdfe`) |
 | Protocol bridges alone: write beats per cycle over the loopback model | 0.646 to 0.678 | (no target of its own) | `make test` (`prot_loopback`) |
 | Training from reset to ACTIVE, PHY pair | 2,246 to 2,311 | (none) | `make test` (`phy_pair_*`) |
+| RF-control standard cells, largest unit (adapter; receive bridge 47,286, transmit bridge 52,622) | 77,716 | under 40,000 per unit | `make synth` |
+| RF-control whole: cells, macros | 250,444, 90 | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control | +645 ps (500 MHz link clock) | positive | `make synth` |
+| Largest plain memory left to the flow, both configurations | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 The throughput figures assume what the specification's bandwidth budget counts: W beats with
 full strobes and stream packets of one TDEST (performance section). With a share p of W beats
@@ -127,13 +138,13 @@ and do not fail `make test`.
    keeps it until it enters SBINIT (not acted on before), which the link training section now
    specifies because a message held in a resting state blocked the queue. Training completes
    in both runs. The bench's check and the specification need to be brought together.
-2. Timing is not signed off: no `make synth` or `make pnr`. A pre-placement probe (Yosys and
-   OpenSTA at the slow corner, no wires, run by hand, not in the project) gave positive slack
-   at the 500 MHz link and AXI clocks for every unit at RF-control after buffering, and at
-   Baseband-DFE for the adapter (+328 ps, the link state manager's stop decision into the
-   2,048-bit flit register), the PHY and the TX bridge; the sideband controller meets its
-   100 MHz clock but not 500 MHz; the receive bridge and tracker at Baseband-DFE were not
-   timed. Paths below about 500 ps are at risk after placement.
+2. Area and timing are not signed off, and `make pnr` is not built. `make synth` at
+   RF-control: positive setup slack on every clock before placement (worst +645 ps at
+   500 MHz), but three units are over the specification's 40,000 standard cells per unit
+   (adapter 77,716, transmit bridge 52,622, receive bridge 47,286) and the whole design is
+   250,444 cells plus 90 macros (implementation section). At Baseband-DFE the flow accepts the
+   design under its memory limit, but the whole run (several hours here) was stopped after
+   18 minutes at 0.7 GB: no Baseband-DFE cells, area or slack yet.
 3. Coverage, formal and mutant targets (`coverage`, `formal`, `mutants`) are not built; the
    covergroups are sampled but not reported.
 4. Not tested at the top level: PM L1 entry and exit, remote register access, interrupts,
