@@ -117,9 +117,9 @@ implementation sections).
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make test` (`adapter_loopback_bbdfe`) |
 | Protocol bridges alone: write beats per cycle over the loopback model | 0.646 to 0.678 | (no target of its own) | `make test` (`prot_loopback`) |
 | Training from reset to ACTIVE, PHY pair | 2,246 to 2,311 | (none) | `make test` (`phy_pair_*`) |
-| RF-control standard cells, largest unit (adapter; receive bridge 47,286, transmit bridge 52,622) | 77,716 | under 40,000 per unit | `make synth` |
-| RF-control whole: cells, macros | 250,444, 90 | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control | +645 ps (500 MHz link clock) | positive | `make synth` |
+| RF-control standard cells, largest unit (adapter; receive bridge 47,286, transmit bridge 40,470) | 78,082 | under 40,000 per unit | `make synth` |
+| RF-control whole: cells, macros | 238,722, 96 | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control | +626 ps (500 MHz link clock) | positive | `make synth` |
 | Largest plain memory left to the flow, both configurations | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 The throughput figures assume what the specification's bandwidth budget counts: W beats with
@@ -139,10 +139,10 @@ and do not fail `make test`.
    specifies because a message held in a resting state blocked the queue. Training completes
    in both runs. The bench's check and the specification need to be brought together.
 2. Area and timing are not signed off, and `make pnr` is not built. `make synth` at
-   RF-control: positive setup slack on every clock before placement (worst +645 ps at
+   RF-control: positive setup slack on every clock before placement (worst +626 ps at
    500 MHz), but three units are over the specification's 40,000 standard cells per unit
-   (adapter 77,716, transmit bridge 52,622, receive bridge 47,286) and the whole design is
-   250,444 cells plus 90 macros (implementation section). At Baseband-DFE the flow accepts the
+   (adapter 78,082, receive bridge 47,286, transmit bridge 40,470) and the whole design is
+   238,722 cells, 96 of them macros (implementation section). At Baseband-DFE the flow accepts the
    design under its memory limit, but the whole run (several hours here) was stopped after
    18 minutes at 0.7 GB: no Baseband-DFE cells, area or slack yet.
 3. Coverage, formal and mutant targets (`coverage`, `formal`, `mutants`) are not built; the
