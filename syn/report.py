@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
 """Print the table of `make synth` from the flow's reports, per configuration and per unit:
 cells, standard-cell area, macro area (um2), flops, macros, and the worst setup slack (ps) per
-clock at the slow corner before placement (and of the crossing paths the SDC bounds), plus the
-run's peak memory. Reads, for each
+clock at the slow corner before placement (and of the crossing paths the SDC bounds), the
+number of paths between clocks outside those bounds, and the run's peak memory. Reads, for each
 configuration C under SYNTH_DIR: reports/asap7/dnb_d2d/C/synth_stat.txt (Yosys stat with the
 Liberty areas), logs/asap7/dnb_d2d/C/sta.log (syn/sta.tcl) and logs/asap7/dnb_d2d/C/time.log
-(/usr/bin/time -v). Exits 1 when a report, a section or a clock is missing or a line does not
-parse. Usage: report.py SYNTH_DIR CONFIG..."""
+(/usr/bin/time -v). Exits 1 when a report, a module's statistics, a clock, the crossing count
+or the peak memory is missing, or a cell is left unmapped. Usage: report.py SYNTH_DIR CONFIG..."""
 import re
 import sys
 
@@ -94,8 +94,11 @@ def totals(mods, name, memo):
 def parse_sta(text):
     slack = {}
     seen = set()
+    unbounded = None
     for line in text.splitlines():
         f = line.split()
+        if f[:1] == ["UNBOUNDED"] and len(f) == 2:
+            unbounded = int(f[1])
         if f[:1] == ["SLACK"] and len(f) == 4:
             slack[(f[1], f[2])] = float(f[3])
             seen.add(f[1])
@@ -104,7 +107,9 @@ def parse_sta(text):
     for c in CLOCKS:
         if c not in seen:
             fail("no timing result for clock %s in sta.log" % c)
-    return slack
+    if unbounded is None:
+        fail("no count of unbounded clock crossings in sta.log")
+    return slack, unbounded
 
 
 def main():
@@ -118,7 +123,7 @@ def main():
         rep = "%s/reports/asap7/dnb_d2d/%s" % (base, cfg)
         log = "%s/logs/asap7/dnb_d2d/%s" % (base, cfg)
         mods = parse_stat(read(rep + "/synth_stat.txt"))
-        slack = parse_sta(read(log + "/sta.log"))
+        slack, unbounded = parse_sta(read(log + "/sta.log"))
         mem = re.search(r"Maximum resident set size \(kbytes\): (\d+)", read(log + "/time.log"))
         if not mem:
             fail("no peak memory in %s/time.log" % log)
@@ -142,7 +147,8 @@ def main():
                 wns.append("-" if v is None else "%.0f" % v)
             print(cols % ((cfg, label, t[0], "%.0f" % t[1], "%.0f" % t[2], t[3], t[4])
                           + tuple(wns)))
-        print("%-8s peak memory of the flow run: %.1f GB" % (cfg, int(mem.group(1)) / 1e6))
+        print("%-6s paths between clocks outside the SDC's crossing bounds: %d" % (cfg, unbounded))
+        print("%-6s peak memory of the flow run: %.1f GB" % (cfg, int(mem.group(1)) / 1e6))
 
 
 if __name__ == "__main__":

@@ -42,3 +42,24 @@ foreach {clk group} {lclk lclk aclk aclk pclk pclk sbclk sbclk crossing {path de
     puts [format "SLACK %s %s %.1f" $clk $unit $slack]
   }
 }
+
+# Paths from one clock to another that no crossing bound of the SDC covers: they are timed as
+# synchronous paths in the capturing clock's group. Printed as "UNBOUNDED <count>", with the
+# first few listed.
+set unbounded 0
+foreach src {lclk aclk pclk sbclk} {
+  foreach dst {lclk aclk pclk sbclk} {
+    if {$src eq $dst} {
+      continue
+    }
+    foreach p [find_timing_paths -from [get_clocks $src] -to [get_clocks $dst] \
+        -path_group [list $dst] -group_path_count 100000 -endpoint_path_count 1] {
+      incr unbounded
+      if {$unbounded <= 5} {
+        puts [format "CROSSING %s %s %s -> %s" $src $dst \
+          [get_full_name [get_property $p startpoint]] [get_full_name [get_property $p endpoint]]]
+      }
+    }
+  }
+}
+puts "UNBOUNDED $unbounded"
