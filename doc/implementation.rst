@@ -1,0 +1,127 @@
+Implementation
+==============
+
+This section gives the implementation targets of the design on the ASAP7 platform, how
+``make synth`` measures them, and what it measured. ``make synth`` is not part of CI.
+
+Targets
+-------
+
+These are the specification's implementation targets:
+
+1. Every RF-control unit synthesizes to **under 40,000 standard cells**: the requirements'
+   condition for laying the smallest configuration out unit by unit. RF-control whole under
+   **40,000 cells plus its macros** is the aim, so that it lays out whole.
+2. Baseband-DFE whole synthesizes on the development machine **within 16 GB of memory**.
+3. **Positive setup slack at 500 MHz** (the link and AXI clocks; APB and sideband at 100 MHz)
+   at the ASAP7 slow corner before placement, for both configurations.
+4. The flow accepts both configurations **without overriding its memory limit** (no plain
+   memory over 4,096 bits).
+
+The area of the adapter's packer and unpacker slot structure is measured here; its rebuild
+comes with the new FDI item format.
+
+Flow
+----
+
+``make synth`` runs, for each configuration (``SYNTH_CONFIGS``, default ``RFCTL BBDFE``):
+
+* The stock OpenROAD-flow-scripts synthesis on platform ``asap7`` with ``syn/config.mk`` (one
+  file for both configurations, ``DNB_CONFIG`` selects one) and ``syn/dnb_d2d.sdc``: the slang
+  front end, ``SYNTH_ARGS = -noabc`` (the flow's ABC mapping still runs after ``dfflibmap``),
+  the slow corner ``WC`` with the corners ``WC BC``, no adder map, the twelve macros the RAM
+  wrappers can choose in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, the flow's default
+  memory limit, and the hierarchy kept (``SYNTH_HIERARCHICAL = 1``, each unit's module kept
+  whole), so a unit's figures are its own modules, synthesized in place between its
+  neighbours' registers. The run is wrapped in ``/usr/bin/time -v`` for its peak memory.
+* OpenSTA (``syn/sta.tcl``) on the synthesized netlist with the SS libraries (regular VT) and
+  the macros' Liberty files, the project's SDC, no wire parasitics and ideal clocks. Paths from
+  the reset ports and reset synchronizers are left out, as resets are not yet buffered before
+  placement; every other path is timed, the crossings by the SDC's bounds (see the integration
+  section, "Timing constraints").
+* ``syn/report.py``: per configuration and per unit, cells, standard-cell and macro area
+  (um2), flops, macros, worst setup slack per clock and for the bounded crossings, and the
+  run's peak memory. It fails on a missing report, section or clock.
+
+A unit cannot be synthesized alone or beside black-box neighbours: the units' ports are
+SystemVerilog interfaces, which the slang front end accepts neither on a top module nor on a
+black box. The units are therefore measured inside the whole design.
+
+Storage
+-------
+
+Every array that synthesis would keep as a memory sits in a RAM wrapper (``dnb_tech_ram_1p``,
+``dnb_tech_ram_2p``, ``dnb_tech_ram_2p_2clk``), whose rule (common cells section, "Storage
+rule") puts it in macros above 4,096 bits and where macros take less area than flops. In
+particular:
+
+* The protocol crossings between the AXI and link clocks are ``dnb_async_fifo`` over the
+  two-clock register files, with a registered read and a two-item read-ahead stage, so one
+  item per cycle passes and the first item takes the same cycles as with the flop storage it
+  replaces. Depth 16 covers the pointer round trip (common cells section).
+* The receive pools are banked by configuration: the power of two at or above both the slots
+  written per cycle and the slots of one beat (16 banks of 32 slots at Baseband-DFE, 4 banks of
+  16 slots at RF-control), each bank a register-file grid.
+* The retry buffer at RF-control (16 x 544) takes three 64 x 256 macros.
+
+Measured
+--------
+
+RF-control, ``make synth SYNTH_CONFIGS=RFCTL`` (the whole design, every unit in place). Cells
+count standard cells and macros (the Macros column gives the macros among them); areas in
+um2; slack in ps at the slow corner before placement, the worst setup slack of the paths
+ending in the unit, per clock (a dash: no path of that clock ends there); "crossing" is the
+group of crossing paths bounded in the SDC.
+
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Whole      238,722  32,053        12,210     35,645  96      626    677    3,856  6,875  1,527
+u_adapter  78,082   9,958         4,550      8,514   3       703    -      -      -      -
+u_ltsm     2,040    276           0          301     0       965    -      -      -      -
+u_phy      29,600   4,339         0          4,979   0       999    -      -      -      -
+u_prot_rx  47,286   5,852         4,450      6,450   54      1,201  1,037  -      -      1,609
+u_tracker  16,563   2,179         0          2,566   0       -      837    -      -      -
+u_prot_tx  40,470   5,950         3,210      8,368   39      1,147  677    -      -      1,754
+u_regs     5,204    797           0          1,028   0       626    -      6,736  -      1,527
+u_sb_ctrl  19,455   2,696         0          3,431   0       1,121  -      -      6,877  1,721
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+
+The run took 13 minutes and 0.9 GB at its peak on the shared development machine (an earlier
+run under a heavier load took 30). Paths between clocks outside the SDC's crossing bounds:
+none (``syn/sta.tcl`` counts them). The macros: 54 in the receive bridge (three crossing FIFOs
+of 6 x ``fakeregfile_32x46``, three pools of 4 banks x 3), 39 in the transmit bridge (crossing
+FIFOs, write buffer, data and descriptor FIFOs), 3 x ``fakeram7_64x256`` for the retry
+buffer. No path is below +300 ps: the worst are +626 ps (link clock, in the register block),
++677 ps (AXI clock, in the transmit bridge) and +703 ps (link clock, in the adapter). The
+packer and unpacker are inside the adapter's 78,082 cells; their own share is not split out,
+as the flow flattens modules within a unit.
+
+Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
+default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
+the largest 2,306 bits, against the 4,096-bit limit). The run was stopped after 18 minutes,
+during fine synthesis, at a peak of 0.7 GB, to leave the machine to the RF-control run: its
+coarse synthesis took six to seven times RF-control's, so the whole run takes several hours
+here. Baseband-DFE has no cell, area or slack figures yet.
+
+Against the targets
+-------------------
+
+1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,040), register block
+   (5,204), tracker (16,563), sideband controller (19,455) and PHY (29,600) meet it; the
+   transmit bridge (40,470), the receive bridge (47,286) and the adapter (78,082) do not.
+   RF-control whole is 238,722 cells, 96 of them macros, against the 40,000 aim. Two attempts:
+   first the storage went into the register-file and RAM macros (crossing FIFOs, receive
+   pools, data and descriptor FIFOs, retry buffer; before that the flow refused the design
+   under its memory limit), for which ``make synth`` measured 255,240 cells whole, 52,218 in
+   the receive bridge and 52,780 in the transmit bridge; then the receive pool's input
+   register went (the unpacker's output is registered) and the transmit bridge's 8 x 289 write
+   buffer went into macros as the storage rule says: 47,286 and 40,470.
+   In an earlier run of the same flow that kept the common cells as modules, each crossing
+   FIFO took about 3,300 cells (mostly its read-ahead stage, two registers of the 257-bit item),
+   each RAM FIFO of the transmit bridge about 3,200 and each skid buffer 2,200 to 2,700; the
+   adapter's largest parts were the packer (7,600 cells plus 8,700 per class slot buffer) and
+   the unpacker (8,400).
+2. Not measured: the Baseband-DFE whole run was stopped before the end (0.7 GB when stopped).
+3. Met at RF-control (worst +626 ps at 500 MHz); not measured at Baseband-DFE.
+4. Met for both configurations.
