@@ -7,7 +7,10 @@
 // takes both dies to RDI_RETRAIN for retrain_cycles (the partner follows through the sideband
 // RETRAIN exchange), the channels lose the chunks in flight, then both return to RDI_ACTIVE.
 // RDI_REQ_NOP and RDI_REQ_ACTIVE are the only other requests expected; L1, L2 and RESET
-// requests are errors in this test (no power management is requested).
+// requests are errors in this test (no power management is requested), except that with
+// reset_ok a RESET request takes that die's RDI back to RDI_RESET and through training again
+// (a link error), and rate1_off lowers the rate die 1 reports (a fault: both PHYs of a pair
+// train to one rate).
 class tb_lb_ltsm_model;
   virtual tb_lb_side_if     vif            [2];
   tb_lb_rdi_channel         ch             [2];
@@ -22,6 +25,9 @@ class tb_lb_ltsm_model;
   int unsigned              n_retrain;
   int unsigned              n_retrain_req  [2];
   bit                       req_seen       [2];
+  bit                       reset_ok;
+  int unsigned              rate1_off;
+  int unsigned              n_reset_req    [2];
 
   function new(string n, virtual tb_lb_side_if v0, virtual tb_lb_side_if v1, tb_lb_rdi_channel c0,
                tb_lb_rdi_channel c1, dnb_dv_pkg::dnb_dv_report r, int unsigned rt);
@@ -36,6 +42,10 @@ class tb_lb_ltsm_model;
     train_cycles[1] = 300;
     retrain_cycles = 80;
     n_retrain = 0;
+    reset_ok = 1'b0;
+    rate1_off = 0;
+    n_reset_req[0] = 0;
+    n_reset_req[1] = 0;
     reset();
   endfunction
 
@@ -68,8 +78,15 @@ class tb_lb_ltsm_model;
     dnb_pkg::rdi_req_e rq;
     for (int s = 0; s < 2; s++) begin
       rq = vif[s].rdi_state_req;
-      if (!(rq inside {dnb_pkg::RDI_REQ_NOP, dnb_pkg::RDI_REQ_ACTIVE,
-                       dnb_pkg::RDI_REQ_RETRAIN})) begin
+      if (reset_ok && rq == dnb_pkg::RDI_REQ_RESET) begin
+        if (st[s] != dnb_pkg::RDI_RESET) begin
+          n_reset_req[s]++;
+          st[s] = dnb_pkg::RDI_RESET;
+          timer[s] = 0;
+          ch[s].flush();
+        end
+      end else if (!(rq inside {dnb_pkg::RDI_REQ_NOP, dnb_pkg::RDI_REQ_ACTIVE,
+                                dnb_pkg::RDI_REQ_RETRAIN})) begin
         rpt.error($sformatf(
                   "%s: die %0d requested %s, not expected in this test", name, s, rq.name()));
       end
@@ -95,7 +112,7 @@ class tb_lb_ltsm_model;
   function void drive(int unsigned cyc);
     for (int s = 0; s < 2; s++) begin
       vif[s].rdi_state_sts <= st[s];
-      vif[s].rdi_rate <= 2'(rate);
+      vif[s].rdi_rate <= 2'((s == 1) ? rate - rate1_off : rate);
       vif[s].rdi_half_width <= 1'b0;
       ch[s].drive_ready(cyc, st[s] == dnb_pkg::RDI_ACTIVE);
     end

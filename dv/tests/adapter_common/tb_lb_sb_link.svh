@@ -8,9 +8,12 @@
 // trained rate (info[4:3]) with its receive pool per class (CREDIT_SLOTS) in data [11:0] REQ,
 // [23:12] RSP, [35:24] STREAM and the other data bits zero; LM_PARAM_RSP names the best format
 // both offer (info[1:0]) with the rate and the pools as the request; no LM_LINKERROR message,
-// and no LM_PM_* message unless pm_ok is set (then they are counted in n_op only).
-// A message that reaches the receiver while its link state manager is still in LS_RESET (the
-// partner is ahead) must stay at the queue head until the receiver leaves LS_RESET (no
+// and no LM_PM_* message unless pm_ok is set (then they are counted in n_op only), and no
+// LM_LINKERROR unless linkerror_ok is set. With bad_pool set, the receive pools in every
+// LM_PARAM_REQ of this direction are replaced, on the way, by bad_pool slots (a value outside
+// the range of CREDIT_SLOTS), with the sender's checks done on the message as sent.
+// An LM_PARAM_REQ that reaches the receiver while its link state manager is still in LS_RESET
+// (the partner is ahead) must stay at the queue head until the receiver leaves LS_RESET (no
 // sideband message is acted on, or dropped, before the local state expects it); such early
 // messages are counted (n_early).
 class tb_lb_sb_link;
@@ -31,6 +34,8 @@ class tb_lb_sb_link;
   int unsigned                    exp_rate;
   int unsigned                    credit_slots;
   bit                             pm_ok;
+  bit                             linkerror_ok;
+  int unsigned                    bad_pool;
   bit                             presenting;
   bit                             early_seen;  // the message at the head arrived early
   bit                             prev_stall;
@@ -49,6 +54,8 @@ class tb_lb_sb_link;
     ready_pct = 50;
     presenting = 1'b0;
     pm_ok = 1'b0;
+    linkerror_ok = 1'b0;
+    bad_pool = 0;
     early_seen = 1'b0;
     prev_stall = 1'b0;
     n_msgs = 0;
@@ -102,6 +109,9 @@ class tb_lb_sb_link;
         check_pools(m, "LM_PARAM_RSP");
       end
       dnb_pkg::LM_ACTIVE_REQ, dnb_pkg::LM_ACTIVE_RSP: ;
+      dnb_pkg::LM_LINKERROR: begin
+        rpt.check(linkerror_ok, $sformatf("%s: LM_LINKERROR not expected in this test", name));
+      end
       dnb_pkg::LM_PM_REQ, dnb_pkg::LM_PM_ACK, dnb_pkg::LM_PM_NAK: begin
         rpt.check(pm_ok, $sformatf(
                   "%s: message opcode %0d not expected in this test", name, m.opcode));
@@ -125,10 +135,16 @@ class tb_lb_sb_link;
       n_op[tx_vif.sb_tx_msg.opcode]++;
       n_msgs++;
       e.msg = tx_vif.sb_tx_msg;
+      if (bad_pool != 0 && e.msg.opcode == dnb_pkg::LM_PARAM_REQ) begin
+        e.msg.data[35:0] = {12'(bad_pool), 12'(bad_pool), 12'(bad_pool)};
+      end
       e.release_cyc = cyc + delay;
       q.push_back(e);
     end
-    if (presenting && rx_vif.lsm_state == dnb_pkg::LS_RESET) begin
+    // Only LM_PARAM_REQ is held in LS_RESET (adapter section, link state manager: message
+    // table); anything else arriving there is stale (after a link error) and may be dropped.
+    if (presenting && rx_vif.lsm_state == dnb_pkg::LS_RESET &&
+        q[0].msg.opcode == dnb_pkg::LM_PARAM_REQ) begin
       if (!early_seen) n_early++;
       early_seen = 1'b1;
       rpt.check(!rx_vif.sb_rx_ready, $sformatf(

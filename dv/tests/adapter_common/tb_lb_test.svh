@@ -39,6 +39,12 @@
 //                   partner's answer (its LM_PM_REQ reaches die 1 in LS_RETRAIN and is
 //                   dropped): no further PM message, no L1 request, traffic resumes, nothing
 //                   lost (adapter section, link state manager: a retrain aborts a PM entry);
+//  +param_fault=N   instead of a bring-up, a parameter exchange that must fail (adapter section,
+//                   link state manager, parameter mismatch): N = 1, die 1's PHY reports a lower
+//                   trained rate than die 0's; N = 2, die 0's LM_PARAM_REQ reaches die 1 with
+//                   a receive pool of 8 slots (below 4 x BEAT_SLOTS + 16). link_up must never
+//                   rise; the die that sees the fault logs ERR_PARAM_MISMATCH (with a rate
+//                   fault both do), both reach LS_LINKERROR and request an RDI reset;
 //  +cred_loss=1     while die 1 frees its last slots, every CTRL flit with credits from die 1
 //                   is corrupted (dropped by the CRC), then in a second round every CTRL flit
 //                   from die 1 is erased (replaced by a good IDLE flit, as if lost): the
@@ -68,6 +74,7 @@ class tb_lb_test;
   bit                             cred_full;
   bit                             cred_loss;
   bit                             pm_retrain;
+  int unsigned                    param_fault;
   int unsigned                    n_link_up_exp;
 
   function new(tb_lb_env e, string n, logic [2:0] sup, logic [2:0] m0, logic [2:0] m1, bit meas,
@@ -96,6 +103,7 @@ class tb_lb_test;
     cred_full = (v != 0);
     if (!$value$plusargs("cred_loss=%d", v)) v = 0;
     cred_loss = (v != 0);
+    if (!$value$plusargs("param_fault=%d", param_fault)) param_fault = 0;
     if (!$value$plusargs("pm_retrain=%d", v)) v = 0;
     pm_retrain = (v != 0);
     n_link_up_exp = 1;
@@ -903,8 +911,75 @@ class tb_lb_test;
     ph_random(1, 0);
   endtask
 
+  // A parameter exchange that must fail (param_fault 1: rate, 2: pool out of range).
+  task automatic ph_param_mismatch();
+    bit          seen_err[2];
+    int unsigned m0      [2];
+    env.ltsm.reset_ok = 1'b1;
+    if (param_fault == 1) env.ltsm.rate1_off = 1;
+    if (param_fault == 2) env.sbl[0].bad_pool = 8;
+    for (int d = 0; d < 2; d++) begin
+      env.vif[d].rst_n <= 1'b0;
+      env.vif[d].ctrl  <= ctrl_value(d);
+      env.sbl[d].linkerror_ok = 1'b1;
+      env.sbl[d].expect_params(supported & mask[d], exp_fmt,
+                               (d == 1) ? env.ltsm.rate - env.ltsm.rate1_off : env.ltsm.rate,
+                               env.pool[d]);
+      seen_err[d] = 1'b0;
+    end
+    cycles(10);
+    for (int d = 0; d < 2; d++) env.vif[d].rst_n <= 1'b1;
+    for (int unsigned n = 0; n < 4000; n++) begin
+      cycles(1);
+      for (int d = 0; d < 2; d++) begin
+        if (env.vif[d].lsm_state == dnb_pkg::LS_LINKERROR) seen_err[d] = 1'b1;
+      end
+    end
+    for (int d = 0; d < 2; d++) m0[d] = env.n_err[d][dnb_pkg::ERR_PARAM_MISMATCH];
+    for (int d = 0; d < 2; d++) begin
+      rpt.check(env.n_link_up[d] == 0, $sformatf(
+                "%s: param_fault %0d: die %0d raised link_up %0d times",
+                name,
+                param_fault,
+                d,
+                env.n_link_up[d]
+                ));
+      rpt.check(seen_err[d] && env.ltsm.n_reset_req[d] > 0, $sformatf(
+                "%s: param_fault %0d: die %0d LS_LINKERROR seen %0b, RDI reset requests %0d",
+                name,
+                param_fault,
+                d,
+                seen_err[d],
+                env.ltsm.n_reset_req[d]
+                ));
+      if (param_fault == 1 || d == 1) begin
+        rpt.check(m0[d] > 0, $sformatf(
+                  "%s: param_fault %0d: die %0d logged no ERR_PARAM_MISMATCH", name, param_fault, d
+                  ));
+      end
+      rpt.check(env.sbl[d].n_op[dnb_pkg::LM_PARAM_REQ] > 0, $sformatf(
+                "%s: param_fault %0d: die %0d sent no LM_PARAM_REQ", name, param_fault, d));
+    end
+    rpt.info($sformatf(
+             "%s: param_fault %0d: mismatches %0d/%0d, RDI resets %0d/%0d, LM_LINKERROR %0d/%0d",
+             name,
+             param_fault,
+             m0[0],
+             m0[1],
+             env.ltsm.n_reset_req[0],
+             env.ltsm.n_reset_req[1],
+             env.sbl[0].n_op[dnb_pkg::LM_LINKERROR],
+             env.sbl[1].n_op[dnb_pkg::LM_LINKERROR]
+             ));
+    n_phases++;
+  endtask
+
   task automatic run();
     bit crc;
+    if (param_fault != 0) begin
+      ph_param_mismatch();
+      return;
+    end
     bring_up();
     if (fault_run()) begin
       run_faults();
@@ -927,6 +1002,11 @@ class tb_lb_test;
   endfunction
 
   function void final_check();
+    if (param_fault != 0) begin
+      rpt.info($sformatf("%s: phases=%0d cycles=%0d", name, n_phases, env.cyc));
+      rpt.summary();
+      return;
+    end
     for (int d = 0; d < 2; d++) begin
       env.sb[d].final_check();
       env.sbl[d].final_check();
