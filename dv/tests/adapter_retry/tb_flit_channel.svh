@@ -13,12 +13,13 @@
 //  - corrupt_all, corrupt_next_ack (the next N flits that carry an ack or nak),
 //    corrupt_data_at (the DATA flit that many DATA flits from now), corrupt_replay_at (that
 //    many DATA flits after the next replay-start CTRL flit).
-//  - reject (reject_next): the next DATA flits that leave good are sent to a destination that
-//    is not enabled or with a slot type it does not allow (formats section, destinations), in
-//    turn: stack_id 1 (management stack), stack_id and proto_id 1 (reserved), a reserved slot
-//    type in slot 0, proto_id inverted (slot types of the other AXI destination); the CRC is
-//    recomputed with the flit's sequence number (found from the good flit's syndrome), so
-//    only the destination check can catch it, as it would a faulty partner's flit.
+//  - reject (reject_next): the next DATA flits that leave good are made ones the receiver must
+//    reject (formats section, destinations), in turn: stack_id 1 (management stack, not
+//    enabled), stack_id and proto_id 1 (reserved), a reserved slot type in slot 0; the CRC is
+//    recomputed with the flit's sequence number (found from the good flit's syndrome), so only
+//    the destination check can catch it, as it would a faulty partner's flit. (A slot type of
+//    the other AXI destination is not checked by the receiver, by the specification, and is
+//    not injected.)
 // Removed, repeated and swapped flits reach the receiver unchanged, so only the sequence
 // protection of both protected formats (the 256-byte header's seq, the 68-byte implicit
 // number) can catch them. Raw format: no faults (Raw has no CRC). Each presented flit carries
@@ -58,9 +59,9 @@ class tb_flit_channel;
   bit                       presented_corrupt;
   bit                       presented_reject;
   int unsigned              reject_next;
-  int unsigned              reject_vars;  // variants cycled (4; fewer for debugging)
+  int unsigned              reject_vars;  // variants cycled (3; fewer for debugging)
   int unsigned              n_reject_inj;
-  int unsigned              n_reject_var                                             [4];
+  int unsigned              n_reject_var                                             [3];
   // Counts.
   int unsigned              n_in;
   int unsigned              n_out;
@@ -89,10 +90,10 @@ class tb_flit_channel;
     presented_corrupt = 1'b0;
     presented_reject = 1'b0;
     reject_next = 0;
-    if (!$value$plusargs("reject_vars=%d", reject_vars) || reject_vars == 0 || reject_vars > 4)
-      reject_vars = 4;
+    if (!$value$plusargs("reject_vars=%d", reject_vars) || reject_vars == 0 || reject_vars > 3)
+      reject_vars = 3;
     n_reject_inj = 0;
-    for (int v = 0; v < 4; v++) n_reject_var[v] = 0;
+    for (int v = 0; v < 3; v++) n_reject_var[v] = 0;
     n_in = 0;
     n_out = 0;
     n_faulty = 0;
@@ -202,8 +203,7 @@ class tb_flit_channel;
         r[2] = 1'b1;
         r[3] = 1'b1;
       end
-      2: r[smap+:3] = dnb_pkg::ST_RSVD;
-      default: r[3] = ~r[3];
+      default: r[smap+:3] = dnb_pkg::ST_RSVD;
     endcase
     return tb_crc_model::fill_seq(r, fmt, seq_of(f));
   endfunction

@@ -11,8 +11,9 @@
 //  escalate    every flit corrupted both ways: escalate_o after replay_max replays, then a
 //              retrain modelled as a clean channel and replay_all_i;
 // With +reject=1 (the destination run) the protected formats run clean, then reject: single
-// DATA flits, made unacceptable by the channel with a good CRC, must be rejected, not
-// acknowledged, and replayed.
+// DATA flits, made unacceptable by the channel with a good CRC (destination not enabled,
+// reserved destination, reserved slot type), must be rejected, not acknowledged, and
+// replayed.
 // With +seq_faults=1 (the sequence fault run) the protected formats run clean, then seq_faults:
 // segments of random traffic in which the channels also remove, repeat and swap flits (in the
 // 68-byte format too, where the sequence number is implicit), with CRC faults; every direction
@@ -331,8 +332,8 @@ class tb_retry_test;
   endtask
 
   // Random traffic in both directions while the channels make single DATA flits unacceptable
-  // (destination not enabled, reserved or disallowed slot type) with a good CRC: each must be
-  // rejected before it is acknowledged, naked and replayed, so nothing is lost.
+  // (destination not enabled, reserved destination, reserved slot type) with a good CRC: each
+  // must be rejected before it is acknowledged, naked and replayed, so nothing is lost.
   task automatic sc_reject(int unsigned n);
     int unsigned i0[2];
     for (int s = 0; s < 2; s++) i0[s] = env.ch[s].n_reject_inj;
