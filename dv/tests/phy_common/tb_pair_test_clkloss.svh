@@ -61,6 +61,10 @@ class tb_pair_test_clkloss #(
                   "die %0d logged no ERR_PHY_LINK for the lost clock", r));
     env.rpt.check(env.mon[r].visits(dnb_pkg::LT_RETRAIN) > retrains0, $sformatf(
                   "die %0d did not retrain after the lost clock", r));
+    if (fault == "dead") begin
+      env.rpt.check(env.mon[r].fe.rx_clk_trk[m] === 1'b1, $sformatf(
+                    "die %0d does not take module %0d's clock from the track lane", r, m));
+    end
     env.check_no_trainerror();
     env.check_trained(CFG.MAX_RATE, 1'b0);
     env.traffic(2000);
