@@ -48,7 +48,9 @@ package dnb_cfg_pkg;
       CREDIT_SLOTS: 512
   };
 
-  // RF-control: one module of 16 lanes plus 2 spares at 4 GT/s, 64-byte flit datapath.
+  // RF-control: one module of 16 lanes plus 2 spares at 4 GT/s, 64-byte flit datapath. Its
+  // 128-slot pools cover the credit round trip of 68-byte flits (performance section: about
+  // 117 cycles at 0.94 slots per cycle).
   localparam dnb_cfg_t DNB_CFG_RFCTL = '{
       PKG_ADVANCED: 0,
       NUM_MODULES: 1,
@@ -66,8 +68,6 @@ package dnb_cfg_pkg;
       RETRY_DEPTH: 16,
       OUTSTANDING: 8,
       DESKEW_DEPTH: 8,
-      // Covers the credit round trip of 68-byte flits (performance section): about 117 cycles
-      // at 0.94 slots per cycle.
       CREDIT_SLOTS: 128
   };
 
