@@ -42,9 +42,13 @@ whole beat, from its registered occupancy, and the LSM does not stop the packer)
 may emit one flit (``FLIT_SLOTS`` = 15 slots in 256B format, 4 in 68B; Raw uses the
 configuration's layout). The flit is filled class by class in an order chosen per flit by a
 ``dnb_wrr_arbiter`` over the classes that have slots (weights ``CTRL.ARB_WEIGHT``): the first
-class gives as many slots as it has, up to the flit's size, the next classes in index order
-fill the rest, so one flit may carry slots of all three classes and a message may continue in
-the next flit. Slot maps mark each slot's type. A DATA flit is emitted when it is full, when the
+class gives as many slots as it has, up to the flit's size, the next classes of the same
+destination in index order fill the rest, and a message may continue in the next flit. A flit
+never mixes destinations (formats section): REQ and RSP slots share memory-mapped flits
+(protocol ID 0), STREAM slots travel in stream flits (protocol ID 1); the packer stamps the
+protocol ID (stack ID 0) of each DATA flit. The emission condition below holds per
+destination, and a class requests the arbiter only while its destination can send a flit, so
+every grant is used. Slot maps mark each slot's type. A DATA flit is emitted when it is full, when the
 buffered slots have waited ``CTRL.PARTIAL_FLIT_TIMEOUT`` cycles since they arrived or since the
 last DATA flit, whichever is later (0, the reset value: emit whatever is there every cycle), or
 while the LSM drains the buffers (PM entry, retrain). While a full flit's slots wait and the
@@ -350,7 +354,10 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   position within its class (parallel prefix counts) and the ack and credit fields (256B DATA
   header, or CTRL slot 0); stage 2 registers the compacted slots of each class. The retry
   receiver's decision (late in the cycle) gates only ``rx_count``, the credit and ack
-  registers, never the enables of the wide slot registers. Latency 2 cycles.
+  registers, never the enables of the wide slot registers. Both destinations of this release
+  (protocol ID 0 and 1, stack ID 0) are delivered, each slot routed by its slot type; a flit of
+  stack ID 1 (the management stack, not enabled) or with a reserved slot type is dropped and
+  gives ``proto_err_o``. Latency 2 cycles.
 ``dnb_flit_packer``
   ``fdi`` (transmit and ``cred_released`` signals), ``out`` (``dnb_flit_if.src``), weights,
   timeouts, ``fmt_i``, ``idle_fill_i``, ``stop_i`` (level from the LSM: take no FDI item,

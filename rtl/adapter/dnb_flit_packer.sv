@@ -62,6 +62,11 @@ module dnb_flit_packer #(
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
+  // Protocol ID of a class's destination: 0 memory-mapped AXI (REQ, RSP), 1 AXI4-Stream.
+  function automatic int unsigned dst_of(int unsigned c);
+    return (c == int'(CL_STR)) ? 1 : 0;
+  endfunction
+
   if (FS > 15) begin : g_chk_fs
     $error("dnb_flit_packer: at most 15 slots per flit");
   end
@@ -114,20 +119,29 @@ module dnb_flit_packer #(
   // ---------------------------------------------------------------------------------------
   // Emission conditions: full flit, partial-flit timeout, drain
   // ---------------------------------------------------------------------------------------
-  logic [CW-1:0] avail_sum;
-  logic          any_buffered;
-  logic          tmr_expired;
-  logic          data_go;
-  logic [   7:0] wait_q;
-  logic          load;
-  logic          load_data;
-  logic          load_ctrl;
+  logic               any_buffered;
+  logic               tmr_expired;
+  logic               data_go;
+  logic [7:0]         wait_q;
+  logic               load;
+  logic               load_data;
+  logic               load_ctrl;
 
-  assign avail_sum = avail[0] + avail[1] + avail[2];
+  // Destinations (formats section): REQ and RSP slots go to the memory-mapped AXI destination
+  // (protocol ID 0), STREAM slots to the AXI4-Stream destination (protocol ID 1); a flit never
+  // mixes them, so the emission condition is per destination.
+  logic [1:0][CW-1:0] dst_sum;
+  logic [1:0]         dst_go;
+
   assign any_buffered = (occ[0] != '0) || (occ[1] != '0) || (occ[2] != '0);
   assign tmr_expired  = (partial_timeout_i == '0) ||
                         (any_buffered && (wait_q >= partial_timeout_i - 8'd1));
-  assign data_go = (avail_sum != '0) && ((avail_sum >= fs_eff) || tmr_expired || stop_i);
+  assign dst_sum[0] = avail[CL_REQ] + avail[CL_RSP];
+  assign dst_sum[1] = avail[CL_STR];
+  for (genvar d = 0; d < 2; d++) begin : g_dst
+    assign dst_go[d] = (dst_sum[d] != '0) && ((dst_sum[d] >= fs_eff) || tmr_expired || stop_i);
+  end
+  assign data_go = |dst_go;
 
   // Cycles the buffered slots have waited since the last DATA flit.
   always_ff @(posedge clk_i) begin
@@ -226,8 +240,9 @@ module dnb_flit_packer #(
 
   // A class has slots when its buffer holds some or an item arrives (avail != 0, without
   // waiting for the addition).
+  // A class requests only when its destination can send a flit now, so a grant is usable.
   for (genvar c = 0; c < NCL; c++) begin : g_req
-    assign arb_req[c] = (occ[c] != '0) || item_acc[c];
+    assign arb_req[c] = ((occ[c] != '0) || item_acc[c]) && dst_go[dst_of(c)];
   end
   assign arb_req[CRED_REQ] = cred_due;
 
@@ -274,21 +289,32 @@ module dnb_flit_packer #(
     localparam int unsigned C0 = r;
     localparam int unsigned C1 = (r + 1) % NCL;
     localparam int unsigned C2 = (r + 2) % NCL;
+    // Only classes of the first class's destination share its flit.
+    localparam bit Same1 = (dst_of(C1) == dst_of(C0));
+    localparam bit Same2 = (dst_of(C2) == dst_of(C0));
     logic [CW-1:0] cp0;
     logic [CW-1:0] cp1;
     logic [CW-1:0] cp2;
-    logic [CW-1:0] room1;
-    logic [CW-1:0] room2;
 
     assign cp0 = avail[C0];
-    assign room1 = fs_eff - cp0;
-    assign cp1 = (avail[C1] > room1) ? room1 : avail[C1];
-    assign room2 = room1 - cp1;
-    assign cp2 = (avail[C2] > room2) ? room2 : avail[C2];
+    if (Same1) begin : g_same1
+      logic [CW-1:0] room1;
+      assign room1 = fs_eff - cp0;
+      assign cp1   = (avail[C1] > room1) ? room1 : avail[C1];
+    end else begin : g_other1
+      assign cp1 = '0;
+    end
+    if (Same2) begin : g_same2
+      logic [CW-1:0] room2;
+      assign room2 = fs_eff - cp0 - cp1;
+      assign cp2   = (avail[C2] > room2) ? room2 : avail[C2];
+    end else begin : g_other2
+      assign cp2 = '0;
+    end
 
-    assign cnt_rot[r][C0] = cp0;
-    assign cnt_rot[r][C1] = cp1;
-    assign cnt_rot[r][C2] = cp2;
+    assign cnt_rot[r][C0]   = cp0;
+    assign cnt_rot[r][C1]   = cp1;
+    assign cnt_rot[r][C2]   = cp2;
     assign start_rot[r][C0] = '0;
     assign start_rot[r][C1] = cp0;
     assign start_rot[r][C2] = cp0 + cp1;
@@ -375,6 +401,7 @@ module dnb_flit_packer #(
   always_comb begin
     h256            = '0;
     h256.kind       = kind;
+    h256.proto_id   = load_data && (arb_idx == CL_STR);
     h256.cred_class = CL_NONE;
     if (load_data && hdr_cred) begin
       h256.cred_class = rot_q;
@@ -386,8 +413,9 @@ module dnb_flit_packer #(
   end
 
   always_comb begin
-    h68      = '0;
-    h68.kind = kind;
+    h68          = '0;
+    h68.kind     = kind;
+    h68.proto_id = load_data && (arb_idx == CL_STR);
     for (int unsigned k = 0; k < SLOTS68; k++) begin
       h68.slot_map[TYPE_BITS*k+:TYPE_BITS] = slot_map[TYPE_BITS*k+:TYPE_BITS];
     end

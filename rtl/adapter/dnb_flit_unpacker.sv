@@ -9,8 +9,8 @@
 //   partner's credit counts onto fdi.cred_partner and the partner's ack or nak as a one-cycle
 //   pulse onto ack; all of it only when dec.deliver is high for the flit (rx_count is zero
 //   otherwise; the slot registers load regardless and are don't-care then). A delivered flit
-//   with a reserved slot type or a stack or protocol ID of 1 is dropped whole and gives a
-//   proto_err_o pulse. IDLE flits carry no slots; PDS never reaches here (RX gearbox).
+//   with a reserved slot type or stack ID 1 (no enabled destination) is dropped whole and gives
+//   a proto_err_o pulse; protocol IDs 0 and 1 are both delivered, slots routed by type. IDLE flits carry no slots; PDS never reaches here (RX gearbox).
 // Latency: 2 cycles: a flit presented on in in cycle T is on fdi.rx_* in cycle T+2.
 // Handshakes: in.ready is tied high (no backpressure); dec.valid/deliver are read in T+1.
 // Reset: synchronous; link_reset_i (level) also clears the partner credit counts to zero, as
@@ -80,7 +80,9 @@ module dnb_flit_unpacker #(
   assign h68    = in.flit[H68_BITS-1:0];
   // kind, stack_id and proto_id sit at the same bits in both headers (formats section).
   assign kind   = h68.kind;
-  assign id_err = h68.stack_id || h68.proto_id;
+  // Protocol ID 0 (memory-mapped AXI) and 1 (AXI4-Stream) are both enabled and slots are
+  // routed by type; stack ID 1 (management stack, reserved) is not enabled here.
+  assign id_err = h68.stack_id;
 
   always_comb begin
     slot = '0;
@@ -103,7 +105,7 @@ module dnb_flit_unpacker #(
   // Fields decoded elsewhere (kind and IDs from the flit bits, seq and replay start by the
   // retry receiver) or reserved.
   logic unused_fields;
-  assign unused_fields = ^{h256.rsvd, h256.seq, h256.proto_id, h256.stack_id, h256.kind,
+  assign unused_fields = ^{h256.rsvd, h256.seq, h256.proto_id, h256.stack_id, h256.kind, h68.proto_id,
                            cslot.rsvd_hi, cslot.replay_seq, cslot.rsvd_lo, cslot.replay_start};
 
   // Slot types: 2c+1 header, 2c+2 data of class c; 0 empty; 7 reserved. A slot's position

@@ -6,7 +6,8 @@
 //   class and the classes together give at most the flit's slot count; slot-map consistency
 //   of every emitted flit (no reserved type, no slot typed past the format's slot count, an
 //   empty slot is all zero, CTRL and IDLE flits have an empty slot map, a DATA flit has at
-//   least one slot, no PDS kind, reserved header bits and bytes past a 68-byte flit zero).
+//   least one slot, no PDS kind, reserved header bits and bytes past a 68-byte flit zero,
+//   stack ID 0, protocol ID 1 exactly on DATA flits of stream slots, no mixed destinations).
 // Latency and handshakes: none; input-only module.
 module dnb_flit_packer_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -119,10 +120,16 @@ module dnb_flit_packer_chk #(
     nslots = lay256 ? FS : SLOTS68;
     hbits  = lay256 ? H256Bits : H68Bits;
     if (kind == FK_PDS) map_ok = 1'b0;
-    if (out_flit[3:2] != 2'b00) map_ok = 1'b0;
+    // Stack ID 0; protocol ID 1 exactly on a DATA flit of stream slots (formats section,
+    // destinations): a flit never mixes the memory-mapped and the stream destination.
+    if (out_flit[2] != 1'b0) map_ok = 1'b0;
+    if (out_flit[3] && (kind != FK_DATA)) map_ok = 1'b0;
     for (int unsigned k = 0; k < FS; k++) begin
       t = lay256 ? out_flit[36+3*k+:3] : ((k < SLOTS68) ? out_flit[4+3*k+:3] : 3'd0);
       if (t == ST_RSVD) map_ok = 1'b0;
+      if ((t != ST_EMPTY) && (out_flit[3] != ((t == ST_STR_H) || (t == ST_STR_D)))) begin
+        map_ok = 1'b0;
+      end
       if ((t != ST_EMPTY) && (kind != FK_DATA)) map_ok = 1'b0;
       if ((t != ST_EMPTY) && (k >= nslots)) map_ok = 1'b0;
       if (t != ST_EMPTY) any = 1'b1;
