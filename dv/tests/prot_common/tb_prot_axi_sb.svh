@@ -11,7 +11,12 @@
 //    the partner's RDATA and RRESP beat by beat with RLAST on beat LEN+1;
 //  - after link loss (link_lost set by the test), any response may be SLVERR (the partner's
 //    answer may be lost), a replayed W beat may have WSTRB zero (the partner completes bursts
-//    cut by the loss), and every request is still answered exactly once.
+//    cut by the loss), and every request is still answered exactly once. A request that the
+//    requesting side has already answered (the link-loss drain) no longer counts for the tag
+//    rules, though the partner may still hold it (a stale request). Requests answered by the
+//    drain may never reach the partner, so after the loss a request at the partner is paired
+//    with the next requested one of equal fields (ADDR, LEN, SIZE, BURST and the others) rather
+//    than by count.
 // The environment feeds it from the monitors once per AXI clock cycle.
 class tb_prot_axi_sb;
   dnb_dv_report rpt;
@@ -24,9 +29,13 @@ class tb_prot_axi_sb;
   int unsigned a_wr_by_id[int unsigned][$];  // original ID -> write indexes unanswered
   int unsigned a_rd_by_id[int unsigned][$];
   int unsigned a_rbeat[int unsigned];  // read index -> beats answered
+  bit a_wr_done[int unsigned];  // write index -> answered on the requesting side
+  bit a_rd_done[int unsigned];  // read index -> answered on the requesting side
   // Partner side
   int unsigned n_b_wr;  // writes replayed so far
   int unsigned n_b_rd;
+  int unsigned wr_next;  // requested write the next partner write pairs with, at the earliest
+  int unsigned rd_next;
   int unsigned wr_tag_q[int unsigned][$];  // tag -> write indexes unanswered by partner
   int unsigned rd_tag_q[int unsigned][$];
   bit [1:0] b_exp[int unsigned];  // write index -> partner's BRESP
@@ -45,6 +54,8 @@ class tb_prot_axi_sb;
     link_lost = 0;
     n_b_wr = 0;
     n_b_rd = 0;
+    wr_next = 0;
+    rd_next = 0;
     n_b = 0;
     n_r = 0;
     n_slverr_b = 0;
@@ -70,44 +81,77 @@ class tb_prot_axi_sb;
 
   // Tag rules at the partner: the tag is in range, tag t's requests in flight have one
   // original ID, and that ID has no request in flight under another tag.
-  function void check_tag(int unsigned tag_q[int unsigned][$], dnb_axi_txn req[$], int unsigned tag,
-                          int unsigned n, string what);
+  // The oldest request of a tag's list that the requesting side has not answered, or -1.
+  function int live_head(int unsigned q[$], dnb_axi_txn req[$], bit done[int unsigned]);
+    foreach (q[i]) begin
+      if (q[i] < req.size() && !done.exists(q[i])) return int'(q[i]);
+    end
+    return -1;
+  endfunction
+
+  function void check_tag(int unsigned tag_q[int unsigned][$], dnb_axi_txn req[$],
+                          bit done[int unsigned], int unsigned tag, int unsigned n, string what);
     int unsigned id;
+    int h;
     rpt.check(tag < outstanding, $sformatf(
               "%s #%0d: tag %0d not below %0d", what, n, tag, outstanding));
     if (n >= req.size()) return;
     id = int'(req[n].id);
-    if (tag_q.exists(tag) && tag_q[tag].size() != 0 && tag_q[tag][0] < req.size()) begin
-      rpt.check(int'(req[tag_q[tag][0]].id) == id, $sformatf(
-                "%s #%0d: tag %0d in flight for ID %0h, now given to ID %0h",
-                what,
-                n,
-                tag,
-                req[tag_q[tag][0]].id,
-                id
-                ));
-    end
-    foreach (tag_q[u]) begin
-      if (u != tag && tag_q[u].size() != 0 && tag_q[u][0] < req.size() &&
-          int'(req[tag_q[u][0]].id) == id) begin
-        rpt.error($sformatf(
-                  "%s #%0d: ID %0h in flight under tag %0d and now tag %0d", what, n, id, u, tag));
+    if (tag_q.exists(tag)) begin
+      h = live_head(tag_q[tag], req, done);
+      if (h >= 0) begin
+        rpt.check(int'(req[h].id) == id, $sformatf(
+                  "%s #%0d: tag %0d in flight for ID %0h, now given to ID %0h",
+                  what,
+                  n,
+                  tag,
+                  req[h].id,
+                  id
+                  ));
       end
     end
+    foreach (tag_q[u]) begin
+      if (u != tag) begin
+        h = live_head(tag_q[u], req, done);
+        if (h >= 0 && int'(req[h].id) == id) begin
+          rpt.error($sformatf(
+                    "%s #%0d: ID %0h in flight under tag %0d and now tag %0d", what, n, id, u, tag
+                    ));
+        end
+      end
+    end
+  endfunction
+
+  // The requested burst that partner burst t pairs with: the next in order, or after a link loss
+  // the next one with t's fields (the ones between were answered by the drain).
+  function int unsigned pair(dnb_axi_txn req[$], ref int unsigned next, dnb_axi_txn t);
+    int unsigned n = next;
+    if (link_lost) begin
+      for (int unsigned k = next; k < req.size(); k++) begin
+        if (req[k].same_req(t)) begin
+          n = k;
+          break;
+        end
+      end
+      if (n == next && next < req.size() && !req[next].same_req(t)) n = req.size();
+    end
+    next = n + 1;
+    return n;
   endfunction
 
   // A replayed write at the partner's manager port. After link loss the partner completes a
   // cut burst with WSTRB zero beats, possibly before the requesting side has sent its last W
   // beat: the comparison then waits for the requesting side's write.
   function void rsp_write(dnb_axi_txn t);
-    int unsigned n = n_b_wr++;
+    int unsigned n = pair(a_wr, wr_next, t);
+    n_b_wr++;
     if (n >= a_wr.size()) begin
       if (link_lost) wr_pend[n] = t;
       else rpt.error($sformatf("partner write #%0d %s was never requested", n, t.req_str()));
     end else begin
       compare_write(n, t);
     end
-    check_tag(wr_tag_q, a_wr, int'(t.id), n, "write");
+    check_tag(wr_tag_q, a_wr, a_wr_done, int'(t.id), n, "write");
     wr_tag_q[int'(t.id)].push_back(n);
   endfunction
 
@@ -130,7 +174,8 @@ class tb_prot_axi_sb;
 
   function void rsp_read(dnb_axi_txn t);
     dnb_axi_txn  a;
-    int unsigned n = n_b_rd++;
+    int unsigned n = pair(a_rd, rd_next, t);
+    n_b_rd++;
     if (n >= a_rd.size()) begin
       rpt.error($sformatf("partner read #%0d %s was never requested", n, t.req_str()));
       return;
@@ -138,7 +183,7 @@ class tb_prot_axi_sb;
     a = a_rd[n];
     rpt.check(a.same_req(t), $sformatf(
               "read #%0d replayed as %s, requested %s", n, t.req_str(), a.req_str()));
-    check_tag(rd_tag_q, a_rd, int'(t.id), n, "read");
+    check_tag(rd_tag_q, a_rd, a_rd_done, int'(t.id), n, "read");
     rd_tag_q[int'(t.id)].push_back(n);
     r_exp[n] = new();
   endfunction
@@ -180,6 +225,7 @@ class tb_prot_axi_sb;
       return;
     end
     n = a_wr_by_id[id].pop_front();
+    a_wr_done[n] = 1;
     if (b.resp[0] == RESP_SLVERR) n_slverr_b++;
     if (link_lost && b.resp[0] == RESP_SLVERR) begin
       rpt.check(1'b1, "link-loss SLVERR B");
@@ -239,6 +285,7 @@ class tb_prot_axi_sb;
     end
     if (k + 1 >= a_rd[n].beats() || r.last[0]) begin
       void'(a_rd_by_id[id].pop_front());
+      a_rd_done[n] = 1;
       if (r_exp.exists(n)) r_exp.delete(n);
     end
   endfunction
@@ -251,6 +298,16 @@ class tb_prot_axi_sb;
       end
     end
     return " (no partner beat in flight has this data)";
+  endfunction
+
+  // The requesting side's domain was reset: its manager forgot every request in flight, so
+  // none may be answered any more; the partner may still complete them (as after a link loss).
+  function void forget_requests();
+    foreach (a_wr_by_id[i]) foreach (a_wr_by_id[i][k]) a_wr_done[a_wr_by_id[i][k]] = 1;
+    foreach (a_rd_by_id[i]) foreach (a_rd_by_id[i][k]) a_rd_done[a_rd_by_id[i][k]] = 1;
+    a_wr_by_id.delete();
+    a_rd_by_id.delete();
+    link_lost = 1;
   endfunction
 
   // Requests of the subordinate port without their response yet.

@@ -1,14 +1,19 @@
 // tb_prot_bench: two dies' protocol layers (tb_prot_die: TX and RX bridge with tracker) joined
-// through the FDI loopback model (tb_prot_fdi_loop), with the AXI4 and stream agents of
+// through the FDI loopback model (tb_prot_fdi_loop: FLIT_NUM flits per FLIT_DEN cycles, credits
+// in flit headers with 256-byte flits, else in CTRL flits), with the AXI4 and stream agents of
 // dv/agents/axi on all eight ports, protocol checkers on each, and the environment tb_prot_env.
 // Clocks: lclk with half period LCLK_HALF_PS, aclk with half period +aclk_half_ps (default
 // ACLK_HALF_PS) starting after +aclk_phase_ps; both dies share them. Resets are held for 8
-// cycles of the slower clock. The test drives link_up and reads env, counts and cycles through
-// the hierarchy; done stops the watchdog.
+// cycles of the slower clock. arst_die_n[d] is die d's AXI-domain reset (its bridges' and
+// tracker's aclk reset and its agents' ports): arst_n, or low while the test sets
+// arst_hold[d] (a reset of that die's AXI clock domain alone, as an SoC fabric reset does).
+// The test drives link_up and reads env, counts and cycles through the hierarchy; done stops
+// the watchdog.
 module tb_prot_bench #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG           = dnb_cfg_pkg::DNB_CFG_BBDFE,
     parameter int unsigned           DELAY         = 14,
-    parameter int unsigned           FLIT_EVERY    = 1,
+    parameter int unsigned           FLIT_NUM      = 1,
+    parameter int unsigned           FLIT_DEN      = 1,
     parameter int unsigned           LCLK_HALF_PS  = 1000,
     parameter int unsigned           ACLK_HALF_PS  = 1130,
     parameter int unsigned           MAX_CYCLES    = 400000,
@@ -35,6 +40,8 @@ module tb_prot_bench #(
   logic                          aclk;
   logic                          lclk;
   logic                          arst_n;
+  logic                          arst_hold     [2];
+  logic                          arst_die_n    [2];
   logic                          lrst_n;
   logic                          link_up;
   logic                          done;
@@ -53,9 +60,11 @@ module tb_prot_bench #(
   dnb_fdi_if #(.CFG(CFG)) fdi[2] ();
 
   tb_prot_fdi_loop #(
-      .CFG       (CFG),
-      .DELAY     (DELAY),
-      .FLIT_EVERY(FLIT_EVERY)
+      .CFG        (CFG),
+      .DELAY      (DELAY),
+      .FLIT_NUM   (FLIT_NUM),
+      .FLIT_DEN   (FLIT_DEN),
+      .HDR_CREDITS(dnb_cfg_pkg::fmt256_supported(CFG))
   ) u_loop (
       .clk_i    (lclk),
       .rst_ni   (lrst_n),
@@ -65,6 +74,9 @@ module tb_prot_bench #(
   );
 
   for (genvar d = 0; d < 2; d++) begin : g_die
+    // A synchronous reset: it changes only just after a rising edge of aclk.
+    assign arst_die_n[d] = arst_n && !arst_hold[d];
+
     dnb_axi_if #(
         .ID_BITS  (IDW),
         .ADDR_BITS(AW),
@@ -83,7 +95,7 @@ module tb_prot_bench #(
         .DATA_BITS(DW)
     ) s_vif (
         .clk_i (aclk),
-        .rst_ni(arst_n)
+        .rst_ni(arst_die_n[d])
     );
     dnb_axi_vif #(
         .ID_BITS  (TAGW),
@@ -91,19 +103,19 @@ module tb_prot_bench #(
         .DATA_BITS(DW)
     ) m_vif (
         .clk_i (aclk),
-        .rst_ni(arst_n)
+        .rst_ni(arst_die_n[d])
     );
     dnb_axis_vif #(
         .DATA_BITS(DW)
     ) si_vif (
         .clk_i (aclk),
-        .rst_ni(arst_n)
+        .rst_ni(arst_die_n[d])
     );
     dnb_axis_vif #(
         .DATA_BITS(DW)
     ) so_vif (
         .clk_i (aclk),
-        .rst_ni(arst_n)
+        .rst_ni(arst_die_n[d])
     );
 
     dnb_axi_vif_conn_mgr u_conn_s (
@@ -146,8 +158,10 @@ module tb_prot_bench #(
     ) u_chk_si (
         .vif(si_vif)
     );
+    // The output may close a packet cut by a link loss with the abort beat.
     dnb_axis_vif_chk #(
         .DATA_BITS(DW),
+        .ABORT_OK (1'b1),
         .NAME     ($sformatf("die%0d.m_axis", d))
     ) u_chk_so (
         .vif(so_vif)
@@ -157,7 +171,7 @@ module tb_prot_bench #(
         .CFG(CFG)
     ) u_die (
         .clk_a_i (aclk),
-        .rst_a_ni(arst_n),
+        .rst_a_ni(arst_die_n[d]),
         .clk_l_i (lclk),
         .rst_l_ni(lrst_n),
         .s_axi   (s_axi),
@@ -217,6 +231,8 @@ module tb_prot_bench #(
     env_ready = 1'b0;
     link_up = 1'b0;
     arst_n = 1'b0;
+    arst_hold[0] = 1'b0;
+    arst_hold[1] = 1'b0;
     lrst_n = 1'b0;
     env = new(
         g_die[0].s_vif,

@@ -134,7 +134,7 @@ class tb_prot_env #(
   function bit quiet();
     for (int d = 0; d < 2; d++) begin
       if (!mgr[d].idle() || !src[d].idle() || !sub[d].idle()) return 0;
-      if (asb[d].unanswered() != 0 || ssb[d].exp_q.size() != 0) return 0;
+      if (asb[d].unanswered() != 0 || ssb[d].pending() != 0) return 0;
     end
     return 1;
   endfunction

@@ -34,7 +34,7 @@ class tb_prot_stream_sb;
     return all_ones();
   endfunction
 
-  function void beat_in(dnb_axis_beat b);
+  virtual function void beat_in(dnb_axis_beat b);
     dnb_axis_beat e = new();
     e.data = b.data;
     e.keep = exp_keep(b);
@@ -47,7 +47,7 @@ class tb_prot_stream_sb;
     exp_q.push_back(e);
   endfunction
 
-  function void beat_out(dnb_axis_beat b);
+  virtual function void beat_out(dnb_axis_beat b);
     dnb_axis_beat e;
     bit ok;
     n_out++;
@@ -63,7 +63,12 @@ class tb_prot_stream_sb;
     rpt.check(ok, $sformatf("stream beat %0d: got %s, expected %s", e.serial, b.str(), e.str()));
   endfunction
 
-  function void final_check();
+  // Beats still expected at the output.
+  virtual function int unsigned pending();
+    return exp_q.size();
+  endfunction
+
+  virtual function void final_check();
     rpt.check(exp_q.size() == 0, $sformatf("%0d stream beats never arrived", exp_q.size()));
     rpt.info($sformatf(
              "stream beats in %0d out %0d (unsupported TKEEP %0d)", n_in, n_out, n_bad_keep));
