@@ -1,0 +1,291 @@
+// tb_prot_exclusive: exclusive accesses through two dies' protocol layers (protocol section:
+// exclusive accesses pass through, the partner's subordinate decides). The partner's SoC is the
+// subordinate agent with one exclusive monitor per ID (AMBA AXI protocol specification,
+// exclusive accesses section); the expected outcomes come from tb_prot_excl_model, keyed by
+// the requester's original IDs.
+// Directed phase, per direction, one request at a time, after a few plain reads and writes:
+//  - a pair alone: exclusive read EXOKAY, exclusive write EXOKAY, the read-back has its data;
+//  - a competing write of another ID through the bridge between the pair: the exclusive write
+//    gets OKAY and leaves memory as the competing write left it;
+//  - a competing write by another manager of the partner's memory: OKAY, memory unchanged;
+//  - a write elsewhere between the pair: EXOKAY;
+//  - two IDs read the same range exclusively: the first write EXOKAY, the second OKAY;
+//  - a narrow multi-beat pair: EXOKAY.
+// Then a partner without monitors: both parts OKAY and the write lands. Random phase: both
+// dies send random traffic rich in exclusive pairs over a small address window, with the
+// scoreboards and the protocol checkers (the pair rule on every manager port: an exclusive
+// write must carry its read's ID); at least one exclusive write must succeed at the partners.
+module tb_prot_exclusive;
+  import dnb_axi_agent_pkg::*;
+  import tb_prot_pkg::*;
+  import dnb_dv_pkg::*;
+
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE;
+  localparam int unsigned DW = CFG.AXI_DATA_BITS;
+  localparam int unsigned SB = DW / 8;
+
+  tb_prot_bench #(
+      .CFG (CFG),
+      .NAME("prot_exclusive")
+  ) u_bench ();
+
+  dnb_dv_report rpt;
+  tb_prot_excl_model model[2];
+  int unsigned n_exokay;
+  int unsigned n_okay;
+
+  // Responses seen on each die's subordinate port: B as {ID, BRESP}, R beats as {ID, RRESP}
+  // with their data.
+  bit [1:0] b_resp_q[2][$];
+  bit [1:0] r_resp_q[2][$];
+  bit [MAX_DATA_BITS-1:0] r_data_q[2][$];
+
+  for (genvar g = 0; g < 2; g++) begin : g_cap
+    always @(posedge u_bench.aclk) begin
+      if (u_bench.g_die[g].s_vif.b_valid && u_bench.g_die[g].s_vif.b_ready) begin
+        b_resp_q[g].push_back(u_bench.g_die[g].s_vif.b_resp);
+      end
+      if (u_bench.g_die[g].s_vif.r_valid && u_bench.g_die[g].s_vif.r_ready) begin
+        r_resp_q[g].push_back(u_bench.g_die[g].s_vif.r_resp);
+        r_data_q[g].push_back(MAX_DATA_BITS'(u_bench.g_die[g].s_vif.r_data));
+      end
+    end
+  end
+
+  // Send one burst on die d and wait until it is answered.
+  task automatic run_one(int d, dnb_axi_txn t);
+    int unsigned n;
+    b_resp_q[d].delete();
+    r_resp_q[d].delete();
+    r_data_q[d].delete();
+    u_bench.env.mgr[d].send(t);
+    n = 0;
+    do begin
+      @(posedge u_bench.aclk);
+      n++;
+    end while (!u_bench.env.mgr[d].idle() && n < 20000);
+    rpt.check(u_bench.env.mgr[d].idle(), $sformatf("die %0d: %s not answered", d, t.req_str()));
+    repeat (2) @(posedge u_bench.aclk);
+  endtask
+
+  function automatic string resp_name(bit [1:0] r);
+    return r == RESP_OKAY ? "OKAY" : r == RESP_EXOKAY ? "EXOKAY" : r == RESP_SLVERR ? "SLVERR" :
+        "DECERR";
+  endfunction
+
+  // An exclusive read of die d: every beat's RRESP as the model expects.
+  task automatic excl_read(int d, dnb_axi_txn t, string what);
+    bit [1:0] e = model[d].excl_read(t);
+    run_one(d, t);
+    rpt.check(r_resp_q[d].size() == t.beats(), $sformatf(
+              "%s: %0d R beats for %0d", what, r_resp_q[d].size(), t.beats()));
+    foreach (r_resp_q[d][k]) begin
+      rpt.check(r_resp_q[d][k] == e, $sformatf(
+                "%s: exclusive read beat %0d %s, expected %s",
+                what,
+                k,
+                resp_name(
+                    r_resp_q[d][k]
+                ),
+                resp_name(
+                    e
+                )
+                ));
+    end
+  endtask
+
+  // An exclusive write of die d: BRESP as the model expects.
+  task automatic excl_write(int d, dnb_axi_txn t, string what);
+    bit [1:0] e = model[d].excl_write(t, SB);
+    run_one(d, t);
+    rpt.check(b_resp_q[d].size() == 1, $sformatf("%s: %0d B responses", what, b_resp_q[d].size()));
+    if (b_resp_q[d].size() != 0) begin
+      rpt.check(b_resp_q[d][0] == e, $sformatf(
+                "%s: exclusive write %s, expected %s", what, resp_name(b_resp_q[d][0]), resp_name(e)
+                ));
+      if (b_resp_q[d][0] == RESP_EXOKAY) n_exokay++;
+      else n_okay++;
+    end
+  endtask
+
+  // A plain write of die d, answered OKAY.
+  task automatic plain_write(int d, dnb_axi_txn t, string what);
+    model[d].write(t, SB);
+    run_one(d, t);
+    rpt.check(b_resp_q[d].size() == 1 && b_resp_q[d][0] == RESP_OKAY, $sformatf(
+              "%s: plain write not answered OKAY once", what));
+  endtask
+
+  // Read back the range of t on die d with ID id and compare every byte the model knows.
+  task automatic read_back(int d, bit [MAX_ID_BITS-1:0] id, dnb_axi_txn t, string what);
+    dnb_axi_txn  r = u_bench.env.seq[d].make(1'b0, id, t.addr, t.len, t.size, t.burst);
+    int unsigned known = 0;
+    run_one(d, r);
+    rpt.check(r_data_q[d].size() == r.beats(), $sformatf("%s: read-back beats", what));
+    for (int unsigned k = 0; k < r.beats() && k < r_data_q[d].size(); k++) begin
+      bit [MAX_ADDR_BITS-1:0] base = r.beat_addr(k) & ~MAX_ADDR_BITS'(SB - 1);
+      bit [MAX_STRB_BITS-1:0] lanes = r.lane_mask(k, SB);
+      for (int unsigned b = 0; b < SB; b++) begin
+        bit [7:0] v;
+        if (lanes[b] && model[d].expect_byte(base + MAX_ADDR_BITS'(b), v)) begin
+          known++;
+          rpt.check(r_data_q[d][k][8*b+:8] == v, $sformatf(
+                    "%s: byte %h reads %h, expected %h",
+                    what,
+                    base + MAX_ADDR_BITS'(b),
+                    r_data_q[d][k][8*b+:8],
+                    v
+                    ));
+        end
+      end
+    end
+    rpt.check(known != 0, $sformatf("%s: no byte of the read-back known to the model", what));
+  endtask
+
+  // The directed cases from die d to its partner.
+  task automatic directed(int d);
+    bit [MAX_ADDR_BITS-1:0] base = (MAX_ADDR_BITS'(d) << 32) + 48'h4000;
+    dnb_axi_seq seq = u_bench.env.seq[d];
+    dnb_axi_txn r;
+    dnb_axi_txn w;
+    dnb_axi_txn c;
+    string s;
+    // Plain traffic first, with more reads than writes.
+    for (int i = 0; i < 3; i++) begin
+      run_one(d, seq.make(1'b0, 8'(i), base + 48'h2000 + 48'h80 * i, 8'd0, 3'd7, BURST_INCR));
+    end
+    plain_write(d, seq.make(1'b1, 8'd9, base + 48'h3000, 8'd0, 3'd7, BURST_INCR), "warm-up");
+    // A pair alone.
+    s = $sformatf("die %0d pair alone", d);
+    r = seq.make(1'b0, 8'd1, base + 48'h000, 8'd0, 3'd7, BURST_INCR);
+    r.lock = 1'b1;
+    excl_read(d, r, s);
+    w = seq.excl_write(r);
+    excl_write(d, w, s);
+    read_back(d, 8'd2, w, s);
+    // A competing write of another ID through the bridge.
+    s = $sformatf("die %0d competing write through the bridge", d);
+    r = seq.make(1'b0, 8'd3, base + 48'h100, 8'd1, 3'd5, BURST_INCR);
+    r.lock = 1'b1;
+    excl_read(d, r, s);
+    c = seq.make(1'b1, 8'd4, base + 48'h100, 8'd0, 3'd3, BURST_INCR);
+    plain_write(d, c, s);
+    w = seq.excl_write(r);
+    excl_write(d, w, s);
+    read_back(d, 8'd4, w, s);
+    // A competing write by another manager of the partner's memory.
+    s = $sformatf("die %0d competing write at the partner", d);
+    r = seq.make(1'b0, 8'd5, base + 48'h200, 8'd0, 3'd6, BURST_INCR);
+    r.lock = 1'b1;
+    excl_read(d, r, s);
+    begin
+      bit [MAX_DATA_BITS-1:0] v;
+      for (int i = 0; i < 4; i++) v[32*i+:32] = $urandom;
+      model[d].local_write(base + 48'h210, 16, v);
+      u_bench.env.sub[1-d].local_write(base + 48'h210, 16, v);
+    end
+    w = seq.excl_write(r);
+    excl_write(d, w, s);
+    read_back(d, 8'd5, w, s);
+    // A write elsewhere between the pair.
+    s = $sformatf("die %0d write elsewhere", d);
+    r = seq.make(1'b0, 8'd6, base + 48'h300, 8'd0, 3'd7, BURST_INCR);
+    r.lock = 1'b1;
+    excl_read(d, r, s);
+    plain_write(d, seq.make(1'b1, 8'd7, base + 48'h380, 8'd0, 3'd7, BURST_INCR), s);
+    w = seq.excl_write(r);
+    excl_write(d, w, s);
+    // Two IDs on one range: the first write wins.
+    s = $sformatf("die %0d two IDs on one range", d);
+    r = seq.make(1'b0, 8'd8, base + 48'h400, 8'd0, 3'd6, BURST_INCR);
+    r.lock = 1'b1;
+    excl_read(d, r, s);
+    c = seq.make(1'b0, 8'd10, base + 48'h400, 8'd0, 3'd6, BURST_INCR);
+    c.lock = 1'b1;
+    excl_read(d, c, s);
+    excl_write(d, seq.excl_write(r), s);
+    w = seq.excl_write(c);
+    excl_write(d, w, s);
+    read_back(d, 8'd11, w, s);
+    // A narrow pair of 8 beats of 16 bytes.
+    s = $sformatf("die %0d narrow pair", d);
+    r = seq.make(1'b0, 8'd12, base + 48'h500, 8'd7, 3'd4, BURST_INCR);
+    r.lock = 1'b1;
+    excl_read(d, r, s);
+    w = seq.excl_write(r);
+    excl_write(d, w, s);
+    read_back(d, 8'd12, w, s);
+  endtask
+
+  initial begin
+    bit ok;
+    int unsigned ok_before;
+    rpt = new("prot_exclusive");
+    n_exokay = 0;
+    n_okay = 0;
+    u_bench.wait_ready();
+    u_bench.link_up = 1'b1;
+    repeat (20) @(posedge u_bench.lclk);
+    for (int d = 0; d < 2; d++) begin
+      model[d] = new(1'b1);
+      u_bench.env.mk[d].valid_gap_pct = 10;
+      u_bench.env.mk[d].ready_pct = 90;
+      u_bench.env.sk[d].ready_pct = 80;
+      u_bench.env.sk[d].rsp_delay_max = 6;
+      u_bench.env.sk[d].err_pct = 0;
+    end
+    for (int d = 0; d < 2; d++) directed(d);
+    rpt.check(n_exokay != 0 && n_okay != 0, $sformatf(
+              "directed: %0d EXOKAY and %0d OKAY exclusive writes, both expected", n_exokay, n_okay
+              ));
+    // A partner without exclusive monitors: both parts OKAY, the write lands.
+    for (int d = 0; d < 2; d++) begin
+      dnb_axi_txn r;
+      dnb_axi_txn w;
+      automatic string s = $sformatf("die %0d partner without monitors", d);
+      model[d].support = 1'b0;
+      u_bench.env.sk[1-d].excl_support = 1'b0;
+      r = u_bench.env.seq[d].make(1'b0, 8'd1, (48'(d) << 32) + 48'h4600, 8'd0, 3'd7, BURST_INCR);
+      r.lock = 1'b1;
+      excl_read(d, r, s);
+      w = u_bench.env.seq[d].excl_write(r);
+      excl_write(d, w, s);
+      read_back(d, 8'd1, w, s);
+      u_bench.env.sk[1-d].excl_support = 1'b1;
+    end
+    // Random phase: many pairs, few IDs, a small window so that writes compete.
+    ok_before = u_bench.env.sub[0].n_excl_ok + u_bench.env.sub[1].n_excl_ok;
+    for (int d = 0; d < 2; d++) begin
+      u_bench.env.mk[d].id_count = 4;
+      u_bench.env.mk[d].lock_pct = 40;
+      u_bench.env.mk[d].excl_pair_pct = 60;
+      u_bench.env.mk[d].max_len = 8;
+      u_bench.env.mk[d].addr_base = (48'(d) << 32) + 48'h8000;
+      u_bench.env.mk[d].addr_span = 48'h400;
+      u_bench.env.mk[d].ready_pct = 70;
+      u_bench.env.sk[d].ready_pct = 70;
+      u_bench.env.sk[d].err_pct = 3;
+      u_bench.env.sk[d].r_interleave_pct = 30;
+      u_bench.env.traffic(d, 150, 10);
+    end
+    u_bench.u_loop.ready_pct = 80;
+    u_bench.u_loop.idle_pct  = 10;
+    u_bench.wait_quiet(100000, ok);
+    rpt.check(ok, "random phase: not every request answered or beat delivered");
+    rpt.check(u_bench.env.sub[0].n_excl_ok + u_bench.env.sub[1].n_excl_ok > ok_before, $sformatf(
+              "random phase: no exclusive write succeeded at the partners (%0d failed)",
+              u_bench.env.sub[0].n_excl_fail + u_bench.env.sub[1].n_excl_fail
+              ));
+    rpt.info($sformatf(
+             "exclusive writes at the partners: %0d EXOKAY, %0d OKAY",
+             u_bench.env.sub[0].n_excl_ok + u_bench.env.sub[1].n_excl_ok,
+             u_bench.env.sub[0].n_excl_fail + u_bench.env.sub[1].n_excl_fail
+             ));
+    u_bench.env.final_check();
+    u_bench.u_loop.rpt.summary();
+    rpt.summary();
+    u_bench.done = 1'b1;
+    dnb_dv_report::final_report("prot_exclusive");
+    $finish;
+  end
+endmodule
