@@ -37,13 +37,71 @@ Front end, sideband      ``sbclk``  ``fe_sb_tx_word_o``, ``fe_sb_tx_valid_o``,
 Lane vectors are packed module-major: ``fe_tx_lane_o[((m*PHY_LANES + p)*W) +: W]`` is physical
 lane ``p`` of module ``m``.
 
+FuseSoC
+-------
+
+``dnb_d2d.core`` (``danube:ip:dnb_d2d``) lists the design files in the order of
+``rtl/dnb_rtl.f`` with the parameter ``CONFIG``; its targets ``lint_bbdfe`` and ``lint_rfctl``
+lint each shipped configuration with Verilator and the project's waivers. ``make core`` checks
+the core's file list against ``rtl/dnb_rtl.f``, lists the core and runs ``lint_rfctl``
+through FuseSoC; CI runs it.
+
+Bring-up
+--------
+
+As ``dnb_bring_up()`` in ``sw/dnb_drv.c`` runs it (register names from ``sw/dnb_regs.h``):
+
+1. With all four clocks running, assert the four resets together (Resets below) and release
+   them. ``CTRL`` resets with ``LINK_EN`` set and the configuration's capabilities offered, so
+   training starts at once with the reset values of the timers; a setting that training reads
+   (``CTRL``, ``TRAIN_TMO``, ``RELOCK``, ``PATTERN``) must be written before the LTSM reaches
+   the substate that uses it, or be followed by ``CMD.RETRAIN`` (rate, width and format are
+   agreed only in a full training from reset).
+2. Read ``ID``: ``0x444E4231``, else the block is not there.
+3. Clear stale state: write all ones to ``INT_STATUS`` and ``ERR_CLR.CLEAR``.
+4. Enable the wanted interrupts in ``INT_ENABLE``.
+5. Set ``CTRL.LINK_EN`` (already set after reset) and poll ``STATUS.LINK_UP`` (or wait for the
+   ``LINK_UP`` interrupt). Training took about 4,000 link cycles at RF-control in the
+   top-level tests (timer reset values, no faults); ``STATUS`` then shows the agreed rate,
+   width, format and lane reversal, and ``LANE_FAIL`` (with ``LANE_FAIL_SEL``) the lanes repaired.
+
+The test benches start AXI traffic only once both links are up; what the bridges do with
+requests while the link is down is in the protocol section (link loss).
+
+Interrupt handling
+------------------
+
+``irq_o`` is a level in the APB clock domain: the OR of ``INT_STATUS & INT_ENABLE``, 2 to 3
+APB cycles after the event. A handler reads ``INT_STATUS``, writes the bits it read back to
+clear them (write one to clear; an event in the same cycle as its clear is kept), and then:
+
+* error codes (bits 1 to 13): read ``ERR_FIRST`` (code, LTSM and LSM states and a cycle stamp
+  of the first error since the last clear), then write ``ERR_CLR.CLEAR``; the counters
+  ``CNT_*`` give totals (``CNT_CLR.CLEAR`` zeroes them);
+* ``LINK_DOWN`` (with ``LINK_DOWN_ERR`` and ``AXI_LINKLOSS`` when requests were outstanding):
+  every outstanding AXI request has been answered with SLVERR, once; the link trains again by
+  itself while ``CTRL.LINK_EN`` is set, except after L2, which needs ``CMD.PM_EXIT`` on both
+  dies;
+* ``RR_DONE``: the remote access has ended; read ``RR_STATUS`` (``ERR``) and ``RR_RDATA``.
+
+Power management: ``CMD.PM_L1`` or ``CMD.PM_L2`` on either die; entry waits until every flit is
+acknowledged. In L1 ``STATUS.LINK_UP`` stays set and requests wait; ``CMD.PM_EXIT`` on either
+die returns to ACTIVE. L2 takes the link down (outstanding requests get SLVERR).
+
+Remote register access: as the registers section gives it (``dnb_remote_read()``,
+``dnb_remote_write()``); one access at a time per die.
+
 Resets
 ------
 
 Each reset input goes through ``dnb_reset_sync`` in its own domain. Assert all four resets
 together for at least 8 cycles of the slowest clock (APB or sideband, 100 MHz); the asynchronous
 FIFOs between domains need both of their sides reset together. All state resets synchronously:
-the clocks must run during reset.
+the clocks must run during reset. The two dies of a link are
+reset independently: a die reset alone is a link drop for its partner, whose outstanding
+requests must complete with SLVERR and whose LTSM must train again with the reset die
+(``top_faults_rf/partner_reset``, ``top_e2e_bb/partner_reset``; a drop while no flit is in
+flight is not yet detected, see those tests' known issue).
 
 Timing constraints
 ------------------

@@ -18,73 +18,75 @@ Offsets outside the map give ``PSLVERR`` (reads return zero), and so does a writ
 type, and protection is left to the interconnect. Access types: RO read only, RW
 read/write, W1C write one to clear, W1P write one for a one-cycle pulse (reads zero).
 
-==========  ===============  ======  ==========================================================
-Offset      Register         Access  Fields (reset value)
-==========  ===============  ======  ==========================================================
-``0x000``   ``ID``           RO      [31:0] ``0x444E4231`` ("DNB1")
-``0x004``   ``CAP0``         RO      [2:0] modules, [9:3] lanes per module, [13:10] spares,
-                                     [15:14] max rate, [18:16] formats (bit 0 Raw, 1 68B,
-                                     2 256B), [23:19] lane word bits
-``0x008``   ``CAP1``         RO      [7:0] retry depth, [15:8] outstanding, [27:16] credit
-                                     slots, [31:28] deskew depth log2
-``0x010``   ``CTRL``         RW      [0] LINK_EN (1), [1] IDLE_FILL (0), [3:2] RATE_CAP (max
-                                     rate), [4] HALF_WIDTH_CAP (0), [7:5] FMT_MASK (7)
-``0x014``   ``CMD``          W1P     [0] RETRAIN, [1] PM_L1, [2] PM_L2, [3] PM_EXIT
-``0x018``   ``ARB``          RW      [15:0] ARB_WEIGHT: [3:0] REQ (3), [7:4] RSP (3),
-                                     [11:8] STREAM (3), [15:12] credit return (0)
-``0x01C``   ``FLIT_TMR``     RW      [7:0] PARTIAL_FLIT_TIMEOUT (0), [15:8] ACK_THRESHOLD (8)
-``0x020``   ``ACK_TMR``      RW      [15:0] ACK_TIMEOUT (64), [31:16] CREDIT_TIMEOUT (64)
-``0x024``   ``REPLAY``       RW      [15:0] REPLAY_TIMEOUT (2048), [19:16] REPLAY_MAX (4)
-``0x028``   ``TRAIN_TMO``    RW      [23:0] TRAIN_TIMEOUT (200000)
-``0x02C``   ``RELOCK``       RW      [23:0] RELOCK_TIME (1000)
-``0x030``   ``PATTERN``      RW      [15:0] PATTERN_WORDS (256), [23:16] PATTERN_ERR_MAX (0)
-``0x034``   ``SB_TMO``       RW      [15:0] SB_TIMEOUT (4096): remote access timeout,
-                                     counted from the start (send and wait)
-``0x038``   ``EQ``           RW      [3:0] TX_EQ_PRESET (0), [7:4] RX_EQ_PRESET (0)
-``0x040``   ``STATUS``       RO      [4:0] LTSM state, [7:5] LSM state, [9:8] rate, [10] half
-                                     width, [12:11] format, [13] link up, [17:14] reversed per
-                                     module, [25:18] retry buffer used
-``0x044``   ``OUTSTANDING``  RO      [7:0] writes outstanding, [15:8] reads outstanding
-``0x048``   ``LANE_FAIL``    RO      failed-lane mask word of the receive direction (the lanes
-                                     this die's receiver found failed; the partner's
-                                     ``LANE_FAIL`` gives the other direction):
-                                     ``LANE_FAIL_SEL`` selects module and 32-bit word
-``0x04C``   ``LANE_FAIL_SEL`` RW     [1:0] word, [3:2] module (0)
-``0x050``   ``LANE_SEL``     RW      [7:0] physical lane for ``LANE_ERR`` (0)
-``0x054``   ``LANE_ERR``     RO      [15:0] error counter of the selected lane (last pattern
-                                     compare)
-``0x060``   ``INT_STATUS``   W1C     bit per ``err_code_e`` [13:1] (``CRC``, ``SEQ``,
-                                     ``REPLAY_ESC``, ``LINK_DOWN_ERR``, ``TRAIN_TIMEOUT``,
-                                     ``TRAIN_FAIL``, ``SB_PACKET``, ``SB_STALE``,
-                                     ``SB_TIMEOUT``, ``PARAM_MISMATCH``, ``PROTO``,
-                                     ``PM_NAK``, ``AXI_LINKLOSS``); [16] ``LINK_UP`` event,
-                                     [17] ``LINK_DOWN`` event, [18] ``RR_DONE`` remote access
-                                     done (0); set by hardware
-``0x064``   ``INT_ENABLE``   RW      as ``INT_STATUS`` (0)
-``0x068``   ``ERR_FIRST``    RO      [3:0] code, [8:4] LTSM state, [11:9] LSM state, [31:16]
-                                     cycle stamp; [15] valid. Cleared by ``ERR_CLR``
-``0x06C``   ``ERR_CLR``      W1P     [0] clear ``ERR_FIRST``
-``0x080``   ``CNT_FLIT_TX``  RO      flits sent (32-bit, wraps), one per ``cnt_e``:
-``0x084``   ``CNT_FLIT_RX``  RO      flits received good
-``0x088``   ``CNT_CRC_ERR``  RO      CRC errors
-``0x08C``   ``CNT_REPLAY``   RO      replays
-``0x090``   ``CNT_RETRAIN``  RO      retrains
-``0x094``   ``CNT_SB_ERR``   RO      bad sideband packets
-``0x098``   ``CNT_PROTO_DROP`` RO    flits dropped for stack, protocol or slot type
-``0x09C``   ``CNT_SEQ_ERR``  RO      sequence errors
-``0x0A0``   ``CNT_CLR``      W1P     [0] clear all counters
-``0x0C0``   ``RR_ADDR``      RW      [15:0] remote register offset (0)
-``0x0C4``   ``RR_WDATA``     RW      [31:0] remote write data (0)
-``0x0C8``   ``RR_CMD``       W1P     [0] start remote read, [1] start remote write; while
-                                     ``RR_STATUS.BUSY`` the write starts nothing and gets
-                                     ``PSLVERR``
-``0x0CC``   ``RR_STATUS``    RO      [0] ``BUSY``, [1] ``DONE``, [2] ``ERR`` (timeout of the
-                                     send or the wait, or partner error), [3] ``CMD_ERR``
-                                     (an ``RR_CMD`` was refused while busy; cleared by the
-                                     next accepted ``RR_CMD``, which also clears ``DONE`` and
-                                     ``ERR``)
-``0x0D0``   ``RR_RDATA``     RO      [31:0] remote read data
-==========  ===============  ======  ==========================================================
+==========  ==================  ======  ==========================================================
+Offset      Register            Access  Fields (reset value)
+==========  ==================  ======  ==========================================================
+``0x000``   ``ID``              RO      [31:0] ``0x444E4231`` ("DNB1")
+``0x004``   ``CAP0``            RO      [2:0] modules, [9:3] lanes per module, [13:10] spares,
+                                        [15:14] max rate, [18:16] formats (bit 0 Raw, 1 68B,
+                                        2 256B), [23:19] lane word bits
+``0x008``   ``CAP1``            RO      [7:0] retry depth, [15:8] outstanding, [27:16] credit
+                                        slots, [31:28] deskew depth log2
+``0x010``   ``CTRL``            RW      [0] LINK_EN (1), [1] IDLE_FILL (0), [3:2] RATE_CAP (max
+                                        rate), [4] HALF_WIDTH_CAP (0), [7:5] FMT_MASK (7)
+``0x014``   ``CMD``             W1P     [0] RETRAIN, [1] PM_L1, [2] PM_L2, [3] PM_EXIT
+``0x018``   ``ARB``             RW      [15:0] ARB_WEIGHT: [3:0] REQ (3), [7:4] RSP (3),
+                                        [11:8] STREAM (3), [15:12] credit return (0)
+``0x01C``   ``FLIT_TMR``        RW      [7:0] PARTIAL_FLIT_TIMEOUT (0), [15:8] ACK_THRESHOLD (8)
+``0x020``   ``ACK_TMR``         RW      [15:0] ACK_TIMEOUT (64), [31:16] CREDIT_TIMEOUT (64)
+``0x024``   ``REPLAY``          RW      [15:0] REPLAY_TIMEOUT (2048), [19:16] REPLAY_MAX (4)
+``0x028``   ``TRAIN_TMO``       RW      [23:0] TRAIN_TIMEOUT (200000)
+``0x02C``   ``RELOCK``          RW      [23:0] RELOCK_TIME (1000)
+``0x030``   ``PATTERN``         RW      [15:0] PATTERN_WORDS (256), [23:16] PATTERN_ERR_MAX (0)
+``0x034``   ``SB_TMO``          RW      [15:0] SB_TIMEOUT (4096): remote access timeout,
+                                        counted from the start (send and wait)
+``0x038``   ``EQ``              RW      [3:0] TX_EQ_PRESET (0), [7:4] RX_EQ_PRESET (0)
+``0x040``   ``STATUS``          RO      [4:0] LTSM state, [7:5] LSM state, [9:8] rate, [10] half
+                                        width, [12:11] format, [13] link up, [17:14] reversed
+                                        per module (this die's transmitter drives the lanes
+                                        reversed: the partner's receiver found the wiring
+                                        reversed), [25:18] retry buffer used
+``0x044``   ``OUTSTANDING``     RO      [7:0] writes outstanding, [15:8] reads outstanding
+``0x048``   ``LANE_FAIL``       RO      failed-lane mask word of the receive direction (the lanes
+                                        this die's receiver found failed; the partner's
+                                        ``LANE_FAIL`` gives the other direction):
+                                        ``LANE_FAIL_SEL`` selects module and 32-bit word
+``0x04C``   ``LANE_FAIL_SEL``   RW      [1:0] word, [3:2] module (0)
+``0x050``   ``LANE_SEL``        RW      [7:0] physical lane for ``LANE_ERR`` (0)
+``0x054``   ``LANE_ERR``        RO      [15:0] error counter of the selected lane (last pattern
+                                        compare)
+``0x060``   ``INT_STATUS``      W1C     bit per ``err_code_e`` [13:1] (``CRC``, ``SEQ``,
+                                        ``REPLAY_ESC``, ``LINK_DOWN_ERR``, ``TRAIN_TIMEOUT``,
+                                        ``TRAIN_FAIL``, ``SB_PACKET``, ``SB_STALE``,
+                                        ``SB_TIMEOUT``, ``PARAM_MISMATCH``, ``PROTO``,
+                                        ``PM_NAK``, ``AXI_LINKLOSS``); [16] ``LINK_UP`` event,
+                                        [17] ``LINK_DOWN`` event, [18] ``RR_DONE`` remote access
+                                        done (0); set by hardware
+``0x064``   ``INT_ENABLE``      RW      as ``INT_STATUS`` (0)
+``0x068``   ``ERR_FIRST``       RO      [3:0] code, [8:4] LTSM state, [11:9] LSM state, [31:16]
+                                        cycle stamp; [15] valid. Cleared by ``ERR_CLR``
+``0x06C``   ``ERR_CLR``         W1P     [0] clear ``ERR_FIRST``
+``0x080``   ``CNT_FLIT_TX``     RO      flits sent (32-bit, wraps), one per ``cnt_e``:
+``0x084``   ``CNT_FLIT_RX``     RO      flits received good
+``0x088``   ``CNT_CRC_ERR``     RO      CRC errors
+``0x08C``   ``CNT_REPLAY``      RO      replays
+``0x090``   ``CNT_RETRAIN``     RO      retrains
+``0x094``   ``CNT_SB_ERR``      RO      bad sideband packets
+``0x098``   ``CNT_PROTO_DROP``  RO      flits dropped for stack, protocol or slot type
+``0x09C``   ``CNT_SEQ_ERR``     RO      sequence errors
+``0x0A0``   ``CNT_CLR``         W1P     [0] clear all counters
+``0x0C0``   ``RR_ADDR``         RW      [15:0] remote register offset (0)
+``0x0C4``   ``RR_WDATA``        RW      [31:0] remote write data (0)
+``0x0C8``   ``RR_CMD``          W1P     [0] start remote read, [1] start remote write; while
+                                        ``RR_STATUS.BUSY`` the write starts nothing and gets
+                                        ``PSLVERR``
+``0x0CC``   ``RR_STATUS``       RO      [0] ``BUSY``, [1] ``DONE``, [2] ``ERR`` (timeout of the
+                                        send or the wait, or partner error), [3] ``CMD_ERR``
+                                        (an ``RR_CMD`` was refused while busy; cleared by the
+                                        next accepted ``RR_CMD``, which also clears ``DONE`` and
+                                        ``ERR``)
+``0x0D0``   ``RR_RDATA``        RO      [31:0] remote read data
+==========  ==================  ======  ==========================================================
 
 The remote register agent serves the partner's ``RR_RD_REQ``/``RR_WR_REQ`` on the same register
 file (the same offsets; ``RR_*`` registers themselves and ``CMD`` are not remotely writable and

@@ -24,8 +24,16 @@ Features and invariants to tests
 --------------------------------
 
 Test folders of ``dv/tests``; ``name/run`` is one named run of a folder (its ``RUNS``). The
-end-to-end runs are ``top_e2e_bb/*`` (Baseband-DFE) and ``top_e2e_rf/*`` (RF-control), with
-the scenarios ``writes``, ``mixed``, ``reset``, ``linkloss`` and (Baseband-DFE) ``perf``.
+top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``), selected with
+``+test=<name>``; they share the bench ``tb_top_e2e`` and one build per folder:
+``top_e2e_bb`` (Baseband-DFE: traffic, link drops with 64 writes and 64 reads outstanding,
+``perf``), ``top_e2e_rf`` (RF-control: traffic on three seeds, AXI clock at 500, 487 and
+250 MHz), ``top_regs_rf`` (registers, interrupts, counters, remote access, PM) and
+``top_faults_rf`` (faults of the device models). Unless a run says otherwise the AXI clock runs
+at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
+clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
+``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
+it, and a pass, fail ``make test``.
 
 =================================================  ========================================
 Feature or invariant                               Tests
@@ -43,12 +51,22 @@ unacknowledged flit                                ``dnb_retry_tx_chk``)
 Packing in Raw, 68B and 256B, PDS, one 256-byte    ``adapter_loopback_bbdfe``,
 flit per cycle with no bubble                      ``adapter_loopback_rfctl``
 Training to ACTIVE at full width, both             ``phy_pair_bbdfe``, ``phy_pair_rfctl``,
-configurations, lane skew, lane-accurate data      ``top_e2e_*``
+configurations, lane-accurate data                 ``top_e2e_*``
+Lane skew up to the tolerated skew                 ``top_faults_rf/skew``
+(``DESKEW_DEPTH - 2`` words) on every lane, both
+directions
+Bit errors both ways: nak during replay,           ``top_faults_rf/biterr``
+corrupted flits that may carry acks, nothing lost
+Stuck and crossed lanes repaired by spares; a      ``top_faults_rf/lanes``,
+lane dying in ACTIVE repaired by a retrain;        ``top_faults_rf/dead_lane``,
+reversed wiring; a lane failing right after        ``top_faults_rf/reversal``,
+reversal detect; half width, rate 0, Raw format    ``top_faults_rf/degrade``
 Mixed pairs train to the lower rate and width      ``phy_pair_*/mixed``, ``ltsm_*``
 Sideband message ahead of the partner's state      ``ltsm_*/early``, ``phy_pair_*_faults``
-                                                   (``early``, ``recover``)
+                                                   (``early``, ``recover``),
+                                                   ``top_faults_rf/relock``
 Rate change waits for PLL relock                   ``ltsm_*/speed``, the die monitor of
-                                                   ``phy_pair_*``
+                                                   ``phy_pair_*``, ``top_faults_rf/relock``
 Lane failing right after reversal detect; lane     ``ltsm_*/lanefail``,
 repair; retrain returns within 4,000 cycles        ``phy_pair_*/lanefail``,
                                                    ``phy_pair_*/retrain``
@@ -57,28 +75,49 @@ sparse strobes; same-ID order; one response each   ``top_e2e_*/writes``, ``top_e
 Stream beats by TDEST with TLAST, TKEEP, TUSER     ``prot_loopback``, ``top_e2e_*/mixed``
 Reset under traffic                                ``top_e2e_*/reset``
 64 outstanding writes at link loss get one SLVERR  ``prot_link_loss``, ``top_e2e_*/linkloss``
-each
+each; a real drop (channel cut, partner reset)     (L2), ``top_e2e_bb/cut``,
+with 64 writes and 64 reads of 4 beats             ``top_e2e_bb/partner_reset``,
+outstanding                                        ``top_faults_rf/cut``,
+                                                   ``top_faults_rf/partner_reset`` (8 and 8)
 A full request queue does not block the response   ``prot_rsp_pool``
 that drains it (separate credit pools)
 No credit counter negative or above its pool       assertions in ``dnb_prot_tx_gate_chk`` and
                                                    ``dnb_credit_counter_chk``, all tests
-PM entry only with the retry buffer empty; PM      ``top_e2e_*/linkloss`` (L2 requested
-request with flits unacknowledged                  while writes are in flight; assertion
-                                                   ``a_pm_entry_empty`` of ``dnb_lsm_chk``);
-                                                   L1 entry and exit: no test yet
-Registers, interrupts, first error, remote         not built as a test (``linkloss`` uses
-register access                                    the APB port for ``CMD`` and ``STATUS``)
+PM entry only with the retry buffer empty; PM      ``top_regs_rf/pm`` (L1 and L2 requested
+request with flits unacknowledged; L1 and L2       with flits unacknowledged, the wait
+entry, exit, traffic after, status in registers    measured; exit; traffic after),
+                                                   ``top_regs_rf/pm_busy`` (both dies ask
+                                                   under traffic), assertion
+                                                   ``a_pm_entry_empty`` of ``dnb_lsm_chk``
+Register map: reset values, read-write,            ``regs_map`` (register block, both
+read-only, write-only, ``PSLVERR`` on unmapped     configurations, against the IP-XACT
+offsets and partial writes                         descriptions), ``top_regs_rf/regs`` (both
+                                                   dies at the top)
+Interrupts raised by injected errors, ``irq``,     ``top_regs_rf/irq``, ``top_faults_rf/cut``
+W1C; first-error capture                           (LINK_DOWN, AXI_LINKLOSS),
+                                                   ``top_faults_rf/dead_lane``
+Counters count what was injected; per-lane error   ``top_regs_rf/counters``
+counters of every lane
+Remote register access while training and under    ``top_regs_rf/remote``, ``regs_map``
+traffic; refused writes; RR_CMD while busy;        (send timeout)
+timeouts of send and wait
 Throughput, latency and corrupted-flit cost        ``top_e2e_bb/perf`` (``make perf``)
 =================================================  ========================================
 
 Cover points
 ------------
 
-Covergroups in ``dv/env`` sample: LTSM states and substates visited (each of
-``ltsm_state_e``), flit formats in ACTIVE (Raw, 68B, 256B), flit kinds received (DATA, CTRL,
-IDLE, PDS), replays (count 1, 2 to 3, escalation), nak during replay, credit levels per class
-(empty, low, half, full), rates trained (each of the ladder), width (full, half), reversal, lanes
-repaired (0, 1, 2 or more). Verilator's covergroup results are read from its coverage data file.
+Covergroups in ``dv/env`` (``dnb_e2e_cov``, per die) sample: LTSM states visited (each of
+``ltsm_state_e``), LSM states, on each entry to ACTIVE the flit format (Raw, 68B, 256B), the
+rate (each rate of the configuration's ladder), the width (full, half), reversal and lanes
+repaired (0, 1, 2 or more); replays in a row without ack progress (1, 2 to 3, 4 or more: the
+escalation at ``REPLAY_MAX``'s reset value; a row ends when the retry buffer shrinks); CRC
+errors; transmit credit levels per class (empty, below a quarter of the pool, below three
+quarters, below the pool, full). Each bin is reached by some run of the top-level folders
+(the format bins need both configurations: 256B exists only at Baseband-DFE). Flit kinds
+received and nak during replay are not covergroup bins: ``top_faults_rf/biterr`` counts and
+checks the nak during replay. Verilator's covergroup results are read from its coverage data
+file; collection and a coverage target are not built yet.
 
 What is not tested here
 -----------------------

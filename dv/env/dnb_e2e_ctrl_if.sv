@@ -1,9 +1,10 @@
-// dnb_e2e_ctrl_if: what the end-to-end test drives in its bench: the reset of both dies (all
-// four reset inputs of each die together, as the integration section requires) and the end of
-// the test for the watchdog.
+// dnb_e2e_ctrl_if: what the end-to-end test drives in its bench: the reset of both dies, or of
+// one die alone (all four reset inputs of a die together, as the integration section
+// requires), and the end of the test for the watchdog.
 interface dnb_e2e_ctrl_if (
     input logic clk_i  // link clock
 );
   logic rst_n;  // reset of both dies, active low
+  logic [1:0] die_rst_n;  // reset of die A (bit 0) or die B (bit 1) alone, active low
   logic done;  // the test has finished
 endinterface

@@ -97,7 +97,8 @@ class dnb_e2e_env #(
   longint unsigned          cyc;
 
   function new(dnb_dv_pkg::dnb_dv_report r, sub_vif_t s_axi[2], mgr_vif_t m_axi[2],
-               axis_vif_t s_axis[2], axis_vif_t m_axis[2], apb_vif_t apb_vif[2], probe_t probes[2]);
+               axis_vif_t s_axis[2], axis_vif_t m_axis[2], apb_vif_t apb_vif[2], probe_t probes[2],
+               int unsigned max_rate);
     rpt = r;
     cyc = 0;
     for (int d = 0; d < 2; d++) begin
@@ -118,7 +119,7 @@ class dnb_e2e_env #(
       sink_mon[d] = new(m_axis[d]);
       apb[d] = new(apb_vif[d], rpt, {die, ".apb"});
       probe[d] = probes[d];
-      cov[d] = new(probes[d]);
+      cov[d] = new(probes[d], max_rate);
     end
     sb[0] = new("A->B", rpt, sub_mon[0], mgr_mon[1], src_mon[0], sink_mon[1]);
     sb[1] = new("B->A", rpt, sub_mon[1], mgr_mon[0], src_mon[1], sink_mon[0]);
@@ -193,6 +194,26 @@ class dnb_e2e_env #(
                src_drv[d].q.size()
                ));
     end
+  endfunction
+
+  // Die d alone was reset: its manager-port SoC model forgets the requests it held, and the
+  // monitor of that port what it had seen. The requests' sources are answered by the link loss.
+  function void flush_manager(int unsigned d);
+    sub_drv[d].aw_q.delete();
+    sub_drv[d].wd_q.delete();
+    sub_drv[d].ws_q.delete();
+    sub_drv[d].b_q.delete();
+    sub_drv[d].r_q.delete();
+    sub_drv[d].r_beat.delete();
+    sub_drv[d].r_open_valid = 0;
+    mgr_mon[d].wr_q.delete();
+    mgr_mon[d].ar_q.delete();
+    mgr_mon[d].b_q.delete();
+    mgr_mon[d].r_q.delete();
+    mgr_mon[d].aw_pend.delete();
+    mgr_mon[d].wd_q.delete();
+    mgr_mon[d].ws_q.delete();
+    mgr_mon[d].wl_q.delete();
   endfunction
 
   // Drop everything queued in the drivers and in flight in the scoreboards (a reset).

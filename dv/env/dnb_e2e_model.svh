@@ -12,7 +12,11 @@
 //  - a B or R beat from the destination SoC for tag t answers the oldest request of t; the
 //    source subordinate port gives it with the original ID, per ID in request order; RLAST on
 //    the request's last beat;
-//  - after a link loss, every request still unanswered is answered with SLVERR, once;
+//  - after a link loss, every request still unanswered is answered with SLVERR, once (a B
+//    or the remaining R beats of a read whose answer the link lost, too); a write
+//    burst in flight at the destination is completed there with its owed W beats at WSTRB
+//    zero (protocol section, link loss): from the first beat with zero strobes on, every beat
+//    of the burst has zero strobes;
 //  - stream beats arrive in order with TDATA (kept bytes), TDEST and TUSER unchanged, TLAST,
 //    and TKEEP all ones, or on a TLAST beat the first bytes when the source TKEEP was
 //    contiguous from byte 0 (any other pattern is carried as all ones).
@@ -43,6 +47,14 @@ class dnb_e2e_model;
   dnb_axis_beat s_q[$];
   // Link state: set by the test when the link was lost with requests outstanding.
   bit link_lost;
+  // Requests answered with SLVERR at the source after a link loss (by serial): one still on
+  // its way may reach the destination later, or never (flushed); one already there may still
+  // be answered by the destination SoC. They are kept apart so that their arrival or answer
+  // is taken without a check of its result.
+  bit dropped[int unsigned];
+  bit rd_cut[int unsigned];  // reads whose remaining beats come with SLVERR (link lost)
+  dnb_axi_txn wr_drop_at_tag[int unsigned][$];
+  dnb_axi_txn rd_drop_at_tag[int unsigned][$];
   // Counters for the reports.
   int unsigned n_wr;
   int unsigned n_rd;
@@ -68,6 +80,10 @@ class dnb_e2e_model;
 
   // Everything in flight is forgotten (both dies were reset).
   function void flush();
+    dropped.delete();
+    rd_cut.delete();
+    wr_drop_at_tag.delete();
+    rd_drop_at_tag.delete();
     wr_to_dst.delete();
     rd_to_dst.delete();
     wr_at_tag.delete();
@@ -141,6 +157,15 @@ class dnb_e2e_model;
   function void dst_write(dnb_axi_txn d);
     dnb_axi_txn  s;
     int unsigned tag;
+    bit          cut;
+    // Dropped requests that never arrived (flushed at the link loss) are skipped.
+    while (wr_to_dst.size() != 0 && dropped.exists(
+        wr_to_dst[0].serial
+    ) && !wr_to_dst[0].same_req(
+        d
+    )) begin
+      void'(wr_to_dst.pop_front());
+    end
     if (wr_to_dst.size() == 0) begin
       rpt.error($sformatf(
                 "%s: write %s at the destination that no source request explains", name, d.req_str()
@@ -151,10 +176,25 @@ class dnb_e2e_model;
     tag = int'(d.id);
     rpt.check(s.same_req(d), $sformatf(
               "%s: write fields: sent %s, arrived %s", name, s.req_str(), d.req_str()));
+    cut = 0;
     for (int unsigned k = 0; k < s.beats() && k < d.beats(); k++) begin
       bit [MAX_DATA_BITS-1:0] m;
       m = '0;
       for (int unsigned b = 0; b < bus_bytes; b++) if (s.strb[k][b]) m[8*b+:8] = 8'hFF;
+      // Beats owed at a link loss: zero strobes from the first such beat to the last.
+      if (link_lost && d.strb[k] == '0 && (cut || s.strb[k] != '0)) cut = 1;
+      if (cut) begin
+        rpt.check(d.strb[k] == '0, $sformatf(
+                  "%s: write %s beat %0d has strobes %0h after a beat owed at the link loss",
+                  name,
+                  s.req_str(),
+                  k,
+                  d.strb[k]
+                  ));
+        rpt.check(d.last[k] == (k + 1 == d.beats()), $sformatf(
+                  "%s: write %s WLAST on beat %0d", name, s.req_str(), k));
+        continue;
+      end
       rpt.check(
           d.strb[k] == s.strb[k], $sformatf(
           "%s: write %s beat %0d strobes %0h, sent %0h", name, s.req_str(), k, d.strb[k], s.strb[k]
@@ -164,6 +204,10 @@ class dnb_e2e_model;
       rpt.check(d.last[k] == (k + 1 == d.beats()), $sformatf(
                 "%s: write %s WLAST on beat %0d", name, s.req_str(), k));
     end
+    if (dropped.exists(s.serial)) begin
+      wr_drop_at_tag[tag].push_back(s);
+      return;
+    end
     check_tag(1, tag, int'(s.id));
     wr_at_tag[tag].push_back(s);
   endfunction
@@ -171,6 +215,14 @@ class dnb_e2e_model;
   function void dst_read(dnb_axi_txn d);
     dnb_axi_txn  s;
     int unsigned tag;
+    // Dropped requests that never arrived (flushed at the link loss) are skipped.
+    while (rd_to_dst.size() != 0 && dropped.exists(
+        rd_to_dst[0].serial
+    ) && !rd_to_dst[0].same_req(
+        d
+    )) begin
+      void'(rd_to_dst.pop_front());
+    end
     if (rd_to_dst.size() == 0) begin
       rpt.error($sformatf(
                 "%s: read %s at the destination that no source request explains", name, d.req_str()
@@ -181,6 +233,10 @@ class dnb_e2e_model;
     tag = int'(d.id);
     rpt.check(s.same_req(d), $sformatf(
               "%s: read fields: sent %s, arrived %s", name, s.req_str(), d.req_str()));
+    if (dropped.exists(s.serial)) begin
+      rd_drop_at_tag[tag].push_back(s);
+      return;
+    end
     check_tag(0, tag, int'(s.id));
     rd_at_tag[tag].push_back(s);
   endfunction
@@ -188,6 +244,11 @@ class dnb_e2e_model;
   // ---- destination manager port: responses from the destination SoC ----
   function void dst_b(int unsigned tag, bit [1:0] resp);
     dnb_axi_txn s;
+    // Answers to dropped requests come first: they are the tag's oldest.
+    if (wr_drop_at_tag.exists(tag) && wr_drop_at_tag[tag].size() != 0) begin
+      void'(wr_drop_at_tag[tag].pop_front());
+      return;
+    end
     if (!wr_at_tag.exists(tag) || wr_at_tag[tag].size() == 0) begin
       rpt.error($sformatf("%s: B for tag %0d with no write of that tag", name, tag));
       return;
@@ -199,6 +260,10 @@ class dnb_e2e_model;
 
   function void dst_r(int unsigned tag, bit [MAX_DATA_BITS-1:0] data, bit [1:0] resp, bit last);
     dnb_axi_txn s;
+    if (rd_drop_at_tag.exists(tag) && rd_drop_at_tag[tag].size() != 0) begin
+      if (last) void'(rd_drop_at_tag[tag].pop_front());
+      return;
+    end
     if (!rd_at_tag.exists(tag) || rd_at_tag[tag].size() == 0) begin
       rpt.error($sformatf("%s: R beat for tag %0d with no read of that tag", name, tag));
       return;
@@ -218,7 +283,12 @@ class dnb_e2e_model;
       return;
     end
     s = wr_open[id].pop_front();
-    if (b_seen.exists(s.serial)) begin
+    if (b_seen.exists(s.serial) && link_lost && resp == RESP_SLVERR) begin
+      // The destination's answer was lost with the link: SLVERR instead.
+      n_slverr++;
+      b_seen.delete(s.serial);
+      b_resp.delete(s.serial);
+    end else if (b_seen.exists(s.serial)) begin
       rpt.check(resp == b_resp[s.serial], $sformatf(
                 "%s: B of %s is %0d, the destination answered %0d",
                 name,
@@ -254,7 +324,14 @@ class dnb_e2e_model;
     k = rd_src_beat.exists(id) ? rd_src_beat[id] : 0;
     rpt.check(last == (k + 1 == s.beats()), $sformatf(
               "%s: RLAST=%0b on beat %0d of %s", name, last, k, s.req_str()));
-    if (k < rd_data[s.serial].size()) begin
+    if (k < rd_data[s.serial].size() && link_lost && resp == RESP_SLVERR) begin
+      // Beats the destination gave but the link lost: the remaining beats come with SLVERR.
+      if (!rd_cut.exists(s.serial)) n_slverr++;
+      rd_cut[s.serial] = 1;
+    end else if (k < rd_data[s.serial].size()) begin
+      rpt.check(!rd_cut.exists(s.serial), $sformatf(
+                "%s: R beat %0d of %s after an SLVERR beat of the same read", name, k, s.req_str()
+                ));
       m = lane_bits(s.lane_mask(k, bus_bytes));
       rpt.check(resp == rd_resp[s.serial][k], $sformatf(
                 "%s: RRESP of %s beat %0d", name, s.req_str(), k));
@@ -269,7 +346,8 @@ class dnb_e2e_model;
                 resp,
                 link_lost ? "" : " (link up)"
                 ));
-      if (k == 0) n_slverr++;
+      if (!rd_cut.exists(s.serial)) n_slverr++;
+      rd_cut[s.serial] = 1;
     end
     if (k + 1 == s.beats() || last) begin
       void'(rd_open[id].pop_front());
@@ -277,39 +355,41 @@ class dnb_e2e_model;
       if (k + 1 > rd_data[s.serial].size()) drop_request(s);
       rd_data.delete(s.serial);
       rd_resp.delete(s.serial);
+      rd_cut.delete(s.serial);
     end else begin
       rd_src_beat[id] = k + 1;
     end
   endfunction
 
   // A request answered with SLVERR after link loss may never reach the destination, or may
-  // have reached it without an answer: it leaves the model's queues.
+  // have reached it without an answer: it is marked dropped (see dropped).
   function void drop_request(dnb_axi_txn s);
+    dropped[s.serial] = 1;
     if (s.is_write) begin
-      foreach (wr_to_dst[i])
-      if (wr_to_dst[i] == s) begin
-        wr_to_dst.delete(i);
-        return;
-      end
       foreach (wr_at_tag[t])
       foreach (wr_at_tag[t][i])
       if (wr_at_tag[t][i] == s) begin
         wr_at_tag[t].delete(i);
+        wr_drop_at_tag[t].push_back(s);
         return;
       end
     end else begin
-      foreach (rd_to_dst[i])
-      if (rd_to_dst[i] == s) begin
-        rd_to_dst.delete(i);
-        return;
-      end
       foreach (rd_at_tag[t])
       foreach (rd_at_tag[t][i])
       if (rd_at_tag[t][i] == s) begin
         rd_at_tag[t].delete(i);
+        rd_drop_at_tag[t].push_back(s);
         return;
       end
     end
+  endfunction
+
+  // Requests on their way to the destination, dropped ones not counted.
+  function int unsigned to_dst();
+    int unsigned n = 0;
+    foreach (wr_to_dst[i]) if (!dropped.exists(wr_to_dst[i].serial)) n++;
+    foreach (rd_to_dst[i]) if (!dropped.exists(rd_to_dst[i].serial)) n++;
+    return n;
   endfunction
 
   static function bit [MAX_DATA_BITS-1:0] lane_bits(bit [MAX_STRB_BITS-1:0] lanes);

@@ -16,6 +16,9 @@ interface dnb_e2e_probe_if (
   logic [7:0] lanes_failed;  // lanes marked failed, over all modules
   logic [2:0][11:0] credits;  // transmit credits held per class
   logic [11:0] credit_pool;  // CREDIT_SLOTS
+  logic irq;  // the die's interrupt output (APB clock domain)
+  logic [7:0] retry_used;  // unacknowledged flits in the retry buffer
+  logic train_held;  // the LTSM holds a training message for a later state (partner ahead)
   // FDI stream class, for the FDI-to-FDI latency of stream beats.
   logic fdi_tx_beat;  // a stream data item handshake on this die's FDI
   logic [4:0] fdi_rx_slots;  // stream data slots on this die's FDI receive side

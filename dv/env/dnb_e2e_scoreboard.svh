@@ -95,8 +95,7 @@ class dnb_e2e_scoreboard #(
 
   // Nothing in flight in this direction.
   function bit drained();
-    return model.outstanding() == 0 && model.wr_to_dst.size() == 0 &&
-        model.rd_to_dst.size() == 0 && model.s_q.size() == 0;
+    return model.outstanding() == 0 && model.to_dst() == 0 && model.s_q.size() == 0;
   endfunction
 
   function void flush();

@@ -1,11 +1,14 @@
 // tb_top_e2e: end-to-end bench: two dnb_d2d_top dies (die A = 0, die B = 1) back to back
 // through the front-end and channel device models (dnb_fe_pair, a 6-cycle channel), with AXI4,
 // AXI4-Stream and APB agents on both dies (dnb_env_pkg), AXI4 and AXI4-Stream protocol
-// checkers on every port, the FDI checker bound into both adapters (dnb_env_bind), and the
-// probes of the covergroups. CONFIG selects the shipped configuration ("BBDFE" or "RFCTL");
-// +scenario= selects the test (dnb_e2e_test).
-// Clocks: lclk and aclk 500 MHz (aclk offset in phase), pclk and sbclk 100 MHz; both dies
-// share them. A cycle watchdog on lclk ends a hung test.
+// checkers on every port (each also checks that nothing is left outstanding at the end), the
+// FDI checker bound into both adapters (dnb_env_bind), and the probes of the covergroups.
+// CONFIG selects the shipped configuration ("BBDFE" or "RFCTL"); +test=<name> selects the test
+// (dnb_e2e_test_factory).
+// Clocks, both dies sharing them: periods in ps from +lclk_ps= (2000: 500 MHz), +aclk_ps=
+// (2000, started 600 ps after lclk), +pclk_ps= (10000) and +sbclk_ps= (10000, started 3 ns
+// after pclk); a test sets an AXI clock of another frequency (for example 2053 ps, 487 MHz)
+// and APB and sideband clocks unrelated to it. A cycle watchdog on lclk ends a hung test.
 module tb_top_e2e #(
     parameter string CONFIG = "BBDFE"
 );
@@ -22,8 +25,6 @@ module tb_top_e2e #(
   localparam int unsigned DESTW = CFG.STREAM_DEST_BITS;
   localparam int unsigned USERW = CFG.STREAM_USER_BITS;
   localparam int unsigned MIDW = dnb_cfg_pkg::tag_bits(CFG);
-  localparam int unsigned BS = dnb_cfg_pkg::beat_slots(CFG);
-  localparam int unsigned RAW_BYTES = M * CFG.LANES * W / 8;
   localparam int unsigned WATCHDOG_CYCLES = 1500000;
 
   typedef dnb_e2e_env#(
@@ -42,6 +43,14 @@ module tb_top_e2e #(
       .DESTW(DESTW),
       .USERW(USERW)
   ) test_t;
+  typedef dnb_e2e_test_factory#(
+      .IDW(IDW),
+      .AW(AW),
+      .DW(DW),
+      .MIDW(MIDW),
+      .DESTW(DESTW),
+      .USERW(USERW)
+  ) factory_t;
 
   // Clocks ------------------------------------------------------------------------------------
   logic lclk;
@@ -49,23 +58,50 @@ module tb_top_e2e #(
   logic pclk;
   logic sbclk;
 
+  int unsigned lclk_ps;
+  int unsigned aclk_ps;
+  int unsigned pclk_ps;
+  int unsigned sbclk_ps;
+
+  initial begin
+    if (!$value$plusargs("lclk_ps=%d", lclk_ps)) lclk_ps = 2000;
+    if (!$value$plusargs("aclk_ps=%d", aclk_ps)) aclk_ps = 2000;
+    if (!$value$plusargs("pclk_ps=%d", pclk_ps)) pclk_ps = 10000;
+    if (!$value$plusargs("sbclk_ps=%d", sbclk_ps)) sbclk_ps = 10000;
+  end
+
+  // Each clock: high for half its period (rounded down), low for the rest.
   initial begin
     lclk = 1'b0;
-    forever #1ns lclk = ~lclk;
+    #1ps;
+    forever begin
+      #((lclk_ps - lclk_ps / 2) * 1ps) lclk = 1'b1;
+      #((lclk_ps / 2) * 1ps) lclk = 1'b0;
+    end
   end
   initial begin
     aclk = 1'b0;
-    #600ps;
-    forever #1ns aclk = ~aclk;
+    #601ps;
+    forever begin
+      #((aclk_ps - aclk_ps / 2) * 1ps) aclk = 1'b1;
+      #((aclk_ps / 2) * 1ps) aclk = 1'b0;
+    end
   end
   initial begin
     pclk = 1'b0;
-    forever #5ns pclk = ~pclk;
+    #1ps;
+    forever begin
+      #((pclk_ps - pclk_ps / 2) * 1ps) pclk = 1'b1;
+      #((pclk_ps / 2) * 1ps) pclk = 1'b0;
+    end
   end
   initial begin
     sbclk = 1'b0;
-    #3ns;
-    forever #5ns sbclk = ~sbclk;
+    #3001ps;
+    forever begin
+      #((sbclk_ps - sbclk_ps / 2) * 1ps) sbclk = 1'b1;
+      #((sbclk_ps / 2) * 1ps) sbclk = 1'b0;
+    end
   end
 
   dnb_e2e_ctrl_if ctrl (.clk_i(lclk));
@@ -133,17 +169,20 @@ module tb_top_e2e #(
     );
     dnb_e2e_probe_if probe (.clk_i(lclk));
 
+    logic die_rst_n;
+    assign die_rst_n = ctrl.rst_n && ctrl.die_rst_n[d];
+
     dnb_d2d_top #(
         .CONFIG(CONFIG)
     ) u_dut (
         .lclk_i            (lclk),
-        .lrst_ni           (ctrl.rst_n),
+        .lrst_ni           (die_rst_n),
         .aclk_i            (aclk),
-        .arst_ni           (ctrl.rst_n),
+        .arst_ni           (die_rst_n),
         .pclk_i            (pclk),
-        .prst_ni           (ctrl.rst_n),
+        .prst_ni           (die_rst_n),
         .sbclk_i           (sbclk),
-        .sbrst_ni          (ctrl.rst_n),
+        .sbrst_ni          (die_rst_n),
         .s_axi_awid        (s_axi.aw_id),
         .s_axi_awaddr      (s_axi.aw_addr),
         .s_axi_awlen       (s_axi.aw_len),
@@ -272,7 +311,7 @@ module tb_top_e2e #(
         .ID_BITS  (IDW),
         .ADDR_BITS(AW),
         .DATA_BITS(DW),
-        .END_CHECK(1'b0),
+        .END_CHECK(1'b1),
         .NAME     (d == 0 ? "A.s_axi" : "B.s_axi")
     ) u_chk_s_axi (
         .clk_i    (aclk),
@@ -322,7 +361,7 @@ module tb_top_e2e #(
         .ID_BITS  (MIDW),
         .ADDR_BITS(AW),
         .DATA_BITS(DW),
-        .END_CHECK(1'b0),
+        .END_CHECK(1'b1),
         .NAME     (d == 0 ? "A.m_axi" : "B.m_axi")
     ) u_chk_m_axi (
         .clk_i    (aclk),
@@ -419,6 +458,9 @@ module tb_top_e2e #(
       assign probe.credits[c] = 12'(u_dut.u_prot_tx.u_gate.avail[c]);
     end
     assign probe.credit_pool = 12'(CFG.CREDIT_SLOTS);
+    assign probe.irq = irq[d];
+    assign probe.retry_used = u_dut.csr.adp_retry_used;
+    assign probe.train_held = u_dut.u_ltsm.head_hold;
     assign probe.fdi_tx_beat = u_dut.fdi.tx_valid[dnb_pkg::CL_STR] &&
         u_dut.fdi.tx_ready[dnb_pkg::CL_STR] && !u_dut.fdi.tx_hdr[dnb_pkg::CL_STR];
     assign probe.fdi_rx_slots = 5'(u_dut.fdi.rx_count[dnb_pkg::CL_STR]) - 5'($countones(
@@ -506,6 +548,7 @@ module tb_top_e2e #(
     dnb_fe_pkg::dnb_fe_pll_cfg pll_b_cfg;
     dnb_fe_pkg::dnb_fe_sb_cfg sb_ab_cfg;
     dnb_fe_pkg::dnb_fe_sb_cfg sb_ba_cfg;
+    string test_name;
     s_vifs[0] = g_die[0].s_axi;
     s_vifs[1] = g_die[1].s_axi;
     m_vifs[0] = g_die[0].m_axi;
@@ -519,8 +562,20 @@ module tb_top_e2e #(
     probes[0] = g_die[0].probe;
     probes[1] = g_die[1].probe;
     rpt = new({"top_e2e ", CONFIG});
-    env = new(rpt, s_vifs, m_vifs, s_axis_vifs, m_axis_vifs, apb_vifs, probes);
-    test = new(env, ctrl, rpt, CONFIG, BS, RAW_BYTES, CFG.OUTSTANDING);
+    env = new(rpt, s_vifs, m_vifs, s_axis_vifs, m_axis_vifs, apb_vifs, probes, CFG.MAX_RATE);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "writes";
+    test = factory_t::create(test_name);
+    if (test == null) begin
+      dnb_dv_pkg::dnb_dv_report::abort("top_e2e", {"unknown test ", test_name});
+    end
+    test.setup(env, ctrl, rpt, CONFIG, test_name, CFG);
+    rpt.info($sformatf(
+             "clocks: link %0d ps, AXI %0d ps, APB %0d ps, sideband %0d ps",
+             lclk_ps,
+             aclk_ps,
+             pclk_ps,
+             sbclk_ps
+             ));
     // Channel configurations (defaults: 6-cycle channel, no faults), kept by the test so that
     // a scenario can inject faults.
     ab_cfg = new();
@@ -532,6 +587,10 @@ module tb_top_e2e #(
     u_fe.set_cfg(ab_cfg, ba_cfg, pll_a_cfg, pll_b_cfg, sb_ab_cfg, sb_ba_cfg);
     test.lane_cfg[0] = ab_cfg;
     test.lane_cfg[1] = ba_cfg;
+    test.pll_cfg[0]  = pll_a_cfg;
+    test.pll_cfg[1]  = pll_b_cfg;
+    test.sb_cfg[0]   = sb_ab_cfg;
+    test.sb_cfg[1]   = sb_ba_cfg;
     test.run();
     rpt.summary();
     dnb_dv_pkg::dnb_dv_report::final_report("top_e2e");

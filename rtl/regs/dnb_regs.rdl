@@ -132,7 +132,8 @@ addrmap dnb_regs #(
     field { sw = r; hw = w; } HALF_WIDTH[10:10] = 0;
     field { sw = r; hw = w; } FORMAT[12:11] = 0;
     field { sw = r; hw = w; } LINK_UP[13:13] = 0;
-    field { sw = r; hw = w; desc = "Lane reversal detected, per module."; } REVERSED[17:14] = 0;
+    field { sw = r; hw = w; desc = "Transmitter drives the lanes reversed, per module."; }
+        REVERSED[17:14] = 0;
     field { sw = r; hw = w; } RETRY_USED[25:18] = 0;
   } STATUS @ 0x040;
 

@@ -1,0 +1,45 @@
+// dnb_e2e_skew_test: lane skew up to the deskew limit (part of dnb_env_pkg). Before training,
+// every data, spare and valid lane of both directions gets a random skew of 0 to the
+// specification's tolerated skew (DESKEW_DEPTH - 2 words), one data lane per module exactly
+// the limit and another zero; the links must train and random traffic with backpressure must
+// be delivered intact. Reached: the largest skew in use equals the limit.
+class dnb_e2e_skew_test #(
+    parameter int unsigned IDW = 8,
+    parameter int unsigned AW = 48,
+    parameter int unsigned DW = 1024,
+    parameter int unsigned MIDW = 6,
+    parameter int unsigned DESTW = 8,
+    parameter int unsigned USERW = 8
+) extends dnb_e2e_test #(
+    .IDW(IDW),
+    .AW(AW),
+    .DW(DW),
+    .MIDW(MIDW),
+    .DESTW(DESTW),
+    .USERW(USERW)
+);
+  virtual task body();
+    int unsigned limit = 0;
+    // The tolerated skew of the specification's table (physical layer section).
+    limit = (cfg_name == "BBDFE") ? 14 : 6;
+    for (int c = 0; c < 2; c++) begin
+      lane_cfg[c].random_skew(num_modules, phy_lanes, limit);
+      for (int m = 0; m < num_modules; m++) begin
+        lane_cfg[c].set_skew(m, $urandom_range(lanes / 2 - 1, 0), limit);
+        lane_cfg[c].set_skew(m, $urandom_range(lanes - 1, lanes / 2), 0);
+      end
+      rpt.check(lane_cfg[c].max_skew(num_modules, phy_lanes) == limit, $sformatf(
+                "direction %0d: largest skew %0d, not the limit %0d",
+                c,
+                lane_cfg[c].max_skew(
+                    num_modules, phy_lanes
+                ),
+                limit
+                ));
+    end
+    rpt.info($sformatf("skew up to %0d words on every lane, both directions", limit));
+    set_backpressure(70, 25);
+    reset_and_train();
+    traffic(n_bursts, "with lane skew");
+  endtask
+endclass

@@ -1,0 +1,105 @@
+// dnb_e2e_test_factory: creates the end-to-end test named by +test=<name> (part of
+// dnb_env_pkg); null for an unknown name. Each test is a class of its own file.
+class dnb_e2e_test_factory #(
+    parameter int unsigned IDW = 8,
+    parameter int unsigned AW = 48,
+    parameter int unsigned DW = 1024,
+    parameter int unsigned MIDW = 6,
+    parameter int unsigned DESTW = 8,
+    parameter int unsigned USERW = 8
+);
+  typedef dnb_e2e_test#(
+      .IDW(IDW),
+      .AW(AW),
+      .DW(DW),
+      .MIDW(MIDW),
+      .DESTW(DESTW),
+      .USERW(USERW)
+  ) test_t;
+
+  static function test_t create(string name);
+    case (name)
+      "writes": begin
+        dnb_e2e_writes_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "mixed": begin
+        dnb_e2e_mixed_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "reset": begin
+        dnb_e2e_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "linkloss": begin
+        dnb_e2e_linkloss_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "perf": begin
+        dnb_e2e_perf_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "regs": begin
+        dnb_e2e_regs_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "remote": begin
+        dnb_e2e_remote_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "pm": begin
+        dnb_e2e_pm_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "cut": begin
+        dnb_e2e_cut_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "partner_reset": begin
+        dnb_e2e_partner_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "skew": begin
+        dnb_e2e_skew_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "biterr": begin
+        dnb_e2e_biterr_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "lanes": begin
+        dnb_e2e_lanes_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "dead_lane": begin
+        dnb_e2e_dead_lane_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "reversal": begin
+        dnb_e2e_reversal_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "relock": begin
+        dnb_e2e_relock_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "pm_busy": begin
+        dnb_e2e_pm_busy_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "irq": begin
+        dnb_e2e_irq_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "counters": begin
+        dnb_e2e_counters_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "degrade": begin
+        dnb_e2e_degrade_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass
