@@ -1,7 +1,7 @@
 // dnb_e2e_cut_test: a real link drop by a channel cut, with every request outstanding (part
 // of dnb_env_pkg):
-//  - die B's SoC takes requests but answers none, so die A's subordinate port holds
-//    OUTSTANDING writes and OUTSTANDING reads of 4 beats each (64 and 64 at Baseband-DFE);
+//  - die B's SoC stalls, so die A's subordinate port holds up to OUTSTANDING writes and
+//    OUTSTANDING reads of 4 beats each (64 and 64 at Baseband-DFE; checked);
 //  - the channel is cut: the forwarded clock of every module fails in both directions
 //    and the sideband drops every packet both ways;
 //  - every request gets exactly one response, SLVERR, once (the reference model checks it),
@@ -26,7 +26,6 @@ class dnb_e2e_cut_test #(
   virtual task body();
     bit all_taken;
     bit [31:0] v;
-    int unsigned waited;
     set_backpressure(100, 0);
     reset_and_train();
     // Test-length training timeout (link training section): a retrain that cannot complete
@@ -55,9 +54,8 @@ class dnb_e2e_cut_test #(
       sb_cfg[c].drop_packets = 0;
     end
     rpt.info("channel restored");
+    wait_relinked("after the channel was restored");
     env.sb[0].model.link_lost = 0;
-    wait_links_up(1000000, "after the channel was restored", waited);
-    rpt.info($sformatf("links up %0d cycles after the channel was restored", waited));
     traffic(n_bursts / 2, "after the cut");
   endtask
 endclass

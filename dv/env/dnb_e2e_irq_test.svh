@@ -39,7 +39,7 @@ class dnb_e2e_irq_test #(
     wait_lclk(20);
     rpt.check(env.probe[d].irq == 1'b1, $sformatf("%s: die %0d irq low with %s enabled", what, d, f
               ));
-    wr(d, "INT_STATUS", ~bit_v);
+    wr(d, "INT_STATUS", 32'h0);
     rd(d, "INT_STATUS", v);
     rpt.check((v & bit_v) != 0, $sformatf("%s: INT_STATUS.%s cleared by writing zero", what, f));
     wr(d, "INT_STATUS", bit_v);

@@ -1,7 +1,7 @@
 // dnb_e2e_partner_reset_test: a real link drop by a reset of the partner die alone, with
 // every request outstanding (part of dnb_env_pkg):
-//  - die B's SoC takes requests but answers none, so die A's subordinate port holds
-//    OUTSTANDING writes and OUTSTANDING reads of 4 beats each (64 and 64 at Baseband-DFE);
+//  - die B's SoC stalls, so die A's subordinate port holds up to OUTSTANDING writes and
+//    OUTSTANDING reads of 4 beats each (64 and 64 at Baseband-DFE; checked);
 //  - die B alone is reset (all four of its reset inputs) and stays in reset for
 //    1,000 link cycles;
 //  - every request gets exactly one response, SLVERR, once (the reference model checks it),
@@ -25,7 +25,6 @@ class dnb_e2e_partner_reset_test #(
   virtual task body();
     bit all_taken;
     bit [31:0] v;
-    int unsigned waited;
     set_backpressure(100, 0);
     reset_and_train();
     // Test-length training timeout (link training section): a retrain that cannot complete
@@ -45,16 +44,15 @@ class dnb_e2e_partner_reset_test #(
       begin
         wait_lclk(1000);
         ctrl.die_rst_n <= 2'b11;
-        env.sub_drv[1].hold_until = 0;
+        env.sub_drv[1].accept = 1;
         rpt.info("die B out of reset");
       end
     join
     rd(0, "INT_STATUS", v);
     rpt.check(fget("INT_STATUS", "AXI_LINKLOSS", v) != 0 && fget("INT_STATUS", "LINK_DOWN", v) != 0,
               $sformatf("partner reset: INT_STATUS 0x%08h", v));
+    wait_relinked("after the partner reset");
     env.sb[0].model.link_lost = 0;
-    wait_links_up(1000000, "after the partner reset", waited);
-    rpt.info($sformatf("links up %0d cycles after the partner reset", waited));
     traffic(n_bursts / 2, "after the partner reset");
   endtask
 endclass

@@ -63,12 +63,23 @@ class dnb_e2e_relock_test #(
              ));
     rpt.check(t_next[0] - t_cal[0] >= 3000, "die A did not wait for its PLL relock");
     rpt.check(t_next[1] - t_cal[1] >= 6000, "die B did not wait for its PLL relock");
+    rd(0, "STATUS", st);
+    rpt.check(fget("STATUS", "RATE", st) != 0, "the rate never changed from the reset rate");
+    for (int d = 0; d < 2; d++) queue_random(d, n_bursts, n_bursts, n_bursts / 4);
+    wait_lclk(1000);
+    held = '{0, 0};
+    wr(0, "CMD", fval("CMD", "RETRAIN", 1));
+    waited = 0;
+    while (env.probe[1].ltsm_state == dnb_pkg::LT_ACTIVE && waited < 100000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    wait_links_up(100000, "after the retrain", waited);
     rpt.info($sformatf(
              "cycles with a training message held for a later state: A %0d, B %0d", held[0], held[1]
              ));
-    rpt.check(held[0] + held[1] > 0, "no training message arrived ahead of its state");
-    rd(0, "STATUS", st);
-    rpt.check(fget("STATUS", "RATE", st) != 0, "the rate never changed from the reset rate");
-    traffic(n_bursts, "after the relock");
+    rpt.check(held[1] > 0, "die B held no training message for a later state");
+    wait_quiet(400000, "the retrain");
+    traffic(n_bursts / 2, "after the retrain");
   endtask
 endclass

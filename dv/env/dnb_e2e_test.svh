@@ -308,15 +308,14 @@ class dnb_e2e_test #(
   endtask
 
   // Die A's SoC queues n writes and n reads of len+1 beats each (IDs 0 to 7) while die B's SoC
-  // takes every request but answers none, and waits until die A's subordinate port has taken
-  // all of them (they are then outstanding). Returns 1 when all 2 n were taken within
-  // max_cycles.
+  // takes no request, and waits until die A's subordinate port has taken all of them (they
+  // are then outstanding). Returns 1 when all 2 n were taken within max_cycles.
   task fill_outstanding(int unsigned n, int unsigned len, output bit all_taken,
                         input int unsigned max_cycles = 50000);
     int unsigned waited = 0;
     int unsigned wr0 = env.sb[0].model.n_wr;
     int unsigned rd0 = env.sb[0].model.n_rd;
-    env.sub_drv[1].hold_until = '1;
+    env.sub_drv[1].accept = 0;
     for (int unsigned i = 0; i < n; i++) begin
       env.mgr_drv[0].send(
           env.seq[0].make(
@@ -377,6 +376,24 @@ class dnb_e2e_test #(
     wait_lclk(2000);
     rpt.check(env.sb[0].model.outstanding() == 0 && env.sb[0].model.n_slverr - b0 == 2 * n,
               $sformatf("%s: a second response to a request", what));
+  endtask
+
+  // After a link drop: waits until both dies have had their link down (a die may stay in
+  // RETRAIN with its link up for a while) and then until both links are up again, each wait
+  // at most max_cycles (+relink_max=N overrides it).
+  task wait_relinked(string what, int unsigned max_cycles = 1000000);
+    int unsigned waited = 0;
+    bit down[2] = '{0, 0};
+    void'($value$plusargs("relink_max=%d", max_cycles));  // a run may bound the wait
+    while (!(down[0] && down[1]) && waited < max_cycles) begin
+      for (int d = 0; d < 2; d++) if (!env.probe[d].link_up) down[d] = 1;
+      wait_lclk(1);
+      waited++;
+    end
+    rpt.check(down[0] && down[1], $sformatf(
+              "%s: link of die %s never went down", what, down[0] ? "B" : "A"));
+    wait_links_up(max_cycles, what, waited);
+    rpt.info($sformatf("%s: links up again %0d cycles after both went down", what, waited));
   endtask
 
   // Lets every stalled SoC model take its requests and answer again, and waits until the
