@@ -219,12 +219,15 @@ class dnb_axi_sub_driver #(
   endfunction
 
   function void sample_rsp();
+    // A handshake of a response that flush() has forgotten only frees the channel.
     if (vif.b_valid && vif.b_ready) begin
-      void'(b_q[r_id_b].pop_front());
-      if (b_q[r_id_b].size() == 0) b_q.delete(r_id_b);
       b_busy = 0;
+      if (b_q.exists(r_id_b) && b_q[r_id_b].size() != 0) void'(b_q[r_id_b].pop_front());
+      if (b_q.exists(r_id_b) && b_q[r_id_b].size() == 0) b_q.delete(r_id_b);
     end
-    if (vif.r_valid && vif.r_ready) begin
+    if (vif.r_valid && vif.r_ready && !(r_q.exists(r_cur) && r_q[r_cur].size() != 0)) begin
+      r_busy = 0;
+    end else if (vif.r_valid && vif.r_ready) begin
       r_busy = 0;
       r_beat[r_cur]++;
       if (r_beat[r_cur] == r_q[r_cur][0].beats()) begin
