@@ -129,6 +129,11 @@ module tb_top_e2e #(
 
   // The two dies ------------------------------------------------------------------------------
   for (genvar d = 0; d < 2; d++) begin : g_die
+    // The die's reset (both dies, or this one alone); the agents and checkers also hold off
+    // while it is low, so nothing is sampled from the random state before the first reset.
+    logic die_rst_n;
+    assign die_rst_n = ctrl.rst_n && ctrl.die_rst_n[d];
+
     // Agent-side interfaces of the die, on the die's synchronized resets (the reset the
     // design's ports obey).
     dnb_axi_vif #(
@@ -137,7 +142,7 @@ module tb_top_e2e #(
         .DATA_BITS(DW)
     ) s_axi (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n)
+        .rst_ni(u_dut.arst_n && die_rst_n)
     );
     dnb_axi_vif #(
         .ID_BITS  (MIDW),
@@ -145,7 +150,7 @@ module tb_top_e2e #(
         .DATA_BITS(DW)
     ) m_axi (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n)
+        .rst_ni(u_dut.arst_n && die_rst_n)
     );
     dnb_axis_vif #(
         .DATA_BITS(DW),
@@ -153,7 +158,7 @@ module tb_top_e2e #(
         .USER_BITS(USERW)
     ) s_axis (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n)
+        .rst_ni(u_dut.arst_n && die_rst_n)
     );
     dnb_axis_vif #(
         .DATA_BITS(DW),
@@ -161,16 +166,13 @@ module tb_top_e2e #(
         .USER_BITS(USERW)
     ) m_axis (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n)
+        .rst_ni(u_dut.arst_n && die_rst_n)
     );
     dnb_apb_vif apb (
         .clk_i (pclk),
-        .rst_ni(u_dut.prst_n)
+        .rst_ni(u_dut.prst_n && die_rst_n)
     );
     dnb_e2e_probe_if probe (.clk_i(lclk));
-
-    logic die_rst_n;
-    assign die_rst_n = ctrl.rst_n && ctrl.die_rst_n[d];
 
     dnb_d2d_top #(
         .CONFIG(CONFIG)
@@ -315,7 +317,7 @@ module tb_top_e2e #(
         .NAME     (d == 0 ? "A.s_axi" : "B.s_axi")
     ) u_chk_s_axi (
         .clk_i    (aclk),
-        .rst_ni   (u_dut.arst_n),
+        .rst_ni   (u_dut.arst_n && die_rst_n),
         .aw_id    (s_axi.aw_id),
         .aw_addr  (s_axi.aw_addr),
         .aw_len   (s_axi.aw_len),
@@ -365,7 +367,7 @@ module tb_top_e2e #(
         .NAME     (d == 0 ? "A.m_axi" : "B.m_axi")
     ) u_chk_m_axi (
         .clk_i    (aclk),
-        .rst_ni   (u_dut.arst_n),
+        .rst_ni   (u_dut.arst_n && die_rst_n),
         .aw_id    (m_axi.aw_id),
         .aw_addr  (m_axi.aw_addr),
         .aw_len   (m_axi.aw_len),
@@ -415,7 +417,7 @@ module tb_top_e2e #(
         .NAME      (d == 0 ? "A.s_axis" : "B.s_axis")
     ) u_chk_s_axis (
         .clk_i  (aclk),
-        .rst_ni (u_dut.arst_n),
+        .rst_ni (u_dut.arst_n && die_rst_n),
         .t_data (s_axis.t_data),
         .t_keep (s_axis.t_keep),
         .t_last (s_axis.t_last),
@@ -433,7 +435,7 @@ module tb_top_e2e #(
         .NAME      (d == 0 ? "A.m_axis" : "B.m_axis")
     ) u_chk_m_axis (
         .clk_i  (aclk),
-        .rst_ni (u_dut.arst_n),
+        .rst_ni (u_dut.arst_n && die_rst_n),
         .t_data (m_axis.t_data),
         .t_keep (m_axis.t_keep),
         .t_last (m_axis.t_last),
