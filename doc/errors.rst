@@ -46,6 +46,9 @@ Error                  Source              Action
 ``ERR_PM_NAK``         LSM                 partner refused PM entry: stay ACTIVE (this
                                            release never refuses: no register disables PM)
 ``ERR_AXI_LINKLOSS``   RX bridge           outstanding requests answered with SLVERR
+``ERR_PHY_LINK``       logical PHY         in data mode, a deskew FIFO overflow, a loss of
+                                           forwarded-clock or PLL lock, or a run of bad valid
+                                           words: retrain (logical PHY, errors and link health)
 =====================  ==================  ==================================================
 
 A flit that fails CRC is never delivered, whatever it carried (data, an ack or credits);

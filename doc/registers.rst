@@ -55,11 +55,12 @@ Offset      Register            Access  Fields (reset value)
 ``0x050``   ``LANE_SEL``        RW      [7:0] physical lane for ``LANE_ERR`` (0)
 ``0x054``   ``LANE_ERR``        RO      [15:0] error counter of the selected lane (last pattern
                                         compare)
-``0x060``   ``INT_STATUS``      W1C     bit per ``err_code_e`` [13:1] (``CRC``, ``SEQ``,
+``0x060``   ``INT_STATUS``      W1C     bit per ``err_code_e`` [14:1] (``CRC``, ``SEQ``,
                                         ``REPLAY_ESC``, ``LINK_DOWN_ERR``, ``TRAIN_TIMEOUT``,
                                         ``TRAIN_FAIL``, ``SB_PACKET``, ``SB_STALE``,
                                         ``SB_TIMEOUT``, ``PARAM_MISMATCH``, ``PROTO``,
-                                        ``PM_NAK``, ``AXI_LINKLOSS``); [16] ``LINK_UP`` event,
+                                        ``PM_NAK``, ``AXI_LINKLOSS``, ``PHY_LINK``); [16]
+                                        ``LINK_UP`` event,
                                         [17] ``LINK_DOWN`` event, [18] ``RR_DONE`` remote access
                                         done (0); set by hardware
 ``0x064``   ``INT_ENABLE``      RW      as ``INT_STATUS`` (0)

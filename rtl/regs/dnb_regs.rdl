@@ -183,6 +183,9 @@ addrmap dnb_regs #(
     field { desc = "Reserved slot type, stack or protocol ID."; } PROTO[11:11] = 0;
     field { desc = "Partner refused a power-management request."; } PM_NAK[12:12] = 0;
     field { desc = "AXI requests completed with SLVERR on link loss."; } AXI_LINKLOSS[13:13] = 0;
+    field {
+      desc = "Receiver lost deskew, clock lock or valid framing in data mode.";
+    } PHY_LINK[14:14] = 0;
     field { desc = "Link came up."; } LINK_UP[16:16] = 0;
     field { desc = "Link went down."; } LINK_DOWN[17:17] = 0;
     field { desc = "Remote register access done."; } RR_DONE[18:18] = 0;

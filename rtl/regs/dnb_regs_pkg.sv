@@ -44,7 +44,7 @@ package dnb_regs_pkg;
   localparam int unsigned INT_LINK_UP = 16;
   localparam int unsigned INT_LINK_DOWN = 17;
   localparam int unsigned INT_RR_DONE = 18;
-  localparam logic [31:0] INT_MASK = 32'h0007_3FFE;  // implemented INT_STATUS bits
+  localparam logic [31:0] INT_MASK = 32'h0007_7FFE;  // implemented INT_STATUS bits
 
   // Reset values.
   localparam logic [15:0] ARB_RESET = 16'h0333;
