@@ -1,8 +1,8 @@
 // dnb_regs: registers, interrupts and error log. The APB4 completer (APB clock) crosses each
 // access to the register file (link clock); the remote agent serves the partner's sideband
 // register accesses on the file's second port and performs the local remote accesses; the
-// interrupt level crosses back to the APB clock through dnb_tech_sync (irq_o, 2 to 3 APB
-// cycles after the event).
+// interrupt level crosses back to the APB clock through dnb_tech_sync (irq_o, one link cycle and
+// 2 to 3 APB cycles after the event).
 module dnb_regs #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (

@@ -6,7 +6,7 @@
 // busy starts nothing and is answered with an error (PSLVERR) and RR_STATUS.CMD_ERR, which the
 // next accepted RR_CMD clears. Counters count the units' event pulses,
 // INT_STATUS collects error events and link up/down, ERR_FIRST holds the first error since
-// ERR_CLR. irq_o is a level: any enabled INT_STATUS bit.
+// ERR_CLR. irq_o is a level, registered: any enabled INT_STATUS bit, one cycle later.
 module dnb_regs_file #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
@@ -226,7 +226,19 @@ module dnb_regs_file #(
     end
   end
 
-  assign irq_o = |(int_status_q & int_enable_q);
+  // The interrupt level crosses to the APB clock: it leaves this domain from a register, so the
+  // synchronizer never samples the glitches of the OR of the status and enable bits.
+  logic irq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(int_status_q & int_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
 
   // First error: lowest error code among those in the first cycle with any error.
   logic [3:0] first_code;
