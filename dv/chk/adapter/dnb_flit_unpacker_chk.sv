@@ -3,16 +3,18 @@
 // Checks: the retry receiver decides exactly the flit held in stage 1 (pipeline alignment);
 //   slots reach the FDI only from a delivered DATA flit, per class at most FLIT_SLOTS and in
 //   all classes together exactly the flit's non-empty slots (slot-map consistency); a
-//   partner credit count never moves by more than CREDIT_SLOTS (credit bound: a count is
-//   cumulative and a pool holds CREDIT_SLOTS) and never changes without a delivered flit; an
-//   ack and a nak are never extracted from the same flit.
+//   partner credit count never moves by more than the largest pool a partner may advertise,
+//   2,048 slots (a count is cumulative and the partner's pool bounds it; dnb_adapter_chk checks
+//   the partner's own pool) and never changes without a delivered flit; an ack and a nak are
+//   never extracted from the same flit.
 // Latency and handshakes: none; input-only module.
 module dnb_flit_unpacker_chk #(
-    parameter  dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
-    localparam int unsigned           NCL = dnb_pkg::NUM_CLASSES,
-    localparam int unsigned           FS  = dnb_cfg_pkg::flit_slots(CFG),
-    localparam int unsigned           IW  = $clog2(FS + 1),
-    localparam int unsigned           CB  = dnb_cfg_pkg::CRED_CNT_BITS
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned NCL = dnb_pkg::NUM_CLASSES,
+    localparam int unsigned FS = dnb_cfg_pkg::flit_slots(CFG),
+    localparam int unsigned IW = $clog2(FS + 1),
+    localparam int unsigned CB = dnb_cfg_pkg::CRED_CNT_BITS,
+    localparam int unsigned POOL_MAX = 2048  // largest pool in the parameter exchange
 ) (
     // Clock and resets of the checked unpacker
     input logic                   clk_i,
@@ -70,7 +72,7 @@ module dnb_flit_unpacker_chk #(
         rst_ni
     ) && !$past(
         link_reset_i
-    ) |-> (delta <= CB'(CFG.CREDIT_SLOTS)))
+    ) |-> (delta <= CB'(POOL_MAX)))
     else $error("dnb_flit_unpacker: class %0d partner count moved by %0d", c, delta);
 
     a_cred_only_delivered :
