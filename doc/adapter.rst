@@ -327,15 +327,15 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   partner's request, answers ``LM_PARAM_RSP`` with the best common format (256B, 68B, Raw) and
   its own rate and pools, and stores the partner's three pools, which ``dnb_adapter`` presents
   on ``partner_pool_o`` (registered, stable from then until the next parameter exchange; the
-  protocol TX bridge's credit counters start from them when ``link_up`` rises). A parameter
+  protocol TX bridge's credit gate uses at most them, formats section, credits). A parameter
   mismatch (``ERR_PARAM_MISMATCH``, ``LM_LINKERROR`` sent, ``LS_LINKERROR``) is: no common
   format; a request or response whose trained rate differs from the local one (both PHYs train
   to one rate, so a difference is a fault); a request with a pool outside 4 x ``BEAT_SLOTS`` +
   16 .. 2,048 slots for any class (the range of ``CREDIT_SLOTS``: a partner pool below it could
   not take the largest item in flight, one above it would make the cumulative counts
   ambiguous); or a response naming another format than the one this side chose from the
-  partner's request. Different pools on the two dies are legal: each side's credits start from
-  the other's pools, so dies with different ``CREDIT_SLOTS`` link. Having
+  partner's request. Different pools on the two dies are legal: each side's credit gate uses at
+  most the other's pools, so dies with different ``CREDIT_SLOTS`` link. Having
   sent its response and received the partner's, it sends ``LM_ACTIVE_REQ``; on the partner's
   ``LM_ACTIVE_REQ`` it answers ``LM_ACTIVE_RSP`` and, in the cycle that response enters the
   sideband queue, enters ``LS_ACTIVE``: ``link_up`` rises and the receive path leaves reset.
@@ -509,7 +509,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   (``dnb_sb_msg_if``, link-management class), ``csr`` (``dnb_csr_if.adapter``), and
   ``partner_pool_o`` (``[NUM_CLASSES][CRED_CNT_BITS]``, indexed by ``class_e``: the partner's
   receive pool in slots per class from the parameter exchange; registered, valid and constant
-  while ``fdi.link_up`` is high, the start value of the protocol TX bridge's credit counters).
+  while ``fdi.link_up`` is high, the limit of the protocol TX bridge's credit gate).
   No slot is presented on the FDI (``rx_count`` is zero) while ``link_up`` is low, also in
   the cycle after it fell with a flit still in the unpacker's pipeline.
   The assertions of ``dnb_adapter_chk`` watch the FDI credit counts: each ``cred_partner``

@@ -414,10 +414,12 @@ Credits
 Each die has three receive buffers, one per class (REQ, RSP, STREAM), of ``CREDIT_SLOTS`` slots
 each; requests and responses never share a pool, so a full request buffer never blocks the
 response that would drain it. The transmitter's protocol TX bridge holds one credit counter per
-class, reset and cleared to the partner's pool of that class as the partner advertised it in
-the parameter exchange (``LM_PARAM_REQ``; ``dnb_adapter`` presents it on ``partner_pool_o``,
-valid while ``link_up`` is high), and sends a header or beat only when the class
-has credits for all its slots (1 for a header item, ``BEAT_SLOTS`` plus its lead header slots
+class, reset and cleared to ``CREDIT_SLOTS``, and uses at most the partner's pool of that
+class as the partner advertised it in the parameter exchange (``LM_PARAM_REQ``;
+``dnb_adapter`` presents it on ``partner_pool_o``, valid while ``link_up`` is high): when the
+partner's pool is smaller, the difference is held back (an item passes only while the counter
+holds its slots plus that difference), and a larger partner pool is used up to
+``CREDIT_SLOTS``. It sends a header or beat only when the class has credits for all its slots (1 for a header item, ``BEAT_SLOTS`` plus its lead header slots
 for a beat item; interfaces section, FDI). The receiver's
 protocol RX bridge counts the slots it has freed per class, cumulatively modulo 4096, and the
 adapter sends these counts in flit headers (256B format, one class per flit, in rotation) and in

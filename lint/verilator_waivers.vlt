@@ -21,10 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/dnb_fe_if.sv" -match "*rx_trk_lane*"
    given. */
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dnb_pkg.sv" -match "*function variable*"
 
-/* The partner's receive pools leave the adapter for the protocol TX bridge's credit counters,
-   whose start value does not take them yet in this release. */
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/dnb_d2d_top.sv" -match "*adp_partner_pool*"
-
 /* Field decoders: the retry receiver reads from the received flit only the header fields, slot
    map and CTRL slot fields its decision needs (the unpacker reads the rest); the TX gearbox
    reads only the replay-start bit of a CTRL flit's first slot. */

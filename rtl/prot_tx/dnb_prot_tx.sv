@@ -18,33 +18,37 @@ module dnb_prot_tx #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // AXI clock and reset
-    input  logic                                                 clk_a_i,
-    input  logic                                                 rst_a_ni,
+    input logic clk_a_i,
+    input logic rst_a_ni,
     // Link clock and reset
-    input  logic                                                 clk_l_i,
-    input  logic                                                 rst_l_ni,
+    input logic clk_l_i,
+    input logic rst_l_ni,
     // AXI4 subordinate port: requests from the local SoC
-           dnb_axi_if.sub_req                                    s_axi,
+    dnb_axi_if.sub_req s_axi,
     // AXI4 manager port: the local SoC's responses to the partner's requests
-           dnb_axi_if.mgr_rsp                                    m_axi,
+    dnb_axi_if.mgr_rsp m_axi,
     // AXI4-Stream input
-           dnb_axis_if.dst                                       s_axis,
+    dnb_axis_if.dst s_axis,
     // FDI transmit side
-           dnb_fdi_if.tx_bridge                                  fdi,
+    dnb_fdi_if.tx_bridge fdi,
     // Tracker allocation
-           dnb_trk_if.tx_bridge                                  trk,
+    dnb_trk_if.tx_bridge trk,
     // Link state from the RX bridge (aclk): requests go to the link; hold new requests
-    input  logic                                                 live_i,
-    input  logic                                                 hold_i,
+    input logic live_i,
+    input logic hold_i,
     // To the RX bridge (aclk): writes held by the tracker still owe W beats
-    output logic                                                 w_open_o,
+    output logic w_open_o,
     // From the RX bridge (aclk): manager-port AW and AR accepted, with their tags
-    input  logic                                                 mgr_aw_i,
-    input  logic                [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_i,
-    input  logic                                                 mgr_ar_i,
-    input  logic                [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_i,
+    input logic mgr_aw_i,
+    input logic [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_i,
+    input logic mgr_ar_i,
+    input logic [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_i,
+    // The partner's receive pool per class (lclk, slots; from the adapter's parameter
+    // exchange, constant while fdi.link_up): the credit gate never uses more than it
+    input  logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] partner_pool_i =
+        {dnb_pkg::NUM_CLASSES{dnb_cfg_pkg::CRED_CNT_BITS'(CFG.CREDIT_SLOTS)}},
     // Error events (lclk, one-cycle pulses, bit = dnb_pkg::err_code_e)
-    output logic                [          dnb_pkg::NUM_ERR-1:0] err_o
+    output logic [dnb_pkg::NUM_ERR-1:0] err_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -110,15 +114,16 @@ module dnb_prot_tx #(
   dnb_prot_tx_gate #(
       .CFG(CFG)
   ) u_gate (
-      .clk_a_i     (clk_a_i),
-      .rst_a_ni    (rst_a_ni),
-      .item_valid_i(item_valid),
-      .item_ready_o(item_ready),
-      .item_hdr_i  (item_hdr),
-      .item_data_i (item_data),
-      .clk_l_i     (clk_l_i),
-      .rst_l_ni    (rst_l_ni),
-      .fdi         (fdi)
+      .clk_a_i       (clk_a_i),
+      .rst_a_ni      (rst_a_ni),
+      .item_valid_i  (item_valid),
+      .item_ready_o  (item_ready),
+      .item_hdr_i    (item_hdr),
+      .item_data_i   (item_data),
+      .clk_l_i       (clk_l_i),
+      .rst_l_ni      (rst_l_ni),
+      .partner_pool_i(partner_pool_i),
+      .fdi           (fdi)
   );
 
   // Error events cross to lclk. An event while the previous one is still crossing is merged

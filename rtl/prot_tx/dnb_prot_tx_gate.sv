@@ -6,7 +6,11 @@
 //   dnb_credit_counter holds its slots (1 for a header, BEAT_SLOTS for a beat); the credits are
 //   taken in that cycle, so every item on fdi.tx_* has been paid for. Partner counts
 //   (fdi.cred_partner, cumulative modulo 4096) are registered and turned into returns
-//   (new - last) mod 4096.
+//   (new - last) mod 4096. The partner's pool (partner_pool_i) may be smaller than the local
+//   CREDIT_SLOTS: the difference is held back, so the gate passes an item only when the
+//   counter holds its slots plus that deficit; a larger partner pool is used up to
+//   CREDIT_SLOTS. The two thresholds per class are registered from the constant pool, so the
+//   gate's compare is as before.
 // Link loss: while fdi.link_up is low the head items are discarded, the output registers are
 //   emptied, the counters are held at CREDIT_SLOTS (clear) and the last partner counts are zero,
 //   since the partner's freed-slot counts restart at zero with its emptied pools.
@@ -17,17 +21,19 @@ module dnb_prot_tx_gate #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // AXI clock side: the write sides of the FIFOs
-    input  logic                                                                  clk_a_i,
-    input  logic                                                                  rst_a_ni,
-    input  logic                [dnb_pkg::NUM_CLASSES-1:0]                        item_valid_i,
-    output logic                [dnb_pkg::NUM_CLASSES-1:0]                        item_ready_o,
-    input  logic                [dnb_pkg::NUM_CLASSES-1:0]                        item_hdr_i,
-    input  logic                [dnb_pkg::NUM_CLASSES-1:0][CFG.AXI_DATA_BITS-1:0] item_data_i,
+    input logic clk_a_i,
+    input logic rst_a_ni,
+    input logic [dnb_pkg::NUM_CLASSES-1:0] item_valid_i,
+    output logic [dnb_pkg::NUM_CLASSES-1:0] item_ready_o,
+    input logic [dnb_pkg::NUM_CLASSES-1:0] item_hdr_i,
+    input logic [dnb_pkg::NUM_CLASSES-1:0][CFG.AXI_DATA_BITS-1:0] item_data_i,
     // Link clock side
-    input  logic                                                                  clk_l_i,
-    input  logic                                                                  rst_l_ni,
+    input logic clk_l_i,
+    input logic rst_l_ni,
+    // The partner's receive pool per class (slots), constant while fdi.link_up is high
+    input logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] partner_pool_i,
     // FDI transmit, credits and link state
-           dnb_fdi_if.tx_bridge                                                   fdi
+    dnb_fdi_if.tx_bridge fdi
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -64,6 +70,9 @@ module dnb_prot_tx_gate #(
   logic [NCL-1:0]                out_hdr_q;
   logic [NCL-1:0][       DW-1:0] out_data_q;
   logic                          link_up;
+  logic [NCL-1:0][CountBits-1:0] deficit;  // local pool minus the partner's, if positive
+  logic [NCL-1:0][CountBits-1:0] need_hdr_q;  // credits to hold for a header item
+  logic [NCL-1:0][CountBits-1:0] need_beat_q;  // credits to hold for a beat item
 
   assign link_up = fdi.link_up;
 
@@ -86,9 +95,25 @@ module dnb_prot_tx_gate #(
     );
 
     assign need[c] = fifo_hdr[c] ? TakeBits'(1) : TakeBits'(BS);
+    // A partner pool smaller than the local one leaves a deficit that the count must keep in
+    // reserve. The pool is constant while the link is up, so the thresholds are registers.
+    assign deficit[c] = (CB'(Pool) > partner_pool_i[c]) ?
+        CountBits'(CB'(Pool) - partner_pool_i[c]) : '0;
+
+    always_ff @(posedge clk_l_i) begin
+      if (!rst_l_ni) begin
+        need_hdr_q[c]  <= CountBits'(1);
+        need_beat_q[c] <= CountBits'(BS);
+      end else begin
+        need_hdr_q[c]  <= CountBits'(1) + deficit[c];
+        need_beat_q[c] <= CountBits'(BS) + deficit[c];
+      end
+    end
+
     // Credits are compared with the registered count only; the output register frees in the
     // cycle it is accepted, so one item per cycle passes while credits last.
-    assign load[c] = link_up && fifo_valid[c] && (CountBits'(need[c]) <= avail[c]) &&
+    assign load[c] = link_up && fifo_valid[c] &&
+                     ((fifo_hdr[c] ? need_hdr_q[c] : need_beat_q[c]) <= avail[c]) &&
                      (!out_valid_q[c] || fdi.tx_ready[c]);
     assign fifo_pop[c] = load[c] || (!link_up && fifo_valid[c]);
     assign take[c] = load[c] ? need[c] : '0;

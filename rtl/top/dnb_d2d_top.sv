@@ -367,36 +367,40 @@ module dnb_d2d_top #(
   // Units ---------------------------------------------------------------------------------------
   // Protocol layer: TX bridge (AXI subordinate requests, AXI manager responses, stream in) and
   // RX bridge (AXI manager requests, AXI subordinate responses, stream out) with the tracker.
-  logic                        prot_live;
-  logic                        prot_hold;
-  logic                        prot_w_open;
-  logic                        prot_mgr_aw;
-  logic [            MIDW-1:0] prot_mgr_aw_tag;
-  logic                        prot_mgr_ar;
-  logic [            MIDW-1:0] prot_mgr_ar_tag;
-  logic [dnb_pkg::NUM_ERR-1:0] prot_tx_err;
-  logic [dnb_pkg::NUM_ERR-1:0] prot_rx_err;
+  logic                                                            prot_live;
+  logic                                                            prot_hold;
+  logic                                                            prot_w_open;
+  logic                                                            prot_mgr_aw;
+  logic [                MIDW-1:0]                                 prot_mgr_aw_tag;
+  logic                                                            prot_mgr_ar;
+  logic [                MIDW-1:0]                                 prot_mgr_ar_tag;
+  logic [    dnb_pkg::NUM_ERR-1:0]                                 prot_tx_err;
+  logic [    dnb_pkg::NUM_ERR-1:0]                                 prot_rx_err;
+  // The partner's receive pools from the adapter's parameter exchange: the TX bridge's credit
+  // gate never uses more than them.
+  logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] adp_partner_pool;
 
   dnb_prot_tx #(
       .CFG(CFG)
   ) u_prot_tx (
-      .clk_a_i     (aclk_i),
-      .rst_a_ni    (arst_n),
-      .clk_l_i     (lclk_i),
-      .rst_l_ni    (lrst_n),
-      .s_axi       (s_axi),
-      .m_axi       (m_axi),
-      .s_axis      (s_axis),
-      .fdi         (fdi),
-      .trk         (trk),
-      .live_i      (prot_live),
-      .hold_i      (prot_hold),
-      .w_open_o    (prot_w_open),
-      .mgr_aw_i    (prot_mgr_aw),
-      .mgr_aw_tag_i(prot_mgr_aw_tag),
-      .mgr_ar_i    (prot_mgr_ar),
-      .mgr_ar_tag_i(prot_mgr_ar_tag),
-      .err_o       (prot_tx_err)
+      .clk_a_i       (aclk_i),
+      .rst_a_ni      (arst_n),
+      .clk_l_i       (lclk_i),
+      .rst_l_ni      (lrst_n),
+      .s_axi         (s_axi),
+      .m_axi         (m_axi),
+      .s_axis        (s_axis),
+      .fdi           (fdi),
+      .trk           (trk),
+      .live_i        (prot_live),
+      .hold_i        (prot_hold),
+      .w_open_o      (prot_w_open),
+      .mgr_aw_i      (prot_mgr_aw),
+      .mgr_aw_tag_i  (prot_mgr_aw_tag),
+      .mgr_ar_i      (prot_mgr_ar),
+      .mgr_ar_tag_i  (prot_mgr_ar_tag),
+      .partner_pool_i(adp_partner_pool),
+      .err_o         (prot_tx_err)
   );
 
   dnb_prot_rx #(
@@ -434,10 +438,7 @@ module dnb_d2d_top #(
 
   assign csr.prot_err = prot_tx_err | prot_rx_err;
 
-  // Die-to-die adapter between the FDI and the RDI. The partner's receive pools are the start
-  // value for the protocol TX bridge's credit counters, which do not take them yet.
-  logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] adp_partner_pool;
-
+  // Die-to-die adapter between the FDI and the RDI.
   dnb_adapter #(
       .CFG(CFG)
   ) u_adapter (
