@@ -101,6 +101,40 @@ counters of every lane
 Remote register access while training and under    ``top_regs_rf/remote``, ``regs_map``
 traffic; refused writes; RR_CMD while busy;        (send timeout)
 timeouts of send and wait
+Sequence numbers in the CRC: deleted, repeated,    ``adapter_retry_seq``, ``adapter_retry``
+reordered and corrupted flits in both CRC
+formats recover with no loss or duplication
+A single bit flipped in the first header of a      ``adapter_hdr_flip_bbdfe``,
+chunk, every bit in turn, both CRC formats: no     ``adapter_hdr_flip_rfctl``
+loss, credits within the pools; PDS framing
+Retry frozen outside ACTIVE: a retrain longer      ``adapter_retrain_bbdfe``,
+than three replay timeouts gives one replay and    ``adapter_retrain_rfctl``
+no escalation; Raw retrain takes link_up down
+Credit return past a full retry buffer; a lost     ``adapter_credit_bbdfe``,
+credit flit repaired; dies with different pools    ``adapter_credit_rfctl``,
+                                                   ``adapter_credit_pools``
+A DATA flit for a destination not enabled is       ``adapter_retry_reject``
+rejected before it is acknowledged
+Parameter exchange: different trained rates or a   ``adapter_param_mismatch``
+pool out of range fail with ERR_PARAM_MISMATCH
+A retrain during PM entry aborts the entry         ``adapter_pm_retrain``
+Hard lane faults (whole lane stuck, dead spare,    ``phy_pair_rfctl_hard``,
+dead lane in the idle half), forwarded clock       ``phy_pair_bbdfe_hard``,
+lost or repaired onto the track lane, failed       ``phy_pair_rfctl_repair``,
+valid lane, lost and corrupted training            ``phy_pair_4x16``
+messages, partner restart, RDI latency on a
+repaired link; 4 x 16 lanes
+Dies of different MAX_RATE or module count         ``phy_mixed_rate``, ``phy_mixed_modules``
+(train run: known issue, not built)
+Device model of different word widths              ``phy_fe_convert``
+Exclusive pairs through two dies against an        ``prot_exclusive``
+exclusive monitor (EXOKAY, OKAY after a
+competing write)
+BREADY held low under single-beat writes;          ``prot_bready_hold``, ``prot_stale_rsp``
+reads answered after the link came back
+A stream packet cut by a link loss closed by an    ``prot_stream_loss``
+abort beat; link loss under random traffic;        ``prot_link_loss_mixed``,
+reset of the AXI domain alone (known issues)       ``prot_domain_reset``
 Throughput, latency and corrupted-flit cost        ``top_e2e_bb/perf`` (``make perf``)
 =================================================  ========================================
 
