@@ -46,25 +46,25 @@ Block diagram::
 
 Units and where they sit:
 
-================================  ==============  ===========================================
-Unit                              Layer           Folder
-================================  ==============  ===========================================
-Protocol TX bridge                protocol        ``rtl/prot_tx``
-Protocol RX bridge                protocol        ``rtl/prot_rx``
-Request tracker                   protocol        ``rtl/prot_trk``
-Flit packer and arbiter           adapter         ``rtl/adapter``
-CRC unit                          adapter         ``rtl/adapter``
-Retry engine                      adapter         ``rtl/adapter``
-Flit unpacker                     adapter         ``rtl/adapter``
-Link state manager (LSM)          adapter         ``rtl/adapter``
-Logical PHY transmit / receive    logical PHY     ``rtl/phy``
-Link training state machine       logical PHY     ``rtl/ltsm``
-Sideband controller               logical PHY     ``rtl/sideband``
-Registers, interrupts, error log  block           ``rtl/regs``
-Top level ``dnb_d2d_top``         block           ``rtl/top``
-Shared definitions                --              ``rtl/pkg``, ``rtl/if``
-Common cells, technology wrappers --              ``rtl/common``, ``rtl/tech``
-================================  ==============  ===========================================
+=================================  ==============  ===========================================
+Unit                               Layer           Folder
+=================================  ==============  ===========================================
+Protocol TX bridge                 protocol        ``rtl/prot_tx``
+Protocol RX bridge                 protocol        ``rtl/prot_rx``
+Request tracker                    protocol        ``rtl/prot_trk``
+Flit packer and arbiter            adapter         ``rtl/adapter``
+CRC unit                           adapter         ``rtl/adapter``
+Retry engine                       adapter         ``rtl/adapter``
+Flit unpacker                      adapter         ``rtl/adapter``
+Link state manager (LSM)           adapter         ``rtl/adapter``
+Logical PHY transmit / receive     logical PHY     ``rtl/phy``
+Link training state machine        logical PHY     ``rtl/ltsm``
+Sideband controller                logical PHY     ``rtl/sideband``
+Registers, interrupts, error log   block           ``rtl/regs``
+Top level ``dnb_d2d_top``          block           ``rtl/top``
+Shared definitions                 --              ``rtl/pkg``, ``rtl/if``
+Common cells, technology wrappers  --              ``rtl/common``, ``rtl/tech``
+=================================  ==============  ===========================================
 
 Clock domains and crossings
 ---------------------------
@@ -106,27 +106,27 @@ Parameters and configurations
 One source is configured by a structure parameter ``CFG`` of type ``dnb_cfg_t`` (package
 ``dnb_cfg_pkg``). Its fields:
 
-========================  ===========================================  ======  ========
-Field                     Meaning                                      BB-DFE  RF-ctl
-========================  ===========================================  ======  ========
-``PKG_ADVANCED``          1: 2.5D package (64-lane modules), 0: 2D     1       0
-``NUM_MODULES``           modules: 1, 2 or 4                           2       1
-``LANES``                 data lanes per module: 16 or 64              64      16
-``SPARES``                spare lanes per module                       4       2
-``MAX_RATE``              highest rate index of the ladder (below)     2       1
-``LANE_WORD_BITS``        bits per lane per ``lclk`` at ``MAX_RATE``   16      8
-``FDI_BYTES``             flit datapath width in bytes: 64 or 256      256     64
-``AXI_DATA_BITS``         AXI4 data width                              1024    256
-``AXI_ADDR_BITS``         AXI4 address width (at most 48)              48      48
-``AXI_ID_BITS``           AXI4 ID width on the subordinate port        8       8
-``STREAM_DATA_BITS``      AXI4-Stream data width (= AXI_DATA_BITS)     1024    256
-``STREAM_DEST_BITS``      TDEST width                                  8       8
-``STREAM_USER_BITS``      TUSER width per beat                         8       8
-``RETRY_DEPTH``           retry buffer flits (power of two)            64      16
-``OUTSTANDING``           outstanding reads and writes, each way       64      8
-``DESKEW_DEPTH``          deskew FIFO words per lane (power of two)    16      8
-``CREDIT_SLOTS``          RX buffer per credit class, in 16-byte slots 512     128
-========================  ===========================================  ======  ========
+========================  ============================================  ======  ========
+Field                     Meaning                                       BB-DFE  RF-ctl
+========================  ============================================  ======  ========
+``PKG_ADVANCED``          1: 2.5D package (64-lane modules), 0: 2D      1       0
+``NUM_MODULES``           modules: 1, 2 or 4                            2       1
+``LANES``                 data lanes per module: 16 or 64               64      16
+``SPARES``                spare lanes per module                        4       2
+``MAX_RATE``              highest rate index of the ladder (below)      2       1
+``LANE_WORD_BITS``        bits per lane per ``lclk`` at ``MAX_RATE``    16      8
+``FDI_BYTES``             flit datapath width in bytes: 64 or 256       256     64
+``AXI_DATA_BITS``         AXI4 data width                               1024    256
+``AXI_ADDR_BITS``         AXI4 address width (at most 48)               48      48
+``AXI_ID_BITS``           AXI4 ID width on the subordinate port         8       8
+``STREAM_DATA_BITS``      AXI4-Stream data width (= AXI_DATA_BITS)      1024    256
+``STREAM_DEST_BITS``      TDEST width                                   8       8
+``STREAM_USER_BITS``      TUSER width per beat                          8       8
+``RETRY_DEPTH``           retry buffer flits (power of two)             64      16
+``OUTSTANDING``           outstanding reads and writes, each way        64      8
+``DESKEW_DEPTH``          deskew FIFO words per lane (power of two)     16      8
+``CREDIT_SLOTS``          RX buffer per credit class, in 16-byte slots  512     128
+========================  ============================================  ======  ========
 
 Rate ladder: index 0 is 2 GT/s, 1 is 4 GT/s, 2 is 8 GT/s. A die supports every rate up to its
 ``MAX_RATE``. ``LANE_WORD_BITS`` equals 2 x (GT/s at ``MAX_RATE``) because ``lclk`` is
@@ -136,20 +136,20 @@ the logical PHY).
 
 Derived values (``dnb_cfg_pkg`` functions, written out for the two configurations):
 
-==============================  ==========================================  ======  ======
-Derived value                   Formula                                     BB-DFE  RF-ctl
-==============================  ==========================================  ======  ======
-``PHY_LANES``                   ``LANES + SPARES`` per module               68      18
-``RDI_BYTES``                   ``NUM_MODULES*LANES*LANE_WORD_BITS/8``      256     16
-``LANE_WORD_BYTES``             ``LANE_WORD_BITS/8``                        2       1
-``SLOT_BITS``                   16 bytes                                    128     128
-``BEAT_SLOTS``                  ``AXI_DATA_BITS/128``                       8       2
-``FLIT_MAX_BYTES``              256 if ``FDI_BYTES`` = 256, else 68         256     68
-``FORMATS``                     Raw, 68B, and 256B if ``FDI_BYTES`` = 256   all     Raw,68B
-``SEQ_BITS``                    8                                           8       8
-``TAG_BITS``                    ``$clog2(OUTSTANDING)``                     6       3
-Raw lane bandwidth / direction  ``NUM_MODULES*LANES*rate/8``                128GB/s 8 GB/s
-==============================  ==========================================  ======  ======
+==============================  ==========================================  =======  =======
+Derived value                   Formula                                     BB-DFE   RF-ctl
+==============================  ==========================================  =======  =======
+``PHY_LANES``                   ``LANES + SPARES`` per module               68       18
+``RDI_BYTES``                   ``NUM_MODULES*LANES*LANE_WORD_BITS/8``      256      16
+``LANE_WORD_BYTES``             ``LANE_WORD_BITS/8``                        2        1
+``SLOT_BITS``                   16 bytes                                    128      128
+``BEAT_SLOTS``                  ``AXI_DATA_BITS/128``                       8        2
+``FLIT_MAX_BYTES``              256 if ``FDI_BYTES`` = 256, else 68         256      68
+``FORMATS``                     Raw, 68B, and 256B if ``FDI_BYTES`` = 256   all      Raw,68B
+``SEQ_BITS``                    8                                           8        8
+``TAG_BITS``                    ``$clog2(OUTSTANDING)``                     6        3
+Raw lane bandwidth / direction  ``NUM_MODULES*LANES*rate/8``                128GB/s  8 GB/s
+==============================  ==========================================  =======  =======
 
 Elaboration checks (``dnb_cfg_pkg::cfg_check``, called from every unit's top and from
 ``dnb_d2d_top``; one ``$error`` per rule): ``NUM_MODULES`` in {1, 2, 4}; ``LANES`` in {16, 64};

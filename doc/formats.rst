@@ -11,19 +11,19 @@ Flit formats
 Three formats exist. The adapter's link state manager picks the best one both dies support
 (256B, then 68B, then Raw; ``CTRL.FMT_MASK`` removes formats from the local offer).
 
-==========  ==========  ===========================================  =========================
-Format      Flit bytes  Layout                                       CRC and retry
-==========  ==========  ===========================================  =========================
-``FMT_256``  256        12-byte header, 15 slots of 16 bytes,         CRC-32C over bytes 0..251
-                        4-byte CRC                                   and the sequence number,
-                                                                     in bytes 252..255; retry
-``FMT_68``   68         2-byte header, 4 slots of 16 bytes,           CRC-16 over bytes 0..65
-                        2-byte CRC                                   and the sequence number,
-                                                                     in bytes 66..67; retry
-``FMT_RAW``  256 or 68  the 256-byte layout when ``FDI_BYTES`` = 256, none: CRC bytes are
-                        else the 68-byte layout                       zero and not checked, no
-                                                                     sequence numbers, no retry
-==========  ==========  ===========================================  =========================
+===========  ==========  =============================================  ==========================
+Format       Flit bytes  Layout                                         CRC and retry
+===========  ==========  =============================================  ==========================
+``FMT_256``  256         12-byte header, 15 slots of 16 bytes,          CRC-32C over bytes 0..251
+                         4-byte CRC                                     and the sequence number,
+                                                                        in bytes 252..255; retry
+``FMT_68``   68          2-byte header, 4 slots of 16 bytes,            CRC-16 over bytes 0..65
+                         2-byte CRC                                     and the sequence number,
+                                                                        in bytes 66..67; retry
+``FMT_RAW``  256 or 68   the 256-byte layout when ``FDI_BYTES`` = 256,  none: CRC bytes are
+                         else the 68-byte layout                        zero and not checked, no
+                                                                        sequence numbers, no retry
+===========  ==========  =============================================  ==========================
 
 Raw format has no error detection of any kind: a bit error on the lanes reaches the protocol
 layer unnoticed, a flit lost in a retrain is gone, and AXI requests and responses carried over
@@ -35,39 +35,39 @@ one response, with ``SLVERR``.
 A slot is 16 bytes (``SLOT_BITS`` = 128) and carries either one message header or 16 bytes of a
 message's data. The slot map in the flit header gives each slot's type:
 
-==========  =====  ==========================================================
-Slot type   Code   Meaning
-==========  =====  ==========================================================
-``ST_EMPTY``  0    unused (all-zero bytes)
-``ST_REQ_H``  1    request class header (AW, AR, W strobe)
-``ST_REQ_D``  2    request class data (W data)
-``ST_RSP_H``  3    response class header (B, R)
-``ST_RSP_D``  4    response class data (R data)
-``ST_STR_H``  5    stream class header
-``ST_STR_D``  6    stream class data
-(reserved)    7    the flit is dropped and a protocol error is logged
-==========  =====  ==========================================================
+============  ====  ==========================================================
+Slot type     Code  Meaning
+============  ====  ==========================================================
+``ST_EMPTY``  0     unused (all-zero bytes)
+``ST_REQ_H``  1     request class header (AW, AR, W strobe)
+``ST_REQ_D``  2     request class data (W data)
+``ST_RSP_H``  3     response class header (B, R)
+``ST_RSP_D``  4     response class data (R data)
+``ST_STR_H``  5     stream class header
+``ST_STR_D``  6     stream class data
+(reserved)    7     the flit is dropped and a protocol error is logged
+============  ====  ==========================================================
 
 256-byte flit header (``H256``, flit bits ``[95:0]``):
 
-=============  =========  ====================================================================
-Field          Bits       Meaning
-=============  =========  ====================================================================
-``kind``       [1:0]      ``FK_IDLE`` 0, ``FK_DATA`` 1, ``FK_CTRL`` 2, ``FK_PDS`` 3
-``stack_id``   [2]        stack ID of a DATA flit (destinations below); zero in CTRL and
-                          IDLE flits
-``proto_id``   [3]        protocol ID of a DATA flit (destinations below); zero in CTRL and
-                          IDLE flits
-``seq``        [11:4]     sequence number of a DATA flit (zero otherwise and in Raw format)
-``ack_kind``   [13:12]    ``ACK_NONE`` 0, ``ACK_ACK`` 1, ``ACK_NAK`` 2 (3 reserved = none)
-``ack_seq``    [21:14]    with ACK: every DATA flit up to and including it was received good;
-                          with NAK: the last good sequence number (replay from ``ack_seq+1``)
-``cred_class`` [23:22]    credit class of ``cred_count``: 0 REQ, 1 RSP, 2 STREAM, 3 none
-``cred_count`` [35:24]    the sender's cumulative count of freed slots of that class, modulo
-                          4096 (see credits)
-``slot_map``   [80:36]    slot ``i`` type at ``[36+3i +: 3]``, ``i`` = 0..14
-(reserved)     [95:81]    zero
-=============  =========  ====================================================================
+==============  =========  ====================================================================
+Field           Bits       Meaning
+==============  =========  ====================================================================
+``kind``        [1:0]      ``FK_IDLE`` 0, ``FK_DATA`` 1, ``FK_CTRL`` 2, ``FK_PDS`` 3
+``stack_id``    [2]        stack ID of a DATA flit (destinations below); zero in CTRL and
+                           IDLE flits
+``proto_id``    [3]        protocol ID of a DATA flit (destinations below); zero in CTRL and
+                           IDLE flits
+``seq``         [11:4]     sequence number of a DATA flit (zero otherwise and in Raw format)
+``ack_kind``    [13:12]    ``ACK_NONE`` 0, ``ACK_ACK`` 1, ``ACK_NAK`` 2 (3 reserved = none)
+``ack_seq``     [21:14]    with ACK: every DATA flit up to and including it was received good;
+                           with NAK: the last good sequence number (replay from ``ack_seq+1``)
+``cred_class``  [23:22]    credit class of ``cred_count``: 0 REQ, 1 RSP, 2 STREAM, 3 none
+``cred_count``  [35:24]    the sender's cumulative count of freed slots of that class, modulo
+                           4096 (see credits)
+``slot_map``    [80:36]    slot ``i`` type at ``[36+3i +: 3]``, ``i`` = 0..14
+(reserved)      [95:81]    zero
+==============  =========  ====================================================================
 
 Slot ``i`` of a 256-byte flit is flit bytes ``12+16i`` to ``27+16i`` (bits ``[96+128i +: 128]``).
 
@@ -83,17 +83,17 @@ with the destination of its slots and puts only slots of that destination in it 
 mixes destinations); the receiver routes by ``stack_id`` (AXI stack or management stack) and,
 inside the AXI stack, each slot by its slot type, which names its class.
 
-===========  ===========  ===================================  ================================
+============  ============  ===================================  ================================
 ``stack_id``  ``proto_id``  Destination                          Slot types allowed
-===========  ===========  ===================================  ================================
-0            0            AXI4 memory-mapped (``DST_AXI_MM``)  ``ST_REQ_H``, ``ST_REQ_D``,
-                                                               ``ST_RSP_H``, ``ST_RSP_D``
-0            1            AXI4-Stream (``DST_AXI_STR``)        ``ST_STR_H``, ``ST_STR_D``
-1            0            management stack (``DST_MGMT``),     none in this release
-                          reserved for the sideband-free
-                          management path of the next release
-1            1            reserved (``DST_RSVD``)              none
-===========  ===========  ===================================  ================================
+============  ============  ===================================  ================================
+0             0             AXI4 memory-mapped (``DST_AXI_MM``)  ``ST_REQ_H``, ``ST_REQ_D``,
+                                                                 ``ST_RSP_H``, ``ST_RSP_D``
+0             1             AXI4-Stream (``DST_AXI_STR``)        ``ST_STR_H``, ``ST_STR_D``
+1             0             management stack (``DST_MGMT``),     none in this release
+                            reserved for the sideband-free
+                            management path of the next release
+1             1             reserved (``DST_RSVD``)              none
+============  ============  ===================================  ================================
 
 This release enables ``DST_AXI_MM`` and ``DST_AXI_STR``. A DATA flit is rejected when its
 destination is not enabled (``stack_id`` = 1) or when any slot has type ``ST_RSVD``. A slot

@@ -177,7 +177,7 @@ Early requests         popped and remembered, acted on (response sent) on the ne
                        that state: SBINIT request in RESET or TRAINERROR, L1 or L2 request in
                        ACTIVE. The next entry to any state other than RESET ends the memory;
                        a TRAINERROR message in RESET or TRAINERROR cancels it
-Anything else                       stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
+Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
                        of a state other than ``c`` (the partner responds only to this die's
                        request, which goes only in the response's own state; a late duplicate
                        of a response this die already took is logged the same way), and the

@@ -125,23 +125,23 @@ AXI to AXI, stream beat, in link cycles (the AXI clock at the same frequency, of
 phase); each line is one register on the beat's path (the first beat of a group; its ``SH``
 header leaves one cycle ahead of it):
 
-=====  ========================================================================================
-Cycle  Register
-=====  ========================================================================================
- 0     ``s_axis`` handshake
- 1     TX bridge input register (``dnb_prot_tx_stream``'s skid buffer)
- 2     grouping: the beat is written into the group's data FIFO; the group closes and its
-       descriptor falls through to the sender, whose ``SH`` header goes into the asynchronous
-       FIFO
- 3     the data FIFO's read register and fall-through stage: the beat goes into the
-       asynchronous FIFO (no output register: the FIFO's ready is a registered flag)
- 4-6   asynchronous FIFO: write, two synchronizer stages of the write pointer, read side
- 7     credit gate output register: the FDI handshake
- 21    FDI to FDI, 14 cycles (budget above)
- 22-23 receive pool: input register and bank write, bank read
- 24-27 asynchronous FIFO towards ``aclk``
- 28    ``dnb_prot_rx_stream`` output register: ``m_axis`` valid
-=====  ========================================================================================
+======  ========================================================================================
+Cycle   Register
+======  ========================================================================================
+ 0      ``s_axis`` handshake
+ 1      TX bridge input register (``dnb_prot_tx_stream``'s skid buffer)
+ 2      grouping: the beat is written into the group's data FIFO; the group closes and its
+        descriptor falls through to the sender, whose ``SH`` header goes into the asynchronous
+        FIFO
+ 3      the data FIFO's read register and fall-through stage: the beat goes into the
+        asynchronous FIFO (no output register: the FIFO's ready is a registered flag)
+ 4-6    asynchronous FIFO: write, two synchronizer stages of the write pointer, read side
+ 7      credit gate output register: the FDI handshake
+ 21     FDI to FDI, 14 cycles (budget above)
+ 22-23  receive pool: input register and bank write, bank read
+ 24-27  asynchronous FIFO towards ``aclk``
+ 28     ``dnb_prot_rx_stream`` output register: ``m_axis`` valid
+======  ========================================================================================
 
 About 28 to 29 cycles against the target of 32 (``make perf`` measures 29). The aim of 26
 cycles or fewer would need two more registers out of the path: the grouping could pass a
