@@ -37,6 +37,7 @@ filesets:
       - rtl/tech/dnb_tech_sync.sv
       - rtl/tech/dnb_tech_clkgate.sv
       - rtl/tech/dnb_tech_ram_1p.sv
+      - rtl/tech/dnb_tech_ram_2p_2clk.sv
       - rtl/tech/dnb_tech_ram_2p.sv
       - rtl/common/dnb_reset_sync.sv
       - rtl/common/dnb_pulse_sync.sv
@@ -73,6 +74,7 @@ filesets:
       - rtl/ltsm/dnb_ltsm_lanes.sv
       - rtl/ltsm/dnb_ltsm_xchg.sv
       - rtl/ltsm/dnb_ltsm_out.sv
+      - rtl/ltsm/dnb_ltsm_clk.sv
       - rtl/ltsm/dnb_ltsm_rate.sv
       - rtl/ltsm/dnb_ltsm.sv
       - rtl/sideband/dnb_sb_crc8.sv
@@ -80,13 +82,14 @@ filesets:
       - rtl/sideband/dnb_sb_rx_engine.sv
       - rtl/sideband/dnb_sb_ctrl.sv
       - rtl/prot_tx/dnb_prot_ram_fifo.sv
+      - rtl/prot_tx/dnb_prot_strb_gen.sv
       - rtl/prot_tx/dnb_prot_tx_group.sv
       - rtl/prot_tx/dnb_prot_tx_axi.sv
       - rtl/prot_tx/dnb_prot_tx_gate.sv
       - rtl/prot_tx/dnb_prot_tx_rsp.sv
       - rtl/prot_tx/dnb_prot_tx_stream.sv
       - rtl/prot_tx/dnb_prot_tx.sv
-      - rtl/prot_rx/dnb_prot_tracker.sv
+      - rtl/prot_trk/dnb_prot_tracker.sv
       - rtl/prot_rx/dnb_prot_rx_pool.sv
       - rtl/prot_rx/dnb_prot_rx_req.sv
       - rtl/prot_rx/dnb_prot_rx_rsp.sv

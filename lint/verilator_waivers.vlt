@@ -32,3 +32,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_tx_gearbox.sv" -match "*'csl
 /* A slot buffer's take count never exceeds its view of VIEW_SLOTS slots; its upper bits are
    zero and are not read (the bound checker asserts the bound). */
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_slot_buffer.sv" -match "*'take_i'*"
+
+/* FIFOs whose room is guaranteed where they are written, so their ready output is not read by
+   the design (dnb_sync_fifo_chk asserts that no write meets a full FIFO; in the lint of
+   make lint the bound checkers read these signals, a design-only lint does not see that):
+   the AW and AR header FIFOs are written only by a tracker allocation requested with room
+   (aw_room, ar_room); the grouping unit's descriptor FIFO is as deep as its data FIFO. The
+   implied-strobe FIFO's count is not needed (its ready is). */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'awh_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'arh_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'info_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_group.sv" -match "*'desc_in_ready'*"
