@@ -11,6 +11,7 @@
 -f rtl/ltsm/ltsm.f
 -f rtl/sideband/sideband.f
 -f rtl/prot_tx/prot_tx.f
+-f rtl/prot_trk/prot_trk.f
 -f rtl/prot_rx/prot_rx.f
 -f rtl/regs/regs.f
 // Level 3: top level and the two shipped configurations.

@@ -6,5 +6,6 @@
 -f dv/chk/ltsm/ltsm_chk.f
 -f dv/chk/sideband/sideband_chk.f
 -f dv/chk/prot_tx/prot_tx_chk.f
+-f dv/chk/prot_trk/prot_trk_chk.f
 -f dv/chk/prot_rx/prot_rx_chk.f
 -f dv/chk/regs/regs_chk.f

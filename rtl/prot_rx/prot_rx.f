@@ -1,8 +1,7 @@
 // Protocol RX bridge, synthesis and simulation; paths from the repository root. Needs
-// rtl/pkg, rtl/if, rtl/tech/tech.f, rtl/common/common.f and rtl/prot_tx/prot_tx.f first.
-// The request tracker the bridge completes into has its own list, pulled in here so that a
-// bench of the bridges needs this list only.
--f rtl/prot_trk/prot_trk.f
+// rtl/pkg, rtl/if, rtl/tech/tech.f, rtl/common/common.f, rtl/prot_tx/prot_tx.f and the
+// request tracker's rtl/prot_trk/prot_trk.f first (file lists nest one level only, from
+// rtl/dnb_rtl.f).
 // Level 0: leaf modules built on the common cells only.
 rtl/prot_rx/dnb_prot_rx_pool.sv
 rtl/prot_rx/dnb_prot_rx_req.sv

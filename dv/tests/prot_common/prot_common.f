@@ -6,10 +6,12 @@
 -f rtl/tech/tech.f
 -f rtl/common/common.f
 -f rtl/prot_tx/prot_tx.f
+-f rtl/prot_trk/prot_trk.f
 -f rtl/prot_rx/prot_rx.f
 -f dv/chk/tech/tech_chk.f
 -f dv/chk/common/common_chk.f
 -f dv/chk/prot_tx/prot_tx_chk.f
+-f dv/chk/prot_trk/prot_trk_chk.f
 -f dv/chk/prot_rx/prot_rx_chk.f
 -f dv/agents/axi/axi_agents.f
 +incdir+dv/tests/prot_common
