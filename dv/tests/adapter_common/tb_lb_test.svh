@@ -684,6 +684,10 @@ class tb_lb_test;
   // flit and, freeing nothing, no credit CTRL flit that would carry an ack), with die 0's
   // replay timer longer: die 0's retry buffer stays full for long stretches while die 0 frees
   // the slots of its pools, and each freed count must reach die 1 without waiting for an ack.
+  // Every CTRL flit carries the ack state, and the packer resends its unchanged counts in a
+  // CTRL flit every 16 x CREDIT_TIMEOUT + 15 cycles (adapter section, packer: periodic
+  // resend), so die 1's CREDIT_TIMEOUT is raised for the phase until that period is longer
+  // than the phase; die 1 frees nothing, so its change timeout plays no part.
   task automatic ph_cred_full();
     dnb_pkg::dnb_ctrl_t c;
     int unsigned        ato;
@@ -704,6 +708,7 @@ class tb_lb_test;
     c = ctrl_value(1);
     c.ack_threshold = 8'd255;
     c.ack_timeout = 16'(ato);
+    c.credit_timeout = 16'(ato);
     env.vif[1].ctrl <= c;
     c = ctrl_value(0);
     c.replay_timeout = 16'(4 * ato);
