@@ -2,6 +2,8 @@
 //  bring-up    reset, the two dies' RDI reach ACTIVE at different times, the link state
 //              managers exchange parameters over the sideband; both must raise link_up with the
 //              best format both offer (exp_fmt);
+//  pools       (dies with different CREDIT_SLOTS) in turn each die sends at full rate while
+//              its partner frees nothing, until it has run out of the partner's pool;
 //  latency     (measure) single stream beats on an idle link: FDI handshake of the beat to its
 //              last slot on the partner's rx_slot, against the performance section's budget;
 //  throughput  (measure) every class of both dies offers an item every cycle: the RDI must carry
@@ -753,6 +755,43 @@ class tb_lb_test;
     drain("cred_full");
   endtask
 
+  // Dies with different pools: in turn each die sends at full rate while its partner frees
+  // nothing, until the die has run out of the credits of its partner's pool in every class
+  // (formats section, credits: its counters start from the pool the partner advertised). The
+  // final check wants both dies to have run out and the larger pool to have held more than
+  // the smaller one; random traffic alone need not reach either with pools that cover the
+  // credit round trip.
+  task automatic ph_pools();
+    int unsigned n;
+    bit          out;
+    for (int d = 0; d < 2; d++) begin
+      set_traffic(d, 100, 100, 100, 20);
+      env.drv[1-d].enabled = 1'b0;
+      env.rcv[1-d].free_pct = 0;
+      n = 0;
+      out = 1'b0;
+      while (!out && n < 5000) begin
+        cycles(1);
+        n++;
+        out = 1'b1;
+        for (int c = 0; c < 3; c++) begin
+          if (env.drv[d].credits[c] >= int'(env.drv[d].item_slots(1'b0))) out = 1'b0;
+        end
+      end
+      rpt.check(out, $sformatf(
+                "%s: pools: die %0d still had credits %0d/%0d/%0d of the partner's pool of %0d",
+                name,
+                d,
+                env.drv[d].credits[0],
+                env.drv[d].credits[1],
+                env.drv[d].credits[2],
+                env.pool[1-d]
+                ));
+      cycles(100);
+      drain($sformatf("pools %0d", d));
+    end
+  endtask
+
   // Die 0's traffic fills die 1's receive pools, which die 1 frees slowly; once everything is
   // delivered and acknowledged, every CTRL flit with credits from die 1 is dropped (CRC) while
   // die 1 frees the rest. The counts must still reach die 0.
@@ -991,6 +1030,7 @@ class tb_lb_test;
       return;
     end
     crc = (exp_fmt != dnb_pkg::FMT_RAW);
+    if (env.pool[0] != env.pool[1]) ph_pools();
     if (measure) begin
       ph_latency();
       ph_throughput();
