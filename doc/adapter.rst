@@ -205,7 +205,20 @@ Receive (``dnb_retry_rx``), after the CRC check:
   the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
   every unacknowledged flit after the retrain anyway, so a nak sent then would only start a
   second replay. The receive state (error state included) is kept; the partner's first flit
-  after a retrain is its replay start.
+  after a retrain is its replay start when both dies return to ``LS_ACTIVE`` together.
+* Asymmetric exit from a retrain: the two LTSMs leave LINKINIT on their own sideband
+  messages, so one die can be in ``LS_ACTIVE`` hundreds of cycles before the other. The
+  early die's replay start, its replayed flits and its first new flits reach a partner whose
+  RX gearbox is still flushed and are lost there (its RDI receive side has no
+  backpressure). Nothing depends on them: the late die keeps its ``e`` and ``r`` across the
+  retrain, its RX gearbox takes its first chunk as the start of a flit, and its first DATA
+  flit is either the one it counts on (number ``r``: delivered, or dropped as a duplicate
+  when ``r`` is before ``e``) or, cut out of place or numbered otherwise, fails the CRC
+  check against ``SEQ_TERM(r)`` in both CRC formats (the implicit 68B numbering included,
+  up to the CRC's residual error rate) and enters the error state; the nak replays from
+  ``e``, and the PDS and empty transfer slot before that replay start realign the flits. So
+  the late die delivers no flit out of order, and the flits lost in the window cost one nak
+  round trip.
 * Good CTRL flits go to the unpacker (credits, acks) in every state; good IDLE flits are
   delivered too and carry nothing. ``ack_due`` rises after ``CTRL.ACK_THRESHOLD`` good DATA
   flits since the last ack sent or ``CTRL.ACK_TIMEOUT`` cycles after the first of them.

@@ -46,6 +46,10 @@ class dnb_e2e_relock_test #(
       automatic int dd = d;
       fork
         begin
+          // Only the training after the reset counts: before it, the state register holds a
+          // random initial value (+verilator+rand+reset+2) that may read as MB_CAL.
+          wait (ctrl.rst_n === 1'b0);
+          wait (ctrl.rst_n === 1'b1);
           wait (env.probe[dd].ltsm_state == dnb_pkg::LT_MB_CAL);
           t_cal[dd] = lcyc;
           wait (env.probe[dd].ltsm_state != dnb_pkg::LT_MB_CAL);
