@@ -34,11 +34,27 @@ build_cmd=(verilator --binary --timing --assert -j "$vjobs" -Wall -Wno-fatal
   --top-module "$TOP" -f "$FILES")
 # shellcheck disable=SC2206
 build_cmd+=($VFLAGS)
-build_cmd+=(--Mdir "$build/obj" -o "V$TOP")
+# Folders with the same top, flags and file list share one build: its folder is named after
+# them, and within one run_tests.sh invocation (RUN_ID) it is built once, under a lock that
+# the other folders wait on.
+key="$(printf '%s\n' "$TOP" "$VFLAGS" "$(cat "$FILES")" | sha1sum | cut -c1-12)"
+obj="$build_root/.shared/$TOP-$key"
+mkdir -p "$build_root/.shared"
+build_cmd+=(--Mdir "$obj" -o "V$TOP")
 if [ -n "$HEAVY" ]; then
   build_cmd=(flock "$build_root/.heavy_build.lock" "${build_cmd[@]}")
 fi
-if ! "${build_cmd[@]}" >"$build/build.log" 2>&1; then
+stamp="$obj.built.${RUN_ID:-$$}"
+(
+  flock 9
+  if [ -f "$stamp" ]; then
+    echo "shared build $obj (built for another folder in this run)"
+    exit 0
+  fi
+  rm -f "$obj".built.*
+  "${build_cmd[@]}" && touch "$stamp"
+) 9>"$obj.lock" >"$build/build.log" 2>&1
+if [ ! -f "$stamp" ]; then
   echo "FAIL $name: build error (see $build/build.log)"
   tail -n 20 "$build/build.log"
   exit 1
@@ -62,7 +78,7 @@ for run in $RUNS; do
     ran=$((ran + 1))
     log="$build/run${label:+_$label}_seed$seed.log"
     # shellcheck disable=SC2086
-    timeout 1200 "$build/obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +seed="$seed" $ARGS $run_args >"$log" 2>&1
     rc=$?
     passed=0

@@ -14,6 +14,8 @@ jobs="${JOBS:-$((cpus / 2))}"
 vjobs=$((cpus / jobs))
 [ "$vjobs" -ge 1 ] || vjobs=1
 export VERILATOR_JOBS="$vjobs"
+# One id per invocation: folders that share a build build it once (run_test.sh).
+export RUN_ID="$$"
 cd "$root"
 if [ $# -gt 0 ]; then
   names="$*"
