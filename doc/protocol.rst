@@ -155,7 +155,11 @@ When ``link_up`` falls (it crosses to ``aclk`` through ``dnb_tech_sync``):
   response is discarded while the link is down or while its tag has a stale request left.
   Because responses of one tag keep their order, the first responses of a tag after a link loss
   are exactly its stale ones, so no response to a request from before the loss reaches the
-  partner, even when the local SoC returns it after the link is back.
+  partner, even when the local SoC returns it after the link is back. "Down" here is the link
+  state by which the RX bridge takes requests (``link_up`` synchronized to ``aclk``), not the
+  local drain period: the local drain may still run after the link is back while the partner,
+  its own drain done, already sends new requests on the tags it freed. Those requests are not
+  stale, and their responses go to the partner, whose drain is over and which takes them.
 * Stream packets cut by the loss: the RX bridge keeps, per TDEST, whether its packet is open
   on ``m_axis`` (its last beat had no TLAST). From the loss on, it closes every open packet
   with one abort beat: TLAST high, TKEEP all zero, TUSER all ones, TDATA zero, with that TDEST
@@ -194,7 +198,8 @@ Port                Clock      Meaning
                                ``link_up``
 ``trk``             aclk       ``dnb_trk_if.tx_bridge``: tag allocation
 ``live_i``,         aclk       from ``dnb_prot_rx``: requests go to the link; hold new
-``hold_i``                     requests
+``hold_i``                     requests (their OR is the RX bridge's synchronized
+                               ``link_up``)
 ``w_open_o``        aclk       to ``dnb_prot_rx``: tracked writes still owe W beats
 ``mgr_aw_i``,       aclk       from ``dnb_prot_rx``: manager-port AW accepted (pulse) and
 ``mgr_aw_tag_i``               its tag (``TAG_BITS``)

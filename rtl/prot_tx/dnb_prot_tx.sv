@@ -7,7 +7,8 @@
 //   class). Tags come from the tracker (trk); live_i and hold_i come from the RX bridge, which
 //   owns the link-loss drain; w_open_o tells it when tracked writes owe W beats; mgr_*_i
 //   report the manager-port requests the RX bridge has accepted, so that responses to
-//   requests from before a link loss are discarded even after the link is back.
+//   requests from before a link loss are discarded even after the link is back (live_i ||
+//   hold_i is the RX bridge's link state that bounds those requests).
 // Latency: AXI handshake to fdi.tx_valid about 6 to 8 link cycles (input register, grouping,
 //   asynchronous FIFO of 3 to 4 cycles, credit gate output register).
 // Throughput: one item per class per cycle; one W beat per cycle with full strobes.
@@ -59,6 +60,13 @@ module dnb_prot_tx #(
   logic [NCL-1:0]         item_hdr;
   logic [NCL-1:0][DW-1:0] item_data;
   logic                   err_proto_a;
+  logic                   link_up_a;
+
+  // The RX bridge's synchronized link state: live_i is low while the link is down or its drain
+  // runs, hold_i is high while the link is up and the drain runs, so their OR is high exactly
+  // while the link is up as the RX bridge's request handler sees it (no second synchronizer
+  // that could disagree with it by a cycle).
+  assign link_up_a = live_i || hold_i;
 
   dnb_prot_tx_axi #(
       .CFG(CFG)
@@ -81,7 +89,7 @@ module dnb_prot_tx #(
   ) u_rsp (
       .clk_i       (clk_a_i),
       .rst_ni      (rst_a_ni),
-      .live_i      (live_i),
+      .link_up_i   (link_up_a),
       .mgr_aw_i    (mgr_aw_i),
       .mgr_aw_tag_i(mgr_aw_tag_i),
       .mgr_ar_i    (mgr_ar_i),

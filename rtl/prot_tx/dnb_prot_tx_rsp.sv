@@ -5,9 +5,9 @@
 //   dnb_prot_tx_group forms the groups). A sender takes one message at a time, B and R in
 //   turn when both wait, and gives one item per cycle to the FIFO towards the link clock.
 // Link loss: per tag the bridge counts the manager-port requests whose responses are owed
-//   (AW or AR accepted by the RX bridge, minus B or R-with-last sent); while live_i is low
+//   (AW or AR accepted by the RX bridge, minus B or R-with-last sent); while link_up_i is low
 //   these counts are copied into per-tag stale counts. A message is dropped as it is sent
-//   (its header decides for the whole message) while live_i is low or while its tag has a
+//   (its header decides for the whole message) while link_up_i is low or while its tag has a
 //   stale request left, which it then retires: because responses of one tag keep their order,
 //   the first responses of a tag after a link loss are exactly its stale ones. So BREADY and
 //   RREADY stay high, the manager port's bursts complete, and no response to a request from
@@ -20,8 +20,8 @@ module dnb_prot_tx_rsp #(
     // Clock and reset (AXI clock domain)
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
-    // Link state from the RX bridge
-    input  logic                                               live_i,
+    // Link state in aclk, the one the RX bridge's request handler takes requests by
+    input  logic                                               link_up_i,
     // Manager-port AW and AR accepted by the RX bridge, with their tags
     input  logic                                               mgr_aw_i,
     input  logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_i,
@@ -123,6 +123,14 @@ module dnb_prot_tx_rsp #(
   assign {d_tag, d_resp, d_beats, d_last, d_unused} = desc;
 
   // Owed and stale responses per tag -------------------------------------------------------------
+  // Hazard: the stale window is the link-down time of the RX bridge's request handler, which
+  // takes requests only while its synchronized link_up is high, and not the local drain's
+  // time (live low). The local drain may still run after the link is back (writes owing W
+  // beats, SLVERR beats under RREADY backpressure) while the partner, its own drain done,
+  // already sends new requests on tags it has freed. Those requests, accepted by the RX bridge
+  // and counted here, are not stale: were they copied into the stale counts, or their
+  // responses dropped because live was low, the partner's read would never get its beats and
+  // the next response of the same tag would complete it with another read's data.
   localparam int unsigned N = CFG.OUTSTANDING;
   // Up to OUTSTANDING stale requests of a tag and as many new ones after the link is back.
   localparam int unsigned OwBits = $clog2(2 * N + 1);
@@ -159,7 +167,7 @@ module dnb_prot_tx_rsp #(
       end else begin
         wr_owed_q[t] <= wr_owed_next[t];
         rd_owed_q[t] <= rd_owed_next[t];
-        if (!live_i) begin
+        if (!link_up_i) begin
           wr_stale_q[t] <= wr_owed_next[t];
           rd_stale_q[t] <= rd_owed_next[t];
         end else begin
@@ -200,8 +208,8 @@ module dnb_prot_tx_rsp #(
   assign sel_beat = busy_q && rd_valid;
   assign sel_b = !busy_q && (hold_q ? hold_sel_q[1] : fresh_b);
   assign sel_r = !busy_q && (hold_q ? hold_sel_q[0] : (desc_valid && !fresh_b));
-  assign b_drop = !live_i || b_stale;
-  assign r_drop = !live_i || r_stale;
+  assign b_drop = !link_up_i || b_stale;
+  assign r_drop = !link_up_i || r_stale;
   assign sel_dead = busy_q ? dead_q : (!hold_q && (sel_b ? b_drop : r_drop));
   assign msg_drop = sel_dead;
   assign b_done = b_take;

@@ -95,7 +95,7 @@ module dnb_prot_tx_bind;
   ) u_dnb_prot_tx_rsp_chk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .live_i      (live_i),
+      .link_up_i   (link_up_i),
       .item_valid_o(item_valid_o),
       .item_ready_i(item_ready_i),
       .item_hdr_o  (item_hdr_o),

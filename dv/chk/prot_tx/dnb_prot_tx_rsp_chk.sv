@@ -2,7 +2,7 @@
 //
 // Checks: the response item output holds valid with a stable payload until ready; owed and
 //   stale counts per tag in range (stale never above owed, owed within two OUTSTANDING
-//   windows); no response leaves for a tag with nothing owed; while the link is live a fresh
+//   windows); no response leaves for a tag with nothing owed; while the link is up a fresh
 //   message (not one already offered) is sent only when its tag has no stale request, and
 //   dropped only when it has; the beats left of an R message within 1..8.
 // Latency and handshakes: none; input-only module.
@@ -16,7 +16,7 @@ module dnb_prot_tx_rsp_chk #(
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
-    input logic                           live_i,
+    input logic                           link_up_i,
     input logic                           item_valid_o,
     input logic                           item_ready_i,
     input logic                           item_hdr_o,
@@ -62,12 +62,12 @@ module dnb_prot_tx_rsp_chk #(
 
   a_b_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_done && live_i && !hold_q |-> (msg_drop == (wr_stale_q[b_tag] != '0)))
+    b_done && link_up_i && !hold_q |-> (msg_drop == (wr_stale_q[b_tag] != '0)))
   else $error("dnb_prot_tx_rsp: B for tag %0d sent while stale, or dropped while fresh", b_tag);
 
   a_r_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_done && live_i && !hold_q |-> (msg_drop == (rd_stale_q[d_tag] != '0)))
+    r_done && link_up_i && !hold_q |-> (msg_drop == (rd_stale_q[d_tag] != '0)))
   else $error("dnb_prot_tx_rsp: R for tag %0d sent while stale, or dropped while fresh", d_tag);
 
   a_rem_range :
