@@ -129,10 +129,30 @@ module tb_top_e2e #(
 
   // The two dies ------------------------------------------------------------------------------
   for (genvar d = 0; d < 2; d++) begin : g_die
-    // The die's reset (both dies, or this one alone); the agents and checkers also hold off
-    // while it is low, so nothing is sampled from the random state before the first reset.
-    logic die_rst_n;
+    // The die's reset (both dies, or this one alone). The agents and checkers follow the
+    // die's synchronized resets (the reset the design's ports obey, a few cycles after the
+    // request), and are also held in reset until the request has been low for three clock
+    // edges, so nothing is sampled from the synchronizers' random initial state. (The request
+    // itself would put the agents into reset before the design and drop their valids under
+    // it.)
+    logic       die_rst_n;
+    logic [1:0] a_rst_cycles;  // bench-only counters of request cycles, cleared at time 0
+    logic [1:0] p_rst_cycles;
+    logic       a_rst_n;
+    logic       p_rst_n;
     assign die_rst_n = ctrl.rst_n && ctrl.die_rst_n[d];
+    // After three clock edges with the request low, the synchronizer chain (two stages) holds
+    // the request whatever its initial state.
+    initial a_rst_cycles = '0;
+    initial p_rst_cycles = '0;
+    always @(posedge aclk) begin
+      if (!die_rst_n && a_rst_cycles != 2'd3) a_rst_cycles <= a_rst_cycles + 2'd1;
+    end
+    always @(posedge pclk) begin
+      if (!die_rst_n && p_rst_cycles != 2'd3) p_rst_cycles <= p_rst_cycles + 2'd1;
+    end
+    assign a_rst_n = u_dut.arst_n && (a_rst_cycles == 2'd3);
+    assign p_rst_n = u_dut.prst_n && (p_rst_cycles == 2'd3);
 
     // Agent-side interfaces of the die, on the die's synchronized resets (the reset the
     // design's ports obey).
@@ -142,7 +162,7 @@ module tb_top_e2e #(
         .DATA_BITS(DW)
     ) s_axi (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n && die_rst_n)
+        .rst_ni(a_rst_n)
     );
     dnb_axi_vif #(
         .ID_BITS  (MIDW),
@@ -150,7 +170,7 @@ module tb_top_e2e #(
         .DATA_BITS(DW)
     ) m_axi (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n && die_rst_n)
+        .rst_ni(a_rst_n)
     );
     dnb_axis_vif #(
         .DATA_BITS(DW),
@@ -158,7 +178,7 @@ module tb_top_e2e #(
         .USER_BITS(USERW)
     ) s_axis (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n && die_rst_n)
+        .rst_ni(a_rst_n)
     );
     dnb_axis_vif #(
         .DATA_BITS(DW),
@@ -166,11 +186,11 @@ module tb_top_e2e #(
         .USER_BITS(USERW)
     ) m_axis (
         .clk_i (aclk),
-        .rst_ni(u_dut.arst_n && die_rst_n)
+        .rst_ni(a_rst_n)
     );
     dnb_apb_vif apb (
         .clk_i (pclk),
-        .rst_ni(u_dut.prst_n && die_rst_n)
+        .rst_ni(p_rst_n)
     );
     dnb_e2e_probe_if probe (.clk_i(lclk));
 
@@ -317,7 +337,7 @@ module tb_top_e2e #(
         .NAME     (d == 0 ? "A.s_axi" : "B.s_axi")
     ) u_chk_s_axi (
         .clk_i    (aclk),
-        .rst_ni   (u_dut.arst_n && die_rst_n),
+        .rst_ni   (a_rst_n),
         .aw_id    (s_axi.aw_id),
         .aw_addr  (s_axi.aw_addr),
         .aw_len   (s_axi.aw_len),
@@ -367,7 +387,7 @@ module tb_top_e2e #(
         .NAME     (d == 0 ? "A.m_axi" : "B.m_axi")
     ) u_chk_m_axi (
         .clk_i    (aclk),
-        .rst_ni   (u_dut.arst_n && die_rst_n),
+        .rst_ni   (a_rst_n),
         .aw_id    (m_axi.aw_id),
         .aw_addr  (m_axi.aw_addr),
         .aw_len   (m_axi.aw_len),
@@ -417,7 +437,7 @@ module tb_top_e2e #(
         .NAME      (d == 0 ? "A.s_axis" : "B.s_axis")
     ) u_chk_s_axis (
         .clk_i  (aclk),
-        .rst_ni (u_dut.arst_n && die_rst_n),
+        .rst_ni (a_rst_n),
         .t_data (s_axis.t_data),
         .t_keep (s_axis.t_keep),
         .t_last (s_axis.t_last),
@@ -435,7 +455,7 @@ module tb_top_e2e #(
         .NAME      (d == 0 ? "A.m_axis" : "B.m_axis")
     ) u_chk_m_axis (
         .clk_i  (aclk),
-        .rst_ni (u_dut.arst_n && die_rst_n),
+        .rst_ni (a_rst_n),
         .t_data (m_axis.t_data),
         .t_keep (m_axis.t_keep),
         .t_last (m_axis.t_last),
