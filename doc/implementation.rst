@@ -76,26 +76,29 @@ group of crossing paths bounded in the SDC.
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
 Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
-Whole      238,722  32,053        12,210     35,645  96      626    677    3,856  6,875  1,527
-u_adapter  78,082   9,958         4,550      8,514   3       703    -      -      -      -
-u_ltsm     2,040    276           0          301     0       965    -      -      -      -
-u_phy      29,600   4,339         0          4,979   0       999    -      -      -      -
-u_prot_rx  47,286   5,852         4,450      6,450   54      1,201  1,037  -      -      1,609
-u_tracker  16,563   2,179         0          2,566   0       -      837    -      -      -
-u_prot_tx  40,470   5,950         3,210      8,368   39      1,147  677    -      -      1,754
-u_regs     5,204    797           0          1,028   0       626    -      6,736  -      1,527
-u_sb_ctrl  19,455   2,696         0          3,431   0       1,121  -      -      6,877  1,721
+Whole      290,321  37,214        12,210     37,693  96      528    674    3,856  6,876  1,358
+u_adapter  118,657  14,124        4,550      10,241  3       528    -      -      -      -
+u_ltsm     2,631    352           0          380     0       941    -      -      -      1,358
+u_phy      28,657   4,128         0          4,670   0       944    -      -      -      1,358
+u_prot_rx  52,577   6,473         4,450      7,004   54      1,002  1,068  -      -      1,520
+u_tracker  21,160   2,745         0          3,126   0       -      796    -      -      -
+u_prot_tx  42,251   5,935         3,210      7,799   39      973    674    -      -      1,741
+u_regs     5,210    786           0          1,033   0       588    -      6,736  -      1,499
+u_sb_ctrl  19,155   2,666         0          3,432   0       1,066  -      -      6,877  1,721
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
 
-The run took 13 minutes and 0.9 GB at its peak on the shared development machine (an earlier
-run under a heavier load took 30). Paths between clocks outside the SDC's crossing bounds:
-none (``syn/sta.tcl`` counts them). The macros: 54 in the receive bridge (three crossing FIFOs
-of 6 x ``fakeregfile_32x46``, three pools of 4 banks x 3), 39 in the transmit bridge (crossing
-FIFOs, write buffer, data and descriptor FIFOs), 3 x ``fakeram7_64x256`` for the retry
-buffer. No path is below +300 ps: the worst are +626 ps (link clock, in the register block),
-+677 ps (AXI clock, in the transmit bridge) and +703 ps (link clock, in the adapter). The
-packer and unpacker are inside the adapter's 78,082 cells; their own share is not split out,
-as the flow flattens modules within a unit.
+The run took 1.0 GB at its peak. Paths between clocks outside the SDC's crossing bounds: none
+(``syn/sta.tcl`` counts them). The macros: 54 in the receive bridge (three crossing FIFOs of
+6 x ``fakeregfile_32x46``, three pools of 4 banks x 3), 39 in the transmit bridge (crossing
+FIFOs, write buffer, data and descriptor FIFOs), 3 x ``fakeram7_64x256`` for the retry buffer.
+No path is below +300 ps: the worst are +528 ps (link clock, in the adapter), +588 ps (link
+clock, in the register block) and +674 ps (AXI clock, in the transmit bridge). The packer and
+unpacker are inside the adapter's 118,657 cells; their own share is not split out, as the
+flow flattens modules within a unit. These figures are of the design with the sequence
+number in the CRC, the exact PDS framing, the credit and destination rules, the 128-slot
+RF-control pools and the registered tracker allocation; before those changes (and with the
+storage already in macros) the same run gave 238,722 cells whole, 78,082 in the adapter,
+47,286 in the receive bridge and 40,470 in the transmit bridge.
 
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
@@ -107,21 +110,23 @@ here. Baseband-DFE has no cell, area or slack figures yet.
 Against the targets
 -------------------
 
-1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,040), register block
-   (5,204), tracker (16,563), sideband controller (19,455) and PHY (29,600) meet it; the
-   transmit bridge (40,470), the receive bridge (47,286) and the adapter (78,082) do not.
-   RF-control whole is 238,722 cells, 96 of them macros, against the 40,000 aim. Two attempts:
-   first the storage went into the register-file and RAM macros (crossing FIFOs, receive
-   pools, data and descriptor FIFOs, retry buffer; before that the flow refused the design
-   under its memory limit), for which ``make synth`` measured 255,240 cells whole, 52,218 in
-   the receive bridge and 52,780 in the transmit bridge; then the receive pool's input
-   register went (the unpacker's output is registered) and the transmit bridge's 8 x 289 write
-   buffer went into macros as the storage rule says: 47,286 and 40,470.
+1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,631), register block
+   (5,210), sideband controller (19,155), tracker (21,160) and PHY (28,657) meet it; the
+   transmit bridge (42,251), the receive bridge (52,577) and the adapter (118,657) do not.
+   RF-control whole is 290,321 cells, 96 of them macros, against the 40,000 aim. Two attempts
+   at the storage: first it went into the register-file and RAM macros (crossing FIFOs,
+   receive pools, data and descriptor FIFOs, retry buffer; before that the flow refused the
+   design under its memory limit), for which ``make synth`` measured 255,240 cells whole,
+   52,218 in the receive bridge and 52,780 in the transmit bridge; then the receive pool's
+   input register went (the unpacker's output is registered) and the transmit bridge's
+   8 x 289 write buffer went into macros as the storage rule says: 47,286 and 40,470. The
+   adapter's growth since (78,082 to 118,657) comes with the sequence-number, framing, credit
+   and destination logic and has not been worked on.
    In an earlier run of the same flow that kept the common cells as modules, each crossing
    FIFO took about 3,300 cells (mostly its read-ahead stage, two registers of the 257-bit item),
    each RAM FIFO of the transmit bridge about 3,200 and each skid buffer 2,200 to 2,700; the
    adapter's largest parts were the packer (7,600 cells plus 8,700 per class slot buffer) and
    the unpacker (8,400).
 2. Not measured: the Baseband-DFE whole run was stopped before the end (0.7 GB when stopped).
-3. Met at RF-control (worst +626 ps at 500 MHz); not measured at Baseband-DFE.
+3. Met at RF-control (worst +528 ps at 500 MHz); not measured at Baseband-DFE.
 4. Met for both configurations.
