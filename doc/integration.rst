@@ -27,7 +27,9 @@ Interrupt                ``pclk``   ``irq_o`` (level)
 Front end, mainband      ``lclk``   ``fe_tx_word_valid_o``, ``fe_tx_lane_o``, ``fe_tx_vld_o``,
                                     ``fe_tx_trk_o``, ``fe_tx_en_o``, ``fe_rx_word_valid_i``,
                                     ``fe_rx_lane_i``, ``fe_rx_vld_i``, ``fe_rx_trk_i``,
-                                    ``fe_rx_clk_lock_i``
+                                    ``fe_rx_clk_lock_i`` (synchronized inside),
+                                    ``fe_rx_clk_trk_o`` (per module: take the receive clock
+                                    from the track lane, clock repair; logical PHY section)
 Front end, rate and EQ   ``lclk``   ``fe_rate_o``, ``fe_pll_lock_i``, ``fe_tx_eq_o``,
                                     ``fe_rx_eq_o``
 Front end, sideband      ``sbclk``  ``fe_sb_tx_word_o``, ``fe_sb_tx_valid_o``,
@@ -100,8 +102,14 @@ FIFOs between domains need both of their sides reset together. All state resets 
 the clocks must run during reset. The two dies of a link are
 reset independently: a die reset alone is a link drop for its partner, whose outstanding
 requests must complete with SLVERR and whose LTSM must train again with the reset die
-(``top_faults_rf/partner_reset``, ``top_e2e_bb/partner_reset``; a drop while no flit is in
-flight is not yet detected, see those tests' known issue).
+(``top_faults_rf/partner_reset``, ``top_e2e_bb/partner_reset``; see the latter's known
+issue).
+
+Implementation figures
+----------------------
+
+The macros each configuration instantiates, its cell counts and its slack before placement
+are in the implementation section, as ``make synth`` measured them.
 
 Timing constraints
 ------------------
