@@ -100,7 +100,9 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
 - Registers at the top and alone (`regs_map`, `top_regs_rf`): the register file against the
   IP-XACT description generated from the SystemRDL map (offsets, reset values, access types,
   PSLVERR on every unmapped offset), remote register access while training, remote access
-  timeouts and RR_CMD while busy, PM L1 entry after the retry buffer emptied, L1 exit.
+  timeouts and RR_CMD while busy; both dies asking for PM under traffic (`pm_busy`). The `pm`
+  run checks L1 entry after the retry buffer emptied, STATUS in L1 and L1 exit before its L2
+  part, which fails (known issue 7).
 - Adapter (`adapter_*`): CRC-32C and CRC-16 with the sequence number covered; flits deleted,
   repeated, reordered and corrupted in both CRC formats, recovered by go-back-N with nothing
   lost or duplicated; every bit of a chunk's first header flipped in turn; exact PDS
@@ -132,10 +134,10 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
 | AXI write beats per cycle, 4 KB writes both ways, 256-byte flits | 0.976 | 0.9 | `make perf` |
-| Payload share of raw lane bandwidth, stream saturated too | 89.5% | 85% | `make perf` |
+| Payload share of raw lane bandwidth, stream saturated too | 89.8% | 85% | `make perf` |
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
-| Stream beat AXI to AXI | 29 | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 | 0.84% | at most 3% | `make perf` |
+| Stream beat AXI to AXI | 28 | 32 | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (9 CRC errors in 60,000 cycles) | 0.98% (0.966 against 0.976 beats per cycle) | at most 3% | `make perf` |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
 | Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
 | RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make test` (`phy_pair_*_hard/latency`) |
@@ -157,12 +159,15 @@ and do not fail `make test`.
    section) and the packer takes such items, but the bridges still send header items and
    plain beat items: the protocol throughput targets other than full-strobe writes are missed
    (`prot_loopback`, figures above), and 4 KB full-strobe writes measure 0.970 against 0.97.
+   `make perf`'s 0.976 write beats per cycle is measured over a window in which buffers still
+   fill, above the 32/33 item-rate bound of the bridges; `prot_loopback`'s steady-state window
+   is the one to read.
    The packer's slot views and the unpacker's compaction are not yet log-depth shifters.
 2. A reset of the AXI clock domain alone under traffic desynchronizes the two dies
    (`prot_domain_reset`, known issue): nothing takes the link down on a one-domain reset; the
    integration section requires all resets together.
-3. AXI to AXI latency is within its target of 32 but above the aim of 26 cycles (performance
-   section).
+3. AXI to AXI latency (28 cycles) is within its target of 32 but above the aim of 26 cycles
+   (performance section).
 4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control:
    positive setup slack on every clock before placement (worst +528 ps at 500 MHz),
    but three units are over the specification's 40,000 standard cells per unit (adapter
@@ -184,10 +189,14 @@ and do not fail `make test`.
    a module stuck gives TRAIN_TIMEOUT, not the errors section's TRAIN_FAIL), `pm` (the L2 part:
    the reference model does not take a write completed with zero strobes at the L2 link loss).
    The SEQ, SB_STALE, PROTO and PM_NAK interrupts are not raised at the top.
-8. `top_e2e_bb`, `cut` and `partner_reset` (known issues): with die B's SoC stalled die A takes
-   fewer than 64 writes and 64 reads, so the 64-and-64 case is not reached at Baseband-DFE
-   (RF-control reaches its 8 and 8 in `top_faults_rf`).
-9. FDI-to-FDI latency on a repaired link is not measured at the top; the PHY benches measure
+8. `top_e2e_bb`, `cut` and `partner_reset` (known issues): with die B's SoC stalled, die B's
+   SoC takes only about 34 of die A's 64 writes and 38 of its 64 reads before the drop, so the
+   case of 64 and 64 at the partner is not reached at Baseband-DFE (RF-control reaches its 8
+   and 8 in `top_faults_rf`). Every one of the 128 outstanding requests gets one SLVERR and the
+   links come back in both runs.
+9. A Raw-format retrain is checked at the adapter (link_up falls, losses bounded by it); no
+   top-level test retrains a Raw link under AXI traffic. FDI-to-FDI latency on a repaired link
+   is not measured at the top; the PHY benches measure
    the RDI-to-RDI part, which does not change with repair.
 10. The LTSM logs `ERR_SB_STALE` for a late duplicate of the previous state's response, which
     the link training section says to drop silently. The LFSR banks per lane are not shared,
@@ -205,4 +214,4 @@ and do not fail `make test`.
     complete would wait forever (`prot_bready_hold` keeps reads behind a held B, as the
     specification orders them).
 14. The top-level assertions are off for the first 60 cycles; `make test` takes far longer than
-    CI's ten-minute aim (about 40 minutes on 8 cores).
+    CI's ten-minute aim (`bash .ci/run` took 30 minutes on 8 cores: 247 runs passed, 13 known-issue runs).
