@@ -2,19 +2,19 @@
 // partner's requests on the local AXI4 manager port (REQ), responses on the local AXI4
 // subordinate port (RSP) and AXI4-Stream output beats (STREAM); freed slots are counted back.
 //
-// Structure: per class a dnb_prot_rx_pool in lclk (receive buffer of CREDIT_SLOTS slots,
-//   cred_released) and a dnb_async_fifo of 16 items to aclk; then dnb_prot_rx_req (REQ),
-//   dnb_prot_rx_rsp (RSP, tracker completion and the link-loss drain) and dnb_prot_rx_stream
-//   (STREAM) in aclk. fdi.link_up crosses to aclk through dnb_tech_sync; live_o and hold_o
-//   tell the TX bridge whether requests go to the link; w_open_i is the TX bridge's "writes held
-//   by the tracker still owe W beats".
-// Latency: rx_slot to AXI valid about 7 to 8 link cycles (pool input register and bank write,
-//   bank read, asynchronous FIFO of 3 to 4 cycles, output register).
-// Throughput: one item per class per cycle (one beat per cycle on W, R and stream out).
+// Structure: per class a dnb_prot_rx_pool in lclk (receive buffer of CREDIT_SLOTS slots that
+//   rebuilds items: a header alone, or a beat with the header slots that lead it; cred_released)
+//   and a dnb_async_fifo of 16 items to aclk, as wide as the class's items (REQ: 1 + WS slots
+//   of lead, RSP and STREAM: one); then dnb_prot_rx_req, dnb_prot_rx_rsp (tracker completion,
+//   link-loss drain) and dnb_prot_rx_stream in aclk. fdi.link_up crosses to aclk through
+//   dnb_tech_sync; live_o/hold_o tell the TX bridge whether requests go to the link; w_open_i:
+//   writes held by the tracker still owe W beats.
+// Latency: rx_slot to AXI valid 5 to 6 link cycles through an empty pool (its bypass, the
+//   asynchronous FIFO's 4, the output register), 2 more while the pool holds slots.
+// Throughput: one item per class per cycle; a header and the beat it leads are one item.
 // Handshakes: no backpressure on fdi.rx_*: credits bound each pool; valid/ready on AXI.
 // Outstanding counts and error events reach lclk through dnb_handshake_sync and
-//   dnb_pulse_sync (err_o: one-cycle pulses, bit = dnb_pkg::err_code_e; an event while the
-//   previous one of its code is crossing is merged with it).
+//   dnb_pulse_sync (err_o: one-cycle pulses, bit = dnb_pkg::err_code_e; events merge).
 // Clocks: clk_a_i/rst_a_ni (aclk), clk_l_i/rst_l_ni (lclk), resets already synchronized to
 //   their clocks and asserted together.
 module dnb_prot_rx #(
@@ -57,12 +57,18 @@ module dnb_prot_rx #(
 
   localparam int unsigned NCL = NUM_CLASSES;
   localparam int unsigned DW = CFG.AXI_DATA_BITS;
-  localparam int unsigned ItemBits = DW + 1;
+  localparam int unsigned SB = SLOT_BITS;
+  localparam int unsigned MaxLead = 1 + strb_slots(CFG);  // request class lead slots
+  localparam int unsigned LW = LEAD_COUNT_BITS;
   localparam int unsigned FifoDepth = 16;  // covers the two-way synchronizer delay at 1/cycle
   localparam int unsigned SyncStages = 2;
   localparam int unsigned CountBits = 16;  // outstanding writes and reads
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  if (MaxLead > MAX_LEAD_SLOTS) begin : g_chk_lead
+    $error("dnb_prot_rx: a beat's lead is one header and its WS slots, at most MAX_LEAD_SLOTS");
+  end
 
   // Link state to aclk ------------------------------------------------------------------------
   logic link_up_a;
@@ -78,30 +84,47 @@ module dnb_prot_rx #(
   );
 
   // Receive pools (lclk) and the crossings to aclk ----------------------------------------------
-  logic [NCL-1:0]         pool_valid;
-  logic [NCL-1:0]         pool_ready;
-  logic [NCL-1:0]         pool_hdr;
-  logic [NCL-1:0][DW-1:0] pool_data;
-  logic [NCL-1:0]         item_valid;
-  logic [NCL-1:0]         item_ready;
-  logic [NCL-1:0]         item_hdr;
-  logic [NCL-1:0][DW-1:0] item_data;
+  // Items carry their lead slots: up to 1 + WS slots per beat in the request class, one header
+  // in the others; each class's FIFO is as wide as its own items.
+  logic [NCL-1:0]                      pool_valid;
+  logic [NCL-1:0]                      pool_ready;
+  logic [NCL-1:0]                      item_valid;
+  logic [NCL-1:0]                      item_ready;
+  logic [NCL-1:0]                      item_hdr;
+  logic [NCL-1:0][     LW-1:0]         item_lead_count;
+  logic [NCL-1:0][MaxLead-1:0][SB-1:0] item_lead;
+  logic [NCL-1:0][     DW-1:0]         item_data;
 
   for (genvar c = 0; c < NCL; c++) begin : g_class
+    localparam int unsigned WsSlots = (c == int'(CL_REQ)) ? strb_slots(CFG) : 0;
+    localparam int unsigned Lead = 1 + WsSlots;
+    localparam int unsigned Lw = $clog2(Lead + 1);
+    localparam int unsigned ItemBits = 1 + Lw + Lead * SB + DW;
+
+    logic                    p_hdr;
+    logic [  Lw-1:0]         p_lead_count;
+    logic [Lead-1:0][SB-1:0] p_lead;
+    logic [  DW-1:0]         p_data;
+    logic [  Lw-1:0]         i_lead_count;
+    logic [Lead-1:0][SB-1:0] i_lead;
+
     dnb_prot_rx_pool #(
-        .CFG(CFG)
+        .CFG     (CFG),
+        .WS_SLOTS(WsSlots)
     ) u_pool (
-        .clk_i          (clk_l_i),
-        .rst_ni         (rst_l_ni),
-        .link_up_i      (fdi.link_up),
-        .rx_count_i     (fdi.rx_count[c]),
-        .rx_hdr_i       (fdi.rx_hdr[c]),
-        .rx_slot_i      (fdi.rx_slot[c]),
-        .out_valid_o    (pool_valid[c]),
-        .out_ready_i    (pool_ready[c]),
-        .out_hdr_o      (pool_hdr[c]),
-        .out_data_o     (pool_data[c]),
-        .cred_released_o(fdi.cred_released[c])
+        .clk_i           (clk_l_i),
+        .rst_ni          (rst_l_ni),
+        .link_up_i       (fdi.link_up),
+        .rx_count_i      (fdi.rx_count[c]),
+        .rx_hdr_i        (fdi.rx_hdr[c]),
+        .rx_slot_i       (fdi.rx_slot[c]),
+        .out_valid_o     (pool_valid[c]),
+        .out_ready_i     (pool_ready[c]),
+        .out_hdr_o       (p_hdr),
+        .out_lead_count_o(p_lead_count),
+        .out_lead_o      (p_lead),
+        .out_data_o      (p_data),
+        .cred_released_o (fdi.cred_released[c])
     );
 
     dnb_async_fifo #(
@@ -113,13 +136,16 @@ module dnb_prot_rx #(
         .wr_rst_ni (rst_l_ni),
         .wr_valid_i(pool_valid[c]),
         .wr_ready_o(pool_ready[c]),
-        .wr_data_i ({pool_hdr[c], pool_data[c]}),
+        .wr_data_i ({p_hdr, p_lead_count, p_lead, p_data}),
         .rd_clk_i  (clk_a_i),
         .rd_rst_ni (rst_a_ni),
         .rd_valid_o(item_valid[c]),
         .rd_ready_i(item_ready[c]),
-        .rd_data_o ({item_hdr[c], item_data[c]})
+        .rd_data_o ({item_hdr[c], i_lead_count, i_lead, item_data[c]})
     );
+
+    assign item_lead_count[c] = LW'(i_lead_count);
+    assign item_lead[c]       = (MaxLead * SB)'(i_lead);
   end
 
   // Class handlers (aclk) ----------------------------------------------------------------------
@@ -132,53 +158,59 @@ module dnb_prot_rx #(
   dnb_prot_rx_req #(
       .CFG(CFG)
   ) u_req (
-      .clk_i       (clk_a_i),
-      .rst_ni      (rst_a_ni),
-      .link_up_i   (link_up_a),
-      .item_valid_i(item_valid[CL_REQ]),
-      .item_ready_o(item_ready[CL_REQ]),
-      .item_hdr_i  (item_hdr[CL_REQ]),
-      .item_data_i (item_data[CL_REQ]),
-      .m_axi       (m_axi),
-      .mgr_aw_o    (mgr_aw_o),
-      .mgr_aw_tag_o(mgr_aw_tag_o),
-      .mgr_ar_o    (mgr_ar_o),
-      .mgr_ar_tag_o(mgr_ar_tag_o),
-      .err_proto_o (err_proto_req)
+      .clk_i            (clk_a_i),
+      .rst_ni           (rst_a_ni),
+      .link_up_i        (link_up_a),
+      .item_valid_i     (item_valid[CL_REQ]),
+      .item_ready_o     (item_ready[CL_REQ]),
+      .item_hdr_i       (item_hdr[CL_REQ]),
+      .item_lead_count_i(item_lead_count[CL_REQ]),
+      .item_lead_i      (item_lead[CL_REQ]),
+      .item_data_i      (item_data[CL_REQ]),
+      .m_axi            (m_axi),
+      .mgr_aw_o         (mgr_aw_o),
+      .mgr_aw_tag_o     (mgr_aw_tag_o),
+      .mgr_ar_o         (mgr_ar_o),
+      .mgr_ar_tag_o     (mgr_ar_tag_o),
+      .err_proto_o      (err_proto_req)
   );
 
   dnb_prot_rx_rsp #(
       .CFG(CFG)
   ) u_rsp (
-      .clk_i         (clk_a_i),
-      .rst_ni        (rst_a_ni),
-      .link_up_i     (link_up_a),
-      .w_open_i      (w_open_i),
-      .live_o        (live_o),
-      .hold_o        (hold_o),
-      .item_valid_i  (item_valid[CL_RSP]),
-      .item_ready_o  (item_ready[CL_RSP]),
-      .item_hdr_i    (item_hdr[CL_RSP]),
-      .item_data_i   (item_data[CL_RSP]),
-      .s_axi         (s_axi),
-      .trk           (trk),
-      .err_linkloss_o(err_linkloss),
-      .err_proto_o   (err_proto_rsp)
+      .clk_i           (clk_a_i),
+      .rst_ni          (rst_a_ni),
+      .link_up_i       (link_up_a),
+      .w_open_i        (w_open_i),
+      .live_o          (live_o),
+      .hold_o          (hold_o),
+      .item_valid_i    (item_valid[CL_RSP]),
+      .item_ready_o    (item_ready[CL_RSP]),
+      .item_hdr_i      (item_hdr[CL_RSP]),
+      .item_lead_i     (item_lead_count[CL_RSP][0]),
+      .item_lead_slot_i(item_lead[CL_RSP][0]),
+      .item_data_i     (item_data[CL_RSP]),
+      .s_axi           (s_axi),
+      .trk             (trk),
+      .err_linkloss_o  (err_linkloss),
+      .err_proto_o     (err_proto_rsp)
   );
 
   dnb_prot_rx_stream #(
       .CFG(CFG)
   ) u_stream (
-      .clk_i       (clk_a_i),
-      .rst_ni      (rst_a_ni),
-      .link_up_i   (link_up_a),
-      .item_valid_i(item_valid[CL_STR]),
-      .item_ready_o(item_ready[CL_STR]),
-      .item_hdr_i  (item_hdr[CL_STR]),
-      .item_data_i (item_data[CL_STR]),
-      .m_axis      (m_axis),
-      .err_proto_o (err_proto_str),
-      .err_cut_o   (err_stream_cut)
+      .clk_i           (clk_a_i),
+      .rst_ni          (rst_a_ni),
+      .link_up_i       (link_up_a),
+      .item_valid_i    (item_valid[CL_STR]),
+      .item_ready_o    (item_ready[CL_STR]),
+      .item_hdr_i      (item_hdr[CL_STR]),
+      .item_lead_i     (item_lead_count[CL_STR][0]),
+      .item_lead_slot_i(item_lead[CL_STR][0]),
+      .item_data_i     (item_data[CL_STR]),
+      .m_axis          (m_axis),
+      .err_proto_o     (err_proto_str),
+      .err_cut_o       (err_stream_cut)
   );
 
   // Outstanding counts to lclk: resampled whenever the previous value has crossed ---------------

@@ -1,29 +1,30 @@
 // dnb_prot_rx_pool: receive pool of one credit class in the protocol RX bridge (link clock).
 //
-// Function: CREDIT_SLOTS slots in NB one-slot-wide banks of dnb_tech_ram_2p (the register-file
-//   macros in synthesis), NB the power of two at or above both FLIT_SLOTS and the slots of a
-//   beat; slot number s lives in bank s mod NB at word s / NB. Up to FLIT_SLOTS received slots
-//   per cycle (compacted, in order, from the unpacker's output registers) are written
-//   round-robin from the write pointer, so a run of up to NB consecutive slots lands in
-//   distinct banks. The header flags are kept in flops
-//   beside the banks, so the head item's size is known before its read: one slot for a header,
-//   BEAT_SLOTS consecutive slots (distinct banks, read in one cycle) for a beat. One item per
-//   cycle is read into a two-entry fall-through output stage towards the asynchronous FIFO.
-// Credits: cred_released_o (cumulative freed slots, modulo 4096) advances by the item's slots
-//   in the cycle the item leaves the stage into the FIFO.
-// Link loss: while link_up_i is low the pool and cred_released_o are cleared and received
-//   slots are ignored, so the counts restart at zero with the partner's counters. The output
-//   stage is not flushed: its items (two at most) still go to the FIFO, whose AXI side drops
-//   everything while it sees the link down, so out_valid_o keeps the valid/ready rules.
-// Latency: slots on rx_slot in cycle t are written at the end of t and can be read in t+1;
-//   an item is on out_* 1 cycle after its read (t+2 at the earliest).
-// Hazard: a read and a write of one bank word in one cycle return the old word; the occupancy
-//   and header flags are updated with the write, so a slot is read only after its write.
+// Function: CREDIT_SLOTS slots in NB one-slot-wide banks of dnb_tech_ram_2p, NB the power of
+//   two at or above FLIT_SLOTS and LEAD + BEAT_SLOTS; slot s is in bank s mod NB, word s / NB.
+//   Up to FLIT_SLOTS received slots per cycle are written round-robin from the write pointer.
+//   Items (protocol section, RX bridge): a beat led by the up to LEAD header slots directly
+//   before it (a message header or a WS slot first, then WS slots, at most WS_SLOTS WS slots),
+//   a plain beat, or a header alone when the beat its lead ends in is not in the pool yet.
+//   Boundaries are decided at the write: flops beside the banks hold each slot's header flag
+//   and distance to the beat its lead ends in (0: none), and a beat's arrival also updates the
+//   last LEAD slots written before it. The read decision is one flop lookup at the registered
+//   read pointer and a compare with the registered occupancy; an item's slots are in distinct
+//   banks, read in one cycle into a two-entry fall-through output stage.
+// Bypass: when the pool is empty, nothing is in flight and the stage has room, the first item
+//   of a received group goes into the stage in its arrival cycle (its slots are written and
+//   freed at once). Credits: cred_released_o advances by the item's slots as it leaves the stage.
+// Link loss: while link_up_i is low pool and count are cleared and slots ignored; the stage
+//   still drains (its AXI side drops everything while it sees the link down).
+// Latency: rx_slot in cycle t to out_* in t (bypass), else t+2 at the earliest.
 // Handshakes: no backpressure on the slot input (credits bound it); valid/ready on out_*.
 module dnb_prot_rx_pool #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter int unsigned WS_SLOTS = 0,  // WS slots a lead may hold (request class only)
     localparam int unsigned FSLOTS = dnb_cfg_pkg::flit_slots(CFG),
-    localparam int unsigned CNTW = $clog2(FSLOTS + 1)
+    localparam int unsigned CNTW = $clog2(FSLOTS + 1),
+    localparam int unsigned LEAD = 1 + WS_SLOTS,
+    localparam int unsigned LW = $clog2(LEAD + 1)
 ) (
     // Clock and reset (link clock domain)
     input  logic                                                              clk_i,
@@ -34,37 +35,51 @@ module dnb_prot_rx_pool #(
     input  logic [                      CNTW-1:0]                             rx_count_i,
     input  logic [                    FSLOTS-1:0]                             rx_hdr_i,
     input  logic [                    FSLOTS-1:0][dnb_cfg_pkg::SLOT_BITS-1:0] rx_slot_i,
-    // Items towards the asynchronous FIFO
+    // Items towards the asynchronous FIFO: a header alone (out_hdr_o, slot in out_data_o[127:0])
+    // or a beat led by out_lead_count_o slots of out_lead_o (out_lead_o[0] first)
     output logic                                                              out_valid_o,
     input  logic                                                              out_ready_i,
     output logic                                                              out_hdr_o,
+    output logic [                        LW-1:0]                             out_lead_count_o,
+    output logic [                      LEAD-1:0][dnb_cfg_pkg::SLOT_BITS-1:0] out_lead_o,
     output logic [         CFG.AXI_DATA_BITS-1:0]                             out_data_o,
     // Cumulative freed-slot count
     output logic [dnb_cfg_pkg::CRED_CNT_BITS-1:0]                             cred_released_o
 );
+  import dnb_pkg::*;
   import dnb_cfg_pkg::*;
 
   localparam int unsigned SB = SLOT_BITS;
   localparam int unsigned DW = CFG.AXI_DATA_BITS;
   localparam int unsigned BS = beat_slots(CFG);
-  // Banks: enough for the slots written in one cycle and for the slots of one beat read in one.
-  localparam int unsigned BankBits = $clog2((FSLOTS > BS) ? FSLOTS : BS);
+  localparam int unsigned MaxItem = LEAD + BS;  // slots of the largest item
+  // Banks: the slots written in one cycle, and the slots of the largest item read in one.
+  localparam int unsigned BankBits = $clog2((FSLOTS > MaxItem) ? FSLOTS : MaxItem);
   localparam int unsigned NB = 1 << BankBits;
   localparam int unsigned Slots = CFG.CREDIT_SLOTS;
   localparam int unsigned BD = Slots / NB;  // words per bank
   localparam int unsigned WordBits = $clog2(BD);
   localparam int unsigned PtrBits = BankBits + WordBits;
   localparam int unsigned OccBits = $clog2(Slots + 1);
-  localparam int unsigned NeedBits = $clog2(BS + 1);
+  localparam int unsigned NeedBits = $clog2(MaxItem + 1);
+  localparam int unsigned DistBits = $clog2(LEAD + 1);
   localparam int unsigned CB = CRED_CNT_BITS;
   localparam int unsigned StageBits = 2;
+  localparam int unsigned StageDepth = 2;
   localparam int unsigned CmpBits = BankBits + 1;  // bank offsets against slot counts
+  // Boundary window: the last LEAD slots written, then the slots of this cycle (padded to NB).
+  localparam int unsigned WinSlots = LEAD + NB;
+  localparam int unsigned ItemBits = 1 + LW + LEAD * SB + DW;
+  localparam int unsigned MsgBits = $bits(msg_e);  // a header slot's message code, bits [3:0]
 
   if (BD < 2) begin : g_chk_depth
     $error("dnb_prot_rx_pool: CREDIT_SLOTS must be at least twice the bank count");
   end
   if (Slots % NB != 0) begin : g_chk_banks
     $error("dnb_prot_rx_pool: CREDIT_SLOTS must be a multiple of the bank count");
+  end
+  if (LEAD > MAX_LEAD_SLOTS) begin : g_chk_lead
+    $error("dnb_prot_rx_pool: a lead holds at most MAX_LEAD_SLOTS header slots");
   end
 
   // Slots written this cycle: none while the link is down or in reset.
@@ -81,13 +96,16 @@ module dnb_prot_rx_pool #(
   logic [BankBits-1:0] rlo;
   logic [WordBits-1:0] rhi;
   logic                rd_issue;
+  logic                byp;
   logic [NeedBits-1:0] need;
-  logic                head_hdr;
+  logic [NeedBits-1:0] byp_need;
+  logic [NeedBits-1:0] taken;  // slots leaving the pool this cycle (read or bypass)
 
-  assign wlo = wptr_q[BankBits-1:0];
-  assign whi = wptr_q[PtrBits-1:BankBits];
-  assign rlo = rptr_q[BankBits-1:0];
-  assign rhi = rptr_q[PtrBits-1:BankBits];
+  assign wlo   = wptr_q[BankBits-1:0];
+  assign whi   = wptr_q[PtrBits-1:BankBits];
+  assign rlo   = rptr_q[BankBits-1:0];
+  assign rhi   = rptr_q[PtrBits-1:BankBits];
+  assign taken = rd_issue ? need : (byp ? byp_need : '0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !link_up_i) begin
@@ -96,29 +114,97 @@ module dnb_prot_rx_pool #(
       occ_q  <= '0;
     end else begin
       wptr_q <= wptr_q + PtrBits'(wr_cnt);
-      if (rd_issue) begin
-        rptr_q <= rptr_q + PtrBits'(need);
-      end
-      occ_q <= occ_q + OccBits'(wr_cnt) - (rd_issue ? OccBits'(need) : '0);
+      rptr_q <= rptr_q + PtrBits'(taken);
+      occ_q  <= occ_q + OccBits'(wr_cnt) - OccBits'(taken);
     end
   end
 
-  // The received group padded to NB slots, for an indexed select per bank.
-  logic [NB-1:0][SB-1:0] in_slot_pad;
-  logic [NB-1:0]         in_hdr_pad;
+  // Boundary window ----------------------------------------------------------------------------
+  // Entry x: x < LEAD is slot wptr - LEAD + x (written earlier: its flags are in tail_*_q);
+  // x >= LEAD is received slot x - LEAD. A header's distance is j when the slot j further on is
+  // present and a data slot, the slots between are WS headers, and the lead keeps within
+  // WS_SLOTS WS slots; a beat's first slot is the first data slot after a header.
+  logic [      NB-1:0][      SB-1:0] in_slot_pad;
+  logic [      NB-1:0]               in_hdr_pad;
+  logic [    LEAD-1:0]               tail_hdr_q;
+  logic [    LEAD-1:0]               tail_ws_q;
+  logic [WinSlots-1:0]               win_hdr;
+  logic [WinSlots-1:0]               win_ws;
+  logic [WinSlots-1:0]               win_pres;
+  logic [WinSlots-1:0][DistBits-1:0] win_dist;
 
   assign in_slot_pad = (NB * SB)'(rx_slot_i);
   assign in_hdr_pad  = NB'(rx_hdr_i);
 
-  // Bank writes: bank b takes slot (b - wlo) mod NB of the received group.
-  logic [NB-1:0]               bank_we;
-  logic [NB-1:0][WordBits-1:0] bank_waddr;
-  logic [NB-1:0][      SB-1:0] bank_wdata;
-  logic [NB-1:0]               bank_whdr;
-  logic [NB-1:0]               bank_re;
-  logic [NB-1:0][WordBits-1:0] bank_raddr;
-  logic [NB-1:0][      SB-1:0] bank_rdata;
-  logic [NB-1:0][      BD-1:0] hdr_q;  // header flag per slot
+  for (genvar x = 0; x < WinSlots; x++) begin : g_win
+    if (x < LEAD) begin : g_old
+      assign win_hdr[x]  = tail_hdr_q[x];
+      assign win_ws[x]   = tail_ws_q[x];
+      assign win_pres[x] = 1'b1;
+    end else begin : g_new
+      logic [MsgBits-1:0] msg;  // message code of a header slot
+      assign msg         = in_slot_pad[x-LEAD][MsgBits-1:0];
+      assign win_hdr[x]  = in_hdr_pad[x-LEAD];
+      assign win_ws[x]   = (WS_SLOTS != 0) && in_hdr_pad[x-LEAD] && (msg == MSG_WS);
+      assign win_pres[x] = CmpBits'(x - LEAD) < CmpBits'(wr_cnt);
+    end
+  end
+
+  for (genvar x = 0; x < WinSlots; x++) begin : g_dist
+    logic [LEAD:1] ok;
+    for (genvar j = 1; j <= LEAD; j++) begin : g_j
+      if (x + j < WinSlots) begin : g_in
+        logic between;  // slots x+1 .. x+j-1 present WS headers
+        always_comb begin
+          between = 1'b1;
+          for (int m = 1; m < j; m++) begin
+            between = between && win_pres[x+m] && win_hdr[x+m] && win_ws[x+m];
+          end
+        end
+        assign ok[j] = win_hdr[x] && between && win_pres[x+j] && !win_hdr[x+j] &&
+                       ((j - 1 + int'(win_ws[x])) <= int'(WS_SLOTS));
+      end else begin : g_out
+        assign ok[j] = 1'b0;
+      end
+    end
+    // At most one j holds: slot x+j is the first data slot after x.
+    always_comb begin
+      win_dist[x] = '0;
+      for (int j = 1; j <= LEAD; j++) begin
+        if (ok[j]) win_dist[x] = DistBits'(j);
+      end
+    end
+  end
+
+  // The last LEAD slots written, for the next cycle's window.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !link_up_i) begin
+      tail_hdr_q <= '0;
+      tail_ws_q  <= '0;
+    end else if (wr_cnt != '0) begin
+      for (int m = 0; m < LEAD; m++) begin
+        tail_hdr_q[m] <= win_hdr[int'(wr_cnt)+m];
+        tail_ws_q[m]  <= win_ws[int'(wr_cnt)+m];
+      end
+    end
+  end
+
+  // Banks and boundary flops -----------------------------------------------------------------
+  // Bank b takes received slot (b - wlo) mod NB; the same bank may also hold one of the last
+  // LEAD slots written before (one word lower), whose distance a new beat updates.
+  logic [NB-1:0]                             bank_we;
+  logic [NB-1:0][WordBits-1:0]               bank_waddr;
+  logic [NB-1:0][      SB-1:0]               bank_wdata;
+  logic [NB-1:0]                             bank_whdr;
+  logic [NB-1:0][DistBits-1:0]               bank_wdist;
+  logic [NB-1:0]                             old_we;
+  logic [NB-1:0][WordBits-1:0]               old_waddr;
+  logic [NB-1:0][DistBits-1:0]               old_wdist;
+  logic [NB-1:0]                             bank_re;
+  logic [NB-1:0][WordBits-1:0]               bank_raddr;
+  logic [NB-1:0][      SB-1:0]               bank_rdata;
+  logic [NB-1:0][      BD-1:0]               hdr_q;  // header flag per slot
+  logic [NB-1:0][      BD-1:0][DistBits-1:0] dist_q;  // distance to the beat of its lead
 
   for (genvar b = 0; b < NB; b++) begin : g_bank
     logic [BankBits-1:0] woff;
@@ -131,16 +217,30 @@ module dnb_prot_rx_pool #(
     assign bank_we[b] = CmpBits'(woff) < CmpBits'(wr_cnt);
     assign bank_waddr[b] = whi + WordBits'(wsum[BankBits]);
     assign bank_wdata[b] = in_slot_pad[woff];
-    assign bank_whdr[b] = in_hdr_pad[woff];
+    assign bank_whdr[b] = win_hdr[LEAD+int'(woff)];
+    assign bank_wdist[b] = win_dist[LEAD+int'(woff)];
+
+    // Slot wptr - NB + woff: one of the last LEAD written when woff >= NB - LEAD.
+    logic [BankBits-1:0] ooff;  // window entry of that slot
+    assign ooff = woff - BankBits'(NB - LEAD);
+    assign old_we[b] = (wr_cnt != '0) && (CmpBits'(woff) >= CmpBits'(NB - LEAD)) &&
+                       win_hdr[int'(ooff)];
+    assign old_waddr[b] = whi + WordBits'(wsum[BankBits]) - WordBits'(1);
+    assign old_wdist[b] = win_dist[int'(ooff)];
 
     assign roff = BankBits'(b) - rlo;
     assign rsum = {1'b0, rlo} + {1'b0, roff};
     assign bank_re[b] = rd_issue && (CmpBits'(roff) < CmpBits'(need));
     assign bank_raddr[b] = rhi + WordBits'(rsum[BankBits]);
 
+    // The two writes never hit one word: they are NB slots apart.
     always_ff @(posedge clk_i) begin
       if (bank_we[b]) begin
-        hdr_q[b][bank_waddr[b]] <= bank_whdr[b];
+        hdr_q[b][bank_waddr[b]]  <= bank_whdr[b];
+        dist_q[b][bank_waddr[b]] <= bank_wdist[b];
+      end
+      if (old_we[b]) begin
+        dist_q[b][old_waddr[b]] <= old_wdist[b];
       end
     end
 
@@ -159,17 +259,32 @@ module dnb_prot_rx_pool #(
   end
 
   // Item read --------------------------------------------------------------------------------
+  logic                 head_hdr;
+  logic [ DistBits-1:0] head_dist;
   logic                 inflight_q;
-  logic                 rd_hdr_q;
+  logic                 rd_alone_q;
+  logic [ DistBits-1:0] rd_dist_q;
   logic [ BankBits-1:0] rd_lo_q;
+  logic [ BankBits-1:0] rd_dlo_q;  // bank of the beat's first data slot
   logic [StageBits-1:0] stage_count;
+  logic                 stage_room;
   logic                 stage_in_ready;
-  logic [       DW-1:0] rd_item;
+  logic [ ItemBits-1:0] rd_item;
+  logic [ ItemBits-1:0] byp_item;
+
+  // The size of the item at the read pointer: a beat, a header alone, or a lead and its beat.
+  function automatic logic [NeedBits-1:0] item_slots(logic hdr, logic [DistBits-1:0] lead);
+    if (!hdr) return NeedBits'(BS);
+    if (lead == '0) return NeedBits'(1);
+    return NeedBits'(BS) + NeedBits'(lead);
+  endfunction
 
   assign head_hdr = hdr_q[rlo][rhi];
-  assign need = head_hdr ? NeedBits'(1) : NeedBits'(BS);
-  assign rd_issue = (occ_q >= OccBits'(need)) &&
-                    ((StageBits + 1)'(stage_count) + (StageBits + 1)'(inflight_q) < 3'd2);
+  assign head_dist = dist_q[rlo][rhi];
+  assign need = item_slots(head_hdr, head_dist);
+  assign stage_room = (StageBits + 1)'(stage_count) + (StageBits + 1)'(inflight_q) <
+                      (StageBits + 1)'(StageDepth);
+  assign rd_issue = (occ_q >= OccBits'(need)) && stage_room;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !link_up_i) begin
@@ -181,32 +296,70 @@ module dnb_prot_rx_pool #(
 
   always_ff @(posedge clk_i) begin
     if (rd_issue) begin
-      rd_hdr_q <= head_hdr;
-      rd_lo_q  <= rlo;
+      rd_alone_q <= head_hdr && (head_dist == '0);
+      rd_dist_q  <= head_hdr ? head_dist : '0;
+      rd_lo_q    <= rlo;
+      rd_dlo_q   <= rlo + (head_hdr ? BankBits'(head_dist) : '0);
     end
   end
 
-  // Slot k of the item is in bank (rd_lo + k) mod NB.
-  for (genvar k = 0; k < BS; k++) begin : g_item
+  // Lead slot m is in bank (rd_lo + m) mod NB, data slot k in bank (rd_dlo + k) mod NB.
+  logic [LEAD-1:0][SB-1:0] rd_lead;
+  logic [  BS-1:0][SB-1:0] rd_data;
+
+  for (genvar m = 0; m < LEAD; m++) begin : g_rd_lead
     logic [BankBits-1:0] bank;
-    assign bank = rd_lo_q + BankBits'(k);
-    assign rd_item[SB*k+:SB] = bank_rdata[bank];
+    assign bank = rd_lo_q + BankBits'(m);
+    assign rd_lead[m] = bank_rdata[bank];
+  end
+  for (genvar k = 0; k < BS; k++) begin : g_rd_data
+    logic [BankBits-1:0] bank;
+    assign bank = rd_dlo_q + BankBits'(k);
+    assign rd_data[k] = bank_rdata[bank];
   end
 
+  assign rd_item = {rd_alone_q, LW'(rd_dist_q), rd_lead, rd_data};
+
+  // Bypass: the first item of the received group, straight from the slot inputs.
+  logic                        byp_hdr;
+  logic [DistBits-1:0]         byp_dist;
+  logic [    LEAD-1:0][SB-1:0] byp_lead;
+  logic [      BS-1:0][SB-1:0] byp_data;
+
+  assign byp_hdr = win_hdr[LEAD];
+  assign byp_dist = win_dist[LEAD];
+  assign byp_need = item_slots(byp_hdr, byp_dist);
+  assign byp = (occ_q == '0) && !inflight_q && stage_room &&
+               (CmpBits'(byp_need) <= CmpBits'(wr_cnt)) && (wr_cnt != '0);
+
+  for (genvar m = 0; m < LEAD; m++) begin : g_byp_lead
+    assign byp_lead[m] = in_slot_pad[m];
+  end
+  logic [DistBits-1:0] byp_lead_count;
+
+  assign byp_lead_count = byp_hdr ? byp_dist : '0;
+
+  for (genvar k = 0; k < BS; k++) begin : g_byp_data
+    assign byp_data[k] = in_slot_pad[int'(byp_lead_count)+k];
+  end
+
+  assign byp_item = {byp_hdr && (byp_dist == '0), LW'(byp_lead_count), byp_lead, byp_data};
+
+  // A bypass needs nothing in flight, so the two inputs never land together.
   dnb_sync_fifo #(
-      .WIDTH       (DW + 1),
-      .DEPTH       (2),
+      .WIDTH       (ItemBits),
+      .DEPTH       (StageDepth),
       .FALL_THROUGH(1'b1)
   ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (inflight_q),
+      .in_valid_i (inflight_q || byp),
       .in_ready_o (stage_in_ready),
-      .in_data_i  ({rd_hdr_q, rd_item}),
+      .in_data_i  (inflight_q ? rd_item : byp_item),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_data_o ({out_hdr_o, out_data_o}),
+      .out_data_o ({out_hdr_o, out_lead_count_o, out_lead_o, out_data_o}),
       .count_o    (stage_count)
   );
 
@@ -217,7 +370,7 @@ module dnb_prot_rx_pool #(
     if (!rst_ni || !link_up_i) begin
       released_q <= '0;
     end else if (out_valid_o && out_ready_i) begin
-      released_q <= released_q + (out_hdr_o ? CB'(1) : CB'(BS));
+      released_q <= released_q + (out_hdr_o ? CB'(1) : CB'(BS) + CB'(out_lead_count_o));
     end
   end
 

@@ -1,41 +1,45 @@
 // dnb_prot_rx_req: request class of the protocol RX bridge (AXI clock domain): the partner's
 // requests replayed on the local AXI4 manager port.
 //
-// Function: one item per cycle from the request class FIFO, in order. An AW header gives an AW
-//   (AWID = tag) and queues its burst; an AR header gives an AR; WS headers load the strobe
-//   parts of the next beat; a data item gives a W beat with those strobes (without WS: the
-//   strobe its burst implies, dnb_prot_strb_gen) and WLAST from the burst length. AW leaves through a queue of OUTSTANDING
-//   entries (a subordinate may wait for W before AWREADY), AR and W through skid buffers. A
-//   header with an unknown message code is dropped and raises err_proto_o.
-// Link loss: while link_up_i is low the class FIFO is emptied and the items dropped; every
-//   burst whose AW was already taken (the open one and those queued when the link fell) is
-//   completed with its remaining W beats, WSTRB zero, one beat per cycle. Bursts of a later
-//   link-up queue behind them.
+// Function: one item per cycle from the request class FIFO, in order, taken whole: a header
+//   alone (AW, AR or WS), or a W beat led by up to 1 + WS_SLOTS header slots (an AW or AR
+//   first, then the beat's WS slots). An AW gives an AW (AWID = tag) and queues its burst; an
+//   AR gives an AR; WS slots give the strobe parts of the next beat (those of the item itself
+//   first, then those of earlier WS items); a beat gives a W beat with those strobes (without
+//   WS: the strobe its burst implies, dnb_prot_strb_gen) and WLAST from the burst length. A
+//   beat belongs to the oldest queued burst, or to its item's own AW when none is queued. AW
+//   leaves through a queue of OUTSTANDING entries (a subordinate may wait for W before
+//   AWREADY), AR and W through skid buffers. A header slot with an unknown message code, or an
+//   AW or AR after a lead's first slot, is dropped and raises err_proto_o.
+// Link loss: while link_up_i is low the FIFO is emptied and the items dropped; every burst
+//   whose AW was already taken is completed with its remaining W beats, WSTRB zero.
 // Latency: item to AW/AR/W valid 1 cycle (queue or skid buffer).
-// Handshakes: valid/ready; an item waits at the head while its channel is full.
+// Handshakes: valid/ready; an item waits at the head until every channel it feeds has room.
 module dnb_prot_rx_req #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset (AXI clock domain)
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Link state, synchronized to aclk
-    input  logic                                               link_up_i,
+    input logic link_up_i,
     // Request class items from the link clock side
-    input  logic                                               item_valid_i,
-    output logic                                               item_ready_o,
-    input  logic                                               item_hdr_i,
-    input  logic              [         CFG.AXI_DATA_BITS-1:0] item_data_i,
+    input logic item_valid_i,
+    output logic item_ready_o,
+    input logic item_hdr_i,
+    input logic [dnb_pkg::LEAD_COUNT_BITS-1:0] item_lead_count_i,
+    input logic [dnb_cfg_pkg::strb_slots(CFG):0][dnb_cfg_pkg::SLOT_BITS-1:0] item_lead_i,
+    input logic [CFG.AXI_DATA_BITS-1:0] item_data_i,
     // AXI4 manager port, requests
-           dnb_axi_if.mgr_req                                  m_axi,
+    dnb_axi_if.mgr_req m_axi,
     // Manager-port requests accepted (one-cycle events with the tag), for the TX bridge's
     // count of requests whose responses are still owed
-    output logic                                               mgr_aw_o,
-    output logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_o,
-    output logic                                               mgr_ar_o,
-    output logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_o,
+    output logic mgr_aw_o,
+    output logic [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_aw_tag_o,
+    output logic mgr_ar_o,
+    output logic [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_o,
     // Header with an unknown message code (one-cycle event)
-    output logic                                               err_proto_o
+    output logic err_proto_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -71,21 +75,54 @@ module dnb_prot_rx_req #(
     $error("dnb_prot_rx_req: more than two WS parts per beat");
   end
 
-  slot_ax_t ax;
-  slot_ws_t ws;
-  logic     is_aw;
-  logic     is_ar;
-  logic     is_ws;
-  logic     is_bad;
-  logic     is_w;
+  localparam int unsigned Lead = 1 + NPARTS;
 
-  assign ax = slot_ax_t'(item_data_i[SLOT_BITS-1:0]);
-  assign ws = slot_ws_t'(item_data_i[SLOT_BITS-1:0]);
-  assign is_aw = item_hdr_i && (ax.msg == MSG_AW);
-  assign is_ar = item_hdr_i && (ax.msg == MSG_AR);
-  assign is_ws = item_hdr_i && (ax.msg == MSG_WS);
-  assign is_bad = item_hdr_i && !is_aw && !is_ar && !is_ws;
-  assign is_w = !item_hdr_i;
+  // Item decode: the message header (lead slot 0, or the slot of a header item) and the WS
+  // slots (the rest of the lead, or lead slot 0 / the header item when it is a WS).
+  logic     [SLOT_BITS-1:0]              first_slot;
+  logic                                  has_beat;
+  logic     [     Lead-1:0]              lead_here;  // lead slot present
+  logic     [     Lead-1:0]              lead_ws;  // present and a WS slot
+  logic     [     Lead-1:0]              lead_bad;  // present, and neither a WS nor a leading AW/AR
+  slot_ax_t                              ax;
+  logic                                  is_aw;
+  logic                                  is_ar;
+  logic                                  is_bad;
+  logic                                  is_w;
+  logic     [   NPARTS-1:0]              ws_part_here;  // strobe part p carried by this item
+  logic     [   NPARTS-1:0][WS_STRB-1:0] ws_part_strb;
+
+  assign has_beat = !item_hdr_i;
+  assign first_slot = item_hdr_i ? item_data_i[SLOT_BITS-1:0] : item_lead_i[0];
+  assign ax = slot_ax_t'(first_slot);
+
+  slot_ws_t [Lead-1:0] lead_slot;  // the header slots of the item, in order
+
+  for (genvar j = 0; j < Lead; j++) begin : g_lead
+    assign lead_slot[j] = slot_ws_t'((j == 0) ? first_slot : item_lead_i[j]);
+    assign lead_here[j] = (j == 0) ? (item_hdr_i || (item_lead_count_i != '0))
+                                   : (has_beat && (int'(item_lead_count_i) > j));
+    assign lead_ws[j] = lead_here[j] && (lead_slot[j].msg == MSG_WS);
+    assign lead_bad[j] = lead_here[j] && !lead_ws[j] &&
+        ((j != 0) || !((lead_slot[j].msg == MSG_AW) || (lead_slot[j].msg == MSG_AR)));
+  end
+
+  // Strobe parts: a later WS slot of one part overrides an earlier one.
+  always_comb begin
+    ws_part_here = '0;
+    ws_part_strb = '0;
+    for (int j = 0; j < Lead; j++) begin
+      if (lead_ws[j]) begin
+        ws_part_here[(NPARTS>1)?lead_slot[j].part[0] : 0] = 1'b1;
+        ws_part_strb[(NPARTS>1)?lead_slot[j].part[0] : 0] = lead_slot[j].strb;
+      end
+    end
+  end
+
+  assign is_aw  = lead_here[0] && (ax.msg == MSG_AW);
+  assign is_ar  = lead_here[0] && (ax.msg == MSG_AR);
+  assign is_bad = |lead_bad;
+  assign is_w   = has_beat;
 
   // Channel input sides.
   logic                 aw_in_ready;
@@ -112,63 +149,73 @@ module dnb_prot_rx_req #(
   assign dead_mode = (dead_q != '0);
 
   // Item acceptance --------------------------------------------------------------------------
+  // An item is taken whole, once every channel it feeds has room: the AW queue and the burst
+  // queue for an AW, the AR skid buffer for an AR, the W skid buffer and a burst (queued, or
+  // the item's own AW) for a beat. Room comes from registered counts and flags only: the burst
+  // queue's fall-through ready depends on the W side, so using it here would close a loop.
+  logic take;
+  logic aw_ok;
+  logic ar_ok;
+  logic w_ok;
+  logic bq_nonempty;
   logic take_aw;
   logic take_ar;
-  logic take_ws;
   logic take_w;
-  logic take_bad;
 
-  // Burst queue room from its registered count: its fall-through ready depends on the W side,
-  // which depends on the queue head, so using it here would close a combinational loop.
   assign bq_room = (bq_count != BurstBits'(CFG.OUTSTANDING));
-  assign take_aw = link_up_i && item_valid_i && is_aw && aw_in_ready && bq_room;
-  assign take_ar = link_up_i && item_valid_i && is_ar && ar_in_ready;
-  assign take_ws = link_up_i && item_valid_i && is_ws;
-  assign take_bad = link_up_i && item_valid_i && is_bad;
-  assign w_from_item = link_up_i && item_valid_i && is_w && bq_valid && !dead_mode;
-  assign take_w = w_from_item && w_in_ready;
-  assign item_ready_o = !link_up_i || take_aw || take_ar || take_ws || take_w || take_bad;
-  assign err_proto_o = take_bad;
+  assign bq_nonempty = (bq_count != '0);
+  assign aw_ok = !is_aw || (aw_in_ready && bq_room);
+  assign ar_ok = !is_ar || ar_in_ready;
+  assign w_ok = !is_w || ((bq_nonempty || is_aw) && !dead_mode && w_in_ready);
+  assign take = link_up_i && item_valid_i && aw_ok && ar_ok && w_ok;
+  assign take_aw = take && is_aw;
+  assign take_ar = take && is_ar;
+  assign take_w = take && is_w;
+  assign w_from_item = take_w;
+  assign item_ready_o = !link_up_i || take;
+  assign err_proto_o = take && is_bad;
   assign mgr_aw_o = take_aw;
   assign mgr_aw_tag_o = TW'(ax.tag);
   assign mgr_ar_o = take_ar;
   assign mgr_ar_tag_o = TW'(ax.tag);
 
   // Strobes of the next beat ---------------------------------------------------------------
-  logic [2*WS_STRB-1:0] strb_q;
-  logic                 strb_set_q;
-  logic [       SW-1:0] beat_strb;
-  logic [       AL-1:0] bq_addr;
-  logic [          2:0] bq_size;
-  logic [          1:0] bq_burst;
-  logic [       SW-1:0] implied;  // implied strobe of the head burst's next beat
+  logic [NPARTS-1:0][WS_STRB-1:0] strb_q;
+  logic                           strb_set_q;
+  logic [    SW-1:0]              beat_strb;
+  logic [    AL-1:0]              bq_addr;
+  logic [       2:0]              bq_size;
+  logic [       1:0]              bq_burst;
+  logic [    SW-1:0]              implied;  // implied strobe of the head burst's next beat
 
+  logic [NPARTS-1:0][WS_STRB-1:0] strb_cur;  // this item's parts over the held ones
+
+  // Strobes of WS items without a beat are held for the next beat, which clears them.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       strb_set_q <= 1'b0;
     end else if (!link_up_i || take_w) begin
       strb_set_q <= 1'b0;
-    end else if (take_ws) begin
+    end else if (take && (ws_part_here != '0)) begin
       strb_set_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take_ws) begin
-      if (ws.part[0] && (NPARTS > 1)) begin
-        strb_q[2*WS_STRB-1:WS_STRB] <= ws.strb;
-      end else begin
-        strb_q[WS_STRB-1:0] <= ws.strb;
+  for (genvar p = 0; p < NPARTS; p++) begin : g_part
+    always_ff @(posedge clk_i) begin
+      if (take && ws_part_here[p]) begin
+        strb_q[p] <= ws_part_strb[p];
       end
     end
+    assign strb_cur[p] = ws_part_here[p] ? ws_part_strb[p] : strb_q[p];
   end
 
-  assign beat_strb = strb_set_q ? strb_q[SW-1:0] : implied;
+  assign beat_strb = (strb_set_q || (ws_part_here != '0)) ? SW'(strb_cur) : implied;
 
   // W channel: from items, or zero-strobe beats for dead bursts.
   // Offered only when the skid buffer has room (its ready is a register), so an offer is
   // always taken and a link loss never withdraws one.
-  assign w_in_valid = (dead_mode ? bq_valid : w_from_item) && w_in_ready;
+  assign w_in_valid = dead_mode ? (bq_valid && w_in_ready) : w_from_item;
   assign w_in = dead_mode ? {w_last, {SW{1'b0}}, {DW{1'b0}}} : {w_last, beat_strb, item_data_i};
   assign w_sent = w_in_valid && w_in_ready;
   assign bq_pop = w_sent && w_last;
@@ -319,7 +366,7 @@ module dnb_prot_rx_req #(
   logic unused;
   // Strobe bits above the data width exist only because a WS slot holds 120 of them.
   logic unused_slot;
-  assign unused_slot = ^{ax.rsvd, ax.tag, ax.addr, ws.msg, ws.part, item_data_i[DW-1:SLOT_BITS]};
-  assign unused = ^{bq_in_ready, awq_count, unused_slot, strb_q};
+  assign unused_slot = ^{ax.rsvd, ax.tag, ax.addr, item_lead_i, item_data_i[DW-1:SLOT_BITS]};
+  assign unused = ^{bq_in_ready, awq_count, unused_slot, strb_cur, lead_slot};
 
 endmodule

@@ -2,9 +2,10 @@
 // local AXI4 subordinate port, and the link-loss drain.
 //
 // Function: one item per cycle from the response class FIFO, in order. A B header gives a B
-//   with the original ID from the tracker (wr_done); an R header opens a group whose data items
-//   give R beats with the original ID and RLAST from the tracker (rd_beat, one per beat). B and
-//   R leave through skid buffers.
+//   with the original ID from the tracker (wr_done); an R header opens a group whose beats
+//   give R beats with the original ID and RLAST from the tracker (rd_beat, one per beat). The
+//   group's first beat may come in the R header's item (item_lead_i), the header's tag and
+//   RESP then serve it directly. B and R leave through skid buffers.
 // Link loss: drain mode starts when link_up_i is low. Items are dropped, the open group is
 //   abandoned (the tracker still knows each read's remaining beats) and every outstanding
 //   request is pulled once from the tracker: a read gives its remaining beats with SLVERR and
@@ -21,27 +22,29 @@ module dnb_prot_rx_rsp #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset (AXI clock domain)
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     // Link state, synchronized to aclk
-    input  logic                                        link_up_i,
+    input  logic                                             link_up_i,
     // From the TX bridge: writes held by the tracker still owe W beats
-    input  logic                                        w_open_i,
+    input  logic                                             w_open_i,
     // To the TX bridge: requests go to the link; hold new requests
-    output logic                                        live_o,
-    output logic                                        hold_o,
+    output logic                                             live_o,
+    output logic                                             hold_o,
     // Response class items from the link clock side
-    input  logic                                        item_valid_i,
-    output logic                                        item_ready_o,
-    input  logic                                        item_hdr_i,
-    input  logic                [CFG.AXI_DATA_BITS-1:0] item_data_i,
+    input  logic                                             item_valid_i,
+    output logic                                             item_ready_o,
+    input  logic                                             item_hdr_i,
+    input  logic                                             item_lead_i,
+    input  logic                [dnb_cfg_pkg::SLOT_BITS-1:0] item_lead_slot_i,
+    input  logic                [     CFG.AXI_DATA_BITS-1:0] item_data_i,
     // AXI4 subordinate port, responses
-           dnb_axi_if.sub_rsp                           s_axi,
+           dnb_axi_if.sub_rsp                                s_axi,
     // Tracker completion and drain
-           dnb_trk_if.rx_bridge                         trk,
+           dnb_trk_if.rx_bridge                              trk,
     // Events (one cycle): link-loss drain started; header with an unknown message code
-    output logic                                        err_linkloss_o,
-    output logic                                        err_proto_o
+    output logic                                             err_linkloss_o,
+    output logic                                             err_proto_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -89,15 +92,18 @@ module dnb_prot_rx_rsp #(
   assign err_linkloss_o = trk.drain_ready && !loss_logged_q;
 
   // Item decode -------------------------------------------------------------------------------
+  // The header is the slot of a header item, or the lead of a beat item.
   slot_r_t hs;
+  logic    has_hdr;
+  logic    has_beat;
   logic    is_b;
   logic    is_r;
-  logic    is_bad;
 
-  assign hs = slot_r_t'(item_data_i[SLOT_BITS-1:0]);
-  assign is_b = item_hdr_i && (hs.msg == MSG_B);
-  assign is_r = item_hdr_i && (hs.msg == MSG_R);
-  assign is_bad = item_hdr_i && !is_b && !is_r;
+  assign hs = slot_r_t'(item_hdr_i ? item_data_i[SLOT_BITS-1:0] : item_lead_slot_i);
+  assign has_hdr = item_hdr_i || item_lead_i;
+  assign has_beat = !item_hdr_i;
+  assign is_b = has_hdr && (hs.msg == MSG_B);
+  assign is_r = has_hdr && (hs.msg == MSG_R);
 
   logic               grp_q;  // an R group is open
   logic [     TW-1:0] grp_tag_q;
@@ -113,15 +119,29 @@ module dnb_prot_rx_rsp #(
   logic               take_rh;
   logic               take_beat;
   logic               take_bad;
+  logic               lead_beat;  // the beat of this item is its own R header's first
+  logic [     TW-1:0] beat_tag;
+  logic [        1:0] beat_resp;
+  logic [CntBits-1:0] beat_rem;  // the beat's group's beats left, this beat included
 
-  assign take_b = !drain_mode && item_valid_i && is_b && !grp_q && b_in_ready;
-  assign take_rh = !drain_mode && item_valid_i && is_r && !grp_q;
-  assign take_beat = !drain_mode && item_valid_i && !item_hdr_i && grp_q && r_in_ready;
-  // A data item outside a group, or a header inside one, is a protocol error: dropped.
-  assign take_bad = !drain_mode && item_valid_i &&
-                    (is_bad || (grp_q && item_hdr_i) || (!grp_q && !item_hdr_i));
+  // Well-formed items: B alone, R alone, R with its group's first beat (an R header of zero
+  // beats with a beat is malformed), or a beat inside an open group. Anything else, a header
+  // inside a group or a beat outside one, is a protocol error and dropped whole.
+  logic               well_formed;
+
+  assign lead_beat = has_beat && is_r;
+  assign well_formed = !grp_q ? ((is_b && !has_beat) || (is_r && !has_beat) ||
+                                 (lead_beat && (hs.beats != '0)))
+                              : (has_beat && !has_hdr);
+  assign take_b = !drain_mode && item_valid_i && well_formed && is_b && b_in_ready;
+  assign take_rh = !drain_mode && item_valid_i && well_formed && is_r && (!has_beat || r_in_ready);
+  assign take_beat = !drain_mode && item_valid_i && well_formed && has_beat && r_in_ready;
+  assign take_bad = !drain_mode && item_valid_i && !well_formed;
   assign item_ready_o = drain_mode || take_b || take_rh || take_beat || take_bad;
   assign err_proto_o = take_bad;
+  assign beat_tag = lead_beat ? TW'(hs.tag) : grp_tag_q;
+  assign beat_resp = lead_beat ? hs.resp : grp_resp_q;
+  assign beat_rem = lead_beat ? CntBits'(hs.beats) : grp_rem_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -129,12 +149,12 @@ module dnb_prot_rx_rsp #(
       grp_rem_q <= '0;
     end else if (drain_mode) begin
       grp_q <= 1'b0;
+    end else if (take_beat) begin
+      grp_q     <= (beat_rem != CntBits'(1));
+      grp_rem_q <= beat_rem - CntBits'(1);
     end else if (take_rh) begin
       grp_q     <= (hs.beats != '0);
       grp_rem_q <= CntBits'(hs.beats);
-    end else if (take_beat) begin
-      grp_q     <= (grp_rem_q != CntBits'(1));
-      grp_rem_q <= grp_rem_q - CntBits'(1);
     end
   end
 
@@ -149,7 +169,7 @@ module dnb_prot_rx_rsp #(
   assign trk.wr_done = take_b;
   assign trk.wr_done_tag = TW'(hs.tag);
   assign trk.rd_beat = take_beat;
-  assign trk.rd_beat_tag = grp_tag_q;
+  assign trk.rd_beat_tag = beat_tag;
 
   // Drain generator ------------------------------------------------------------------------
   logic [     IDW-1:0] dg_id_q;
@@ -188,7 +208,7 @@ module dnb_prot_rx_rsp #(
   assign b_in = dg_take_wr ? {trk.drain_id, AXI_RESP_SLVERR} : {trk.wr_done_id, hs.resp};
   assign r_in_valid = take_beat || dg_busy_q;
   assign r_in = dg_busy_q ? {dg_id_q, AXI_RESP_SLVERR, (dg_rem_q <= BeatBits'(1)), {DW{1'b0}}}
-                          : {trk.rd_beat_id, grp_resp_q, trk.rd_beat_last, item_data_i};
+                          : {trk.rd_beat_id, beat_resp, trk.rd_beat_last, item_data_i};
 
   dnb_skid_buffer #(
       .WIDTH(BBits)

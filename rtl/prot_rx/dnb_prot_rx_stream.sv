@@ -1,12 +1,13 @@
 // dnb_prot_rx_stream: stream class of the protocol RX bridge (AXI clock domain).
 //
 // Function: one item per cycle from the stream class FIFO, in order. An SH header opens a
-//   group (TDEST, beat count, TLAST, valid bytes of the last beat, TUSER per beat); each data
-//   item gives one AXI4-Stream beat with that TDEST and its TUSER; the group's last beat
-//   carries TLAST when the header says so, with TKEEP = the first last_bytes+1 bytes, and
-//   every other beat TKEEP all ones. The TLAST beat's TKEEP is decoded when the header is
-//   taken. Beats leave through a skid buffer. A header with an unknown code, a header inside
-//   a group or a data item outside one is dropped and raises err_proto_o.
+//   group (TDEST, beat count, TLAST, valid bytes of the last beat, TUSER per beat); each beat
+//   gives one AXI4-Stream beat with that TDEST and its TUSER; the group's last beat carries
+//   TLAST when the header says so, with TKEEP = the first last_bytes+1 bytes, and every other
+//   beat TKEEP all ones. The group's first beat may come in the SH header's item (item_lead_i):
+//   it takes its fields from the header directly. Beats leave through a skid buffer. A header
+//   with an unknown code, a header inside a group or a beat outside one is dropped (the whole
+//   item) and raises err_proto_o.
 // Link loss: while link_up_i is low items are dropped and the open group is abandoned; every
 //   packet left open on m_axis (last beat without TLAST) is closed by an abort beat (TLAST,
 //   TKEEP zero, TUSER all ones, err_cut_o), and received items wait until all are closed.
@@ -16,20 +17,22 @@ module dnb_prot_rx_stream #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset (AXI clock domain)
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Link state, synchronized to aclk
-    input  logic                                      link_up_i,
+    input  logic                                        link_up_i,
     // Stream class items from the link clock side
-    input  logic                                      item_valid_i,
-    output logic                                      item_ready_o,
-    input  logic                                      item_hdr_i,
-    input  logic           [CFG.STREAM_DATA_BITS-1:0] item_data_i,
+    input  logic                                        item_valid_i,
+    output logic                                        item_ready_o,
+    input  logic                                        item_hdr_i,
+    input  logic                                        item_lead_i,
+    input  logic           [dnb_cfg_pkg::SLOT_BITS-1:0] item_lead_slot_i,
+    input  logic           [  CFG.STREAM_DATA_BITS-1:0] item_data_i,
     // AXI4-Stream output
-           dnb_axis_if.src                            m_axis,
+           dnb_axis_if.src                              m_axis,
     // Protocol error; packet closed after a link loss (one-cycle events)
-    output logic                                      err_proto_o,
-    output logic                                      err_cut_o
+    output logic                                        err_proto_o,
+    output logic                                        err_cut_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -48,11 +51,18 @@ module dnb_prot_rx_stream #(
     $error("dnb_prot_rx_stream: the SH header carries at most 8 TDEST bits");
   end
 
+  // The header is the slot of a header item, or the lead of a beat item.
   slot_sh_t sh;
+  logic     has_hdr;
+  logic     has_beat;
   logic     is_sh;
+  logic     lead_beat;  // the beat of this item is its own SH header's first
 
-  assign sh = slot_sh_t'(item_data_i[SLOT_BITS-1:0]);
-  assign is_sh = item_hdr_i && (sh.msg == MSG_SH);
+  assign sh = slot_sh_t'(item_hdr_i ? item_data_i[SLOT_BITS-1:0] : item_lead_slot_i);
+  assign has_hdr = item_hdr_i || item_lead_i;
+  assign has_beat = !item_hdr_i;
+  assign is_sh = has_hdr && (sh.msg == MSG_SH);
+  assign lead_beat = has_beat && is_sh;
 
   logic               grp_q;
   logic [CntBits-1:0] rem_q;
@@ -102,13 +112,26 @@ module dnb_prot_rx_stream #(
 
   assign err_cut_o = close_beat;
 
-  assign take_hdr = run && item_valid_i && is_sh && !grp_q;
-  assign take_beat = run && item_valid_i && !item_hdr_i && grp_q && out_ready;
-  assign take_bad = run && item_valid_i &&
-                    ((item_hdr_i && (!is_sh || grp_q)) || (!item_hdr_i && !grp_q));
+  // Well-formed items: SH alone, SH with its group's first beat (not for an SH of zero
+  // beats), or a beat inside an open group.
+  logic               well_formed;
+  logic [CntBits-1:0] beat_rem;  // the beat's group's beats left, this beat included
+  logic [CntBits-2:0] beat_idx;
+  logic               beat_last;
+  logic [     DB-1:0] beat_dest;
+
+  assign well_formed = !grp_q ? ((is_sh && !has_beat) || (lead_beat && (sh.beats != '0)))
+                              : (has_beat && !has_hdr);
+  assign take_hdr = run && item_valid_i && well_formed && is_sh && (!has_beat || out_ready);
+  assign take_beat = run && item_valid_i && well_formed && has_beat && out_ready;
+  assign take_bad = run && item_valid_i && !well_formed;
   assign item_ready_o = !link_up_i || take_hdr || take_beat || take_bad;
   assign err_proto_o = take_bad;
-  assign final_beat = (rem_q == CntBits'(1));
+  assign beat_rem = lead_beat ? CntBits'(sh.beats) : rem_q;
+  assign beat_idx = lead_beat ? '0 : idx_q;
+  assign beat_last = lead_beat ? sh.last : last_q;
+  assign beat_dest = lead_beat ? DB'(sh.tdest) : dest_q;
+  assign final_beat = (beat_rem == CntBits'(1));
 
   for (genvar i = 0; i < KW; i++) begin : g_keep
     assign keep_dec[i] = (i <= int'(sh.last_bytes));
@@ -121,14 +144,14 @@ module dnb_prot_rx_stream #(
       idx_q <= '0;
     end else if (!link_up_i) begin
       grp_q <= 1'b0;
+    end else if (take_beat) begin
+      grp_q <= !final_beat;
+      rem_q <= beat_rem - CntBits'(1);
+      idx_q <= beat_idx + 1'b1;
     end else if (take_hdr) begin
       grp_q <= (sh.beats != '0);
       rem_q <= CntBits'(sh.beats);
       idx_q <= '0;
-    end else if (take_beat) begin
-      grp_q <= !final_beat;
-      rem_q <= rem_q - CntBits'(1);
-      idx_q <= idx_q + 1'b1;
     end
   end
 
@@ -146,9 +169,9 @@ module dnb_prot_rx_stream #(
   logic [     UW-1:0] o_user;
   logic [OutBits-1:0] o_data;
 
-  assign o_last = final_beat && last_q;
-  assign o_keep = o_last ? keep_last_q : '1;
-  assign o_user = user_q[UW*idx_q+:UW];
+  assign o_last = final_beat && beat_last;
+  assign o_keep = !o_last ? '1 : (lead_beat ? keep_dec : keep_last_q);
+  assign o_user = lead_beat ? sh.tuser[UW-1:0] : user_q[UW*idx_q+:UW];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -156,14 +179,14 @@ module dnb_prot_rx_stream #(
     end else if (close_beat) begin
       open_q[scan_q] <= 1'b0;
     end else if (take_beat) begin
-      open_q[dest_q] <= !o_last;
+      open_q[beat_dest] <= !o_last;
     end
   end
 
   logic [OutBits-1:0] o_in;
 
   assign o_in = close_beat ? {scan_q, {UW{1'b1}}, 1'b1, {KW{1'b0}}, {DW{1'b0}}}
-                           : {dest_q, o_user, o_last, o_keep, item_data_i};
+                           : {beat_dest, o_user, o_last, o_keep, item_data_i};
 
   dnb_skid_buffer #(
       .WIDTH(OutBits)

@@ -58,48 +58,65 @@ module dnb_prot_rx_bind;
   );
 
   bind dnb_prot_rx_pool dnb_prot_rx_pool_chk #(
-      .CFG(CFG)
+      .CFG     (CFG),
+      .WS_SLOTS(WS_SLOTS)
   ) u_dnb_prot_rx_pool_chk (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .link_up_i     (link_up_i),
-      .wr_cnt        (wr_cnt),
-      .occ_q         (occ_q),
-      .rd_issue      (rd_issue),
-      .need          (need),
-      .inflight_q    (inflight_q),
-      .stage_in_ready(stage_in_ready),
-      .out_valid_o   (out_valid_o),
-      .out_ready_i   (out_ready_i),
-      .out_hdr_o     (out_hdr_o),
-      .out_data_o    (out_data_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_up_i       (link_up_i),
+      .wr_cnt          (wr_cnt),
+      .rx_hdr_i        (rx_hdr_i),
+      .rx_slot_i       (rx_slot_i),
+      .occ_q           (occ_q),
+      .rd_issue        (rd_issue),
+      .byp             (byp),
+      .need            (need),
+      .inflight_q      (inflight_q),
+      .stage_in_ready  (stage_in_ready),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_hdr_o       (out_hdr_o),
+      .out_lead_count_o(out_lead_count_o),
+      .out_lead_o      (out_lead_o),
+      .out_data_o      (out_data_o),
+      .cred_released_o (cred_released_o)
   );
 
   bind dnb_prot_rx_req dnb_prot_rx_req_chk #(
       .CFG(CFG)
   ) u_dnb_prot_rx_req_chk (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .link_up_i (link_up_i),
-      .aw_valid  (m_axi.aw_valid),
-      .aw_ready  (m_axi.aw_ready),
-      .aw_payload(aw_out),
-      .ar_valid  (m_axi.ar_valid),
-      .ar_ready  (m_axi.ar_ready),
-      .ar_payload(ar_out),
-      .w_valid   (m_axi.w_valid),
-      .w_ready   (m_axi.w_ready),
-      .w_last    (m_axi.w_last),
-      .w_in_valid(w_in_valid),
-      .w_in_last (w_in[WBits-1]),
-      .bq_valid  (bq_valid),
-      .bq_len    (bq_len),
-      .bq_count  (bq_count),
-      .beat_q    (beat_q),
-      .dead_q    (dead_q),
-      .take_aw   (take_aw),
-      .bq_room   (bq_room),
-      .item_taken(take_aw || take_ar || take_ws || take_w || take_bad)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_up_i      (link_up_i),
+      .aw_valid       (m_axi.aw_valid),
+      .aw_ready       (m_axi.aw_ready),
+      .aw_payload     (aw_out),
+      .ar_valid       (m_axi.ar_valid),
+      .ar_ready       (m_axi.ar_ready),
+      .ar_payload     (ar_out),
+      .w_valid        (m_axi.w_valid),
+      .w_ready        (m_axi.w_ready),
+      .w_last         (m_axi.w_last),
+      .w_in_valid     (w_in_valid),
+      .w_in_last      (w_in[WBits-1]),
+      .bq_valid       (bq_valid),
+      .bq_len         (bq_len),
+      .bq_count       (bq_count),
+      .beat_q         (beat_q),
+      .dead_q         (dead_q),
+      .take_aw        (take_aw),
+      .take_ar        (take_ar),
+      .take_w         (take_w),
+      .aw_in_ready    (aw_in_ready),
+      .ar_in_ready    (ar_in_ready),
+      .w_in_ready     (w_in_ready),
+      .dead_mode      (dead_mode),
+      .aw_len         (ax.len),
+      .bq_room        (bq_room),
+      .item_valid     (item_valid_i),
+      .item_hdr       (item_hdr_i),
+      .item_lead_count(item_lead_count_i),
+      .item_taken     (take)
   );
 
   bind dnb_prot_rx_rsp dnb_prot_rx_rsp_chk #(
@@ -128,7 +145,16 @@ module dnb_prot_rx_bind;
       .w_open_i      (w_open_i),
       .live_o        (live_o),
       .hold_o        (hold_o),
-      .err_linkloss_o(err_linkloss_o)
+      .err_linkloss_o(err_linkloss_o),
+      .item_valid    (item_valid_i),
+      .item_hdr      (item_hdr_i),
+      .item_lead     (item_lead_i),
+      .take_b        (take_b),
+      .take_beat     (take_beat),
+      .lead_beat     (lead_beat),
+      .lead_beats    (hs.beats),
+      .wr_count      (trk.wr_count),
+      .rd_count      (trk.rd_count)
   );
 
   bind dnb_prot_rx_stream dnb_prot_rx_stream_chk #(
@@ -150,7 +176,15 @@ module dnb_prot_rx_bind;
       .open_q      (open_q),
       .scan_q      (scan_q),
       .out_in_valid(take_beat || close_beat),
-      .out_ready   (out_ready)
+      .out_ready   (out_ready),
+      .item_valid  (item_valid_i),
+      .item_hdr    (item_hdr_i),
+      .item_lead   (item_lead_i),
+      .lead_beat   (lead_beat),
+      .lead_beats  (sh.beats),
+      .final_beat  (final_beat),
+      .o_last      (o_last),
+      .o_keep      (o_keep)
   );
 
 endmodule

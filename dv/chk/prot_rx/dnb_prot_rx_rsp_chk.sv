@@ -5,7 +5,10 @@
 //   lost while BREADY is low; an R beat offered and not taken is offered again unchanged; the
 //   R group's beats left within 1..8 and the drain's beats left within 1..256; the drain
 //   answers only in drain mode, a write only once every tracked write has its W beats; hold_o
-//   only with live_o low; at most one link-loss event per drain period.
+//   only with live_o low; at most one link-loss event per drain period. Items: no B or R beat
+//   for the partner's responses while the tracker has no write or read outstanding; an R beat
+//   from an item only inside an open group or with its own R header of at least one beat; a
+//   lead only on a beat item.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_rx_rsp_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -39,7 +42,16 @@ module dnb_prot_rx_rsp_chk #(
     input logic                w_open_i,
     input logic                live_o,
     input logic                hold_o,
-    input logic                err_linkloss_o
+    input logic                err_linkloss_o,
+    input logic                item_valid,
+    input logic                item_hdr,
+    input logic                item_lead,
+    input logic                take_b,
+    input logic                take_beat,
+    input logic                lead_beat,
+    input logic [         3:0] lead_beats,
+    input logic [         7:0] wr_count,
+    input logic [         7:0] rd_count
 );
 
   a_b_stable :
@@ -85,6 +97,24 @@ module dnb_prot_rx_rsp_chk #(
   a_hold_not_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o |-> !live_o)
   else $error("dnb_prot_rx_rsp: hold_o with live_o high");
+
+  // Reported a cycle after the response: the tracker's own checker tells the tag first.
+  a_owed_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_b |=> ($past(wr_count) != '0))
+  else $error("dnb_prot_rx_rsp: B received with no write outstanding");
+
+  a_owed_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_beat |=> ($past(rd_count) != '0))
+  else $error("dnb_prot_rx_rsp: R beat received with no read outstanding");
+
+  a_beat_in_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_beat |-> (grp_q && !lead_beat) || (!grp_q && lead_beat && (lead_beats != '0)))
+  else $error("dnb_prot_rx_rsp: R beat outside its group");
+
+  a_lead_beat_item :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) item_valid && item_lead |-> !item_hdr)
+  else $error("dnb_prot_rx_rsp: header item with a lead slot");
 
   // One event per drain period: a checker-side flag remembers the period's event.
   logic logged_q;

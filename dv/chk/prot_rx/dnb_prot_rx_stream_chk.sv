@@ -3,7 +3,10 @@
 // Checks: m_axis holds TVALID with a stable payload until TREADY; the group's beats left
 //   within 1..8; no item is acted on while the link is down or open packets are being closed;
 //   an abort beat only while closing and only for an open TDEST; closing ends only with no
-//   packet open; a beat is offered only when the output register takes it.
+//   packet open; a beat is offered only when the output register takes it. Items: a beat only
+//   inside an open group or with its own SH header of at least one beat; a lead only on a
+//   beat item; TLAST only on a group's final beat, with TKEEP contiguous from byte 0 (or all
+//   zero: the abort beat); every other beat with TKEEP all ones.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_rx_stream_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -29,7 +32,15 @@ module dnb_prot_rx_stream_chk #(
     input logic [  NDest-1:0] open_q,
     input logic [     DB-1:0] scan_q,
     input logic               out_in_valid,
-    input logic               out_ready
+    input logic               out_ready,
+    input logic               item_valid,
+    input logic               item_hdr,
+    input logic               item_lead,
+    input logic               lead_beat,
+    input logic [        3:0] lead_beats,
+    input logic               final_beat,
+    input logic               o_last,
+    input logic [   DW/8-1:0] o_keep
 );
 
   a_t_stable :
@@ -61,6 +72,26 @@ module dnb_prot_rx_stream_chk #(
       open_q
   ) == '0))
   else $error("dnb_prot_rx_stream: closing ended with a packet still open");
+
+  a_beat_in_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_beat |-> (grp_q && !lead_beat) || (!grp_q && lead_beat && (lead_beats != '0)))
+  else $error("dnb_prot_rx_stream: stream beat outside its group");
+
+  a_lead_beat_item :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) item_valid && item_lead |-> !item_hdr)
+  else $error("dnb_prot_rx_stream: header item with a lead slot");
+
+  // A contiguous TKEEP from byte 0 plus one is a power of two.
+  logic [DW/8:0] keep_next;
+
+  assign keep_next = {1'b0, o_keep} + 1'b1;
+
+  a_last_keep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_beat |-> (o_last ? (final_beat && ((keep_next & (keep_next - 1'b1)) == '0) &&
+                             (o_keep != '0)) : (o_keep == '1)))
+  else $error("dnb_prot_rx_stream: TLAST %0d with TKEEP %0h", o_last, o_keep);
 
   a_out_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_in_valid |-> out_ready)
