@@ -79,7 +79,7 @@ the lane bytes are slots. Per direction, with 4 KB writes one way and their resp
 Credit round trip and pool size. A slot's credit leaves the transmitter's counter when its
 item enters the credit gate's output register and comes back when the partner's pool has
 passed the item on and a flit has carried the new count back: one FDI-to-FDI trip out, the
-pool's write and read (2 cycles), the wait for a carrier, one FDI-to-FDI trip back and the
+pool's write and read (2 cycles while the pool holds slots), the wait for a carrier, one FDI-to-FDI trip back and the
 gate's two registers. At Baseband-DFE the carrier is the next DATA flit header of the reverse
 direction that rotates to the class (every third flit), and the 512-slot pools are about 35
 cycles of the full link. At RF-control (68-byte flits) the only carrier is a CTRL flit, sent
@@ -137,13 +137,22 @@ Cycle   Register
         asynchronous FIFO (no output register: the FIFO's ready is a registered flag)
  4-6    asynchronous FIFO: write, two synchronizer stages of the write pointer, read side
  7      credit gate output register: the FDI handshake
- 21     FDI to FDI, 14 cycles (budget above)
- 22-23  receive pool: input register and bank write, bank read
- 24-27  asynchronous FIFO towards ``aclk``
- 28     ``dnb_prot_rx_stream`` output register: ``m_axis`` valid
+ 21     FDI to FDI, 14 cycles (budget above): the beat's slots are on ``rx_slot``; the receive
+        pool is empty, so the item (the beat and its ``SH`` header, when both are in the
+        group) forms from ``rx_slot`` and is written into the asynchronous FIFO in the same
+        cycle (the pool's bypass; a pool that holds slots adds 2 cycles, bank write and bank
+        read)
+ 22     asynchronous FIFO towards ``aclk``: write pointer register
+ 23-24  the two synchronizer stages of the write pointer, in ``aclk``
+ 25     FIFO storage read from the registered read pointer into the read-side stage: the item
+        is on the FIFO's output, and ``dnb_prot_rx_stream`` takes header and beat together
+ 26     ``dnb_prot_rx_stream`` output register (skid buffer): ``m_axis`` valid
 ======  ========================================================================================
 
-About 28 to 29 cycles against the target of 32 (``make perf`` measures 29). The aim of 26
-cycles or fewer would need two more registers out of the path: the grouping could pass a
-lone beat straight to the sender when its data FIFO is empty (a bypass of the two-cycle RAM
-FIFO), and the receive pool could pass an item that finds it empty to its output.
+The receive side's share is 5 cycles from ``rx_slot`` to ``m_axis`` valid: 4 in the
+asynchronous FIFO (pointer register, two synchronizer stages, storage read) and the output
+register, every one of them needed at 500 MHz (the crossing, and a registered AXI output);
+the AXI clock's phase against the link clock can add a cycle at the synchronizers. About 26
+to 27 cycles in all against the target of 32 and the aim of 26. The grouping on the transmit
+side could also pass a lone beat straight to the sender when its data FIFO is empty (a bypass
+of the two-cycle RAM FIFO).

@@ -108,25 +108,75 @@ RX bridge
 ---------
 
 FDI side (``lclk``): per class a receive pool of ``CREDIT_SLOTS`` slots that takes up to
-``FLIT_SLOTS`` slots per cycle (16 one-slot-wide banks of ``dnb_tech_ram_2p`` written round-robin,
-so a run of up to 16 consecutive slots lands in distinct banks) and gives one item per cycle: a
-header (1 slot) or a beat (``BEAT_SLOTS`` consecutive slots, read from distinct banks in one
-cycle). A pool's freed-slot count (``cred_released``) advances when an item leaves the pool into
-the class's ``dnb_async_fifo`` towards ``aclk``.
+``FLIT_SLOTS`` slots per cycle and gives one item per cycle into the class's
+``dnb_async_fifo`` towards ``aclk``. The pool's slots are one-slot-wide banks of
+``dnb_tech_ram_2p`` written round-robin; the bank count is the power of two at or above both
+``FLIT_SLOTS`` and the slots of the largest item (16 at Baseband-DFE; 4 at RF-control, whose
+largest item is an ``AW``, one ``WS`` slot and a beat of 2 slots), so that the slots written in
+one cycle and the slots of one item read in one cycle each lie in distinct banks. A pool's
+freed-slot count (``cred_released``) advances by an item's slots when the item leaves the pool
+into the FIFO.
 
-AXI side (``aclk``):
+Items. The pool rebuilds items from the ``rx_hdr`` marks, whichever way the partner sent them
+(interfaces section, FDI): header items, beat items with lead slots, or a mix give the same
+items here. An item is:
 
-* Request class: ``AW`` headers give manager-port AW with ``AWID`` = tag; the following W beats
-  (strobes from ``WS`` items, else all ones; ``WLAST`` from the burst length) go out on W in AW
-  order; ``AR`` headers give AR. AW requests wait in a queue of ``OUTSTANDING`` entries, so the
-  W beats of a burst are reached even when the local subordinate waits for ``WVALID`` before it
-  raises ``AWREADY`` (AXI4 allows it) while every outstanding AW precedes them in the class
-  stream. A W beat goes out as soon as its AW is in that queue.
+* a beat: ``BEAT_SLOTS`` data slots, led by the header slots directly before it in the class
+  stream that form its lead: a first header slot, then only ``WS`` slots, at most one message
+  header and at most ``strb_slots`` ``WS`` slots (request class: an ``AW`` or ``AR``, then the
+  beat's ``WS`` slots, at most 3 slots at Baseband-DFE and 2 at RF-control; response and stream
+  classes: one ``R`` or ``SH`` header);
+* a header alone: every header slot that is not in such a lead, and a header slot whose beat
+  (the first data slot after it) is not in the pool when the header is read: the pool never
+  waits for a beat that has not arrived.
+
+Boundaries are decided as slots are written: flops beside the banks hold each slot's header
+flag and its distance to the beat its lead ends in (zero: none); a beat that arrives updates the
+distances of the up to 3 slots written before it. The read takes the item at the read pointer
+from these flops and the registered occupancy (one lookup and one compare), so no search of
+the slots is on the read path, and the item's slots are read from distinct banks in one cycle
+into a two-entry output stage. When the pool is empty, nothing is in flight and the stage has
+room, the first item of a received group goes into the stage in the cycle it arrives (its
+slots are written and freed at once): a lone beat crosses the pool in no cycle of its own.
+
+The class FIFO (16 items) carries each item with its lead slots, sized per class: up to
+``1 + strb_slots`` lead slots in the request class (3 at Baseband-DFE), one in the response and
+stream classes.
+
+AXI side (``aclk``): each class handler takes one item per cycle, whole: it waits until every
+channel the item feeds has room, so an item's header and beat leave in the same cycle.
+Compositions the handlers take:
+
+=========  ================================================================================
+Class      Items
+=========  ================================================================================
+Request    ``AW``, ``AR`` or ``WS`` alone; a W beat alone; a W beat led by an ``AW`` or
+           ``AR`` and/or its ``WS`` slots (message header first)
+Response   ``B`` or ``R`` alone; an R beat of an open group; an ``R`` header of one or more
+           beats with its group's first beat
+Stream     ``SH`` alone; a beat of an open group; an ``SH`` header of one or more beats with
+           its group's first beat
+=========  ================================================================================
+
+Any other item (an unknown message code, an ``AW`` or ``AR`` after a lead's first slot, a
+``B`` with a beat, a header inside an open group, a beat outside one) is a transmitter error:
+it is dropped whole and logged as ``ERR_PROTO``. A well-formed slot stream never gives one.
+
+* Request class: an ``AW`` gives a manager-port AW with ``AWID`` = tag and queues its burst; a
+  W beat belongs to the oldest queued burst that still owes beats, or to its own item's ``AW``
+  when no burst is queued, and goes out on W in AW order with ``WLAST`` from the burst length;
+  its strobes come from the ``WS`` slots of its item, then those of ``WS`` items just before
+  it, else it has the strobe its burst implies (formats section); ``AR`` gives AR (an ``AR``
+  with a W beat: the beat belongs to an earlier burst). AW requests wait in a queue of
+  ``OUTSTANDING`` entries, so the W beats of a burst are reached even when the local
+  subordinate waits for ``WVALID`` before it raises ``AWREADY`` (AXI4 allows it) while every
+  outstanding AW precedes them in the class stream.
 * Response class: ``B`` gives a subordinate-port B with the tag's original ID (tracker
   completion); ``R`` headers and their beats give R beats with ``RLAST`` from the tracker's beat
-  count.
+  count; the first beat in its header's item takes the header's tag and RRESP directly.
 * Stream class: ``SH`` headers and beats give stream-out beats with TDEST, TUSER, TLAST and
-  TKEEP (all ones, or the first ``last_bytes+1`` bytes on a TLAST beat).
+  TKEEP (all ones, or the first ``last_bytes+1`` bytes on a TLAST beat); the first beat in its
+  header's item takes its fields from the header directly.
 
 Link loss
 ---------
