@@ -154,6 +154,6 @@ asynchronous FIFO (pointer register, two synchronizer stages, storage read) and 
 register, every one of them needed at 500 MHz (the crossing, and a registered AXI output);
 the AXI clock's phase against the link clock can add a cycle at the synchronizers. About 26
 to 27 cycles in all by this budget, against the target of 32 and the aim of 26; ``make perf``
-has not measured the path since the receive pool's bypass was added (it measured 28 before). The grouping on the transmit
+has not measured the path since the receive pool's bypass was added (its last figure, 28, is of the earlier path). The grouping on the transmit
 side could also pass a lone beat straight to the sender when its data FIFO is empty (a bypass
 of the two-cycle RAM FIFO).
