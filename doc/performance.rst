@@ -79,8 +79,8 @@ the lane bytes are slots. Per direction, with 4 KB writes one way and their resp
 Credit round trip and pool size. A slot's credit leaves the transmitter's counter when its
 item enters the credit gate's output register and comes back when the partner's pool has
 passed the item on and a flit has carried the new count back: one FDI-to-FDI trip out, the
-pool's write and read (2 cycles while the pool holds slots), the wait for a carrier, one FDI-to-FDI trip back and the
-gate's two registers. At Baseband-DFE the carrier is the next DATA flit header of the reverse
+pool's write and read (2 cycles while the pool holds slots), the wait for a carrier, one
+FDI-to-FDI trip back and the gate's two registers. At Baseband-DFE the carrier is the next DATA flit header of the reverse
 direction that rotates to the class (every third flit), and the 512-slot pools are about 35
 cycles of the full link. At RF-control (68-byte flits) the only carrier is a CTRL flit, sent
 once a changed count has waited ``CTRL.CREDIT_TIMEOUT`` (64 at reset) cycles: FDI to FDI is
@@ -154,6 +154,7 @@ asynchronous FIFO (pointer register, two synchronizer stages, storage read) and 
 register, every one of them needed at 500 MHz (the crossing, and a registered AXI output);
 the AXI clock's phase against the link clock can add a cycle at the synchronizers. About 26
 to 27 cycles in all by this budget, against the target of 32 and the aim of 26; ``make perf``
-has not measured the path since the receive pool's bypass was added (its last figure, 28, is of the earlier path). The grouping on the transmit
+has not measured the path since the receive pool's bypass was added (its last figure, 28, is
+of the earlier path). The grouping on the transmit
 side could also pass a lone beat straight to the sender when its data FIFO is empty (a bypass
 of the two-cycle RAM FIFO).
