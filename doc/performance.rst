@@ -80,7 +80,8 @@ Credit round trip and pool size. A slot's credit leaves the transmitter's counte
 item enters the credit gate's output register and comes back when the partner's pool has
 passed the item on and a flit has carried the new count back: one FDI-to-FDI trip out, the
 pool's write and read (2 cycles while the pool holds slots), the wait for a carrier, one
-FDI-to-FDI trip back and the gate's two registers. At Baseband-DFE the carrier is the next DATA flit header of the reverse
+FDI-to-FDI trip back and the gate's two registers. At Baseband-DFE the carrier is the next
+DATA flit header of the reverse
 direction that rotates to the class (every third flit), and the 512-slot pools are about 35
 cycles of the full link. At RF-control (68-byte flits) the only carrier is a CTRL flit, sent
 once a changed count has waited ``CTRL.CREDIT_TIMEOUT`` (64 at reset) cycles: FDI to FDI is
