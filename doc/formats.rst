@@ -226,9 +226,10 @@ LINKINIT, so the first data word after training uses the seed state on both side
 track lanes are not scrambled.
 
 Resynchronization: every ``SCR_SYNC_WORDS``-th (16th) data word since the last reseed carries
-the sync valid word ``vld_sync_word`` (``16'hF0FF`` at ``W`` = 16, ``8'hE7`` at ``W`` = 8)
-instead of all ones; it is a data word by the majority rule and 4 bits (2 at ``W`` = 8) away
-from all ones. After sending it the transmitter reloads every LFSR with its seed; after
+the sync valid word ``vld_sync_word`` instead of all ones: its last byte is ``SCR_SYNC_BYTE``
+(``8'hE7``) and every other byte all ones (``16'hE7FF`` at ``W`` = 16, ``8'hE7`` at ``W`` = 8),
+so a receiver with another lane word width finds it in the same byte; it is a data word by the
+majority rule and 2 bits away from all ones. After sending it the transmitter reloads every LFSR with its seed; after
 receiving a data word whose module-0 valid word equals it exactly, the receiver does the same.
 A valid word misjudged by the receiver (a data word taken as idle or the reverse) therefore
 garbles at most ``SCR_SYNC_WORDS`` data words, which the adapter's CRC and replay recover in the
@@ -239,24 +240,28 @@ receiver's half-width pair, since the transmitter never splits a pair.
 Training patterns
 -----------------
 
-All patterns are per lane word, ``W`` = current lane word bits.
+All patterns are defined on each lane's bit stream (bit ``j`` of a word sent ``j``-th) and,
+except ``PAT_LFSR`` (a serial keystream) and the marker, repeat per byte, so that a receiver
+with another lane word width and an unknown byte phase sees the same pattern (logical PHY
+section, mixed pairs). ``W`` = the transmitter's lane word bits.
 
 ===================  =====================================================================
 Pattern              Definition
 ===================  =====================================================================
 ``PAT_VALID``        valid lane, and physical lanes 0 and ``PHY_LANES-1`` (the spare copy
-                     of valid repair): ``W/2`` ones in the low half of the word, zeros in
-                     the high half (``16'h00FF`` at ``W`` = 16); other data lanes zero
+                     of valid repair): ``8'h0F`` in every byte (``16'h0F0F`` at ``W`` = 16);
+                     other data lanes zero
 ``PAT_LANE_ID``      data and spare lane ``p`` (physical index within the module, TX side)
-                     sends ``{~id, id}`` at ``W`` = 16, ``id`` at ``W`` = 8, with ``id`` =
-                     ``8'h80 | p`` (``p`` < 127: never zero nor all ones, so no dead lane
-                     matches an ID); valid lane sends ``PAT_VALID``
+                     sends ``id`` in every byte, with ``id`` = ``8'h80 | p`` (``p`` < 127:
+                     never zero nor all ones, so no dead lane matches an ID); valid lane
+                     sends ``PAT_VALID``
 ``PAT_LFSR``         each physical lane ``p`` of module ``m`` sends its scrambler LFSR output
                      with zero data (seed of lane ``m*PHY_LANES + p``), valid lane all ones
 ``PAT_DESKEW``       all lanes of all modules, including valid: zero words, then one word of
                      all ones (the marker) on every lane in the same cycle, then zero words;
                      the receiver takes an all-ones word as the marker only after a word
-                     that is not all ones on the same lane
+                     that is not all ones on the same lane (narrow mode: the first all-ones
+                     byte after a byte that is not all ones)
 ``PAT_TRACK``        track lane at all times while the mainband is on: ``16'hAAAA``
                      (``8'hAA`` at ``W`` = 8)
 ===================  =====================================================================
@@ -301,7 +306,8 @@ Substate            Request info / data                          Response info /
 ``SBINIT``          info[3:0] protocol version (1)               info[3:0] version
 ``MB_PARAM``        info: [1:0] max rate (after cap), [3:2]      info: [1:0] agreed rate,
                     modules-1, [4] 64 lanes, [5] half width      [2] half width; the lower of
-                    only (cap), [13:6] spares                    both offers
+                    only (cap), [13:6] spares, [15:14] lane      both offers
+                    word bits: ``8 << [15:14]``
 ``MB_CAL``          --                                           --
 ``MB_REPAIRCLK``    --                                           info[3:0] clock lock per module
 ``MB_REPAIRVAL``    --                                           info[3:0] valid usable (valid
@@ -314,7 +320,7 @@ Substate            Request info / data                          Response info /
                                                                  [7:4] lane ID pattern failed
 ``MB_REPAIRMB``     --                                           data: failed lane mask of one
                                                                  module, info[1:0] the module
-                                                                 (one response per module)
+                                                                 (one response per link module)
 ``MT_SPEEDIDLE``    info[1:0] rate                               info[1:0] rate
 ``MT_DESKEW``       --                                           info[0] deskew done (every
                                                                  valid lane aligned)

@@ -32,8 +32,10 @@ Substate            Local work before sending the response            Exit (both
                     sends the response again                          (``LT_SB_VERSION``), else
                                                                       TRAINERROR
 ``MB_PARAM``        compute the agreed rate (lower of both max        MB_CAL; TRAINERROR if the
-                    rates, after ``RATE_CAP``) and width (half if     partner has another module
-                    either offers half only); set ``fe.rate``         count, lane count or spares
+                    rates, after ``RATE_CAP``), width (half if        partner has another lane
+                    either offers half only), link modules (lower     count or spares
+                    module count) and narrow mode (partner's lane
+                    words narrower); set ``fe.rate``
 ``MB_CAL``          wait ``relock_time`` and ``pll_lock``             MB_REPAIRCLK
 ``MB_REPAIRCLK``    every module's ``rx_clk_lock`` high; a module     MB_REPAIRVAL if all modules
                     not locked ``relock_time`` cycles after entry     locked on both sides, else
@@ -80,6 +82,18 @@ Substate            Local work before sending the response            Exit (both
                     ``SPARES`` failed lanes, and the half per module
 ``LINKINIT``        pulse ``lfsr_reset``; TX and RX to data mode      ACTIVE
 ==================  ================================================  ==============================
+
+Mixed pairs (logical PHY section): dies with different ``MAX_RATE`` (lane word widths) or
+module counts train to the lower rate and on the *link modules*, modules ``0 .. ML-1`` with
+``ML`` the lower module count, both from the MB_PARAM requests (module count and lane word
+width fields). From the MB_PARAM exit until RESET every per-module verdict counts the link
+modules only: the forwarded clocks waited for and repaired (a module without a partner counts
+as locked), the valid lanes of MB_REPAIRVAL, the lane masks (compare results of the other
+modules are cleared) and the lane mask responses of MB_REPAIRMB and MT_DATATRAIN (one per link
+module each way). ``dnb_phy_ctrl_if.link_modules`` and ``narrow`` tell the PHY. A pair that
+cannot link still fails with a named cause: another lane count or spares in MB_PARAM
+(``ERR_PARAM_MISMATCH``), no locked clock, valid lane or usable width on the link modules
+(``ERR_TRAIN_FAIL``).
 
 Valid repair: a module whose valid lane failed ``PAT_VALID`` while its link lane
 ``PHY_LANES-1`` (the last spare) passed it carries its valid lane on that spare from then on,
@@ -137,7 +151,7 @@ Non-exchange states:
   ``RDI_REQ_RESET`` or a partner's SBINIT message.
 * ``TRAINERROR``: sends ``TRAINERROR`` (info = the failed state) once, ``state_sts`` =
   ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT``, ``ERR_PARAM_MISMATCH`` (a failed exit of
-  SBINIT or MB_PARAM: another sideband version, module count, lane count or spares) or
+  SBINIT or MB_PARAM: another sideband version, lane count or spares) or
   ``ERR_TRAIN_FAIL`` (any other failure, or the partner's TRAINERROR message), so
   ``ERR_FIRST`` names the cause; after ``train_timeout``
   cycles goes to RESET and trains again if ``LINK_EN``. A TRAINERROR message from the partner

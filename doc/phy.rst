@@ -85,12 +85,64 @@ sits on the data path.
 Striping
 --------
 
-Full width: byte ``b`` of an RDI chunk goes to module ``m = b mod M``, logical lane
-``l = (b div M) mod LANES``, byte ``k = b div (M*LANES)`` of the lane word (``M`` =
-``NUM_MODULES``). Half width: a chunk takes two lane words; byte ``b < RDI_BYTES/2`` goes in the
-first word and byte ``b + RDI_BYTES/2`` in the second, each half striped as above with
-``LANES/2`` lanes onto the active half's logical lanes (``base + l``). All divisions are by
-constants: each byte has one fixed destination per width and half.
+Striping is module-major. A chunk is ``NUM_MODULES`` *shares* of ``S = LANES * W/8`` bytes, one
+full-width lane word per module: byte ``b`` belongs to share ``j = b div S`` at offset
+``o = b mod S``. Full width: offset ``o`` goes to logical lane ``o mod LANES``, byte
+``o div LANES`` of the lane word. Half width: a share takes two lane words; offset ``o < S/2``
+goes in the first and ``o + S/2`` in the second, each half striped as above with ``LANES/2``
+lanes onto the active half's logical lanes (``base + l``).
+
+The link uses ``ML`` modules, the ones both dies have (modules ``0 .. ML-1``, link training
+section, MB_PARAM); ``ML`` is ``NUM_MODULES`` unless the partner has fewer. Share ``j`` goes on
+module ``j mod ML`` in turn ``j div ML``, so a chunk takes ``P = (NUM_MODULES / ML) * H``
+words on each link module (*phases*, ``H`` = 2 at half width, else 1), share ``j``'s words in
+phases ``(j div ML) * H`` onwards. With one module this is the striping of earlier revisions;
+on a die with more modules than the link, the shares simply follow each other on the link
+modules. All divisions are by constants: each byte has one fixed destination per width, link
+module count and phase.
+
+This layout keeps the byte stream of each link lane the same on both dies of a mixed pair
+(below): the partner with fewer modules sees the shares as consecutive chunks of its own.
+
+Mixed pairs
+-----------
+
+Two dies may differ in ``MAX_RATE`` (so in ``LANE_WORD_BITS``: 8 at MAX_RATE 1, 16 at 2) and in
+``NUM_MODULES``; lanes per module and spares must be equal (MB_PARAM fails otherwise). They
+train to the lower rate, on the modules both have. Everything on a lane is defined on its bit
+stream (bit ``j`` of a word sent ``j``-th), in bytes: the training patterns repeat per byte
+(formats section), the valid lane is one byte of ones per data byte, and the data bytes of a
+lane are in word order. A die with 16-bit words runs rate 1 with a word every second cycle
+(the cadence below), the partner with 8-bit words one word per cycle, so the line carries the
+same bits.
+
+* *16-bit words towards an 8-bit receiver*: the receiving front end cuts each word into its two
+  bytes, first byte first, so the receiver sees the stream of a die of its own width; nothing
+  changes at either end.
+* *8-bit words towards a 16-bit receiver* (*narrow mode*, ``dnb_phy_ctrl_if.narrow``, set from
+  MB_PARAM when the partner's word width is smaller): the front end joins two of the partner's
+  words into one, at a byte phase it does not know, and the partner sends data, idle and sync
+  words one byte at a time. The receiver takes the deskew marker per byte (receive, step 1) and
+  realigns each lane's later words to the byte after it, so all lanes and modules hold the
+  partner's bytes in step; after the deskew a *packing stage* (``dnb_phy_rx_pack``) collects
+  the data bytes, two to a word, in order across idle bytes, by the valid lane's per-byte data
+  flags: every word after it is a whole data word, as from a 16-bit transmitter. A sync byte
+  (``SCR_SYNC_BYTE``, the last byte of the sync valid word) always ends a word, and the
+  transmitter's sync period (``SCR_SYNC_WORDS`` of its words) is an even number of bytes, so
+  a correct stream always fills the word there and a lost byte costs at most one
+  resynchronization period. The receiver's chunk takes two of the partner's, which may come
+  with idle words between them.
+* *Fewer link modules than this die* (``link_modules``, from MB_PARAM): the transmitter sends
+  the shares in turn (striping) and the receiver collects the phases of a chunk; the
+  partner's smaller chunks may come with idle words between them. Modules ``ML ..
+  NUM_MODULES-1`` take no part: their transmitter is off (``fe.tx_en`` low), their deskew
+  FIFOs, valid lanes, clock locks and compare results are left out of every decision, and
+  they carry no lane mask responses. They are the footing of module failover: a link can run
+  on a subset of a die's modules.
+
+In both mixed cases the die with the larger chunks does not end a chunk at an idle word (its
+partner may idle between two of its own chunks); the sync word still ends one. Latency in
+narrow mode: one cycle more on receive (the packing register); otherwise unchanged.
 
 Rate and cadence
 ----------------
@@ -101,8 +153,9 @@ every 4th two lower. At Baseband-DFE (16-bit words) 8 GT/s is a word per cycle, 
 2 cycles and 2 GT/s one per 4; at RF-control (8-bit words) 4 GT/s is a word per cycle and
 2 GT/s one per 2. The PHY TX makes this cadence from ``pc.rate`` with a 2-bit counter and a
 registered cadence flag (it enables every lane register), and accepts an RDI chunk
-(``tx_ready``) in a cadence cycle (full width) or every second cadence cycle (half width), so
-the RDI bandwidth follows the rate and width. The front end delivers
+(``tx_ready``) in the cadence cycle of a chunk's last phase (striping: every cadence cycle at
+full width on all modules, every second at half width), so the RDI bandwidth follows the rate,
+width and link modules. The front end delivers
 received words with ``rx_word_valid[m]`` at the same cadence.
 
 Transmit
@@ -144,7 +197,11 @@ Receive
    together, unaligned. On ``deskew_start`` every FIFO is emptied and each lane in use drops
    every word up to and including its marker, then stores every later word. The *marker* is an
    all-ones word whose previous word on the same lane was not all ones, so a lane stuck at ones
-   never shows one. A FIFO thus holds only words sent after the marker, and all FIFOs in use
+   never shows one. In narrow mode it is the first all-ones byte whose previous byte was not
+   all ones, and the lane stores its later words realigned to start at the byte after it (a
+   2:1 byte mux per lane with a select registered at the marker; the previous word's second
+   byte is held). The valid lane stores its data flag per byte as well (more than 4 of the
+   byte's 8 bits ones). A FIFO thus holds only words sent after the marker, and all FIFOs in use
    are read in lock-step, in the cycles in which every one of them holds a word: the first read
    already takes words of the same transmit cycle from every lane of every module, and so does
    every later read. Nothing searches the FIFO contents; the marker is recognized at the write
@@ -201,15 +258,18 @@ Receive
 
 3. Unmap (the lane map's shift level), descramble (per
    logical lane, LFSR advanced per data word: a lock-step read of aligned FIFOs in data mode
-   with every module's data flag set) and destripe into an RDI chunk; ``rx_valid`` for the
-   chunk (half width: every second data word). The receiver is in data mode while
-   ``pc.tx_mode`` is ``TXM_DATA`` (the LTSM switches both directions together on entry to
-   LINKINIT); ``lfsr_reset`` reseeds the descramblers and the half-width phase, and so does a
-   data word with the sync valid word (formats section, scrambler: after it); an idle word
-   also ends a half-width pair.
+   with the data flag of every link module set, or in narrow mode a word of the packing stage)
+   and destripe into an RDI chunk; ``rx_valid`` for the chunk with the data word of its last
+   phase (striping: every data word at full width on all modules, every second at half width).
+   The receiver is in data mode while ``pc.tx_mode`` is ``TXM_DATA`` (the LTSM switches both
+   directions together on entry to LINKINIT); ``lfsr_reset`` reseeds the descramblers and the
+   phase, and so does a data word with the sync valid word (formats section, scrambler: after
+   it); an idle word also ends a chunk, except on the die with the larger chunks of a mixed
+   pair (mixed pairs, above).
 
 Latency: a word written into the deskew FIFO in cycle ``t`` (skew zero) is read in ``t+1`` and
-the chunk leaves the descramble register in ``t+2``, with and without repair.
+the chunk leaves the descramble register in ``t+2``, with and without repair (narrow mode:
+``t+3``).
 
 Timing structure
 ----------------
@@ -223,7 +283,15 @@ module, so the strobe that reaches every lane's FIFO and the receive datapath co
 flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two registered
 steps (16:1 by ``lane_sel[3:0]`` within each group of 16 lanes, then the group by
 ``lane_sel[7:4]``), two cycles after the select. ``rx_clk_lock`` and ``pll_lock`` enter through
-``dnb_tech_sync``. Not done here: the RDI between adapter and PHY is not registered at the
+``dnb_tech_sync``. Mixed pairs: the transmit share select (one-hot per module) is registered
+with the phase it belongs to and sits after the 3:1 stripe mux (an AND-OR of at most
+``NUM_MODULES`` shares, 2 at Baseband-DFE, none with one module); the receive destripe is a
+``3 * (log2(NUM_MODULES) + 1)``-input byte mux (3 with one module, 6 at Baseband-DFE) with
+load enables from the registered phase; the narrow-mode realign is a 2:1 byte mux before the
+FIFO write, and the packing stage holds the valid lane's per-byte flags from the FIFO read, a
+3:1 byte select per lane and its output register (the datapath then takes the packing register
+or the FIFO head by a registered select, a 2:1 mux ahead of the lane map level). These muxes
+have not been timed: ``make synth`` was not run for this change. Not done here: the RDI between adapter and PHY is not registered at the
 boundary at Baseband-DFE (the PHY TX takes ``tx_data`` combinationally into its stripe, XOR,
 lane map, mode and reversal stage; the two units are to be timed together). Lane counts of the pattern compare are
 two-stage population counts.
@@ -231,15 +299,13 @@ two-stage population counts.
 Limitations
 -----------
 
-* The training patterns are defined per lane word. Two dies with different ``LANE_WORD_BITS``
-  (different ``MAX_RATE`` by parameter) see each other's words split or joined at the lower
-  rate (a 16-bit word every second cycle arrives as two 8-bit words), so neither recognizes the
-  other's ``PAT_VALID``, ``PAT_LANE_ID`` or deskew marker and such a pair does not train: it
-  fails in MB_REPAIRVAL or later with ``ERR_TRAIN_FAIL`` (the MB_PARAM request carries no word
-  width to name the cause earlier). Pairs that differ only in the ``CTRL`` rate and width caps
-  are not affected. Dies with different module counts fail MB_PARAM with
-  ``ERR_PARAM_MISMATCH`` (training on the modules both have is not built). Patterns defined per
-  byte in the formats section would remove this limit.
+* Mixed pairs (above) need the same lanes per module and spares; word widths are 8 and 16
+  bits only. A partner with 8-bit words and a die with 32-bit words (next release) would need
+  a 4:1 realign and a wider packing stage.
+* A module with fewer than a quarter of its lanes matching the lane ID pattern never opens its
+  ``PAT_LANE_ID`` compare window (receive, step 2), so MB_REVERSAL then ends by the substate
+  timeout (``ERR_TRAIN_TIMEOUT``) rather than by a failed MB_REPAIRMB exit with
+  ``ERR_TRAIN_FAIL``.
 * The track lane is not checked by the logical PHY.
 * A failed valid lane is repaired onto link lane ``PHY_LANES-1`` and a failed forwarded clock
   onto the track lane (link training section); a module whose valid lane and last spare both
@@ -256,8 +322,9 @@ link health monitor watches for a receiver that can no longer deliver correct da
   FIFOs fill);
 * *clock lock loss*: ``rx_clk_lock`` of some module low, or ``pll_lock`` low (both brought into
   the link clock through ``dnb_tech_sync``, two stages);
-* *valid framing loss*: ``VLD_ERR_RUN`` (8) lock-step reads in a row in which some module's
-  valid word is neither all zeros, nor all ones, nor the scrambler's sync valid word.
+* *valid framing loss*: ``VLD_ERR_RUN`` (8) lock-step reads in a row in which some link
+  module's valid word is neither all zeros, nor all ones, nor the scrambler's sync valid word
+  (narrow mode: some byte of it neither all zeros, nor all ones, nor ``SCR_SYNC_BYTE``).
 
 The first of these raises one ``ERR_PHY_LINK`` event on ``csr.phy_err`` and takes the deskew
 out of alignment (``deskew_fail`` high, FIFOs emptied, no further data word delivered). The LTSM
@@ -283,12 +350,12 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
   never together, lanes in use only among the lanes the map uses, a lane mapped out only when
   it missed the deadline or overflowed, the error mask only growing between two starts, no
   ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment.
-* ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle (at
-  half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
+* ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle and
+  only in the chunk's last phase (at half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
   valid word, equal on every module), the sync valid word on every 16th data word,
   ``tx_word_valid`` timing.
 * ``dnb_phy_rx_chk``: data words only from aligned lock-step reads in data mode, ``rx_valid``
-  framing per width, error counters saturating, no ``deskew_start`` while the map walks.
+  only after the data word of a chunk's last phase, error counters saturating, no ``deskew_start`` while the map walks.
 * ``dnb_phy_scrambler_chk``: the LFSR never zero, at its seed (recomputed from the seed rule)
   after a load, ``W`` serial steps of the polynomial (computed bit by bit) after an advance,
   held otherwise, the keystream the state's top bits.

@@ -124,8 +124,11 @@ lost or repaired onto the track lane, failed       ``phy_pair_rfctl_repair``,
 valid lane, lost and corrupted training            ``phy_pair_4x16``
 messages, partner restart, RDI latency on a
 repaired link; 4 x 16 lanes
-Dies of different MAX_RATE or module count         ``phy_mixed_rate``, ``phy_mixed_modules``
-(train run: known issue, not built)
+Dies of different MAX_RATE or module count train   ``phy_mixed_rate``, ``phy_mixed_modules``
+to the lower rate on the modules both have, with
+byte-stream data checks; such a pair that cannot
+link (no usable width, no locked clock on the
+link modules) fails with ``ERR_TRAIN_FAIL`` first
 Device model of different word widths              ``phy_fe_convert``
 Exclusive pairs through two dies against an        ``prot_exclusive``
 exclusive monitor (EXOKAY, OKAY after a
