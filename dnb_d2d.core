@@ -63,6 +63,7 @@ filesets:
       - rtl/phy/dnb_phy_scrambler.sv
       - rtl/phy/dnb_phy_popcnt.sv
       - rtl/phy/dnb_phy_lane_map.sv
+      - rtl/phy/dnb_phy_rx_pack.sv
       - rtl/phy/dnb_phy_pattern_gen.sv
       - rtl/phy/dnb_phy_deskew.sv
       - rtl/phy/dnb_phy_pattern_cmp.sv

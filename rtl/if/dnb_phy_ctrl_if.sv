@@ -17,6 +17,12 @@
 //  - tx_vld_spare, rx_vld_spare: valid repair per module (the valid lane moved to link lane
 //    PHY_LANES-1 in the transmit or receive direction).
 //  - lfsr_reset: one-cycle pulse on entry to LINKINIT that resets every scrambler to its seed.
+//  - narrow: the partner's lane words are narrower (8 bits against this die's 16); the receiver
+//    takes the deskew marker per byte and packs data bytes into words (logical PHY section,
+//    mixed lane word widths). Held from the MB_PARAM exit until RESET.
+//  - link_modules: the modules the link uses, minus one: modules 0 .. link_modules, the ones
+//    both dies have (NUM_MODULES - 1 until the MB_PARAM exit and with a partner of as many or
+//    more modules); the others take no part, and chunks are sent on the link modules in turn.
 interface dnb_phy_ctrl_if #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
@@ -38,6 +44,8 @@ interface dnb_phy_ctrl_if #(
   logic                  [M-1:0]         rx_vld_spare;  // valid read from link lane PL-1 (RX)
   logic                  [  1:0]         rate;
   logic                                  lfsr_reset;
+  logic                                  narrow;
+  logic                  [  1:0]         link_modules;
   // PHY to LTSM.
   logic                  [ 15:0]         cmp_words;
   logic                  [M-1:0][PL-1:0] cmp_err_mask;
@@ -49,12 +57,14 @@ interface dnb_phy_ctrl_if #(
 
   modport ltsm(
       output tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
-      output half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset,
+      output half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset, narrow,
+      output link_modules,
       input cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
   modport phy(
       input tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
-      input half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset,
+      input half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset, narrow,
+      input link_modules,
       output cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
 endinterface

@@ -108,6 +108,11 @@ module dnb_ltsm #(
   logic        [          1:0] agreed_rate;
   logic                        agreed_half;
   logic                        param_bad;
+  logic                        narrow;
+  logic        [          1:0] link_modules;
+  logic        [        M-1:0] mod_act;  // modules the link uses
+  logic        [        M-1:0] clk_lock_act;  // forwarded clocks locked, unused modules as locked
+  mask_t                       cmp_err_act;  // compare errors of the modules the link uses
   logic        [          1:0] cur_rate;
   logic        [          1:0] fe_rate;
   logic                        half_width;
@@ -232,8 +237,13 @@ module dnb_ltsm #(
   // =========================================================================================
   // Exchange flags, local work and the transmit message register
   // =========================================================================================
+  // The modules the link uses (the ones both dies have, from MB_PARAM on): a module without
+  // a partner never locks its clock or matches a pattern, and is left out of every verdict.
   for (genvar m = 0; m < M; m++) begin : g_rev_fail
-    assign rev_fail[m] = |phy.rev_err_mask[m];
+    assign mod_act[m]      = (m <= int'(link_modules));
+    assign rev_fail[m]     = mod_act[m] && (|phy.rev_err_mask[m]);
+    assign clk_lock_act[m] = clk_lock_sync[m] || !mod_act[m];
+    assign cmp_err_act[m]  = mod_act[m] ? phy.cmp_err_mask[m] : '0;
   end
 
   dnb_ltsm_xchg #(
@@ -255,13 +265,14 @@ module dnb_ltsm #(
       .armed_i             (armed),
       .cmp_words_i         (phy.cmp_words),
       .pattern_words_i     (csr.ctrl.pattern_words),
-      .vld_ok_i            (phy.vld_ok),
+      .link_modules_i      (link_modules),
+      .vld_ok_i            (phy.vld_ok | ~mod_act),
       .vld_spare_ok_i      (vld_spare_ok),
       .rev_detect_i        (phy.rev_detect),
       .rev_fail_i          (rev_fail),
       .deskew_done_i       (phy.deskew_done),
       .deskew_fail_i       (phy.deskew_fail),
-      .rx_clk_lock_i       (clk_lock_sync),
+      .rx_clk_lock_i       (clk_lock_act),
       .clk_done_i          (clk_done),
       .relock_done_i       (relock_done),
       .local_max_rate_i    (local_max_rate),
@@ -309,11 +320,13 @@ module dnb_ltsm #(
       LT_MB_CAL:       xchg_next = LT_MB_REPAIRCLK;
       LT_MB_REPAIRCLK: begin
         xchg_next = LT_MB_REPAIRVAL;
-        xchg_fail = !((&loc_modules.per_module[M-1:0]) && (&part_rsp_modules.per_module[M-1:0]));
+        xchg_fail = !((&(loc_modules.per_module[M-1:0] | ~mod_act))
+                      && (&(part_rsp_modules.per_module[M-1:0] | ~mod_act)));
       end
       LT_MB_REPAIRVAL: begin
         xchg_next = LT_MB_REVERSAL;
-        xchg_fail = !((&loc_modules.per_module[M-1:0]) && (&part_rsp_modules.per_module[M-1:0]));
+        xchg_fail = !((&(loc_modules.per_module[M-1:0] | ~mod_act))
+                      && (&(part_rsp_modules.per_module[M-1:0] | ~mod_act)));
       end
       LT_MB_REVERSAL:  xchg_next = LT_MB_REPAIRMB;
       LT_MB_REPAIRMB: begin
@@ -478,6 +491,8 @@ module dnb_ltsm #(
       .agreed_rate_o   (agreed_rate),
       .agreed_half_o   (agreed_half),
       .param_bad_o     (param_bad),
+      .narrow_o        (narrow),
+      .link_modules_o  (link_modules),
       .cur_rate_o      (cur_rate),
       .fe_rate_o       (fe_rate),
       .half_width_o    (half_width),
@@ -505,7 +520,7 @@ module dnb_ltsm #(
       .dt_clear_i(state_chg && (state_d == LT_MT_DATATRAIN)),
       .dt_local_load_i(local_ok && (state_q == LT_MT_DATATRAIN)),
       .dt_part_load_i(act_rsp_evt && (state_q == LT_MT_DATATRAIN)),
-      .cmp_err_mask_i(phy.cmp_err_mask),
+      .cmp_err_mask_i(cmp_err_act),
       .rx_vld_spare_i(rx_vld_spare_q),
       .tx_vld_spare_i(tx_vld_spare_q),
       .part_mod_i(act_mask_info.module_idx),
@@ -592,8 +607,8 @@ module dnb_ltsm #(
       rx_eq_q           <= csr.ctrl.rx_eq_preset;
       err_q             <= '0;
       err_q[ErrTimeout] <= to_timeout;
-      // A failed exit of SBINIT or MB_PARAM is a parameter mismatch (sideband version, module
-      // count, lanes or spares); other failures are training failures.
+      // A failed exit of SBINIT or MB_PARAM is a parameter mismatch (sideband version, lanes
+      // or spares); other failures are training failures.
       err_q[ErrFail]    <= to_fail && !(param_exit && xchg_fail);
       err_q[ErrParam]   <= to_fail && param_exit && xchg_fail;
       err_q[ErrStale]   <= stale_evt;
@@ -609,12 +624,14 @@ module dnb_ltsm #(
   assign phy.half_upper   = half_upper;
   assign phy.rate         = fe_rate;
   assign phy.lfsr_reset   = lfsr_reset;
+  assign phy.narrow       = narrow;
+  assign phy.link_modules = link_modules;
 
   assign fe.rate          = fe_rate;
   // Valid repair: the spare copy on the last link lane passed PAT_VALID (no error count above
   // the limit on that lane).
   for (genvar m = 0; m < M; m++) begin : g_vld_spare
-    assign vld_spare_ok[m] = !phy.cmp_err_mask[m][PL-1];
+    assign vld_spare_ok[m] = !cmp_err_act[m][PL-1];
   end
 
   // Taken when MB_REPAIRVAL is left: this receiver's own finding and the partner's report.
@@ -641,7 +658,7 @@ module dnb_ltsm #(
       .state_chg_i  (state_chg),
       .relock_done_i(relock_done),
       .relock_time_i(csr.ctrl.relock_time),
-      .clk_lock_i   (clk_lock_sync),
+      .clk_lock_i   (clk_lock_act),
       .clk_done_o   (clk_done),
       .rx_clk_trk_o (clk_trk)
   );

@@ -2,8 +2,9 @@
 //
 // Function: MB_PARAM agrees the rate (the lower of the partner's offer and the local maximum
 //   after CTRL.RATE_CAP) and the width (half if either side offers half width only) from the
-//   partner's request, and checks the partner's module count, lane count and spares. The
-//   agreed values become the current rate and width when MB_PARAM is left. MB_REVERSAL takes
+//   partner's request, and checks the partner's lane count and spares. The agreed values, the
+//   link modules (the lower module count) and the narrow flag (the partner's lane words
+//   narrower than this die's) become current when MB_PARAM is left. MB_REVERSAL takes
 //   the partner's reversal verdict as the transmit reversal; MB_REPAIRMB and MT_REPAIR take
 //   the width decision and, at half width, the half per module; MT_LINKSPEED steps the rate
 //   down by one when it branches to MT_SPEEDIDLE, back to the width of MB_REPAIRMB. MB_CAL and
@@ -46,6 +47,10 @@ module dnb_ltsm_rate #(
     output logic                        [  1:0] agreed_rate_o,
     output logic                                agreed_half_o,
     output logic                                param_bad_o,
+    // Partner's lane words narrower than this die's; modules the link uses, minus one (both
+    // from the MB_PARAM exit until RESET)
+    output logic                                narrow_o,
+    output logic                        [  1:0] link_modules_o,
     // Current rate, rate on the front end, width, reversal
     output logic                        [  1:0] cur_rate_o,
     output logic                        [  1:0] fe_rate_o,
@@ -63,10 +68,15 @@ module dnb_ltsm_rate #(
   localparam logic [1:0] ModulesM1 = 2'(M - 1);
   localparam logic Lanes64 = (CFG.LANES == 64);
   localparam logic [7:0] Spares = 8'(CFG.SPARES);
+  localparam logic [1:0] WordCode = 2'($clog2(CFG.LANE_WORD_BITS / 8));
 
   logic [          1:0] agreed_rate_q;
   logic                 agreed_half_q;
   logic                 param_bad_q;
+  logic                 agreed_narrow_q;
+  logic                 narrow_q;
+  logic [          1:0] agreed_modules_q;
+  logic [          1:0] link_modules_q;
   logic [          1:0] cur_rate_q;
   logic                 half_width_q;
   logic [        M-1:0] half_upper_q;
@@ -83,36 +93,52 @@ module dnb_ltsm_rate #(
   assign local_max_rate_o = (rate_cap_i < MaxRate) ? rate_cap_i : MaxRate;
   assign fe_rate_load     = entry_i && (state_i inside {LT_MB_CAL, LT_MT_SPEEDIDLE});
 
+  // The partner has fewer modules than this die (never with one module here).
+  logic part_fewer;
+  if (M == 1) begin : g_one_module
+    assign part_fewer = 1'b0;
+  end else begin : g_modules
+    assign part_fewer = (act_info_i.modules_m1 < ModulesM1);
+  end
+
   // MB_PARAM: agreed values from the partner's request. Both dies compute the same minimum.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      agreed_rate_q <= '0;
-      agreed_half_q <= 1'b0;
-      param_bad_q   <= 1'b0;
+      agreed_rate_q    <= '0;
+      agreed_half_q    <= 1'b0;
+      param_bad_q      <= 1'b0;
+      agreed_narrow_q  <= 1'b0;
+      agreed_modules_q <= ModulesM1;
     end else if (act_req_i && (state_i == LT_MB_PARAM)) begin
+      agreed_narrow_q <= (act_info_i.word_code < WordCode);
+      agreed_modules_q <= part_fewer ? act_info_i.modules_m1 : ModulesM1;
       agreed_rate_q <= (act_info_i.max_rate < local_max_rate_o) ? act_info_i.max_rate
                                                                  : local_max_rate_o;
       agreed_half_q <= half_width_cap_i || act_info_i.half_only;
-      param_bad_q   <= (act_info_i.modules_m1 != ModulesM1) || (act_info_i.lanes64 != Lanes64)
-                       || (act_info_i.spares != Spares);
+      // Another module count trains on the modules both dies have (link modules).
+      param_bad_q <= (act_info_i.lanes64 != Lanes64) || (act_info_i.spares != Spares);
     end
   end
 
   // Current rate, width and reversal, taken when the state that decides them is left.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || (state_i == LT_RESET)) begin
-      cur_rate_q   <= '0;
-      half_width_q <= 1'b0;
-      half_upper_q <= '0;
-      rm_half_q    <= 1'b0;
-      rm_upper_q   <= '0;
-      reverse_q    <= '0;
+      cur_rate_q     <= '0;
+      half_width_q   <= 1'b0;
+      half_upper_q   <= '0;
+      rm_half_q      <= 1'b0;
+      rm_upper_q     <= '0;
+      reverse_q      <= '0;
+      narrow_q       <= 1'b0;
+      link_modules_q <= ModulesM1;
     end else if (state_chg_i) begin
       unique case (state_i)
         LT_MB_PARAM: begin
-          cur_rate_q   <= agreed_rate_q;
-          half_width_q <= agreed_half_q;
-          half_upper_q <= '0;
+          narrow_q       <= agreed_narrow_q;
+          link_modules_q <= agreed_modules_q;
+          cur_rate_q     <= agreed_rate_q;
+          half_width_q   <= agreed_half_q;
+          half_upper_q   <= '0;
         end
         LT_MB_REVERSAL: begin
           reverse_q <= part_rsp_rev_i;
@@ -176,6 +202,8 @@ module dnb_ltsm_rate #(
   assign agreed_rate_o    = agreed_rate_q;
   assign agreed_half_o    = agreed_half_q;
   assign param_bad_o      = param_bad_q;
+  assign narrow_o         = narrow_q;
+  assign link_modules_o   = link_modules_q;
   assign cur_rate_o       = cur_rate_q;
   assign fe_rate_o        = fe_rate_q;
   assign half_width_o     = half_width_q;

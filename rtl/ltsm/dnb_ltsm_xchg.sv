@@ -40,6 +40,8 @@ module dnb_ltsm_xchg #(
     input  logic                          te_idle_i,
     // Local results: pattern compare and deskew (armed: results belong to this substate)
     input  logic                          armed_i,
+    // Modules the link uses, minus one: one lane mask response per link module
+    input  logic                 [   1:0] link_modules_i,
     input  logic                 [  15:0] cmp_words_i,
     input  logic                 [  15:0] pattern_words_i,
     input  logic                 [ M-1:0] vld_ok_i,
@@ -89,6 +91,7 @@ module dnb_ltsm_xchg #(
   localparam logic [1:0] ModulesM1 = 2'(M - 1);
   localparam logic Lanes64 = (CFG.LANES == 64);
   localparam logic [7:0] Spares = 8'(CFG.SPARES);
+  localparam logic [1:0] WordCode = 2'($clog2(CFG.LANE_WORD_BITS / 8));
 
   if (PL > MaskMsgBits) begin : g_chk_mask_bits
     $error("dnb_ltsm_xchg: PHY_LANES above 80 does not fit a lane mask response");
@@ -150,8 +153,13 @@ module dnb_ltsm_xchg #(
   // ---------------------------------------------------------------------------------------
   // Exchange flags
   // ---------------------------------------------------------------------------------------
-  assign rsp_done = multi_rsp ? (rsp_cnt_q == 3'(M)) : (rsp_cnt_q != 3'd0);
-  assign part_rsp_done = multi_rsp ? (&part_rsp_q) : part_rsp_q[0];
+  // Lane mask responses go one per module the link uses (the partner sends as many).
+  logic [M-1:0] mod_act;
+  for (genvar m = 0; m < M; m++) begin : g_act
+    assign mod_act[m] = (m <= int'(link_modules_i));
+  end
+  assign rsp_done = multi_rsp ? (rsp_cnt_q == 3'(link_modules_i) + 3'd1) : (rsp_cnt_q != 3'd0);
+  assign part_rsp_done = multi_rsp ? (&(part_rsp_q | ~mod_act)) : part_rsp_q[0];
   assign xchg_done = in_xchg && rsp_done && part_rsp_done;
   assign exit_ok_o = exit_sr_q[ExitDelay-1];
   // A repeated request after the response went (the partner restarted in SBINIT, or missed
@@ -270,7 +278,7 @@ module dnb_ltsm_xchg #(
       rep_cnt_q  <= '0;
     end else if (load_rep) begin
       rep_cnt_q <= rep_cnt_q + 3'd1;
-      if (!prev_multi || (rep_cnt_q == 3'(M - 1))) begin
+      if (!prev_multi || (rep_cnt_q == 3'(link_modules_i))) begin
         rep_pend_q <= 1'b0;
       end
     end
@@ -405,6 +413,7 @@ module dnb_ltsm_xchg #(
     par.lanes64    = Lanes64;
     par.half_only  = half_width_cap_i;
     par.spares     = Spares;
+    par.word_code  = WordCode;
     rate           = '0;
     rate.rate      = cur_rate_i;
     flag           = '0;

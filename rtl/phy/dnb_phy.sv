@@ -55,6 +55,7 @@ module dnb_phy #(
       .half_upper_i      (pc.half_upper),
       .vld_spare_i       (pc.tx_vld_spare),
       .rate_i            (pc.rate),
+      .link_modules_i    (pc.link_modules),
       .lfsr_reset_i      (pc.lfsr_reset),
       .fe_tx_word_valid_o(fe.tx_word_valid),
       .fe_tx_lane_o      (fe.tx_lane),
@@ -85,7 +86,12 @@ module dnb_phy #(
       .q_o   (pll_lock_sync)
   );
 
-  assign lock_ok = (&clk_lock_sync) && pll_lock_sync;
+  // Only the modules the link uses have a partner, so only their forwarded clocks count.
+  logic [M-1:0] mod_act;
+  for (genvar m = 0; m < M; m++) begin : g_act
+    assign mod_act[m] = (m <= int'(pc.link_modules));
+  end
+  assign lock_ok = (&(clk_lock_sync | ~mod_act)) && pll_lock_sync;
 
   dnb_phy_rx #(
       .CFG(CFG)
@@ -106,6 +112,8 @@ module dnb_phy #(
       .half_upper_i      (pc.half_upper),
       .vld_spare_i       (pc.rx_vld_spare),
       .lfsr_reset_i      (pc.lfsr_reset),
+      .narrow_i          (pc.narrow),
+      .link_modules_i    (pc.link_modules),
       .err_max_i         (csr.ctrl.pattern_err_max),
       .lane_sel_i        (csr.ctrl.lane_sel),
       .cmp_words_o       (pc.cmp_words),

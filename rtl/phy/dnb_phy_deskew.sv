@@ -13,11 +13,10 @@
 //   missed the deadline or overflowed, or in data mode the health monitor saw deskew, lock or
 //   valid framing loss (health_evt_o, one pulse); FIFOs are emptied and run as PASS.
 // Lanes in use: the lanes the receive map uses (used_i) not mapped out, and every valid lane
-//   (written from link lane PL-1 instead with vld_spare_i[m], valid repair).
+//   (from link lane PL-1 with vld_spare_i[m]). Narrow mode (narrow_i): the marker is a byte,
+//   and each lane's later words are realigned to the byte after it; framing checks per byte.
 // Latency: a word written in cycle t is on head_*_o with rd_o in t+1 at zero skew; head_*_o is
-//   combinational from the FIFO arrays; rd_o comes from a register per module (the lock-step
-//   condition computed a cycle ahead from the next occupancies).
-// Reset: synchronous to PASS with every FIFO empty.
+//   combinational from the FIFO arrays; rd_o from a register per module. Reset: synchronous.
 module dnb_phy_deskew #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned M = CFG.NUM_MODULES,
@@ -25,32 +24,37 @@ module dnb_phy_deskew #(
     localparam int unsigned W = CFG.LANE_WORD_BITS
 ) (
     // Clock and reset
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Front end receive
-    input  logic [M-1:0]                rx_word_valid_i,
-    input  logic [M-1:0][PL-1:0][W-1:0] rx_lane_i,
-    input  logic [M-1:0][ W-1:0]        rx_vld_lane_i,
+    input  logic [M-1:0]                 rx_word_valid_i,
+    input  logic [M-1:0][ PL-1:0][W-1:0] rx_lane_i,
+    input  logic [M-1:0][  W-1:0]        rx_vld_lane_i,
     // Valid repair: module m's valid words come on link lane PL-1
-    input  logic [M-1:0]                vld_spare_i,
+    input  logic [M-1:0]                 vld_spare_i,
+    // Narrow mode: the partner's lane words are 8 bits (logical PHY, mixed lane word widths)
+    input  logic                         narrow_i,
+    // Modules the link uses (the modules both dies have); the others take no part
+    input  logic [M-1:0]                 mod_act_i,
     // Control (LTSM)
-    input  logic                        deskew_start_i,
-    input  logic [M-1:0][PL-1:0]        used_i,
-    input  logic [M-1:0][PL-1:0]        used_next_i,
+    input  logic                         deskew_start_i,
+    input  logic [M-1:0][ PL-1:0]        used_i,
+    input  logic [M-1:0][ PL-1:0]        used_next_i,
     // Health monitor: receiver in data mode, every forwarded clock and the PLL locked
-    input  logic                        data_mode_i,
-    input  logic                        lock_ok_i,
+    input  logic                         data_mode_i,
+    input  logic                         lock_ok_i,
     // FIFO heads, read strobes and status
-    output logic [M-1:0][PL-1:0][W-1:0] head_lane_o,
-    output logic [M-1:0][ W-1:0]        head_vld_o,
-    output logic [M-1:0]                head_data_o,
-    output logic [M-1:0]                rd_o,
-    output logic                        aligned_o,
-    output logic                        deskew_done_o,
-    output logic                        deskew_fail_o,
+    output logic [M-1:0][ PL-1:0][W-1:0] head_lane_o,
+    output logic [M-1:0][  W-1:0]        head_vld_o,
+    output logic [M-1:0]                 head_data_o,
+    output logic [M-1:0][W/8-1:0]        head_bdata_o,
+    output logic [M-1:0]                 rd_o,
+    output logic                         aligned_o,
+    output logic                         deskew_done_o,
+    output logic                         deskew_fail_o,
     // Data lanes mapped out since deskew_start_i; link health event
-    output logic [M-1:0][PL-1:0]        err_mask_o,
-    output logic                        health_evt_o
+    output logic [M-1:0][ PL-1:0]        err_mask_o,
+    output logic                         health_evt_o
 );
 
   localparam int unsigned Depth = CFG.DESKEW_DEPTH;
@@ -65,6 +69,11 @@ module dnb_phy_deskew #(
   localparam logic [W-1:0] SyncVld = W'(dnb_pkg::vld_sync_word(W));
   localparam int unsigned VldOnesBits = $clog2(W + 1);
   localparam int unsigned NLanes = M * (PL + 1);
+  localparam int unsigned WB = W / 8;
+
+  if (!(WB inside {1, 2})) begin : g_chk_w
+    $error("dnb_phy_deskew: LANE_WORD_BITS must be 8 or 16");
+  end
 
   typedef enum logic [2:0] {
     DS_PASS    = 3'd0,
@@ -108,7 +117,6 @@ module dnb_phy_deskew #(
   logic rd_q;
   logic [RunBits-1:0] frm_run_q;
   logic outside_pass;
-  logic [M-1:0] vld_flag_in;
   logic [M-1:0][W-1:0] vld_in;  // the valid words: valid lane, or link lane PL-1 (valid repair)
   logic [NLanes-1:0][CountBits-1:0] lane_count;
 
@@ -138,36 +146,87 @@ module dnb_phy_deskew #(
 
   for (genvar m = 0; m < M; m++) begin : g_mod
     assign vld_in[m] = vld_spare_i[m] ? rx_lane_i[m][PL-1] : rx_vld_lane_i[m];
-    // Majority of the valid word's bits: a data word (all ones) survives a few bit errors.
-    logic [VldOnesBits-1:0] vld_ones;
-    always_comb begin
-      vld_ones = '0;
-      for (int unsigned b = 0; b < W; b++) begin
-        vld_ones = vld_ones + VldOnesBits'(vld_in[m][b]);
-      end
-    end
-    assign vld_flag_in[m] = (32'(vld_ones) > W / 2);
 
     for (genvar p = 0; p <= PL; p++) begin : g_lane
       localparam int unsigned N = m * (PL + 1) + p;
-      localparam int unsigned Width = (p == PL) ? W + 1 : W;
+      // The valid lane stores its word's data flag and one data flag per byte with it.
+      localparam int unsigned Width = (p == PL) ? W + 1 + WB : W;
+      logic [    W-1:0] raw;  // the word as received
+      logic [    W-1:0] word;  // the word realigned to the marker (narrow mode)
+      logic             mk_lo;  // narrow mode: marker in the first byte
+      logic             mk_any;  // narrow mode: marker in either byte
+      logic             last_ones;  // the word's last byte (narrow mode) or the word all ones
       logic [Width-1:0] in_data;
       logic [Width-1:0] out_data;
 
       if (p == PL) begin : g_vld
-        assign used[N]        = 1'b1;
-        assign used_nx[N]     = 1'b1;
-        assign is_vld[N]      = 1'b1;
-        assign in_data        = {vld_flag_in[m], vld_in[m]};
-        assign head_vld_o[m]  = out_data[W-1:0];
-        assign head_data_o[m] = out_data[W];
+        // Majority of the bits, of the word and of each byte: a data word (all ones) survives
+        // a few bit errors.
+        logic [VldOnesBits-1:0] ones;
+        logic [WB-1:0] bflag;
+        always_comb begin
+          ones = '0;
+          for (int unsigned b = 0; b < W; b++) begin
+            ones = ones + VldOnesBits'(word[b]);
+          end
+        end
+        for (genvar j = 0; j < WB; j++) begin : g_bflag
+          logic [3:0] bones;
+          always_comb begin
+            bones = '0;
+            for (int unsigned b = 0; b < 8; b++) begin
+              bones = bones + 4'(word[8*j+b]);
+            end
+          end
+          assign bflag[j] = (bones > 4'd4);
+        end
+        assign raw             = vld_in[m];
+        assign used[N]         = mod_act_i[m];
+        assign used_nx[N]      = mod_act_i[m];
+        assign is_vld[N]       = 1'b1;
+        assign in_data         = {bflag, (32'(ones) > W / 2), word};
+        assign head_vld_o[m]   = out_data[W-1:0];
+        assign head_data_o[m]  = out_data[W];
+        assign head_bdata_o[m] = out_data[W+1+:WB];
       end else begin : g_data
+        assign raw               = rx_lane_i[m][p];
         assign used[N]           = used_i[m][p];
         assign used_nx[N]        = used_next_i[m][p];
         assign is_vld[N]         = 1'b0;
-        assign in_data           = rx_lane_i[m][p];
+        assign in_data           = word;
         assign head_lane_o[m][p] = out_data;
         assign err_mask_o[m][p]  = err_q[N];
+      end
+
+      // Narrow mode: the partner's 8-bit words arrive two to a word here, at a byte phase the
+      // front end does not know. The marker's byte fixes each lane's phase; with the marker in
+      // the first byte, every later word written is {this word's first byte, the last word's
+      // second byte}. The select is a register set with the marker, before any word is stored.
+      if (WB == 2) begin : g_realign
+        logic [7:0] hold_q;
+        logic       phase_q;
+        always_ff @(posedge clk_i) begin
+          if (rx_word_valid_i[m]) begin
+            hold_q <= raw[15:8];
+          end
+        end
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni || deskew_start_i) begin
+            phase_q <= 1'b0;
+          end else if ((state_q == DS_SEARCH) && rx_word_valid_i[m] && in_use[N] && !seen_q[N]
+                       && marker_in[N]) begin
+            phase_q <= narrow_i && mk_lo;
+          end
+        end
+        assign word      = phase_q ? {raw[7:0], hold_q} : raw;
+        assign mk_lo     = (&raw[7:0]) && !prev_ones_q[N];
+        assign mk_any    = mk_lo || ((&raw[15:8]) && !(&raw[7:0]));
+        assign last_ones = narrow_i ? (&raw[15:8]) : (&raw);
+      end else begin : g_no_realign
+        assign word      = raw;
+        assign mk_lo     = 1'b0;
+        assign mk_any    = 1'b0;
+        assign last_ones = &raw;
       end
 
       assign in_use[N] = used[N] && !err_q[N];
@@ -177,8 +236,9 @@ module dnb_phy_deskew #(
       // flush empties the FIFO, a word written in the same cycle included.
       assign hold_next[N] = !flush[N] && ((32'(lane_count[N]) > 1) || push[N]
                                           || ((lane_count[N] != '0) && !pop[N]));
-      // A marker follows a word that is not all ones: a lane stuck at ones never shows one.
-      assign marker_in[N] = (&in_data[W-1:0]) && !prev_ones_q[N];
+      // A marker follows a word (narrow mode: a byte) that is not all ones: a lane stuck at
+      // ones never shows one.
+      assign marker_in[N] = narrow_i ? mk_any : ((&raw) && !prev_ones_q[N]);
       // Mapped out: a data lane in use without its marker at the deadline, or overflowing
       // outside data mode (in data mode an overflow is a health event instead).
       assign map_out[N]   = !is_vld[N] && in_use[N]
@@ -196,7 +256,7 @@ module dnb_phy_deskew #(
         if (!rst_ni || deskew_start_i) begin
           prev_ones_q[N] <= 1'b1;
         end else if (rx_word_valid_i[m]) begin
-          prev_ones_q[N] <= &in_data[W-1:0];
+          prev_ones_q[N] <= last_ones;
         end
       end
 
@@ -298,7 +358,7 @@ module dnb_phy_deskew #(
   always_comb begin
     vld_fail = 1'b0;
     for (int unsigned m = 0; m < M; m++) begin
-      if ((tmo && !seen_q[m*(PL+1)+PL]) || drop[m*(PL+1)+PL]) begin
+      if (in_use[m*(PL+1)+PL] && ((tmo && !seen_q[m*(PL+1)+PL]) || drop[m*(PL+1)+PL])) begin
         vld_fail = 1'b1;
       end
     end
@@ -306,8 +366,18 @@ module dnb_phy_deskew #(
 
   // Health monitor (ALIGNED in data mode). Framing: a valid word neither all zeros nor all ones
   // in a lock-step read, registered, then counted in a run of reads.
+  // Narrow mode: per byte (all zeros, all ones or the sync byte), since a word holds bytes of
+  // two of the partner's words.
   for (genvar m = 0; m < M; m++) begin : g_frm
-    assign frm_bad[m] = (|head_vld_o[m]) && !(&head_vld_o[m]) && (head_vld_o[m] != SyncVld);
+    logic [WB-1:0] byte_bad;
+    for (genvar j = 0; j < WB; j++) begin : g_byte
+      logic [7:0] vb;
+      assign vb          = head_vld_o[m][8*j+:8];
+      assign byte_bad[j] = (|vb) && !(&vb) && (vb != dnb_pkg::SCR_SYNC_BYTE);
+    end
+    assign frm_bad[m] = mod_act_i[m] && (narrow_i ? (|byte_bad)
+                                                  : ((|head_vld_o[m]) && !(&head_vld_o[m])
+                                                     && (head_vld_o[m] != SyncVld)));
   end
 
   always_ff @(posedge clk_i) begin

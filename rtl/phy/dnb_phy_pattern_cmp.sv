@@ -9,11 +9,11 @@
 //   PHY_LANES-1-k); PAT_LFSR the LFSR word, valid lane all ones. A counter counts mismatching
 //   words; for PAT_VALID and PAT_LANE_ID it restarts from zero at the lane's first match, so
 //   words from before the partner's pattern are not counted for a good lane.
-//   cmp_words_o counts module 0's compared words once every module has started (PAT_VALID its
-//   valid lane matched; PAT_LANE_ID over a quarter of its lanes matched one order; PAT_LFSR a data
-//   word came). cmp_err_mask_o: own counter above err_max_i; rev_err_mask_o: both above;
-//   rev_detect_o[m]: more lanes match the reversed ID with no error than their own ID;
-//   vld_ok_o[m]: valid lane started with at most err_max_i errors.
+//   cmp_words_o counts module 0's compared words once every module in use has started
+//   (PAT_VALID its valid lane matched; PAT_LANE_ID over a quarter of its lanes matched one
+//   order; PAT_LFSR a data word came). cmp_err_mask_o: own counter above err_max_i;
+//   rev_err_mask_o: both above; rev_detect_o[m]: more lanes match the reversed ID with no error
+//   than their own ID; vld_ok_o[m]: valid lane started with at most err_max_i errors.
 // Latency: word to counter 3 cycles, masks one more, rev_detect_o four more; cmp_words_o is
 //   delayed to match rev_detect_o. lane_err_o: two registers after the counter of lane_sel_i
 //   (m*PHY_LANES + k; other values read zero).
@@ -34,6 +34,8 @@ module dnb_phy_pattern_cmp #(
     input  logic              [M-1:0]                data_i,
     // Control (LTSM and registers)
     input  dnb_pkg::phy_pat_e                        rx_pat_i,
+    // Modules the link uses: the others never start and do not hold up cmp_words_o
+    input  logic              [M-1:0]                mod_act_i,
     input  logic                                     cmp_start_i,
     input  logic              [  7:0]                err_max_i,
     input  logic              [  7:0]                lane_sel_i,
@@ -50,7 +52,7 @@ module dnb_phy_pattern_cmp #(
   localparam int unsigned CntBits = $clog2(PL + 1);
   // A module may keep as few as LANES/2 good lanes (half width), more than PHY_LANES/4.
   localparam logic [CntBits-1:0] Quarter = CntBits'(PL / 4);
-  localparam logic [W-1:0] ValidWord = {{(W / 2) {1'b0}}, {(W / 2) {1'b1}}};
+  localparam logic [W-1:0] ValidWord = {(W / 8) {8'h0F}};
   localparam int unsigned WordsDelay = 4;
 
   if (M * PL > 256) begin : g_chk_sel
@@ -113,13 +115,8 @@ module dnb_phy_pattern_cmp #(
       logic         mm_own_q;
       logic         mm_rev_q;
 
-      if (W == 16) begin : g_id16
-        assign own_word = {~OwnId, OwnId};
-        assign rev_word = {~RevId, RevId};
-      end else begin : g_id8
-        assign own_word = OwnId[W-1:0];
-        assign rev_word = RevId[W-1:0];
-      end
+      assign own_word = {(W / 8) {OwnId}};
+      assign rev_word = {(W / 8) {RevId}};
 
       // Compare LFSR: its state belongs to the word in stage 0 and advances as that word is
       // compared.
@@ -323,7 +320,7 @@ module dnb_phy_pattern_cmp #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni || cmp_start_i) begin
       words_q <= '0;
-    end else if (str1_q[0] && (&win)) begin
+    end else if (str1_q[0] && (&(win | ~mod_act_i))) begin
       words_q <= sat_inc(words_q);
     end
   end

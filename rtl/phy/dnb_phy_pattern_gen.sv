@@ -3,10 +3,9 @@
 //
 // Function: for tx_mode_i = TXM_PATTERN, lane_o/vld_o carry tx_pat_i:
 //   PAT_VALID: valid lane and link lanes 0 and PHY_LANES-1 (the spare copy of valid repair)
-//     W/2 ones in the low half, other data lanes zero.
-//   PAT_LANE_ID: link lane k sends {~id, id} (W = 16) or id (W = 8), id = 8'h80 | k (never
-//     zero nor all ones, like a dead lane); valid lane as PAT_VALID. The link lane index
-//     equals the TX physical index when reversal is off.
+//     8'h0F in every byte, other data lanes zero.
+//   PAT_LANE_ID: link lane k sends id = 8'h80 | k in every byte (never zero nor all ones);
+//     valid lane as PAT_VALID; link lane = TX physical index while reversal is off.
 //   PAT_LFSR: link lane k of module m sends the LFSR output seeded for lane m*PHY_LANES + k
 //     (one LFSR per link lane, advanced per word sent, held at its seed whenever the pattern is
 //     not PAT_LFSR); valid lane all ones.
@@ -47,7 +46,7 @@ module dnb_phy_pattern_gen #(
   localparam int unsigned DeskewLead = 4;
   localparam int unsigned LeadBits = $clog2(DeskewLead + 2);
   localparam logic [LeadBits-1:0] LeadCount = LeadBits'(DeskewLead);
-  localparam logic [W-1:0] ValidWord = {{(W / 2) {1'b0}}, {(W / 2) {1'b1}}};
+  localparam logic [W-1:0] ValidWord = {(W / 8) {8'h0F}};
   localparam logic [W-1:0] TrackWord = {(W / 2) {2'b10}};
 
   logic                               pat_mode;
@@ -76,11 +75,7 @@ module dnb_phy_pattern_gen #(
       localparam logic [7:0] LaneId = 8'h80 | 8'(k);
       logic [W-1:0] id_word;
 
-      if (W == 16) begin : g_id16
-        assign id_word = {~LaneId, LaneId};
-      end else begin : g_id8
-        assign id_word = LaneId[W-1:0];
-      end
+      assign id_word = {(W / 8) {LaneId}};
 
       dnb_phy_scrambler #(
           .WORD_BITS (W),

@@ -44,6 +44,10 @@ module dnb_phy_rx #(
     input  logic              [      M-1:0]                half_upper_i,
     input  logic              [      M-1:0]                vld_spare_i,
     input  logic                                           lfsr_reset_i,
+    // Narrow mode: the partner's lane words are 8 bits (mixed lane word widths)
+    input  logic                                           narrow_i,
+    // Modules the link uses, minus one (the modules both dies have: 0 .. link_modules_i)
+    input  logic              [        1:0]                link_modules_i,
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
     // Every forwarded clock and the PLL locked (synchronized), for the health monitor
@@ -64,7 +68,10 @@ module dnb_phy_rx #(
   localparam int unsigned HL = L / 2;
   localparam int unsigned WB = W / 8;
   localparam int unsigned RdiBytes = RdiBits / 8;
-  localparam int unsigned HalfBytes = RdiBytes / 2;
+  // One module's share of a chunk (module-major striping): one full-width word.
+  localparam int unsigned ShareBytes = L * WB;
+  // Link module count options: M, M/2, ... 1 (fold_log 0 .. FoldOpts-1).
+  localparam int unsigned FoldOpts = $clog2(M) + 1;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -76,12 +83,34 @@ module dnb_phy_rx #(
   logic [M-1:0][PL-1:0][W-1:0] head_lane;
   logic [M-1:0][ W-1:0]        head_vld;
   logic [M-1:0]                head_data;
+  logic [M-1:0][WB-1:0]        head_bdata;
   logic [M-1:0]                rd;
   logic                        aligned;
   logic [M-1:0][PL-1:0]        map_used;
   logic [M-1:0][PL-1:0]        map_used_next;
   logic [M-1:0][PL-1:0]        ds_err_mask;
   logic [M-1:0][PL-1:0]        pat_err_mask;
+
+  // Modules the link uses, and how many shares each carries one after another (log2).
+  logic [M-1:0]                mod_act;
+  logic [  1:0]                fold_log;
+  logic [M-1:0][PL-1:0]        desk_used;
+  logic [M-1:0][PL-1:0]        desk_used_next;
+
+  for (genvar m = 0; m < M; m++) begin : g_act
+    assign mod_act[m]        = (m <= int'(link_modules_i));
+    assign desk_used[m]      = mod_act[m] ? map_used[m] : '0;
+    assign desk_used_next[m] = mod_act[m] ? map_used_next[m] : '0;
+  end
+
+  always_comb begin
+    fold_log = 2'd0;
+    if ((M == 4) && (link_modules_i == 2'd0)) begin
+      fold_log = 2'd2;
+    end else if ((M >= 2) && (32'(link_modules_i) + 1 < M)) begin
+      fold_log = 2'd1;
+    end
+  end
 
   dnb_phy_deskew #(
       .CFG(CFG)
@@ -92,14 +121,17 @@ module dnb_phy_rx #(
       .rx_lane_i      (fe_rx_lane_i),
       .rx_vld_lane_i  (fe_rx_vld_lane_i),
       .vld_spare_i    (vld_spare_i),
+      .narrow_i       (narrow_i),
+      .mod_act_i      (mod_act),
       .deskew_start_i (deskew_start_i),
-      .used_i         (map_used),
-      .used_next_i    (map_used_next),
+      .used_i         (desk_used),
+      .used_next_i    (desk_used_next),
       .data_mode_i    (data_mode_i),
       .lock_ok_i      (lock_ok_i),
       .head_lane_o    (head_lane),
       .head_vld_o     (head_vld),
       .head_data_o    (head_data),
+      .head_bdata_o   (head_bdata),
       .rd_o           (rd),
       .aligned_o      (aligned),
       .deskew_done_o  (deskew_done_o),
@@ -108,17 +140,46 @@ module dnb_phy_rx #(
       .health_evt_o   (health_evt_o)
   );
 
+  // Narrow-mode packing -----------------------------------------------------------------------
+  // Aligned reads of a partner with 8-bit words are packed two data bytes to a word; otherwise
+  // the FIFO heads pass through. Everything after this point sees whole data words.
+  logic [M-1:0]                pk_rd;
+  logic [M-1:0][PL-1:0][W-1:0] pk_lane;
+  logic [M-1:0][ W-1:0]        pk_vld;
+  logic [M-1:0]                pk_data;
+
+  dnb_phy_rx_pack #(
+      .CFG(CFG)
+  ) u_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .narrow_i    (narrow_i),
+      .mod_act_i   (mod_act),
+      .aligned_i   (aligned),
+      .lfsr_reset_i(lfsr_reset_i),
+      .rd_i        (rd),
+      .lane_i      (head_lane),
+      .vld_i       (head_vld),
+      .data_i      (head_data),
+      .bdata_i     (head_bdata),
+      .rd_o        (pk_rd),
+      .lane_o      (pk_lane),
+      .vld_o       (pk_vld),
+      .data_o      (pk_data)
+  );
+
   // Pattern compare on link lanes ------------------------------------------------------------
   dnb_phy_pattern_cmp #(
       .CFG(CFG)
   ) u_pattern_cmp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .rd_i          (rd),
-      .lane_i        (head_lane),
-      .vld_i         (head_vld),
-      .data_i        (head_data),
+      .rd_i          (pk_rd),
+      .lane_i        (pk_lane),
+      .vld_i         (pk_vld),
+      .data_i        (pk_data),
       .rx_pat_i      (rx_pat_i),
+      .mod_act_i     (mod_act),
       .cmp_start_i   (cmp_start_i),
       .err_max_i     (err_max_i),
       .lane_sel_i    (lane_sel_i),
@@ -136,7 +197,7 @@ module dnb_phy_rx #(
   // pattern failures. The unaligned compares before (PAT_VALID, PAT_LANE_ID) cover every lane.
   logic [M-1:0][PL-1:0] lfsr_err_mask;
 
-  assign lfsr_err_mask  = (pat_err_mask & map_used) | ds_err_mask;
+  assign lfsr_err_mask  = (pat_err_mask & desk_used) | ds_err_mask;
   assign cmp_err_mask_o = (rx_pat_i == dnb_pkg::PAT_LFSR) ? lfsr_err_mask : pat_err_mask;
 
   // Unmap ------------------------------------------------------------------------------------
@@ -161,11 +222,14 @@ module dnb_phy_rx #(
       .busy_o      (map_busy),
       .used_o      (map_used),
       .used_next_o (map_used_next),
-      .in_word_i   (head_lane),
+      .in_word_i   (pk_lane),
       .out_word_o  (unmap_word)
   );
 
-  assign head_word = aligned && rd[0] && (&head_data) && data_mode_i && !map_busy;
+  // Modules the link does not use carry no valid lane: their flags do not count.
+  logic all_data;
+  assign all_data  = &(pk_data | ~mod_act);
+  assign head_word = aligned && pk_rd[0] && all_data && data_mode_i && !map_busy;
   assign data_word = head_word;
 
   // Resynchronization points: a data word with the sync valid word on module 0 (exact match)
@@ -175,8 +239,8 @@ module dnb_phy_rx #(
   logic sync_word;
   logic idle_word;
 
-  assign sync_word = data_word && (head_vld[0] == SyncVld);
-  assign idle_word = aligned && rd[0] && !(&head_data) && data_mode_i && !map_busy;
+  assign sync_word = data_word && (pk_vld[0] == SyncVld);
+  assign idle_word = aligned && pk_rd[0] && !all_data && data_mode_i && !map_busy;
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
     for (genvar i = 0; i < L; i++) begin : g_unmap_i
@@ -197,15 +261,27 @@ module dnb_phy_rx #(
   end
 
   // Destripe into the chunk register -----------------------------------------------------------
-  logic               half_q;
+  // A chunk takes one data word per phase (transmit section): two per share at half width,
+  // and ML shares per word on a link with ML modules, share j on module j mod ML in turn
+  // j div ML. A sync word ends a chunk, and so does an idle word unless the partner's chunks
+  // are smaller than this die's (narrow mode or fewer link modules: the partner may idle
+  // between two of them).
+  logic [        2:0] ph_q;
+  logic [        2:0] ph_last;
+  logic               last_phase;
+  logic               split;
   logic               rx_valid_q;
   logic [RdiBits-1:0] rx_data_q;
 
+  assign ph_last    = ((3'd1 << fold_log) << half_width_i) - 3'd1;
+  assign last_phase = (ph_q == ph_last);
+  assign split      = narrow_i || (fold_log != 2'd0);
+
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || lfsr_reset_i || !half_width_i || sync_word || idle_word) begin
-      half_q <= 1'b0;
+    if (!rst_ni || lfsr_reset_i || sync_word || (idle_word && !split)) begin
+      ph_q <= '0;
     end else if (data_word) begin
-      half_q <= !half_q;
+      ph_q <= last_phase ? 3'd0 : ph_q + 3'd1;
     end
   end
 
@@ -213,35 +289,48 @@ module dnb_phy_rx #(
     if (!rst_ni) begin
       rx_valid_q <= 1'b0;
     end else begin
-      rx_valid_q <= data_word && (!half_width_i || half_q);
+      rx_valid_q <= data_word && last_phase;
     end
   end
 
-  // Byte b: full width from module b mod M, lane (b div M) mod LANES, word byte b div (M*LANES);
-  // at half width byte b of either chunk half from lane (b' div M) mod LANES/2, word byte
-  // b' div (M*LANES/2), with b' = b mod RDI_BYTES/2.
+  // Byte b of share j = b div S at offset o = b mod S (S = LANES * word bytes), with ML = M >>
+  // fold_log link modules: from module j mod ML; full width lane o mod LANES, word byte
+  // o div LANES, phase j div ML; half width (o' = o mod S/2) lane o' mod LANES/2 (plus
+  // LANES/2 for the upper half), word byte o' div (LANES/2), phase 2 (j div ML) + o div (S/2).
   for (genvar b = 0; b < RdiBytes; b++) begin : g_dstr
-    localparam int unsigned FM = b % M;
-    localparam int unsigned FL = (b / M) % L;
-    localparam int unsigned FK = b / (M * L);
-    localparam int unsigned HB = b % HalfBytes;
-    localparam int unsigned HM = HB % M;
-    localparam int unsigned HLn = (HB / M) % HL;
+    localparam int unsigned J = b / ShareBytes;
+    localparam int unsigned O = b % ShareBytes;
+    localparam int unsigned FL = O % L;
+    localparam int unsigned FK = O / L;
+    localparam int unsigned HQ = O / (ShareBytes / 2);
+    localparam int unsigned HO = O % (ShareBytes / 2);
+    localparam int unsigned HLn = HO % HL;
     localparam int unsigned HLu = HLn + HL;
-    localparam int unsigned HK = HB / (M * HL);
-    localparam bit InHigh = (b >= HalfBytes);
-    logic load;
+    localparam int unsigned HK = HO / HL;
+    logic [FoldOpts-1:0] load_f;
+    logic [FoldOpts-1:0][7:0] src_f;
 
-    assign load = data_word && (!half_width_i || (half_q == InHigh));
+    for (genvar f = 0; f < FoldOpts; f++) begin : g_fold
+      localparam int unsigned ML = M >> f;
+      localparam int unsigned SM = J % ML;
+      localparam logic [2:0] FullPh = 3'(J / ML);
+      localparam logic [2:0] HalfPh = 3'(2 * (J / ML) + HQ);
+      assign load_f[f] = (32'(fold_log) == f) && (ph_q == (half_width_i ? HalfPh : FullPh));
+      always_comb begin
+        if (!half_width_i) begin
+          src_f[f] = plain_word[SM][FL][8*FK+:8];
+        end else if (half_upper_i[SM]) begin
+          src_f[f] = plain_word[SM][HLu][8*HK+:8];
+        end else begin
+          src_f[f] = plain_word[SM][HLn][8*HK+:8];
+        end
+      end
+    end
 
     always_ff @(posedge clk_i) begin
-      if (load) begin
-        if (!half_width_i) begin
-          rx_data_q[8*b+:8] <= plain_word[FM][FL][8*FK+:8];
-        end else if (half_upper_i[HM]) begin
-          rx_data_q[8*b+:8] <= plain_word[HM][HLu][8*HK+:8];
-        end else begin
-          rx_data_q[8*b+:8] <= plain_word[HM][HLn][8*HK+:8];
+      for (int unsigned f = 0; f < FoldOpts; f++) begin
+        if (data_word && load_f[f]) begin
+          rx_data_q[8*b+:8] <= src_f[f];
         end
       end
     end

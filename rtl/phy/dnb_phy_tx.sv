@@ -39,6 +39,8 @@ module dnb_phy_tx #(
     input  logic                  [      M-1:0]                half_upper_i,
     input  logic                  [      M-1:0]                vld_spare_i,
     input  logic                  [        1:0]                rate_i,
+    // Modules the link uses, minus one (the modules both dies have: 0 .. link_modules_i)
+    input  logic                  [        1:0]                link_modules_i,
     input  logic                                               lfsr_reset_i,
     // Front end transmit
     output logic                                               fe_tx_word_valid_o,
@@ -52,8 +54,9 @@ module dnb_phy_tx #(
   localparam int unsigned HL = L / 2;
   localparam int unsigned WB = W / 8;
   localparam int unsigned RdiBytes = RdiBits / 8;
-  localparam int unsigned HalfBytes = RdiBytes / 2;
   localparam logic [1:0] MaxRate = 2'(CFG.MAX_RATE);
+  // One module's share of a chunk (module-major striping): one full-width word.
+  localparam int unsigned ShareBytes = L * WB;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -95,30 +98,52 @@ module dnb_phy_tx #(
 
   assign slot = slot_q;
 
-  // Chunk accept and half-width phase ----------------------------------------------------------
-  logic data_mode;
-  logic pat_mode;
-  logic map_busy;
-  logic half_pend_q;
-  logic send_word;
-  logic high_half;
+  // Chunk accept and phase --------------------------------------------------------------------
+  // A chunk takes one word per phase: two per share at half width (low half, then high half),
+  // and one share after another on a link with fewer modules than this die (share j on module
+  // j mod ML, in turn j div ML; ML = link modules).
+  logic         data_mode;
+  logic         pat_mode;
+  logic         map_busy;
+  logic [  2:0] ph_q;  // phase of the chunk on tx_data_i
+  logic [  2:0] ph_last;  // phases per chunk minus one
+  logic [  1:0] fold_log;  // log2 of the shares sent one after another on a module
+  logic [M-1:0] mod_act;  // modules the link uses
+  logic         send_word;
+  logic         high_half;
+  logic         half_pend_q;  // a part of the chunk on tx_data_i has been sent
 
   assign data_mode = (tx_mode_i == TXM_DATA);
   assign pat_mode  = (tx_mode_i == TXM_PATTERN);
 
-  // half_pend_q: the low half of the chunk on tx_data_i has been sent; the next slot sends the
-  // high half and takes the chunk. Leaving data mode or full width drops a half-sent chunk; the
-  // receiver's half-width phase is realigned by lfsr_reset_i on entry to LINKINIT.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || !data_mode || !half_width_i) begin
-      half_pend_q <= 1'b0;
-    end else if (slot && !map_busy) begin
-      half_pend_q <= !half_pend_q && tx_valid_i;
+  always_comb begin
+    fold_log = 2'd0;
+    if ((M == 4) && (link_modules_i == 2'd0)) begin
+      fold_log = 2'd2;
+    end else if ((M >= 2) && (32'(link_modules_i) + 1 < M)) begin
+      fold_log = 2'd1;
     end
   end
 
-  assign tx_ready_o = slot && data_mode && !map_busy && (!half_width_i || half_pend_q);
-  assign send_word  = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
+  assign ph_last = ((3'd1 << fold_log) << half_width_i) - 3'd1;
+
+  for (genvar m = 0; m < M; m++) begin : g_act
+    assign mod_act[m] = (m <= int'(link_modules_i));
+  end
+
+  // Leaving data mode drops a part-sent chunk; the receiver's phase is realigned by
+  // lfsr_reset_i on entry to LINKINIT.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !data_mode) begin
+      ph_q <= '0;
+    end else if (send_word) begin
+      ph_q <= (ph_q == ph_last) ? 3'd0 : ph_q + 3'd1;
+    end
+  end
+
+  assign half_pend_q = (ph_q != 3'd0);
+  assign tx_ready_o  = slot && data_mode && !map_busy && (ph_q == ph_last);
+  assign send_word   = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
 
   // Scrambler resynchronization: the SCR_SYNC_WORDS-th data word since the last reseed carries
   // the sync valid word, and every LFSR reloads its seed after it (the receiver does the same
@@ -138,10 +163,40 @@ module dnb_phy_tx #(
   end
 
   assign sync_word = send_word && (sync_cnt_q == '1);
-  assign high_half = half_width_i && half_pend_q;
+  assign high_half = half_width_i && ph_q[0];
 
-  // Striping: byte b goes to module b mod M, logical lane (b div M) mod Lw, word byte
-  // b div (M*Lw), with Lw = LANES (full width) or LANES/2 (each chunk half at half width).
+  // Share select per module, registered with the phase it belongs to: module m sends share
+  // m + ML * (phase div H), H = 2 at half width, else 1.
+  logic [M-1:0][M-1:0] share_sel_q;
+  logic [  2:0]        ph_next;
+  logic [  2:0]        turn_next;  // share turn of the next phase: phase div H
+
+  assign ph_next = !data_mode ? 3'd0 : (!send_word ? ph_q : ((ph_q == ph_last) ? 3'd0
+                                                                                : ph_q + 3'd1));
+
+  assign turn_next = half_width_i ? (ph_next >> 1) : ph_next;
+
+  // log2 of the link modules (1, 2 or 4: link_modules_i is 0, 1 or 3).
+  logic [1:0] ml_log;
+  assign ml_log = link_modules_i[1] ? 2'd2 : {1'b0, link_modules_i[0]};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      share_sel_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < M; m++) begin
+        for (int unsigned j = 0; j < M; j++) begin
+          share_sel_q[m][j] <= (32'(j) == 32'(m) + (32'(turn_next) << ml_log));
+        end
+      end
+    end
+  end
+
+  // Striping (module-major): byte b belongs to share j = b div S (S = LANES * word bytes), at
+  // offset o = b mod S; full width: logical lane o mod LANES, word byte o div LANES; half width:
+  // chunk-share half o div (S/2), then lane o' mod LANES/2, word byte o' div (LANES/2), with
+  // o' = o mod S/2.
+  logic [M-1:0][L-1:0][W-1:0] share_word;
   logic [M-1:0][L-1:0][W-1:0] stripe_word;
   logic [M-1:0][L-1:0][W-1:0] ks_word;
   logic [M-1:0][L-1:0][W-1:0] scr_word;
@@ -151,15 +206,25 @@ module dnb_phy_tx #(
       // At half width both halves of the logical lanes carry the chunk half; the lane map
       // routes the active half only.
       for (genvar k = 0; k < WB; k++) begin : g_str_b
-        localparam int unsigned FullByte = k * M * L + l * M + m;
-        localparam int unsigned HalfByte = k * M * HL + (l % HL) * M + m;
+        localparam int unsigned FullByte = m * ShareBytes + k * L + l;
+        localparam int unsigned HalfByte = m * ShareBytes + k * HL + (l % HL);
         always_comb begin
           if (!half_width_i) begin
-            stripe_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
+            share_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
           end else if (high_half) begin
-            stripe_word[m][l][8*k+:8] = tx_data_i[8*(HalfByte+HalfBytes)+:8];
+            share_word[m][l][8*k+:8] = tx_data_i[8*(HalfByte+ShareBytes/2)+:8];
           end else begin
-            stripe_word[m][l][8*k+:8] = tx_data_i[8*HalfByte+:8];
+            share_word[m][l][8*k+:8] = tx_data_i[8*HalfByte+:8];
+          end
+        end
+      end
+
+      // Share of this module in this phase: only shares m + ML * f can reach module m.
+      always_comb begin
+        stripe_word[m][l] = '0;
+        for (int unsigned j = m; j < M; j++) begin
+          if (share_sel_q[m][j]) begin
+            stripe_word[m][l] = stripe_word[m][l] | share_word[j][l];
           end
         end
       end
@@ -291,7 +356,7 @@ module dnb_phy_tx #(
       en_q         <= '0;
       word_valid_q <= 1'b0;
     end else begin
-      en_q         <= {M{tx_mode_i != TXM_OFF}};
+      en_q         <= {M{tx_mode_i != TXM_OFF}} & mod_act;
       word_valid_q <= slot;
     end
   end

@@ -4,6 +4,7 @@
 rtl/phy/dnb_phy_scrambler.sv
 rtl/phy/dnb_phy_popcnt.sv
 rtl/phy/dnb_phy_lane_map.sv
+rtl/phy/dnb_phy_rx_pack.sv
 // Level 1: built on level 0 and the common cells.
 rtl/phy/dnb_phy_pattern_gen.sv
 rtl/phy/dnb_phy_deskew.sv

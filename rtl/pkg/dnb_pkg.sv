@@ -265,12 +265,15 @@ package dnb_pkg;
   } ltsm_state_e;
 
   // Scrambler resynchronization (formats section, scrambler): every SCR_SYNC_WORDS-th data word
-  // since LINKINIT carries this valid word (a data word by the majority rule, at a distance of
-  // 4 bits, or 2 at 8-bit words, from all ones), and after it both sides reload their LFSRs.
+  // since LINKINIT carries this valid word (a data word by the majority rule, 2 bits from all
+  // ones: its last byte is SCR_SYNC_BYTE, every other byte all ones, so that a receiver with
+  // another lane word width sees the same byte stream), and after it both sides reload their
+  // LFSRs.
   localparam int unsigned SCR_SYNC_WORDS = 16;
+  localparam logic [7:0] SCR_SYNC_BYTE = 8'hE7;
 
   function automatic logic [15:0] vld_sync_word(int unsigned word_bits);
-    return (word_bits == 8) ? 16'h00E7 : 16'hF0FF;
+    return (word_bits == 8) ? {8'h00, SCR_SYNC_BYTE} : {SCR_SYNC_BYTE, 8'hFF};
   endfunction
 
   // Sideband protocol version of the SBINIT request and response (formats section).
@@ -283,7 +286,8 @@ package dnb_pkg;
   } lt_info_version_t;  // SBINIT request and response
 
   typedef struct packed {
-    logic [17:0] rsvd;
+    logic [15:0] rsvd;
+    logic [1:0]  word_code;   // lane word bits: 8 << word_code
     logic [7:0]  spares;
     logic        half_only;
     logic        lanes64;

@@ -1,0 +1,163 @@
+// dnb_phy_rx_pack: narrow-mode byte packing between the deskew FIFO heads and the receive
+// datapath and pattern compare (logical PHY section, mixed lane word widths).
+//
+// Function: in narrow mode (narrow_i: 16-bit words here, 8-bit words at the partner) while the
+//   deskew is aligned, every lock-step read holds two of the partner's bytes per lane, each a
+//   data byte or not by its valid byte's flag (set on every module the link uses). The data
+//   bytes are packed in order (first byte, then second), two to a word, across idle bytes; a sync
+//   byte (valid byte SCR_SYNC_BYTE on module 0) always ends a word, a half one included, so a lost
+//   data byte costs at most one scrambler resynchronization period. At most one word per read:
+//   a read that would end two drops its second byte (it is out of step already). A word is a
+//   data word; its valid word is the sync valid word or all ones. lfsr_reset_i and leaving
+//   the aligned state empty the half word. Outside
+//   narrow mode, and in narrow mode before alignment, the FIFO heads pass through unchanged.
+// Latency: packed words one cycle after the read that completes them (register); pass-through
+//   combinational. The output select is a register (narrow and aligned a cycle before).
+// Handshakes: none; rd_o marks a word, there is no backpressure.
+// Reset: synchronous for control (half-word flag, output strobe); word registers have enables.
+module dnb_phy_rx_pack #(
+    parameter  dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned           M   = CFG.NUM_MODULES,
+    localparam int unsigned           PL  = dnb_cfg_pkg::phy_lanes(CFG),
+    localparam int unsigned           W   = CFG.LANE_WORD_BITS,
+    localparam int unsigned           WB  = W / 8
+) (
+    // Clock and reset
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Control: narrow mode (LTSM), deskew aligned, scrambler reseed (LINKINIT)
+    input  logic                        narrow_i,
+    input  logic [M-1:0]                mod_act_i,
+    input  logic                        aligned_i,
+    input  logic                        lfsr_reset_i,
+    // Deskew FIFO heads and read strobes
+    input  logic [M-1:0]                rd_i,
+    input  logic [M-1:0][PL-1:0][W-1:0] lane_i,
+    input  logic [M-1:0][ W-1:0]        vld_i,
+    input  logic [M-1:0]                data_i,
+    input  logic [M-1:0][WB-1:0]        bdata_i,
+    // Words to the receive datapath and the pattern compare
+    output logic [M-1:0]                rd_o,
+    output logic [M-1:0][PL-1:0][W-1:0] lane_o,
+    output logic [M-1:0][ W-1:0]        vld_o,
+    output logic [M-1:0]                data_o
+);
+
+  if (!(WB inside {1, 2})) begin : g_chk_w
+    $error("dnb_phy_rx_pack: LANE_WORD_BITS must be 8 or 16");
+  end
+
+  if (WB == 2) begin : g_pack
+    localparam logic [W-1:0] SyncVld = W'(dnb_pkg::vld_sync_word(W));
+
+    logic                        pk_on;  // narrow and aligned: reads go to the packer
+    logic                        on_q;  // outputs from the pack register
+    logic                        take;  // a read is packed in this cycle
+    logic                        d0;  // first byte is a data byte on every module
+    logic                        d1;  // second byte
+    logic                        s0;  // first byte is a data byte with the sync byte
+    logic                        s1;
+    logic                        half_q;  // one data byte is held
+    logic                        e0;  // the first byte ends a word
+    logic                        h1;  // a byte is held after the first byte
+    logic                        e1;  // the second byte ends a word
+    logic                        h2;  // a byte is held after the second byte
+    logic                        emit;
+    logic                        emit_q;
+    logic                        sync_q;
+    logic [M-1:0][PL-1:0][  7:0] hold_q;
+    logic [M-1:0][PL-1:0][W-1:0] word_q;
+
+    assign pk_on = narrow_i && aligned_i;
+    assign take  = pk_on && rd_i[0];
+    always_comb begin
+      d0 = 1'b1;
+      d1 = 1'b1;
+      for (int unsigned m = 0; m < M; m++) begin
+        d0 = d0 && (bdata_i[m][0] || !mod_act_i[m]);
+        d1 = d1 && (bdata_i[m][1] || !mod_act_i[m]);
+      end
+    end
+    assign s0   = d0 && (vld_i[0][7:0] == dnb_pkg::SCR_SYNC_BYTE);
+    assign s1   = d1 && (vld_i[0][15:8] == dnb_pkg::SCR_SYNC_BYTE);
+    // The bytes in order: a data byte completes a held one or is held, unless it is a sync
+    // byte, which ends the word by itself.
+    assign e0   = d0 && (half_q || s0);
+    assign h1   = d0 ? (!half_q && !s0) : half_q;
+    assign e1   = d1 && (h1 || s1);
+    assign h2   = d1 ? (!h1 && !s1) : h1;
+    assign emit = take && (e0 || e1);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !pk_on || lfsr_reset_i) begin
+        half_q <= 1'b0;
+      end else if (take) begin
+        half_q <= !(e0 && e1) && h2;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        on_q   <= 1'b0;
+        emit_q <= 1'b0;
+        sync_q <= 1'b0;
+      end else begin
+        on_q   <= pk_on;
+        emit_q <= emit;
+        sync_q <= take && ((e0 && (s0 || (e1 && s1))) || (!e0 && e1 && s1));
+      end
+    end
+
+    // Per lane: a word ended by the first byte is {b0, held or b0}; by the second {b1, held,
+    // b0 (held by this read) or b1}; the held byte for later is the read's last data byte.
+    for (genvar m = 0; m < M; m++) begin : g_m
+      for (genvar k = 0; k < PL; k++) begin : g_k
+        logic [7:0] b0;
+        logic [7:0] b1;
+        assign b0 = lane_i[m][k][7:0];
+        assign b1 = lane_i[m][k][15:8];
+        always_ff @(posedge clk_i) begin
+          if (take && (d0 || d1)) begin
+            hold_q[m][k] <= d1 ? b1 : b0;
+          end
+        end
+        always_ff @(posedge clk_i) begin
+          if (emit) begin
+            if (e0) begin
+              word_q[m][k] <= {b0, half_q ? hold_q[m][k] : b0};
+            end else if (h1) begin
+              word_q[m][k] <= {b1, (d0 && !half_q) ? b0 : hold_q[m][k]};
+            end else begin
+              word_q[m][k] <= {b1, b1};
+            end
+          end
+        end
+      end
+    end
+
+    // Packed words while on_q; raw heads otherwise, except in the cycle the packer starts (its
+    // first read is packed, not passed on).
+    always_comb begin
+      if (on_q) begin
+        rd_o   = {M{emit_q}};
+        lane_o = word_q;
+        vld_o  = {M{sync_q ? SyncVld : '1}};
+        data_o = '1;
+      end else begin
+        rd_o   = pk_on ? '0 : rd_i;
+        lane_o = lane_i;
+        vld_o  = vld_i;
+        data_o = data_i;
+      end
+    end
+  end else begin : g_pass
+    // 8-bit lane words: no partner has narrower ones.
+    logic unused_pass;
+    assign unused_pass = ^{narrow_i, mod_act_i, aligned_i, lfsr_reset_i, bdata_i};
+    assign rd_o        = rd_i;
+    assign lane_o      = lane_i;
+    assign vld_o       = vld_i;
+    assign data_o      = data_i;
+  end
+
+endmodule
