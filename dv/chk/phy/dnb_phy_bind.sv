@@ -59,6 +59,7 @@ module dnb_phy_bind;
       .slot              (slot),
       .map_busy          (map_busy),
       .half_pend_q       (half_pend_q),
+      .last_phase        (ph_q == ph_last),
       .lfsr_reset_i      (lfsr_reset_i),
       .fe_tx_word_valid_o(fe_tx_word_valid_o),
       .fe_tx_vld_lane_o  (fe_tx_vld_lane_o)
@@ -73,12 +74,12 @@ module dnb_phy_bind;
       .half_width_i  (half_width_i),
       .cmp_start_i   (cmp_start_i),
       .aligned       (aligned),
-      .rd            (rd[0]),
+      .rd            (pk_rd[0]),
       .map_busy      (map_busy),
       .deskew_start_i(deskew_start_i),
       .head_word     (head_word),
       .data_word     (data_word),
-      .half_q        (half_q),
+      .last_phase    (last_phase),
       .rx_valid_o    (rx_valid_o),
       .cnt_own_q     (u_pattern_cmp.cnt_own_q),
       .cnt_rev_q     (u_pattern_cmp.cnt_rev_q)

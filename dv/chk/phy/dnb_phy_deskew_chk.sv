@@ -9,9 +9,9 @@
 //   Mapping out: a lane in use is one the map uses; a data lane is mapped out only in the cycle
 //   after it missed the deadline (SEARCH, deadline count reached, no marker) or received a word
 //   at a full FIFO; the mapped-out mask only grows between two deskew starts; ALIGNED holds
-//   only with every valid lane in use and past its marker. Health: an event only on the step
-//   from ALIGNED to FAIL, so one per loss of alignment. The read strobe registered a cycle ahead
-//   equals the lock-step condition of the current cycle.
+//   only with every valid lane of a module the link uses in use and past its marker. Health:
+//   an event only on the step from ALIGNED to FAIL, so one per loss of alignment. The read strobe
+//   registered a cycle ahead equals the lock-step condition of the current cycle.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_deskew_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG       = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -158,7 +158,7 @@ module dnb_phy_deskew_chk #(
 
     a_aligned_vld :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == StAligned) && is_vld[n] |-> in_use[n] && seen_q[n])
+      (state_q == StAligned) && is_vld[n] && used[n] |-> in_use[n] && seen_q[n])
     else $error("dnb_phy_deskew: aligned while valid lane %0d has not seen its marker", n);
   end
 

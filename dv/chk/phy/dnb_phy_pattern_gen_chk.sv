@@ -1,9 +1,9 @@
 // dnb_phy_pattern_gen_chk: assertions for dnb_phy_pattern_gen, bound from dnb_phy_bind.
 //
 // Checks, from the formats section's training patterns: outside TXM_PATTERN every lane and
-//   valid word is zero; PAT_VALID: valid lane and lanes 0 and PHY_LANES-1 W/2 ones in the low
-//   half, other data lanes zero;
-//   PAT_LANE_ID: lane k carries {~id, id} (W = 16) or id (W = 8) with id = 8'h80 | k, the valid
+//   valid word is zero; PAT_VALID: valid lane and lanes 0 and PHY_LANES-1 8'h0F in every byte,
+//   other data lanes zero;
+//   PAT_LANE_ID: lane k carries id in every byte with id = 8'h80 | k, the valid
 //   lane as PAT_VALID; PAT_LFSR: the valid lane all ones; PAT_DESKEW: every lane and valid word
 //   of every module is all zeros or all ones, the same on all of them, with exactly one all-ones
 //   word (the marker) taken per pattern run, after at least one zero word; the track lane is
@@ -28,13 +28,13 @@ module dnb_phy_pattern_gen_chk #(
 );
   import dnb_pkg::*;
 
-  localparam logic [W-1:0] VldPat = {{(W / 2) {1'b0}}, {(W / 2) {1'b1}}};
+  localparam logic [W-1:0] VldPat = {(W / 8) {8'h0F}};
   localparam logic [W-1:0] TrkPat = {(W / 2) {2'b10}};
 
   function automatic logic [W-1:0] id_word(logic [7:0] k);
     logic [7:0] id;
     id = 8'h80 | k;
-    return (W == 16) ? W'({~id, id}) : W'(id);
+    return {(W / 8) {id}};
   endfunction
 
   logic pat_mode;

@@ -1,10 +1,11 @@
 // dnb_phy_rx_chk: assertions for dnb_phy_rx, bound from dnb_phy_bind.
 //
 // Checks: a received data word only from the lock-step read of aligned FIFOs, in data mode,
-//   with the lane map settled; rx_valid_o only after a data word (full width) or the second
-//   data word of a pair (half width); per-lane pattern error counters saturate at 16'hFFFF
-//   and never wrap; deskew_start_i never while the lane map walks (the deskew's lanes in use
-//   come from the finished walk).
+//   with the lane map settled; rx_valid_o only after a data word that completes a chunk (its
+//   last phase: the only one at full width on all modules, the second of a pair at half width,
+//   the last share on a link of fewer modules); per-lane pattern error counters saturate at
+//   16'hFFFF and never wrap; deskew_start_i never while the lane map walks (the deskew's lanes in
+//   use come from the finished walk).
 // Latency and handshakes: none; input-only module.
 module dnb_phy_rx_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -24,7 +25,7 @@ module dnb_phy_rx_chk #(
     input logic                       deskew_start_i,
     input logic                       head_word,
     input logic                       data_word,
-    input logic                       half_q,
+    input logic                       last_phase,
     input logic                       rx_valid_o,
     // Pattern compare counters
     input logic [M-1:0][PL-1:0][15:0] cnt_own_q,
@@ -40,19 +41,11 @@ module dnb_phy_rx_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) deskew_start_i |-> !map_busy)
   else $error("dnb_phy_rx: deskew started while the lane map walks");
 
-  a_rx_valid_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !half_width_i ##1 rx_valid_o |-> $past(
-      data_word
+  a_rx_valid_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_valid_o |-> $past(
+      data_word && last_phase
   ))
-  else $error("dnb_phy_rx: rx_valid_o without a data word");
-
-  a_rx_valid_half :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) half_width_i ##1 rx_valid_o |-> $past(
-      data_word
-  ) && $past(
-      half_q
-  ))
-  else $error("dnb_phy_rx: half-width rx_valid_o without both halves");
+  else $error("dnb_phy_rx: rx_valid_o without the data word of a chunk's last phase");
 
   for (genvar m = 0; m < M; m++) begin : g_m
     for (genvar k = 0; k < PL; k++) begin : g_k

@@ -2,8 +2,9 @@
 //
 // Checks: the RDI transmit contract of the connected adapter (tx_valid_i held with stable
 //   tx_data_i until tx_ready_o, in data mode); tx_ready_o only in a word slot of TXM_DATA with
-//   the lane map settled, and at half width only with the low half already sent; a half-sent
-//   chunk is still offered at the next slot; fe_tx_word_valid_o is the slot of the previous
+//   the lane map settled, and only in the chunk's last phase (every earlier part already sent:
+//   the high half at half width, the last share on a link of fewer modules); a part-sent chunk
+//   is still offered at the next slot; fe_tx_word_valid_o is the slot of the previous
 //   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones,
 //   all zeros or the sync valid word, the same on every module; the sync valid word exactly on
 //   every SCR_SYNC_WORDS-th data word since the scrambler reset.
@@ -27,6 +28,7 @@ module dnb_phy_tx_chk #(
     input logic                      slot,
     input logic                      map_busy,
     input logic                      half_pend_q,
+    input logic                      last_phase,
     // Front end
     input logic                      lfsr_reset_i,
     input logic                      fe_tx_word_valid_o,
@@ -84,10 +86,14 @@ module dnb_phy_tx_chk #(
     tx_ready_o && half_width_i |-> half_pend_q)
   else $error("dnb_phy_tx: half-width chunk taken before its low half was sent");
 
+  a_ready_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ready_o |-> last_phase)
+  else $error("dnb_phy_tx: chunk taken before its last phase");
+
   a_half_pending_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    half_pend_q && slot && data_mode && half_width_i |-> tx_valid_i)
-  else $error("dnb_phy_tx: half-sent chunk withdrawn by the adapter");
+    half_pend_q && slot && data_mode |-> tx_valid_i)
+  else $error("dnb_phy_tx: part-sent chunk withdrawn by the adapter");
 
   a_word_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fe_tx_word_valid_o == $past(

@@ -1,19 +1,21 @@
 // Mixed-pair scenario: dies of different parameters (CFG_A, CFG_B: another lane word width, so
 // another MAX_RATE, or another module count), random lane skew of 0..MAX_SKEW received words
 // on every lane both ways.
-// +expect=mismatch (default): what the specification builds (logical PHY section,
-// limitations; link training section, MB_PARAM), checked over two training rounds (the dies
-// retry after train_timeout), never ACTIVE, no substate timeout:
-//  +mismatch_at=param (another module count): MB_PARAM compares the module counts, both dies
-//   go from MB_PARAM to TRAINERROR and never further, at least one logs ERR_PARAM_MISMATCH
-//   (the cause in ERR_FIRST), each ERR_PARAM_MISMATCH or ERR_TRAIN_FAIL (the partner's
-//   TRAINERROR message).
-//  +mismatch_at=later (another lane word width, which MB_PARAM does not carry): the dies do
-//   not recognise each other's patterns and fail in MB_REPAIRVAL or later, never from
-//   MB_PARAM or earlier, with ERR_TRAIN_FAIL on at least one die.
-// +expect=train: what the requirements ask (mixed pairs train to the lower rate and width):
-// both dies reach ACTIVE with no TRAINERROR at rate min(MAX_RATE_A, MAX_RATE_B), full width,
-// then carry 2,000 random chunks each way, checked as byte streams (tb_mixed_scoreboard).
+// +expect=train: what the requirements ask (mixed pairs train to the lower rate and width;
+// logical PHY section, mixed pairs): both dies reach ACTIVE with no TRAINERROR at rate
+// min(MAX_RATE_A, MAX_RATE_B), full width, then carry 2,000 random chunks each way, checked as
+// byte streams (tb_mixed_scoreboard).
+// +expect=mismatch (default): a mixed pair that cannot link, checked over two training rounds
+// (the dies retry after train_timeout): never ACTIVE, every TRAINERROR entered from the
+// substate named below and none from a substate timeout, ERR_TRAIN_FAIL as each die's first
+// error (ERR_FIRST, registers section) and no ERR_TRAIN_TIMEOUT:
+//  +mismatch_at=lanes: SPARES + 1 lanes at each end of die B's receive module 0 stuck at
+//   zero, more failed lanes than the spares in the module and in either half window, so no
+//   width is left: TRAINERROR from MB_REPAIRMB (the pair got through the valid and lane ID
+//   patterns across the two word widths first).
+//  +mismatch_at=clock: the forwarded clock and the track clock of module 0, the only module
+//   both dies have, dead in both directions: TRAINERROR from MB_REPAIRCLK (a die with more
+//   modules must not count its other ones).
 // Prints 'MEASURED phy_mixed train_cycles <n>' (train) or 'MEASURED phy_mixed
 // mismatch_cycles <n>' (cycles to the first TRAINERROR of both dies).
 class tb_mixed_test #(
@@ -33,24 +35,10 @@ class tb_mixed_test #(
     env = e;
   endfunction
 
-  // Each die's trace: only SBINIT, MB_PARAM, TRAINERROR and RESET, every MB_PARAM followed by
-  // TRAINERROR (or the end of the trace).
-  function bit only_param_fail(dnb_pkg::ltsm_state_e t[$]);
+  // Each die's trace: every TRAINERROR entered from state `from`.
+  function bit fail_from(dnb_pkg::ltsm_state_e t[$], dnb_pkg::ltsm_state_e from);
     foreach (t[i]) begin
-      if (!(t[i] inside {dnb_pkg::LT_RESET, dnb_pkg::LT_SBINIT, dnb_pkg::LT_MB_PARAM,
-                         dnb_pkg::LT_TRAINERROR}))
-        return 1'b0;
-      if (t[i] == dnb_pkg::LT_MB_PARAM && i + 1 < t.size() && t[i+1] != dnb_pkg::LT_TRAINERROR)
-        return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  // Each die's trace: every TRAINERROR entered from MB_REPAIRVAL or a later training state.
-  function bit fail_later(dnb_pkg::ltsm_state_e t[$]);
-    foreach (t[i]) begin
-      if (t[i] == dnb_pkg::LT_TRAINERROR && (i == 0 || t[i-1] < dnb_pkg::LT_MB_REPAIRVAL))
-        return 1'b0;
+      if (t[i] == dnb_pkg::LT_TRAINERROR && (i == 0 || t[i-1] != from)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -58,11 +46,27 @@ class tb_mixed_test #(
   task run_mismatch();
     int unsigned cycles = 0;
     int unsigned first = 0;
-    int mism = env.err_code_by_name("ERR_PARAM_MISMATCH");
-    string at = "param";
+    string at = "lanes";
+    dnb_pkg::ltsm_state_e from;
     void'($value$plusargs("mismatch_at=%s", at));
-    env.rpt.check(mism > 0 || at == "later", "dnb_pkg has no ERR_PARAM_MISMATCH");
-    if (mism > 0) env.err_allowed[mism] = 1'b1;
+    if (at == "clock") begin
+      from = dnb_pkg::LT_MB_REPAIRCLK;
+      for (int d = 0; d < 2; d++) begin
+        env.ch[d].clk_fail[0] = 1'b1;
+        env.ch[d].trk_fail[0] = 1'b1;
+      end
+    end else begin
+      env.rpt.check(at == "lanes", {"unknown +mismatch_at=", at});
+      from = dnb_pkg::LT_MB_REPAIRMB;
+      // SPARES + 1 lanes at each end: more than the spares in the module and in either half
+      // window, while enough lanes work for the lane ID compare to start.
+      for (int unsigned i = 0; i <= CFG_B.SPARES; i++) begin
+        env.ch[0].stuck_mask[0][i] = '1;
+        env.ch[0].stuck_val[0][i] = '0;
+        env.ch[0].stuck_mask[0][PL-1-i] = '1;
+        env.ch[0].stuck_val[0][PL-1-i] = '0;
+      end
+    end
     env.err_allowed[dnb_pkg::ERR_TRAIN_FAIL] = 1'b1;
     env.err_allowed[dnb_pkg::ERR_SB_STALE]   = 1'b1;
     env.start();
@@ -82,7 +86,7 @@ class tb_mixed_test #(
       if (env.both_active()) break;
     end
     $display("MEASURED phy_mixed mismatch_cycles %0d", first);
-    env.rpt.check(!env.both_active(), "a mismatched pair reached ACTIVE");
+    env.rpt.check(!env.both_active(), "a pair that cannot link reached ACTIVE");
     env.rpt.check(env.mon_a.visits(dnb_pkg::LT_TRAINERROR) >= 2 && env.mon_b.visits(
                   dnb_pkg::LT_TRAINERROR) >= 2, $sformatf(
                   "not two failed rounds in %0d cycles (A:%s | B:%s)",
@@ -90,29 +94,24 @@ class tb_mixed_test #(
                   env.mon_a.trace_str(),
                   env.mon_b.trace_str()
                   ));
-    if (at == "later") begin
-      env.rpt.check(fail_later(env.mon_a.trace), {
-                    "die A failed before MB_REPAIRVAL:", env.mon_a.trace_str()});
-      env.rpt.check(fail_later(env.mon_b.trace), {
-                    "die B failed before MB_REPAIRVAL:", env.mon_b.trace_str()});
-      env.rpt.check(
-          env.mon_a.err_count[dnb_pkg::ERR_TRAIN_FAIL] + env.mon_b.err_count[
-                    dnb_pkg::ERR_TRAIN_FAIL] >= 1,
-          "no die logged ERR_TRAIN_FAIL");
-    end else begin
-      env.rpt.check(only_param_fail(env.mon_a.trace), {
-                    "die A went past MB_PARAM:", env.mon_a.trace_str()});
-      env.rpt.check(only_param_fail(env.mon_b.trace), {
-                    "die B went past MB_PARAM:", env.mon_b.trace_str()});
-      if (mism > 0) begin
-        env.rpt.check(env.mon_a.err_count[mism] + env.mon_b.err_count[mism] >= 1,
-                      "no die logged ERR_PARAM_MISMATCH");
-        env.rpt.check(env.mon_a.err_count[mism] + env.mon_a.err_count[dnb_pkg::ERR_TRAIN_FAIL] >= 1,
-                      "die A logged no cause for its TRAINERROR");
-        env.rpt.check(env.mon_b.err_count[mism] + env.mon_b.err_count[dnb_pkg::ERR_TRAIN_FAIL] >= 1,
-                      "die B logged no cause for its TRAINERROR");
-      end
-    end
+    env.rpt.check(env.mon_a.visits(from) >= 2 && env.mon_b.visits(from) >= 2, $sformatf(
+                  "%s not reached in both rounds (A:%s | B:%s)",
+                  from.name(),
+                  env.mon_a.trace_str(),
+                  env.mon_b.trace_str()
+                  ));
+    env.rpt.check(fail_from(env.mon_a.trace, from), {
+                  "die A failed elsewhere than ", from.name(), ":", env.mon_a.trace_str()});
+    env.rpt.check(fail_from(env.mon_b.trace, from), {
+                  "die B failed elsewhere than ", from.name(), ":", env.mon_b.trace_str()});
+    env.rpt.check(
+        env.mon_a.first_err == dnb_pkg::ERR_TRAIN_FAIL, $sformatf(
+        "die A first error %s, expected ERR_TRAIN_FAIL", dnb_pkg::err_code_e'(env.mon_a.first_err)
+        ));
+    env.rpt.check(
+        env.mon_b.first_err == dnb_pkg::ERR_TRAIN_FAIL, $sformatf(
+        "die B first error %s, expected ERR_TRAIN_FAIL", dnb_pkg::err_code_e'(env.mon_b.first_err)
+        ));
   endtask
 
   task run_train();

@@ -48,6 +48,9 @@ class tb_phy_die_monitor #(
   longint unsigned                      active_cyc;
   state_e                               trace              [      $];
   int unsigned                          err_count          [     NE];
+  // ERR_FIRST as the registers section defines it, recomputed here: the lowest error code
+  // among the events of the first cycle with any (0: none yet).
+  int unsigned                          first_err;
   int unsigned                          held_msgs;
   int unsigned                          ahead_taken;
   bit                                   head_held;
@@ -96,6 +99,7 @@ class tb_phy_die_monitor #(
     active_cyc = 0;
     trace.delete();
     foreach (err_count[i]) err_count[i] = 0;
+    first_err = 0;
     held_msgs = 0;
     ahead_taken = 0;
     head_held = 0;
@@ -171,6 +175,8 @@ class tb_phy_die_monitor #(
     // Error events.
     for (int unsigned e = 1; e < NE; e++) begin
       if (errs[e]) begin
+        // Codes go up, so the first one of the first cycle with any is the lowest.
+        if (first_err == 0) first_err = e;
         err_count[e]++;
         if (verbose) begin
           rpt.info($sformatf("die %0d error event %s in %s", die, dnb_pkg::err_code_e'(e), sname(c)

@@ -166,8 +166,12 @@ class tb_phy_mixed_env #(
     while ((drv_a.enable || drv_b.enable) && c < max_cycles) begin
       @(posedge pif.lclk);
       c++;
-      if (drv_a.sent - start_a >= n && sb_ab.pending() % sb_ab.RB == 0) drv_a.enable = 1'b0;
-      if (drv_b.sent - start_b >= n && sb_ba.pending() % sb_ba.RB == 0) drv_b.enable = 1'b0;
+      // Stop only between two offers (no chunk held for tx_ready, so none is taken in this
+      // cycle and none follows), with whole received chunks sent.
+      if (drv_a.sent - start_a >= n && !rdi_a.tx_valid && (drv_a.sent * drv_a.TB) % sb_ab.RB == 0)
+        drv_a.enable = 1'b0;
+      if (drv_b.sent - start_b >= n && !rdi_b.tx_valid && (drv_b.sent * drv_b.TB) % sb_ba.RB == 0)
+        drv_b.enable = 1'b0;
     end
     drv_a.enable = 1'b0;
     drv_b.enable = 1'b0;
