@@ -191,10 +191,12 @@ Early requests         popped and remembered, acted on (response sent) on the ne
                        that state: SBINIT request in RESET or TRAINERROR, L1 or L2 request in
                        ACTIVE. The next entry to any state other than RESET ends the memory;
                        a TRAINERROR message in RESET or TRAINERROR cancels it
-Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes every response
-                       of a state other than ``c`` (the partner responds only to this die's
-                       request, which goes only in the response's own state; a late duplicate
-                       of a response this die already took is logged the same way), and the
+Response of the        a late duplicate of the response this die took there (the partner
+previous state ``p``   answered a repeated request again): popped and dropped silently, no
+                       error (not in RESET or TRAINERROR)
+Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes every other
+                       response of a state other than ``c`` (the partner responds only to this
+                       die's request, which goes only in the response's own state), and the
                        leftovers of an abandoned
                        training (a RETRAIN, L1 or L2 message in SBINIT .. MT_REPAIR, any
                        message but an SBINIT request in RESET and TRAINERROR)

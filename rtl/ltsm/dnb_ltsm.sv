@@ -76,6 +76,7 @@ module dnb_ltsm #(
   logic                        act_req_evt;
   logic                        act_rsp_evt;
   logic                        stale_evt;
+  logic                        dup_evt;
   logic                        te_evt;
   logic                        early_req_evt;
   logic                        te_idle_evt;
@@ -200,6 +201,7 @@ module dnb_ltsm #(
       .act_info_o      (act_info),
       .act_data_o      (act_data),
       .stale_o         (stale_evt),
+      .dup_o           (dup_evt),
       .repeat_o        (repeat_evt),
       .restart_o       (restart_evt),
       .te_o            (te_evt),
@@ -683,7 +685,7 @@ module dnb_ltsm #(
 
   // Read by the bound checker only.
   logic unused_chk;
-  assign unused_chk = ^{train_count, head_state, head_hold, part_good,
+  assign unused_chk = ^{train_count, head_state, head_hold, part_good, dup_evt,
                         result_info, part_req_info, part_rsp_info, part_mask_ext,
                         act_mask_info.rsvd, part_rsp_version.rsvd, loc_modules.rsvd,
                         part_rsp_modules.rsvd,

@@ -8,7 +8,8 @@
 //   missed this die's response there; popped, repeat_o), restart (an SBINIT request where the
 //   partner cannot be in SBINIT: popped, remembered and restart_o), early (a request that a
 //   resting state remembers: popped, early_req_o), TRAINERROR message (popped: te_o, or
-//   te_idle_o in RESET and TRAINERROR), stale (popped and dropped: stale_o, ERR_SB_STALE).
+//   te_idle_o in RESET and TRAINERROR), duplicate (a late response of p: popped and dropped
+//   silently, dup_o), stale (popped and dropped: stale_o, ERR_SB_STALE).
 //   Held heads that end a resting state are reported as triggers: RETRAIN request in ACTIVE
 //   or L1, MT_SPEEDIDLE request in L1, SBINIT message in L2.
 // Latency: combinational from the queue head and the state registers to ready and events.
@@ -25,8 +26,10 @@ module dnb_ltsm_msg (
     output logic                        act_rsp_o,
     output logic                 [31:0] act_info_o,
     output logic                 [63:0] act_data_o,
-    // Head dropped as stale (popped)
+    // Head dropped as stale (popped); late duplicate of the previous state's response,
+    // dropped without an error (popped)
     output logic                        stale_o,
+    output logic                        dup_o,
     // Partner's repeated request of the previous state (popped): send that response again
     output logic                        repeat_o,
     // Partner's SBINIT request while this die trains or runs (popped and remembered as an
@@ -49,15 +52,16 @@ module dnb_ltsm_msg (
 );
   import dnb_pkg::*;
 
-  typedef enum logic [2:0] {
-    H_ACT     = 3'd0,
-    H_HOLD    = 3'd1,
-    H_STALE   = 3'd2,
-    H_TE      = 3'd3,
-    H_IGNORE  = 3'd4,
-    H_EARLY   = 3'd5,
-    H_REPEAT  = 3'd6,
-    H_RESTART = 3'd7
+  typedef enum logic [3:0] {
+    H_ACT     = 4'd0,
+    H_HOLD    = 4'd1,
+    H_STALE   = 4'd2,
+    H_TE      = 4'd3,
+    H_IGNORE  = 4'd4,
+    H_EARLY   = 4'd5,
+    H_REPEAT  = 4'd6,
+    H_RESTART = 4'd7,
+    H_DUP     = 4'd8
   } head_class_e;
 
   logic        [4:0] s_idx;
@@ -76,6 +80,8 @@ module dnb_ltsm_msg (
   // Classification: the order of the training table, one case per state group.
   //  - repeat: the request of the previous exchange state (the partner resends it because
   //    this die's response was lost; it is at most one state behind);
+  //  - duplicate: the response of the previous exchange state, which this die took there
+  //    already (the partner answered a repeated request again); harmless, so no error;
   //  - restart: an SBINIT request in any state but RESET, TRAINERROR, SBINIT and L2 that is
   //    not a repeat: the partner has restarted its training;
   //  - hold: a request of a later state of the training order that the partner may be in
@@ -91,9 +97,11 @@ module dnb_ltsm_msg (
   //    passes neither), and a leftover of an abandoned training.
   // ---------------------------------------------------------------------------------------
   logic is_prev_req;
+  logic is_prev_rsp;
   logic in_train;
 
   assign is_prev_req = prev_valid_i && !s_rsp && (s_idx == 5'(prev_state_i));
+  assign is_prev_rsp = prev_valid_i && s_rsp && (s_idx == 5'(prev_state_i));
   assign in_train    = state_i inside {[LT_SBINIT : LT_LINKINIT]};
 
   always_comb begin : p_classify
@@ -104,6 +112,8 @@ module dnb_ltsm_msg (
       head_class = (state_i inside {LT_RESET, LT_TRAINERROR}) ? H_IGNORE : H_TE;
     end else if (!(state_i inside {LT_RESET, LT_TRAINERROR}) && is_prev_req) begin
       head_class = H_REPEAT;
+    end else if (!(state_i inside {LT_RESET, LT_TRAINERROR}) && is_prev_rsp) begin
+      head_class = H_DUP;
     end else if (!(state_i inside {LT_RESET, LT_TRAINERROR, LT_SBINIT, LT_L2})
                  && (s_idx == 5'(LT_SBINIT)) && !s_rsp) begin
       head_class = H_RESTART;
@@ -173,6 +183,7 @@ module dnb_ltsm_msg (
   assign act_info_o = rx.msg.info;
   assign act_data_o = rx.msg.data;
   assign stale_o = rx.valid && (head_class == H_STALE);
+  assign dup_o = rx.valid && (head_class == H_DUP);
   assign te_o = rx.valid && (head_class == H_TE);
   assign hold_o = rx.valid && (head_class == H_HOLD);
   assign early_req_o = rx.valid && ((head_class == H_EARLY) || (head_class == H_RESTART));

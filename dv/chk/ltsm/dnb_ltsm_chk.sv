@@ -3,7 +3,8 @@
 // Checks: the state is a legal encoding and exactly one state group (exchange substate, RESET,
 //   ACTIVE, TRAINERROR) holds; the state change flag matches the next state; the training
 //   transmit queue holds valid with a stable message until ready and carries the training
-//   class only; the receive queue head is classified exactly one way, popped only when
+//   class only; the receive queue head is classified exactly one way (silently dropped only as
+//   the previous exchange state's response), popped only when
 //   present and not held, and acted on only in the exchange substate its substate index names
 //   (an early request is remembered only as an SBINIT request in RESET or TRAINERROR or an
 //   L1/L2 request in ACTIVE); a partner's TRAINERROR message leads to TRAINERROR; RESET is
@@ -35,6 +36,9 @@ module dnb_ltsm_chk (
     input dnb_pkg::ltsm_state_e       head_state,
     input logic                       act,
     input logic                       stale,
+    input logic                       dup,
+    input dnb_pkg::ltsm_state_e       prev_state,
+    input logic                       prev_valid,
     input logic                       te,
     input logic                       early_req,
     input logic                       te_idle,
@@ -82,9 +86,14 @@ module dnb_ltsm_chk (
 
   a_rx_one_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_valid |-> $onehot(
-      {act, stale, te, early_req, te_idle, hold, repeat_req}
+      {act, stale, dup, te, early_req, te_idle, hold, repeat_req}
   ))
   else $error("dnb_ltsm: receive head not classified exactly one way");
+
+  a_dup_prev_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dup |-> rx_rsp && prev_valid && (head_state == prev_state))
+  else $error("dnb_ltsm: message dropped silently that is not the previous state's response");
 
   a_act_in_its_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
