@@ -34,7 +34,10 @@ its two modules run on two independent forwarded clocks, so the skew between the
 to the lane skew inside each, and no package figure for that skew is given; 16 entries cover
 it with the same 10 ns per module plus 16 ns between the modules. Halving the depth would
 remove about 17,700 flops of deskew storage (138 lanes x 8 words x 16 bits) at Baseband-DFE,
-once a package skew figure of 5 words or less is known.
+once a package skew figure of 5 words or less is known. In a mixed pair (below) the budget is
+counted in the receiver's words at the link rate: a 16-bit receiver at rate 1 holds two of the
+partner's bytes per entry (4 ns each), an 8-bit receiver one byte (2 ns): with 8 entries,
+10 ns towards the 8-bit die and 20 ns towards the 16-bit die.
 
 Lane numbering
 --------------

@@ -4,7 +4,13 @@
 // +expect=train: what the requirements ask (mixed pairs train to the lower rate and width;
 // logical PHY section, mixed pairs): both dies reach ACTIVE with no TRAINERROR at rate
 // min(MAX_RATE_A, MAX_RATE_B), full width, then carry 2,000 random chunks each way, checked as
-// byte streams (tb_mixed_scoreboard).
+// byte streams (tb_mixed_scoreboard); with +half die A offers half width only (CTRL
+// half_width_cap) and both train to half width. With +retrain, after the traffic one data lane
+// of the A-to-B direction (module 0, link lane 5) gets bit 0 stuck at 1 and die A requests a
+// retrain (CTRL.RETRAIN_REQ): both dies return to ACTIVE at the lower rate and full width
+// with the lane mapped out on die B's receiver, within the specification's 4,000 cycles for a
+// retrain that repairs one lane (performance targets, test-length timers), printed as
+// 'MEASURED phy_mixed retrain_cycles <n>', and carry 2,000 more chunks each way.
 // +expect=mismatch (default): a mixed pair that cannot link, checked over two training rounds
 // (the dies retry after train_timeout): never ACTIVE, every TRAINERROR entered from the
 // substate named below and none from a substate timeout, ERR_TRAIN_FAIL as each die's first
@@ -16,8 +22,8 @@
 //  +mismatch_at=clock: the forwarded clock and the track clock of module 0, the only module
 //   both dies have, dead in both directions: TRAINERROR from MB_REPAIRCLK (a die with more
 //   modules must not count its other ones).
-// Prints 'MEASURED phy_mixed train_cycles <n>' (train) or 'MEASURED phy_mixed
-// mismatch_cycles <n>' (cycles to the first TRAINERROR of both dies).
+// Prints 'MEASURED phy_mixed train_cycles <n>' (train; half_train_cycles with +half) or
+// 'MEASURED phy_mixed mismatch_cycles <n>' (cycles to the first TRAINERROR of both dies).
 class tb_mixed_test #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG_A = dnb_cfg_pkg::DNB_CFG_RFCTL,
     parameter dnb_cfg_pkg::dnb_cfg_t CFG_B = dnb_cfg_pkg::DNB_CFG_RFCTL
@@ -28,6 +34,8 @@ class tb_mixed_test #(
   localparam int unsigned SKEW_A = CFG_A.DESKEW_DEPTH / 2 - 1;
   localparam int unsigned SKEW_B = CFG_B.DESKEW_DEPTH / 2 - 1;
   localparam int unsigned TRAIN_MAX = 60000;
+  localparam int unsigned RETRAIN_TARGET = 4000;
+  localparam int unsigned RETRAIN_LANE = 5;
 
   tb_phy_mixed_env #(CFG_A, CFG_B) env;
 
@@ -116,10 +124,48 @@ class tb_mixed_test #(
 
   task run_train();
     int unsigned cycles;
+    // +half: die A offers half width only, so both train to half width.
+    bit half = $test$plusargs("half");
+    env.pif.ctrl[0].half_width_cap = half;
     env.start();
     env.wait_active(TRAIN_MAX, cycles);
-    $display("MEASURED phy_mixed train_cycles %0d", cycles);
+    if (half) $display("MEASURED phy_mixed half_train_cycles %0d", cycles);
+    else $display("MEASURED phy_mixed train_cycles %0d", cycles);
+    env.check_trained(LOW_RATE, half);
+    env.traffic(2000);
+    env.check_trained(LOW_RATE, half);
+    if ($test$plusargs("retrain")) run_retrain();
+  endtask
+
+  // A lane fails while the link is idle; die A asks for a retrain, which repairs it.
+  task run_retrain();
+    int unsigned cycles = 0;
+    int unsigned more;
+    logic [PL-1:0] exp_mask = '0;
+    env.ch[0].set_stuck_bit(0, RETRAIN_LANE, 0, 1'b1);
+    repeat (20) @(posedge env.pif.lclk);
+    env.pulse_retrain(0);
+    while (env.both_active() && cycles < 1000) begin
+      @(posedge env.pif.lclk);
+      cycles++;
+    end
+    env.rpt.check(!env.both_active(), "the link did not leave ACTIVE on CTRL.RETRAIN_REQ");
+    env.wait_active(TRAIN_MAX, more);
+    cycles += more + 2;
+    $display("MEASURED phy_mixed retrain_cycles %0d", cycles);
+    env.rpt.check(cycles <= RETRAIN_TARGET, $sformatf(
+                  "retrain took %0d cycles, target %0d", cycles, RETRAIN_TARGET));
     env.check_trained(LOW_RATE, 1'b0);
+    exp_mask[RETRAIN_LANE] = 1'b1;
+    env.rpt.check(env.csr_b.ltsm_lane_fail[0] == exp_mask && env.csr_a.ltsm_lane_fail[0] == '0,
+                  $sformatf(
+                  "lane fail masks after the retrain: die B %h, die A %h, expected %h and 0",
+                  env.csr_b.ltsm_lane_fail[0],
+                  env.csr_a.ltsm_lane_fail[0],
+                  exp_mask
+                  ));
+    env.rpt.check(env.mon_a.visits(dnb_pkg::LT_RETRAIN) == 1 && env.mon_b.visits(dnb_pkg::LT_RETRAIN
+                  ) == 1, "each die entered RETRAIN once");
     env.traffic(2000);
     env.check_trained(LOW_RATE, 1'b0);
   endtask

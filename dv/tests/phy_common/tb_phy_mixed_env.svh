@@ -188,6 +188,14 @@ class tb_phy_mixed_env #(
     rpt.check(sb_ab.checked > 0 && sb_ba.checked > 0, "no chunk checked");
   endtask
 
+  // CTRL.RETRAIN_REQ of die d, one cycle.
+  task pulse_retrain(int d);
+    @(negedge pif.lclk);
+    pif.ctrl[d].retrain_req = 1'b1;
+    @(negedge pif.lclk);
+    pif.ctrl[d].retrain_req = 1'b0;
+  endtask
+
   // End of test: unexpected error events and the summaries.
   function void finish();
     for (int e = 1; e < NE; e++) begin
