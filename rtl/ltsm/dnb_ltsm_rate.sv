@@ -101,6 +101,14 @@ module dnb_ltsm_rate #(
     assign part_fewer = (act_info_i.modules_m1 < ModulesM1);
   end
 
+  // The partner's lane words are narrower than this die's (never with 8-bit words here).
+  logic part_narrower;
+  if (WordCode == 2'd0) begin : g_narrowest
+    assign part_narrower = 1'b0;
+  end else begin : g_wider
+    assign part_narrower = (act_info_i.word_code < WordCode);
+  end
+
   // MB_PARAM: agreed values from the partner's request. Both dies compute the same minimum.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -110,7 +118,7 @@ module dnb_ltsm_rate #(
       agreed_narrow_q  <= 1'b0;
       agreed_modules_q <= ModulesM1;
     end else if (act_req_i && (state_i == LT_MB_PARAM)) begin
-      agreed_narrow_q <= (act_info_i.word_code < WordCode);
+      agreed_narrow_q <= part_narrower;
       agreed_modules_q <= part_fewer ? act_info_i.modules_m1 : ModulesM1;
       agreed_rate_q <= (act_info_i.max_rate < local_max_rate_o) ? act_info_i.max_rate
                                                                  : local_max_rate_o;
@@ -210,8 +218,9 @@ module dnb_ltsm_rate #(
   assign half_upper_o     = half_upper_q;
   assign reverse_o        = reverse_q;
 
-  // The remaining count is for the checker only.
+  // The remaining count is for the checker only; with 8-bit words here the partner's word
+  // width is never narrower.
   logic unused_count;
-  assign unused_count = ^{relock_count, act_info_i.rsvd};
+  assign unused_count = ^{relock_count, act_info_i.rsvd, act_info_i.word_code};
 
 endmodule

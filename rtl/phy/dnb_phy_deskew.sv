@@ -153,7 +153,6 @@ module dnb_phy_deskew #(
       localparam int unsigned Width = (p == PL) ? W + 1 + WB : W;
       logic [    W-1:0] raw;  // the word as received
       logic [    W-1:0] word;  // the word realigned to the marker (narrow mode)
-      logic             mk_lo;  // narrow mode: marker in the first byte
       logic             mk_any;  // narrow mode: marker in either byte
       logic             last_ones;  // the word's last byte (narrow mode) or the word all ones
       logic [Width-1:0] in_data;
@@ -205,6 +204,7 @@ module dnb_phy_deskew #(
       if (WB == 2) begin : g_realign
         logic [7:0] hold_q;
         logic       phase_q;
+        logic       mk_lo;  // narrow mode: marker in the first byte
         always_ff @(posedge clk_i) begin
           if (rx_word_valid_i[m]) begin
             hold_q <= raw[15:8];
@@ -224,7 +224,6 @@ module dnb_phy_deskew #(
         assign last_ones = narrow_i ? (&raw[15:8]) : (&raw);
       end else begin : g_no_realign
         assign word      = raw;
-        assign mk_lo     = 1'b0;
         assign mk_any    = 1'b0;
         assign last_ones = &raw;
       end

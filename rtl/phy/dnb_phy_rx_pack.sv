@@ -153,7 +153,7 @@ module dnb_phy_rx_pack #(
   end else begin : g_pass
     // 8-bit lane words: no partner has narrower ones.
     logic unused_pass;
-    assign unused_pass = ^{narrow_i, mod_act_i, aligned_i, lfsr_reset_i, bdata_i};
+    assign unused_pass = ^{clk_i, rst_ni, narrow_i, mod_act_i, aligned_i, lfsr_reset_i, bdata_i};
     assign rd_o        = rd_i;
     assign lane_o      = lane_i;
     assign vld_o       = vld_i;

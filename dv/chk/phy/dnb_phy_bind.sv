@@ -71,7 +71,6 @@ module dnb_phy_bind;
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .data_mode_i   (data_mode_i),
-      .half_width_i  (half_width_i),
       .cmp_start_i   (cmp_start_i),
       .aligned       (aligned),
       .rd            (pk_rd[0]),

@@ -17,7 +17,6 @@ module dnb_phy_rx_chk #(
     input logic                       rst_ni,
     // Control and internal state
     input logic                       data_mode_i,
-    input logic                       half_width_i,
     input logic                       cmp_start_i,
     input logic                       aligned,
     input logic                       rd,
