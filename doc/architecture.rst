@@ -164,8 +164,9 @@ two from 4 to 32; ``CREDIT_SLOTS`` a power of two, at least 4 x ``BEAT_SLOTS`` +
 The two dies of a pair use the same datapath configuration (``FDI_BYTES``, AXI and stream
 widths); they may differ in ``CREDIT_SLOTS`` (each die advertises its receive pools in the
 adapter's parameter exchange and the partner's credit counters start from them), in
-``MAX_RATE`` (by parameter) and in the rate and width caps of ``CTRL`` (by register), and then
-train to the lower rate and width.
+``MAX_RATE`` and ``NUM_MODULES`` (by parameter; logical PHY section, mixed pairs) and in the
+rate and width caps of ``CTRL`` (by register), and then train to the lower rate and width, on
+the modules both dies have.
 
 Scope of this release
 ---------------------
