@@ -402,10 +402,22 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   transmit path accepts no item from the fall of ``link_up`` until the partner's
   ``LM_ACTIVE_RSP`` after the new parameter exchange. The exit from ``LS_L1`` through ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM
   entry drained both sides, so no flit is in flight.
-* ``LS_LINKERROR``: entered on the PHY's ``RDI_LINKERROR``, a parameter mismatch or a partner's
-  ``LM_LINKERROR``; ``link_up`` falls (``ERR_LINK_DOWN``), the retry buffer and credits are
-  cleared, the LSM requests ``RDI_REQ_RESET``, and after the PHY reports ``RDI_RESET`` it
-  returns to ``LS_RESET``.
+* ``LS_LINKERROR``: entered on the PHY's ``RDI_LINKERROR``, a parameter mismatch, a partner's
+  ``LM_LINKERROR`` or a protocol reset (below); ``link_up`` falls (``ERR_LINK_DOWN``), the
+  retry buffer and credits are cleared, the LSM requests ``RDI_REQ_RESET``, and after the PHY
+  reports ``RDI_RESET`` it returns to ``LS_RESET``.
+* Protocol reset (``prot_reset_i``, a level in the link clock domain: the die's bridges and
+  tracker are in reset, integration section, resets): in ``LS_PARAM``, ``LS_ACTIVE``,
+  ``LS_L1`` or ``LS_RETRAIN`` the LSM goes to ``LS_LINKERROR`` in the first cycle it sees the
+  level and queues ``LM_LINKERROR`` with info[7:0] = ``ERR_LINK_DOWN`` (a parameter mismatch
+  sends ``ERR_PARAM_MISMATCH``), so the partner takes its link down too (it acts on the
+  message in the same states) and drains its outstanding requests with SLVERR. In ``LS_RESET``
+  it requests ``RDI_REQ_RESET`` while the level lasts (the LTSM stays in, or returns from
+  ACTIVE to, RESET) and does not go to ``LS_PARAM``; when the level falls it requests nothing,
+  the LTSMs train again and the link comes back as after a reset (new parameter exchange,
+  sequence numbers and credits from their reset values). ``LS_L2`` is left as before (the link
+  is already down there). The partner's LTSM, waiting in SBINIT for the reset die, may time
+  out and retry meanwhile (``ERR_TRAIN_TIMEOUT`` on the partner).
 
 Received link-management messages are acted on only in a state that expects them; the head of
 the receive queue is either acted on, held (not popped, the partner is ahead) or dropped
@@ -424,7 +436,7 @@ Message                Acted on in                            Held in
 ``LM_PM_REQ``          ``LS_ACTIVE``                          ``LS_PARAM``
 ``LM_PM_ACK/NAK``      ``LS_ACTIVE``, waiting for an answer   --
 ``LM_LINKERROR``       ``LS_PARAM``, ``LS_ACTIVE``,           --
-                       ``LS_RETRAIN``, ``LS_L1``
+                       ``LS_RETRAIN``, ``LS_L1`` (either code)
 =====================  =====================================  ==============================
 
 Time-out: a sideband packet dropped for a bad check byte would leave the LSM waiting. It
@@ -439,7 +451,9 @@ handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
 messages and L1/L2 requests only with the retry buffer empty and the packer drained,
-``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain,
+``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain, a
+protocol reset leaving PARAM, ACTIVE, L1 and RETRAIN for LINKERROR with ``LM_LINKERROR``
+queued and holding RESET with ``RDI_REQ_RESET``,
 a retrain request never ignored (a retrain condition in ACTIVE always leaves ACTIVE), a Raw
 retrain always leaving RETRAIN for PARAM, the partner pools unchanged while ``link_up`` is
 high and within their range, the packer stopped outside ACTIVE, the transmit path in reset
@@ -512,14 +526,16 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
 ``dnb_lsm``
   ``rdi`` (state request and status, rate), ``sb_tx``/``sb_rx`` (link-management queues), the
   control fields (format mask, retrain, PM request and exit, ``TRAIN_TIMEOUT`` as the exchange
-  time-out), the retry and packer status
-  (``retry_empty_i``, ``escalate_i``, ``tx_idle_i``); outputs ``state_o``, ``fmt_o``,
+  time-out), ``prot_reset_i`` (level: the protocol layer in reset), the retry and packer
+  status (``retry_empty_i``, ``escalate_i``, ``tx_idle_i``); outputs ``state_o``, ``fmt_o``,
   ``link_up_o``, ``link_reset_o`` (receive path), ``tx_reset_o`` (transmit path),
   ``flush_o`` (gearboxes), ``stop_o`` (packer), ``replay_all_o`` and ``retrain_o`` (pulses),
   ``partner_pool_o`` (the partner's receive pool per class), ``err_o``.
 ``dnb_adapter``
   ``fdi`` (``dnb_fdi_if.adapter``), ``rdi`` (``dnb_rdi_if.adapter``), ``sb_tx``/``sb_rx``
-  (``dnb_sb_msg_if``, link-management class), ``csr`` (``dnb_csr_if.adapter``), and
+  (``dnb_sb_msg_if``, link-management class), ``csr`` (``dnb_csr_if.adapter``),
+  ``prot_reset_i`` (the protocol reset level to the LSM; defaults to 0 for a bench without
+  bridges), and
   ``partner_pool_o`` (``[NUM_CLASSES][CRED_CNT_BITS]``, indexed by ``class_e``: the partner's
   receive pool in slots per class from the parameter exchange; registered, valid and constant
   while ``fdi.link_up`` is high, the limit of the protocol TX bridge's credit gate).

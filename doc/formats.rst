@@ -348,7 +348,9 @@ Message                    Opcode  Info / data
 ``LM_PM_REQ``              0x05    info[0]: 0 L1, 1 L2
 ``LM_PM_ACK``              0x06    info[0] as request
 ``LM_PM_NAK``              0x07    --
-``LM_LINKERROR``           0x08    info[7:0] error code
+``LM_LINKERROR``           0x08    info[7:0] error code (``err_code_e``):
+                                   ``ERR_PARAM_MISMATCH``, or ``ERR_LINK_DOWN`` when the
+                                   sender's protocol layer was reset
 =========================  ======  ==========================================================
 
 Register access messages (class ``SBC_REG``): ``RR_RD_REQ`` 0x01 (info: register offset [15:0]),

@@ -96,14 +96,47 @@ Remote register access: as the registers section gives it (``dnb_remote_read()``
 Resets
 ------
 
-Each reset input goes through ``dnb_reset_sync`` in its own domain. Assert all four resets
-together for at least 8 cycles of the slowest clock (APB or sideband, 100 MHz); the asynchronous
-FIFOs between domains need both of their sides reset together. All state resets synchronously:
-the clocks must run during reset. The two dies of a link are
+Each reset input goes through ``dnb_reset_sync`` in its own domain. At power-up assert all four
+resets together for at least 8 cycles of the slowest clock (APB or sideband, 100 MHz). All
+state resets synchronously: the clocks must run during reset. The two dies of a link are
 reset independently: a die reset alone is a link drop for its partner, whose outstanding
 requests must complete with SLVERR and whose LTSM must train again with the reset die
 (``top_faults_rf/partner_reset``, ``top_e2e_bb/partner_reset``; see the latter's known
 issue).
+
+The AXI domain (``arst_ni``) or the link domain (``lrst_ni``) may also be reset alone, under
+traffic, for at least 8 cycles of the slower of ``aclk`` and ``lclk``:
+
+* The protocol layer (both bridges and the tracker) is reset as a whole by either of the two:
+  its ``aclk`` side takes ``arst_ni`` and ``lrst_ni`` synchronized into ``aclk``, its ``lclk``
+  side ``lrst_ni`` and ``arst_ni`` synchronized into ``lclk`` (a ``dnb_reset_sync`` per
+  request and domain; the two synchronized requests are ANDed). So both sides of every
+  asynchronous FIFO between the bridges' ``aclk`` and ``lclk`` parts are in reset together, and
+  credits, pools, the write-data buffer and the tracker restart from their reset values on both
+  clocks.
+* AXI domain alone: ``arst_ni`` synchronized into ``lclk`` is the adapter's protocol reset
+  (``prot_reset_i``, a level). The link state manager takes the link down at once (PARAM,
+  ACTIVE, L1 or RETRAIN to LINKERROR: ``link_up`` falls, ``ERR_LINK_DOWN``) and sends
+  ``LM_LINKERROR`` with the code ``ERR_LINK_DOWN``; the partner goes to LINKERROR as well, its
+  bridges answer every outstanding request with SLVERR and complete the bursts in flight on its
+  manager port locally (protocol section, link loss), and it discards any response to a request
+  from before the loss. Both PHYs are reset; the reset die's LSM requests ``RDI_REQ_RESET`` for
+  as long as the protocol reset lasts, so its LTSM stays in RESET, and after the release both
+  dies train again and bring the link up with a new parameter exchange, sequence numbers and
+  credits from their reset values (adapter section, link state manager). The reset die's SoC
+  has forgotten its own requests with its AXI reset: none of them is answered. The register
+  file (link domain) and the APB side keep their state; the counters and ``INT_STATUS`` record
+  the link loss.
+* Link domain alone: every link-clock unit resets (adapter, logical PHY, LTSM, the sideband
+  controller's link side, the register file with every register back to its reset value), and
+  the protocol layer resets on both clocks as above. The partner sees a die reset (above). The
+  bridges' AXI ports are reset too: requests outstanding on the subordinate port at that moment
+  get no response, so an SoC that resets the link domain alone resets its AXI fabric with it, or
+  lets its requests complete first.
+* The APB and sideband domains are reset only together with the link domain.
+
+``prot_domain_reset`` runs the AXI-domain case under traffic on the protocol layer with a
+loopback model that stands in for the adapter's rule above.
 
 Implementation figures
 ----------------------

@@ -14,12 +14,16 @@
 //   valid/ready, RDI receive without backpressure, sideband queues valid/ready.
 // Reset: synchronous, active low. The receive path is also held in reset while link_up is low;
 //   the transmit path until the partner's receive path runs as well (link state manager).
+//   prot_reset_i (level, link clock: the die's protocol layer in reset) takes the link down on
+//   both dies and holds it down until it ends (link state manager).
 module dnb_adapter #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset (link clock)
     input logic clk_i,
     input logic rst_ni,
+    // Protocol layer reset (level, link clock; a unit test without bridges leaves it low)
+    input logic prot_reset_i = 1'b0,
     // Flit-aware boundary to the protocol layer
     dnb_fdi_if.adapter fdi,
     // Raw boundary to the logical PHY
@@ -210,6 +214,7 @@ module dnb_adapter #(
       .pm_req_i      (csr.ctrl.pm_req),
       .pm_exit_i     (csr.ctrl.pm_exit),
       .timeout_i     (csr.ctrl.train_timeout),
+      .prot_reset_i  (prot_reset_i),
       .retry_empty_i (retry_empty),
       .escalate_i    (escalate),
       .tx_idle_i     (packer_idle),

@@ -9,8 +9,10 @@
 //   (aborted); in Raw format such a retrain drops link_up and returns through PARAM. PM entry
 //   stops the packer, waits for an empty retry buffer and a drained packer, exchanges
 //   LM_PM_REQ/ACK and requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2 and LINKERROR drop
-//   link_up and return to RESET with the PHY. A message is acted on only in a state that
-//   expects it; an early one is held at the queue head, a stale one dropped.
+//   link_up and return to RESET with the PHY. A protocol reset (prot_reset_i) takes PARAM,
+//   ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR (code ERR_LINK_DOWN) and holds the
+//   PHY in reset from RESET until it ends. A message is acted on only in a state that expects
+//   it; an early one is held at the queue head, a stale one dropped.
 // Latency: outputs are combinational from the state registers; a received message is handled
 //   and popped in the cycle it is at the queue head (unless held).
 // Handshakes: sb_tx is valid/ready from a holding register (message stable until ready);
@@ -34,6 +36,8 @@ module dnb_lsm #(
     input logic [1:0] pm_req_i,  // pulse: 1 L1, 2 L2
     input logic pm_exit_i,  // pulse: leave L1 or L2
     input logic [23:0] timeout_i,  // exchange time-out in cycles (0: none)
+    // Protocol layer reset (level, link clock): the die's bridges and tracker are in reset
+    input logic prot_reset_i,
     // Retry engine and transmit path status
     input logic retry_empty_i,  // retry buffer holds no flit
     input logic escalate_i,  // pulse: replays without progress
@@ -340,10 +344,11 @@ module dnb_lsm #(
     state_d = state_q;
     unique case (state_q)
       LS_RESET: begin
-        if (rdi.state_sts == RDI_ACTIVE) state_d = LS_PARAM;
+        if ((rdi.state_sts == RDI_ACTIVE) && !prot_reset_i) state_d = LS_PARAM;
       end
       LS_PARAM: begin
-        if (mismatch || act_linkerror || wait_expired || (rdi.state_sts == RDI_LINKERROR)) begin
+        if (mismatch || act_linkerror || wait_expired || prot_reset_i ||
+            (rdi.state_sts == RDI_LINKERROR)) begin
           state_d = LS_LINKERROR;
         end else if (rdi.state_sts != RDI_ACTIVE) begin
           state_d = LS_RESET;
@@ -352,7 +357,7 @@ module dnb_lsm #(
         end
       end
       LS_ACTIVE: begin
-        if (act_linkerror || (wait_expired && !partner_up_q) ||
+        if (act_linkerror || (wait_expired && !partner_up_q) || prot_reset_i ||
             !(rdi.state_sts inside {RDI_ACTIVE, RDI_RETRAIN, RDI_L1, RDI_L2})) begin
           state_d = LS_LINKERROR;
         end else if (retrain_start) begin
@@ -364,7 +369,8 @@ module dnb_lsm #(
         end
       end
       LS_L1: begin
-        if (act_linkerror || (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
+        if (act_linkerror || prot_reset_i ||
+            (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
           state_d = LS_LINKERROR;
         end else if (rdi.state_sts != RDI_L1) begin
           state_d = LS_RETRAIN;
@@ -374,7 +380,8 @@ module dnb_lsm #(
         if (rdi.state_sts == RDI_RESET) state_d = LS_RESET;
       end
       LS_RETRAIN: begin
-        if (act_linkerror || (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
+        if (act_linkerror || prot_reset_i ||
+            (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
           state_d = LS_LINKERROR;
         end else if (left_active_q && (rdi.state_sts == RDI_ACTIVE)) begin
           // After a Raw retrain the link comes back as after a reset.
@@ -471,6 +478,12 @@ module dnb_lsm #(
   sb_msg_t            tx_msg_d;
   logic               tx_load;
 
+  // A protocol reset takes the link down on both dies: the partner learns it from LM_LINKERROR
+  // (code ERR_LINK_DOWN), so it drains its outstanding requests at once.
+  logic               prot_down;
+
+  assign prot_down = prot_reset_i && (state_q inside {LS_PARAM, LS_ACTIVE, LS_L1, LS_RETRAIN});
+
   always_comb begin
     pend_set = '0;
     pend_set[TXM_PARAM_REQ] = (state_q != LS_PARAM) && (state_d == LS_PARAM);
@@ -480,7 +493,18 @@ module dnb_lsm #(
     pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drained && pm_own_q;
     pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drained && pm_owed_q) ||
                                ((pm_q == PM_WAIT) && act_pm_req);
-    pend_set[TXM_LINKERROR] = mismatch;
+    pend_set[TXM_LINKERROR] = mismatch || prot_down;
+  end
+
+  // Error code of the pending LM_LINKERROR.
+  err_code_e lerr_code_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lerr_code_q <= ERR_PARAM_MISMATCH;
+    end else if (pend_set[TXM_LINKERROR]) begin
+      lerr_code_q <= mismatch ? ERR_PARAM_MISMATCH : ERR_LINK_DOWN;
+    end
   end
 
   always_comb begin
@@ -544,7 +568,7 @@ module dnb_lsm #(
       tx_msg_d.info[0] = pm_l2_q;
     end else begin
       tx_msg_d.opcode    = LM_LINKERROR;
-      tx_msg_d.info[3:0] = ERR_PARAM_MISMATCH;
+      tx_msg_d.info[3:0] = lerr_code_q;
     end
   end
 
@@ -575,6 +599,10 @@ module dnb_lsm #(
   always_comb begin
     rdi.state_req = RDI_REQ_NOP;
     unique case (state_q)
+      LS_RESET: begin
+        // The PHY stays in reset (or returns to it) until the protocol reset ends.
+        if (prot_reset_i) rdi.state_req = RDI_REQ_RESET;
+      end
       LS_ACTIVE: begin
         if (pm_q == PM_ENTER) begin
           rdi.state_req = pm_l2_q ? RDI_REQ_L2 : RDI_REQ_L1;

@@ -4,8 +4,10 @@
 // adapter between the FDI and the RDI, the logical PHY and the LTSM on the RDI and the front end,
 // the sideband controller with one queue pair per message class, and the register block.
 // Clocks: lclk (link, 500 MHz), aclk (AXI, 500 MHz, asynchronous), pclk (APB, 100 MHz), sbclk
-// (sideband, 100 MHz). Each reset input is synchronized in its own domain; assert all four
-// together (integration section).
+// (sideband, 100 MHz). Each reset input is synchronized in its own domain; all four together at
+// power-up. A reset of the AXI or link domain alone resets the protocol layer (bridges and
+// tracker) as a whole on both its clocks and takes the link down on both dies (integration
+// section, resets).
 module dnb_d2d_top #(
     // A shipped configuration by name ("BBDFE" or "RFCTL"), or a whole configuration in CFG.
     parameter string CONFIG = "BBDFE",
@@ -186,6 +188,33 @@ module dnb_d2d_top #(
       .rst_ni(arst_ni),
       .rst_no(arst_n)
   );
+  // The protocol layer is reset as a whole, on both clocks, by either the AXI or the link
+  // reset: each request also crosses into the other domain through its own synchronizer, so
+  // both sides of every asynchronous FIFO between the bridges' aclk and lclk parts are reset
+  // together. The AXI reset in the link domain is also the adapter's protocol reset.
+  logic arst_l_n;  // AXI reset request, synchronized into lclk
+  logic lrst_a_n;  // link reset request, synchronized into aclk
+  logic prot_lrst_n;  // bridges' lclk side
+  logic prot_arst_n;  // bridges' aclk side and the tracker
+
+  dnb_reset_sync #(
+      .STAGES(2)
+  ) u_arst_l (
+      .clk_i (lclk_i),
+      .rst_ni(arst_ni),
+      .rst_no(arst_l_n)
+  );
+  dnb_reset_sync #(
+      .STAGES(2)
+  ) u_lrst_a (
+      .clk_i (aclk_i),
+      .rst_ni(lrst_ni),
+      .rst_no(lrst_a_n)
+  );
+
+  assign prot_lrst_n = lrst_n && arst_l_n;
+  assign prot_arst_n = arst_n && lrst_a_n;
+
   dnb_reset_sync #(
       .STAGES(2)
   ) u_prst (
@@ -384,9 +413,9 @@ module dnb_d2d_top #(
       .CFG(CFG)
   ) u_prot_tx (
       .clk_a_i       (aclk_i),
-      .rst_a_ni      (arst_n),
+      .rst_a_ni      (prot_arst_n),
       .clk_l_i       (lclk_i),
-      .rst_l_ni      (lrst_n),
+      .rst_l_ni      (prot_lrst_n),
       .s_axi         (s_axi),
       .m_axi         (m_axi),
       .s_axis        (s_axis),
@@ -407,9 +436,9 @@ module dnb_d2d_top #(
       .CFG(CFG)
   ) u_prot_rx (
       .clk_a_i         (aclk_i),
-      .rst_a_ni        (arst_n),
+      .rst_a_ni        (prot_arst_n),
       .clk_l_i         (lclk_i),
-      .rst_l_ni        (lrst_n),
+      .rst_l_ni        (prot_lrst_n),
       .s_axi           (s_axi),
       .m_axi           (m_axi),
       .m_axis          (m_axis),
@@ -432,7 +461,7 @@ module dnb_d2d_top #(
       .CFG(CFG)
   ) u_tracker (
       .clk_i (aclk_i),
-      .rst_ni(arst_n),
+      .rst_ni(prot_arst_n),
       .trk   (trk)
   );
 
@@ -444,6 +473,7 @@ module dnb_d2d_top #(
   ) u_adapter (
       .clk_i         (lclk_i),
       .rst_ni        (lrst_n),
+      .prot_reset_i  (!arst_l_n),
       .fdi           (fdi),
       .rdi           (rdi),
       .sb_tx         (sb_link_tx),

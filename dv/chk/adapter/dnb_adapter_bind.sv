@@ -119,6 +119,8 @@ module dnb_adapter_bind;
       .retrain_start (retrain_start),
       .raw_loss_q    (raw_loss_q),
       .state_d       (state_d),
+      .prot_reset_i  (prot_reset_i),
+      .linkerror_set (pend_set[TXM_LINKERROR]),
       .partner_pool_o(partner_pool_o),
       .sb_tx_valid   (sb_tx.valid),
       .sb_tx_ready   (sb_tx.ready),

@@ -4,7 +4,9 @@
 //   queued, RDI_REQ_L1/L2 requested) starts only with the retry buffer empty and the packer
 //   drained; link_up is high exactly in ACTIVE, L1 and RETRAIN, except in a RETRAIN after a
 //   Raw retrain; a retrain condition in ACTIVE always leaves ACTIVE (never ignored, also during
-//   PM entry); a Raw retrain leaves RETRAIN only for PARAM, LINKERROR or RESET; the partner's
+//   PM entry); a Raw retrain leaves RETRAIN only for PARAM, LINKERROR or RESET; a protocol
+//   reset takes PARAM, ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR queued, holds
+//   RESET with RDI_REQ_RESET, and link_up is low from its second cycle; the partner's
 //   pools are in range and do not change while link_up is high; the packer is stopped outside
 //   ACTIVE; nothing is transmitted before the partner's receive path runs; the sideband
 //   transmit queue holds valid and message until ready.
@@ -32,6 +34,9 @@ module dnb_lsm_chk #(
     input logic retrain_start,
     input logic raw_loss_q,
     input dnb_pkg::lsm_state_e state_d,
+    // Protocol reset and the LM_LINKERROR it queues
+    input logic prot_reset_i,
+    input logic linkerror_set,
     // The partner's pools
     input logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] partner_pool_o,
     // Sideband queues
@@ -73,6 +78,20 @@ module dnb_lsm_chk #(
     (state_q == LS_RETRAIN) && raw_loss_q && (state_d != LS_RETRAIN) |->
       (state_d inside {LS_PARAM, LS_LINKERROR, LS_RESET}))
   else $error("dnb_lsm: the link came back from a Raw retrain without a parameter exchange");
+  a_prot_reset_down :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prot_reset_i && (state_q inside {LS_PARAM, LS_ACTIVE, LS_L1, LS_RETRAIN}) |->
+      (state_d == LS_LINKERROR) && linkerror_set)
+  else $error("dnb_lsm: a protocol reset did not take the link down with LM_LINKERROR");
+  a_prot_reset_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prot_reset_i && (state_q == LS_RESET) |-> (state_d == LS_RESET) && (state_req == RDI_REQ_RESET))
+  else $error("dnb_lsm: RESET left, or the PHY not held in reset, during a protocol reset");
+  a_prot_reset_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prot_reset_i && $past(
+      prot_reset_i
+  ) |-> !link_up_o)
+  else $error("dnb_lsm: link_up high in a protocol reset");
   for (genvar c = 0; c < dnb_pkg::NUM_CLASSES; c++) begin : g_pool
     a_pool_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
