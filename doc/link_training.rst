@@ -139,7 +139,11 @@ Non-exchange states:
   ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT``, ``ERR_PARAM_MISMATCH`` (a failed exit of
   SBINIT or MB_PARAM: another sideband version, module count, lane count or spares) or
   ``ERR_TRAIN_FAIL`` (any other failure, or the partner's TRAINERROR message), so
-  ``ERR_FIRST`` names the cause; after ``train_timeout``
+  ``ERR_FIRST`` names the cause. A timeout in MB_REVERSAL or MB_REPAIRMB after the partner's
+  request came (it sends ``PAT_LANE_ID``) with ``cmp_words`` still zero is a failure too
+  (``ERR_TRAIN_FAIL``, not ``ERR_TRAIN_TIMEOUT``): the compare never started because some
+  module never had more than a quarter of its lanes match, fewer than half width needs, so no
+  usable lanes are left; after ``train_timeout``
   cycles goes to RESET and trains again if ``LINK_EN``. A TRAINERROR message from the partner
   sends the local LTSM to TRAINERROR too.
 

@@ -580,6 +580,14 @@ module dnb_ltsm #(
       .state_sts_o   (rdi.state_sts)
   );
 
+  // A lane ID compare (MB_REVERSAL, MB_REPAIRMB) that never started although the partner sends
+  // the pattern (its request came) found at most a quarter of some module's lanes, fewer than
+  // half width needs: its timeout is a training failure, no usable lanes left.
+  logic no_lanes;
+
+  assign no_lanes = (state_q inside {LT_MB_REVERSAL, LT_MB_REPAIRMB}) && part_req &&
+                    (phy.cmp_words == '0);
+
   // Equalization presets, error and counter events: registered.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -591,10 +599,10 @@ module dnb_ltsm #(
       tx_eq_q           <= csr.ctrl.tx_eq_preset;
       rx_eq_q           <= csr.ctrl.rx_eq_preset;
       err_q             <= '0;
-      err_q[ErrTimeout] <= to_timeout;
+      err_q[ErrTimeout] <= to_timeout && !no_lanes;
       // A failed exit of SBINIT or MB_PARAM is a parameter mismatch (sideband version, module
       // count, lanes or spares); other failures are training failures.
-      err_q[ErrFail]    <= to_fail && !(param_exit && xchg_fail);
+      err_q[ErrFail]    <= (to_fail && !(param_exit && xchg_fail)) || (to_timeout && no_lanes);
       err_q[ErrParam]   <= to_fail && param_exit && xchg_fail;
       err_q[ErrStale]   <= stale_evt;
       cnt_q             <= '0;
