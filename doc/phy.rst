@@ -197,7 +197,12 @@ Receive
    the spare copy on link lane ``PHY_LANES-1`` matched; ``PAT_LANE_ID``: more than a quarter of its lanes matched one order, fewer than the
    ``LANES/2`` good lanes a module keeps at least; ``PAT_LFSR``: a data word arrived), delayed to
    match the results.
-   ``csr.phy_lane_err`` shows the counter of lane ``lane_sel`` (``m*PHY_LANES + k``).
+   Per physical lane a second counter (``LANE_ERR``, registers section) copies the lane's
+   count while fewer than ``pattern_words`` words are compared (``PAT_LFSR``: lanes the map
+   uses only), keeps it, and in data mode counts the valid framing errors of its module
+   (``frm_err``: an aligned lock-step read whose valid word is neither all zeros, nor all ones,
+   nor the sync word); ``csr.phy_lane_err`` shows the counter of lane ``lane_sel``
+   (``m*PHY_LANES + k``).
 
 3. Unmap (the lane map's shift level), descramble (per
    logical lane, LFSR advanced per data word: a lock-step read of aligned FIFOs in data mode
@@ -222,7 +227,8 @@ cycle ahead (from each FIFO's next occupancy and the next lanes in use) and regi
 module, so the strobe that reaches every lane's FIFO and the receive datapath comes from a
 flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two registered
 steps (16:1 by ``lane_sel[3:0]`` within each group of 16 lanes, then the group by
-``lane_sel[7:4]``), two cycles after the select. ``rx_clk_lock`` and ``pll_lock`` enter through
+``lane_sel[7:4]``), two cycles after the select, from the registered lane error counters.
+``rx_clk_lock`` and ``pll_lock`` enter through
 ``dnb_tech_sync``. Not done here: the RDI between adapter and PHY is not registered at the
 boundary at Baseband-DFE (the PHY TX takes ``tx_data`` combinationally into its stripe, XOR,
 lane map, mode and reversal stage; the two units are to be timed together). Lane counts of the pattern compare are

@@ -52,9 +52,11 @@ Offset      Register            Access  Fields (reset value)
                                         ``LANE_FAIL`` gives the other direction):
                                         ``LANE_FAIL_SEL`` selects module and 32-bit word
 ``0x04C``   ``LANE_FAIL_SEL``   RW      [1:0] word, [3:2] module (0)
-``0x050``   ``LANE_SEL``        RW      [7:0] physical lane for ``LANE_ERR`` (0)
-``0x054``   ``LANE_ERR``        RO      [15:0] error counter of the selected lane (last pattern
-                                        compare)
+``0x050``   ``LANE_SEL``        RW      [7:0] physical lane for ``LANE_ERR``, ``m*PHY_LANES +
+                                        p`` (0)
+``0x054``   ``LANE_ERR``        RO      [15:0] error counter of the selected lane, saturating:
+                                        last training compare, then valid framing errors in
+                                        data mode (below)
 ``0x060``   ``INT_STATUS``      W1C     bit per ``err_code_e`` [14:1] (``CRC``, ``SEQ``,
                                         ``REPLAY_ESC``, ``LINK_DOWN_ERR``, ``TRAIN_TIMEOUT``,
                                         ``TRAIN_FAIL``, ``SB_PACKET``, ``SB_STALE``,
@@ -88,6 +90,23 @@ Offset      Register            Access  Fields (reset value)
                                         ``ERR``)
 ``0x0D0``   ``RR_RDATA``        RO      [31:0] remote read data
 ==========  ==================  ======  ==========================================================
+
+Lane error counters (``LANE_ERR``): one 16-bit saturating counter per physical lane of the
+receive direction, in the logical PHY's pattern compare. During a training compare
+(``PAT_VALID`` in MB_REPAIRVAL, ``PAT_LANE_ID`` in MB_REVERSAL and MB_REPAIRMB, ``PAT_LFSR`` in
+MT_DATATRAIN) it follows the compare's own count of the lane's mismatching words over the
+compare's first ``PATTERN_WORDS`` words (the words the training verdict is taken on; words
+after them, while the partner leaves the pattern, are not counted); in the data pattern compare
+only the lanes the lane map uses are counted, the others keep their count of the lane ID
+compare before. Each training compare restarts the count, also in a retrain. In data mode
+(LINKINIT, ACTIVE, L1 and L2 exchanges) every lane of module ``m`` counts each valid framing
+error of module ``m``: an aligned lock-step read whose valid word is neither all zeros, nor all
+ones, nor the sync valid word (logical PHY section, errors and link health); data words are
+scrambled and carry no per-lane check, so the valid lane's framing is what the receiver can
+attribute to a module. A clean lane reads 0 after training. ``LANE_SEL`` values past
+``NUM_MODULES x PHY_LANES`` read 0. The read is an indexed select in registered steps (16 lanes,
+then the group), never a chain over every lane; ``LANE_ERR`` shows a new ``LANE_SEL`` three link
+cycles after its write. Reset clears the counters; there is no software clear.
 
 The remote register agent serves the partner's ``RR_RD_REQ``/``RR_WR_REQ`` on the same register
 file (the same offsets; ``RR_*`` registers themselves and ``CMD`` are not remotely writable and

@@ -5,7 +5,8 @@
 //   (state_req, state_sts, rate, half_width) belong to the LTSM, which connects the same
 //   dnb_rdi_if instance through modport ltsm. pc is the LTSM's control and the training
 //   results; fe the front end's mainband (rx_clk_lock and the rate and PLL signals are the
-//   LTSM's); csr gives pattern_err_max and lane_sel and takes the lane error readout.
+//   LTSM's); csr gives pattern_err_max, pattern_words and lane_sel and takes the lane error
+//   readout.
 // Lane masks: the transmitter's map takes tx_fail_mask (the lanes the partner's receiver
 //   reported), the receiver's unmap and deskew take fail_mask (the lanes this receiver found),
 //   so both ends of each direction skip the same lanes.
@@ -108,6 +109,7 @@ module dnb_phy #(
       .lfsr_reset_i      (pc.lfsr_reset),
       .err_max_i         (csr.ctrl.pattern_err_max),
       .lane_sel_i        (csr.ctrl.lane_sel),
+      .pattern_words_i   (csr.ctrl.pattern_words),
       .cmp_words_o       (pc.cmp_words),
       .cmp_err_mask_o    (pc.cmp_err_mask),
       .vld_ok_o          (pc.vld_ok),

@@ -15,9 +15,9 @@
 //   rev_detect_o[m]: more lanes match the reversed ID with no error than their own ID;
 //   vld_ok_o[m]: valid lane started with at most err_max_i errors.
 // Latency: word to counter 3 cycles, masks one more, rev_detect_o four more; cmp_words_o is
-//   delayed to match rev_detect_o. lane_err_o: two registers after the counter of lane_sel_i
-//   (m*PHY_LANES + k; other values read zero).
-// Reset: synchronous; counters, windows and results to zero.
+//   delayed to match. LANE_ERR counters: the lane's count over a compare's first pat_words_i
+//   words (PAT_LFSR: lanes in used_i), then +1 per frm_err_i of its module (saturating);
+//   lane_err_o: lane_sel_i's (m*PHY_LANES + k, others zero), three registers after. Reset: sync.
 module dnb_phy_pattern_cmp #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned M = CFG.NUM_MODULES,
@@ -37,6 +37,10 @@ module dnb_phy_pattern_cmp #(
     input  logic                                     cmp_start_i,
     input  logic              [  7:0]                err_max_i,
     input  logic              [  7:0]                lane_sel_i,
+    input  logic              [ 15:0]                pat_words_i,
+    // Lanes the unmap uses (PAT_LFSR verdicts) and valid framing errors in data mode per module
+    input  logic              [M-1:0][PL-1:0]        used_i,
+    input  logic              [M-1:0]                frm_err_i,
     // Results
     output logic              [ 15:0]                cmp_words_o,
     output logic              [M-1:0][PL-1:0]        cmp_err_mask_o,
@@ -336,6 +340,39 @@ module dnb_phy_pattern_cmp #(
     end
   end
 
+  // Lane error counters: each follows its lane's compare count over the compare's first
+  // pat_words_i words (the window the LTSM's verdict reads; words after it, as the partner
+  // leaves the pattern, are not counted), keeps it, and counts its module's valid framing
+  // errors in data mode. In PAT_LFSR a lane the unmap does not use has no aligned words and
+  // keeps the count of the lane ID compare before.
+  logic [M-1:0][PL-1:0][15:0] lane_cnt_q;
+  logic [M-1:0]               frm_err_q;
+  logic                       cmp_win;
+
+  assign cmp_win = (pat_valid || pat_id || pat_lfsr) && (words_q < pat_words_i);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      frm_err_q <= '0;
+    end else begin
+      frm_err_q <= frm_err_i;
+    end
+  end
+
+  for (genvar m = 0; m < M; m++) begin : g_lane_err_m
+    for (genvar k = 0; k < PL; k++) begin : g_lane_err_k
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          lane_cnt_q[m][k] <= '0;
+        end else if (cmp_win && (!pat_lfsr || used_i[m][k])) begin
+          lane_cnt_q[m][k] <= cnt_own_q[m][k];
+        end else if (frm_err_q[m]) begin
+          lane_cnt_q[m][k] <= sat_inc(lane_cnt_q[m][k]);
+        end
+      end
+    end
+  end
+
   // Lane counter readout: an indexed read of the flat counter array in two registered steps
   // (16:1 within a group of 16 lanes by the low select bits, then the group by the high bits),
   // so no priority chain over every lane sits in one cycle.
@@ -350,7 +387,7 @@ module dnb_phy_pattern_cmp #(
     cnt_flat = '0;
     for (int unsigned m = 0; m < M; m++) begin
       for (int unsigned k = 0; k < PL; k++) begin
-        cnt_flat[m*PL+k] = cnt_own_q[m][k];
+        cnt_flat[m*PL+k] = lane_cnt_q[m][k];
       end
     end
   end

@@ -46,6 +46,7 @@ module dnb_phy_rx #(
     input  logic                                           lfsr_reset_i,
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
+    input  logic              [       15:0]                pattern_words_i,
     // Every forwarded clock and the PLL locked (synchronized), for the health monitor
     input  logic                                           lock_ok_i,
     // Results (LTSM and registers)
@@ -82,6 +83,7 @@ module dnb_phy_rx #(
   logic [M-1:0][PL-1:0]        map_used_next;
   logic [M-1:0][PL-1:0]        ds_err_mask;
   logic [M-1:0][PL-1:0]        pat_err_mask;
+  logic [M-1:0]                frm_err;
 
   dnb_phy_deskew #(
       .CFG(CFG)
@@ -122,6 +124,9 @@ module dnb_phy_rx #(
       .cmp_start_i   (cmp_start_i),
       .err_max_i     (err_max_i),
       .lane_sel_i    (lane_sel_i),
+      .pat_words_i   (pattern_words_i),
+      .used_i        (map_used),
+      .frm_err_i     (frm_err),
       .cmp_words_o   (cmp_words_o),
       .cmp_err_mask_o(pat_err_mask),
       .vld_ok_o      (vld_ok_o),
@@ -177,6 +182,13 @@ module dnb_phy_rx #(
 
   assign sync_word = data_word && (head_vld[0] == SyncVld);
   assign idle_word = aligned && rd[0] && !(&head_data) && data_mode_i && !map_busy;
+
+  // Valid framing error of a module (lane error counters): in data mode, an aligned read whose
+  // valid word is neither all zeros, nor all ones, nor the sync valid word.
+  for (genvar m = 0; m < M; m++) begin : g_frm_err
+    assign frm_err[m] = aligned && rd[m] && data_mode_i && !map_busy &&
+                        !((head_vld[m] == '0) || (head_vld[m] == '1) || (head_vld[m] == SyncVld));
+  end
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
     for (genvar i = 0; i < L; i++) begin : g_unmap_i

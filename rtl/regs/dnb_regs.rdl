@@ -160,7 +160,8 @@ addrmap dnb_regs #(
   } LANE_SEL @ 0x050;
 
   reg {
-    desc = "Error counter of the selected lane (last pattern compare).";
+    desc = "Error counter of the selected lane (saturating): last training compare, then
+            valid framing errors of its module in data mode.";
     field { sw = r; hw = w; } COUNT[15:0] = 0;
   } LANE_ERR @ 0x054;
 

@@ -119,6 +119,8 @@ module dnb_phy_bind;
       .err_max_i     (err_max_i),
       .lane_sel_i    (lane_sel_i),
       .cnt_own_q     (cnt_own_q),
+      .lane_cnt_q    (lane_cnt_q),
+      .cmp_win       (cmp_win),
       .cmp_err_mask_o(cmp_err_mask_o),
       .rev_err_mask_o(rev_err_mask_o),
       .lane_err_o    (lane_err_o)

@@ -3,8 +3,9 @@
 // Checks: a lane's bit in cmp_err_mask_o is its error counter of the previous cycle above
 //   err_max_i; rev_err_mask_o only for lanes also in cmp_err_mask_o and only after PAT_LANE_ID;
 //   an error counter, between two compare starts, grows by at most one per cycle and falls
-//   only back to zero (the restart at a lane's first match); the lane error readout is the
-//   counter the select named two cycles before.
+//   only back to zero (the restart at a lane's first match); a lane error counter (LANE_ERR)
+//   outside a compare window steps by at most one and saturates; the lane error readout is the
+//   lane error counter the select named two cycles before.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_pattern_cmp_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -21,6 +22,9 @@ module dnb_phy_pattern_cmp_chk #(
     input logic              [  7:0]               lane_sel_i,
     // Counters and results
     input logic              [M-1:0][PL-1:0][15:0] cnt_own_q,
+    // Lane error counters (LANE_ERR) and their compare window
+    input logic              [M-1:0][PL-1:0][15:0] lane_cnt_q,
+    input logic                                    cmp_win,
     input logic              [M-1:0][PL-1:0]       cmp_err_mask_o,
     input logic              [M-1:0][PL-1:0]       rev_err_mask_o,
     input logic              [ 15:0]               lane_err_o
@@ -40,11 +44,28 @@ module dnb_phy_pattern_cmp_chk #(
   function automatic logic [15:0] cnt_at(logic [7:0] sel);
     for (int unsigned m = 0; m < M; m++) begin
       for (int unsigned k = 0; k < PL; k++) begin
-        if (32'(sel) == m * PL + k) return cnt_own_q[m][k];
+        if (32'(sel) == m * PL + k) return lane_cnt_q[m][k];
       end
     end
     return '0;
   endfunction
+
+  // Outside a compare window a lane error counter only counts up by one, and saturates.
+  for (genvar m = 0; m < M; m++) begin : g_lane_m
+    for (genvar k = 0; k < PL; k++) begin : g_lane_k
+      a_lane_cnt_step :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !cmp_win |=> (lane_cnt_q[m][k] == $past(
+          lane_cnt_q[m][k]
+      )) || ((lane_cnt_q[m][k] == $past(
+          lane_cnt_q[m][k]
+      ) + 16'd1) && ($past(
+          lane_cnt_q[m][k]
+      ) != 16'hFFFF)))
+      else
+        $error("dnb_phy_pattern_cmp: lane %0d error counter stepped by more than one", m * PL + k);
+    end
+  end
 
   for (genvar m = 0; m < M; m++) begin : g_m
     for (genvar k = 0; k < PL; k++) begin : g_k
