@@ -14,3 +14,24 @@ bind dnb_regs dnb_regs_chk u_regs_chk (
     .b_ready    (b_ready),
     .b_rsp_valid(b_rsp_valid)
 );
+
+// The register file's and the remote agent's rules, in the file's scope (the agent's busy and
+// done flags are its inputs there).
+bind dnb_regs_file dnb_regs_file_chk u_regs_file_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .int_set     (int_set),
+    .int_clear   (int_clear),
+    .int_mask    (dnb_regs_pkg::INT_MASK),
+    .int_status_q(int_status_q),
+    .int_enable_q(int_enable_q),
+    .irq_o       (irq_o),
+    .err_first_q (err_first_q),
+    .err_clr     (err_clr),
+    .rr_cmd_pulse(rr_cmd_pulse),
+    .rr_start_o  (rr_start_o),
+    .rr_busy_i   (rr_busy_i),
+    .rr_done_i   (rr_done_i),
+    .rsp_err_d   (rerr),
+    .acc_valid   (acc_valid)
+);
