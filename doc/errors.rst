@@ -19,16 +19,26 @@ Error                   Source              Action
 ``ERR_REPLAY_ESC``      retry TX            ``REPLAY_MAX`` replays without ack progress:
                                             retrain requested; no flit is lost (the buffer
                                             is kept and replayed after the retrain)
-``ERR_LINK_DOWN``       LSM                 link left ACTIVE for LINKERROR or RESET, or
-                                            retrained in Raw format: ``link_up`` falls, the
-                                            protocol layer completes every outstanding
+``ERR_LINK_DOWN``       LSM                 link left ACTIVE for LINKERROR or RESET (also on
+                                            a protocol reset, integration section, resets),
+                                            or retrained in Raw format: ``link_up`` falls,
+                                            the protocol layer completes every outstanding
                                             request with SLVERR
-``ERR_TRAIN_TIMEOUT``   LTSM, LSM           LTSM: substate timer expired: TRAINERROR, then
-                                            RESET and a new training if ``LINK_EN``. LSM: its
+``ERR_TRAIN_TIMEOUT``   LTSM, LSM           LTSM: substate timer expired (not for a lane
+                                            ID compare that found no usable lanes, below):
+                                            TRAINERROR, then RESET and a new training if
+                                            ``LINK_EN``. LSM: its
                                             parameter exchange, the wait for the partner or a
                                             PM request unanswered for ``TRAIN_TIMEOUT`` cycles:
                                             LINKERROR
-``ERR_TRAIN_FAIL``      LTSM                no usable lanes or rate left: TRAINERROR
+``ERR_TRAIN_FAIL``      LTSM                no usable lanes or rate left: TRAINERROR. Also a
+                                            lane ID compare (MB_REVERSAL, MB_REPAIRMB) whose
+                                            substate timer expires while the partner sends
+                                            the pattern (its request came) and no word was
+                                            compared (some module never had more than a
+                                            quarter of its lanes match, fewer than half
+                                            width needs), and the partner's TRAINERROR
+                                            message
 ``ERR_SB_PACKET``       sideband            bad check, class, length or opcode: packet dropped
                                             (``CNT_SB_ERR``); the sender's substate timer or
                                             register-access timeout recovers
@@ -50,6 +60,23 @@ Error                   Source              Action
                                             forwarded-clock or PLL lock, or a run of bad valid
                                             words: retrain (logical PHY, errors and link health)
 ======================  ==================  ==================================================
+
+Every code of bits 1 to 14 reaches ``INT_STATUS`` at the top: the register file ORs the
+error vectors of the LTSM, the adapter (LSM, retry engine, unpacker), the logical PHY, the
+sideband controller, both protocol bridges (their link-clock side) and the remote register
+agent. Some are raised only by a fault no channel or sideband error makes:
+
+* ``ERR_SEQ``: the CRC covers the sequence number (formats section), so a flit whose
+  ``seq`` field differs from the expected number while its CRC passes comes only from a
+  transmitter that wrote a wrong field, or a CRC collision; channel errors give ``ERR_CRC``;
+* ``ERR_SB_STALE``: a training message for an earlier state, as a duplicate or a delayed
+  sideband packet gives it;
+* ``ERR_PROTO``: a good DATA flit for a destination not enabled or with a reserved slot type
+  (only a partner that sends one), a message the RX bridge cannot decode (likewise), or a
+  stream beat with a TKEEP pattern the TX bridge does not carry (the local SoC's stream port,
+  the one of these a test can drive at the top);
+* ``ERR_PM_NAK``: this release never sends ``LM_PM_NAK``; the code comes from the LSM's own
+  time-out, when the answer to its ``LM_PM_REQ`` was lost (a sideband packet dropped).
 
 A flit that fails CRC is never delivered, whatever it carried (data, an ack or credits);
 sequence numbers, acks and credit counts are designed so that dropping it loses nothing
