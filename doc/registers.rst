@@ -73,7 +73,7 @@ Offset      Register            Access  Fields (reset value)
 ``0x084``   ``CNT_FLIT_RX``     RO      flits received good
 ``0x088``   ``CNT_CRC_ERR``     RO      CRC errors
 ``0x08C``   ``CNT_REPLAY``      RO      replays
-``0x090``   ``CNT_RETRAIN``     RO      retrains
+``0x090``   ``CNT_RETRAIN``     RO      retrains (LTSM entries to RETRAIN)
 ``0x094``   ``CNT_SB_ERR``      RO      bad sideband packets
 ``0x098``   ``CNT_PROTO_DROP``  RO      flits dropped for stack, protocol or slot type
 ``0x09C``   ``CNT_SEQ_ERR``     RO      sequence errors

@@ -193,7 +193,12 @@ module dnb_regs_file #(
   logic [NUM_ERR-1:0] err_evt;
   logic [NUM_CNT-1:0] cnt_evt;
   assign err_evt = csr.ltsm_err | csr.adp_err | csr.phy_err | csr.sb_err | csr.prot_err | rr_evt_i;
-  assign cnt_evt = csr.ltsm_cnt | csr.adp_cnt | csr.sb_cnt;
+  // A retrain is counted once, when the LTSM enters RETRAIN: the adapter's LSM enters its own
+  // RETRAIN for the same retrain a few cycles apart, and an OR of the two pulses would count it
+  // twice.
+  localparam logic [NUM_CNT-1:0] AdpCntMask = ~(NUM_CNT'(1) << CNT_RETRAIN);
+
+  assign cnt_evt = csr.ltsm_cnt | (csr.adp_cnt & AdpCntMask) | csr.sb_cnt;
 
   logic link_up_q;
   always_ff @(posedge clk_i) begin
