@@ -26,6 +26,8 @@ module tb_top_e2e #(
   localparam int unsigned USERW = CFG.STREAM_USER_BITS;
   localparam int unsigned MIDW = dnb_cfg_pkg::tag_bits(CFG);
   localparam int unsigned WATCHDOG_CYCLES = 1500000;
+  localparam int unsigned RESET_EDGES = 3;  // reset synchronizer stages + 1
+  localparam int unsigned FLIT_SLOTS = dnb_cfg_pkg::flit_slots(CFG);
 
   typedef dnb_e2e_env#(
       .IDW(IDW),
@@ -485,8 +487,13 @@ module tb_top_e2e #(
     assign probe.train_held = u_dut.u_ltsm.head_hold;
     assign probe.fdi_tx_beat = u_dut.fdi.tx_valid[dnb_pkg::CL_STR] &&
         u_dut.fdi.tx_ready[dnb_pkg::CL_STR] && !u_dut.fdi.tx_hdr[dnb_pkg::CL_STR];
+    // rx_hdr marks header slots among rx_slot[0 .. rx_count-1] only; the bits above are not
+    // defined (interfaces section, FDI receive), so they are masked off.
+    logic [FLIT_SLOTS-1:0] rx_str_hdr;  // header marks of the stream slots delivered
+    assign rx_str_hdr = u_dut.fdi.rx_hdr[dnb_pkg::CL_STR] &
+        ~({FLIT_SLOTS{1'b1}} << u_dut.fdi.rx_count[dnb_pkg::CL_STR]);
     assign probe.fdi_rx_slots = 5'(u_dut.fdi.rx_count[dnb_pkg::CL_STR]) - 5'($countones(
-        u_dut.fdi.rx_hdr[dnb_pkg::CL_STR]
+        rx_str_hdr
     ));
   end
 
@@ -544,12 +551,24 @@ module tb_top_e2e #(
       .done_i(ctrl.done)
   );
 
-  // Assertions start once the first reset has reached every domain: from a random initial
-  // state, a reset synchronizer's output is unknown for its first cycles (the test holds the
-  // reset for 100 link cycles, 20 cycles of the slowest clock).
+  // Assertions are on from reset: from the first moment at which every synchronized reset of
+  // both dies holds, i.e. once the reset request (low from time 0, held for 100 link cycles by
+  // the test) has been low for RESET_EDGES rising edges of each of the four clocks
+  // (dnb_reset_sync: STAGES = 2 flops, so the synchronized reset is low at most STAGES + 1
+  // edges after the request). Before that the synchronizers' outputs, like every flop of the
+  // design, still hold their random power-up state (+verilator+rand+reset+2), and a checker
+  // whose own reset input is one of them would check that random state.
   initial begin
     $assertoff;
-    repeat (60) @(posedge lclk);
+    fork
+      repeat (RESET_EDGES) @(posedge lclk);
+      repeat (RESET_EDGES) @(posedge aclk);
+      repeat (RESET_EDGES) @(posedge pclk);
+      repeat (RESET_EDGES) @(posedge sbclk);
+    join
+    if (ctrl.rst_n !== 1'b0) begin
+      dnb_dv_pkg::dnb_dv_report::abort("top_e2e", "the reset request rose before the assertions");
+    end
     $asserton;
   end
 
