@@ -1,13 +1,17 @@
 // dnb_e2e_cut_test: a real link drop by a channel cut, with every request outstanding (part
 // of dnb_env_pkg):
-//  - die B's SoC stalls, so die A's subordinate port holds up to OUTSTANDING writes and
-//    OUTSTANDING reads of 4 beats each (64 and 64 at Baseband-DFE; checked);
+//  - die A's subordinate port holds OUTSTANDING writes and OUTSTANDING reads of 4 beats each
+//    (64 and 64 at Baseband-DFE), taken by die B's SoC, which holds their responses
+//    (+soc_hold), or none of them taken while die B's SoC stalls (dnb_e2e_drop_test::fill);
 //  - the channel is cut: the forwarded clock of every module fails in both directions
 //    and the sideband drops every packet both ways;
 //  - every request gets exactly one response, SLVERR, once (the reference model checks it),
 //    and INT_STATUS.AXI_LINKLOSS, LINK_DOWN and (the retrain that cannot complete)
 //    TRAIN_TIMEOUT are set on die A;
-//  - the channel is restored, the links train again and random traffic flows.
+//  - the channel is restored and the links train again; with +soc_hold die B's SoC then
+//    answers the requests it held, and none of those answers reaches die A (a stalled SoC
+//    takes and answers its requests while the link is still down, or with +late_release
+//    after the relink); random traffic flows.
 class dnb_e2e_cut_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -15,7 +19,7 @@ class dnb_e2e_cut_test #(
     parameter int unsigned MIDW = 6,
     parameter int unsigned DESTW = 8,
     parameter int unsigned USERW = 8
-) extends dnb_e2e_test #(
+) extends dnb_e2e_drop_test #(
     .IDW(IDW),
     .AW(AW),
     .DW(DW),
@@ -23,8 +27,14 @@ class dnb_e2e_cut_test #(
     .DESTW(DESTW),
     .USERW(USERW)
 );
+  bit late_release;  // +late_release: a stalled SoC takes its requests after the relink
+
+  function new();
+    super.new();
+    late_release = $test$plusargs("late_release");
+  endfunction
+
   virtual task body();
-    bit all_taken;
     bit [31:0] v;
     set_backpressure(100, 0);
     reset_and_train();
@@ -34,7 +44,7 @@ class dnb_e2e_cut_test #(
     wr(1, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
     traffic(n_bursts / 4, "before the cut");
     wr(0, "INT_STATUS", 32'hFFFF_FFFF);
-    fill_outstanding(outstanding, 3, all_taken);
+    fill(outstanding);
     env.sb[0].model.link_lost = 1;
     for (int c = 0; c < 2; c++) begin
       for (int m = 0; m < num_modules; m++) lane_cfg[c].clk_fail[m] = 1'b1;
@@ -47,14 +57,18 @@ class dnb_e2e_cut_test #(
               $sformatf("channel cut: INT_STATUS 0x%08h", v));
     rpt.check(fget("INT_STATUS", "TRAIN_TIMEOUT", v) != 0, $sformatf(
               "channel cut: no TRAIN_TIMEOUT in INT_STATUS 0x%08h", v));
-    // The SoC behind die B answers what it holds; the answers meet a link that is down.
-    release_stalls();
+    // A SoC that takes no request is released while the link is down: the requests it then
+    // takes are completed locally and their answers meet a link that is down. With
+    // +late_release it takes them only after the link is back, as a SoC that stalls longer
+    // may: none of their answers may reach die A then either.
+    if (soc_stall && !late_release) release_stalls();
     for (int c = 0; c < 2; c++) begin
       lane_cfg[c].clear_faults();
       sb_cfg[c].drop_packets = 0;
     end
     rpt.info("channel restored");
     wait_relinked("after the channel was restored");
+    if (!soc_stall || late_release) release_held();
     env.sb[0].model.link_lost = 0;
     traffic(n_bursts / 2, "after the cut");
   endtask

@@ -198,7 +198,17 @@ class dnb_e2e_env #(
 
   // Die d alone was reset: its manager-port SoC model forgets the requests it held, and the
   // monitor of that port what it had seen. The requests' sources are answered by the link loss.
+  // The reference model of the direction into die d forgets the requests it had seen arrive
+  // there: the reset SoC never answers them (their sources get SLVERR instead), so a later
+  // response for one of their tags answers a request made after the reset.
   function void flush_manager(int unsigned d);
+    dnb_e2e_model into_d = sb[1-d].model;  // sb[0] is A to B, sb[1] B to A
+    into_d.wr_at_tag.delete();
+    into_d.rd_at_tag.delete();
+    into_d.wr_drop_at_tag.delete();
+    into_d.rd_drop_at_tag.delete();
+    into_d.wr_tag_id.delete();
+    into_d.rd_tag_id.delete();
     sub_drv[d].aw_q.delete();
     sub_drv[d].wd_q.delete();
     sub_drv[d].ws_q.delete();

@@ -1,9 +1,10 @@
 // dnb_e2e_partner_reset_test: a real link drop by a reset of the partner die alone, with
 // every request outstanding (part of dnb_env_pkg):
-//  - die B's SoC stalls, so die A's subordinate port holds up to OUTSTANDING writes and
-//    OUTSTANDING reads of 4 beats each (64 and 64 at Baseband-DFE; checked);
+//  - die A's subordinate port holds OUTSTANDING writes and OUTSTANDING reads of 4 beats each
+//    (64 and 64 at Baseband-DFE), taken by die B's SoC, which holds their responses
+//    (+soc_hold), or none of them taken while die B's SoC stalls (dnb_e2e_drop_test::fill);
 //  - die B alone is reset (all four of its reset inputs) and stays in reset for
-//    1,000 link cycles;
+//    1,000 link cycles; its SoC forgets what it held (it is reset with the die);
 //  - every request gets exactly one response, SLVERR, once (the reference model checks it),
 //    and INT_STATUS.AXI_LINKLOSS and LINK_DOWN are set on die A;
 //  - die B leaves reset, the links train again and random traffic flows.
@@ -14,7 +15,7 @@ class dnb_e2e_partner_reset_test #(
     parameter int unsigned MIDW = 6,
     parameter int unsigned DESTW = 8,
     parameter int unsigned USERW = 8
-) extends dnb_e2e_test #(
+) extends dnb_e2e_drop_test #(
     .IDW(IDW),
     .AW(AW),
     .DW(DW),
@@ -23,7 +24,6 @@ class dnb_e2e_partner_reset_test #(
     .USERW(USERW)
 );
   virtual task body();
-    bit all_taken;
     bit [31:0] v;
     set_backpressure(100, 0);
     reset_and_train();
@@ -33,7 +33,7 @@ class dnb_e2e_partner_reset_test #(
     wr(1, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
     traffic(n_bursts / 4, "before the partner reset");
     wr(0, "INT_STATUS", 32'hFFFF_FFFF);
-    fill_outstanding(outstanding, 3, all_taken);
+    fill(outstanding);
     env.sb[0].model.link_lost = 1;
     ctrl.die_rst_n <= 2'b01;
     wait_lclk(4);
@@ -45,6 +45,7 @@ class dnb_e2e_partner_reset_test #(
         wait_lclk(1000);
         ctrl.die_rst_n <= 2'b11;
         env.sub_drv[1].accept = 1;
+        env.sub_drv[1].hold_until = 0;
         rpt.info("die B out of reset");
       end
     join

@@ -99,6 +99,14 @@ class dnb_e2e_test_factory #(
         dnb_e2e_degrade_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "raw_retrain": begin
+        dnb_e2e_raw_retrain_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "repair_latency": begin
+        dnb_e2e_repair_latency_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

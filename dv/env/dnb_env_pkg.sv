@@ -19,6 +19,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_regs_test.svh"
   `include "dnb_e2e_remote_test.svh"
   `include "dnb_e2e_pm_test.svh"
+  `include "dnb_e2e_drop_test.svh"
   `include "dnb_e2e_cut_test.svh"
   `include "dnb_e2e_partner_reset_test.svh"
   `include "dnb_e2e_skew_test.svh"
@@ -31,5 +32,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_irq_test.svh"
   `include "dnb_e2e_counters_test.svh"
   `include "dnb_e2e_degrade_test.svh"
+  `include "dnb_e2e_raw_retrain_test.svh"
+  `include "dnb_e2e_repair_latency_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage
