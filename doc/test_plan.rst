@@ -18,7 +18,11 @@ of the block (what each die's ports must show, given what the other die's ports 
 end-to-end scoreboard fed by the monitors, and covergroups. ``dv/models`` holds the front-end
 and channel device models (per-lane delay and skew in words, bit errors at a set rate, stuck
 lanes, crossed lanes, reversed wiring, forwarded-clock lock and PLL relock delay after a rate
-change, sideband link delay), each set by the test.
+change, sideband link delay), each set by the test. The top-level bench turns its assertions
+on from reset: once the reset request, low from time 0, has been low for three rising edges of
+each of the four clocks (the two stages of the reset synchronizers plus one), every
+synchronized reset holds; before that the design, its reset synchronizers included, holds its
+random power-up state.
 
 Features and invariants to tests
 --------------------------------
@@ -77,8 +81,23 @@ Reset under traffic                                ``top_e2e_*/reset``
 64 outstanding writes at link loss get one SLVERR  ``prot_link_loss``, ``top_e2e_*/linkloss``
 each; a real drop (channel cut, partner reset)     (L2), ``top_e2e_bb/cut``,
 with 64 writes and 64 reads of 4 beats             ``top_e2e_bb/partner_reset``,
-outstanding                                        ``top_faults_rf/cut``,
-                                                   ``top_faults_rf/partner_reset`` (8 and 8)
+outstanding while the partner's SoC takes no       ``top_faults_rf/cut``,
+request (Baseband-DFE: known issue, the path       ``top_faults_rf/partner_reset`` (8 and 8)
+holds the W beats of about 34 such writes)
+The same drop with every request taken by the      ``top_faults_rf/cut_held``,
+partner's SoC, which holds the responses: all      ``top_faults_rf/partner_reset_held``
+tracked at die A (its OUTSTANDING register shows   (8 and 8; not run at Baseband-DFE)
+them), one SLVERR each, the held answers given
+after the link is back never reach die A
+Raw retrain under AXI traffic: link_up falls on    ``top_e2e_rf/raw_retrain`` (three seeds)
+both dies, every request answered once (SLVERR
+if the drop lost it), LINK_DOWN and AXI_LINKLOSS
+raised, the link back in Raw, traffic resumes
+FDI-to-FDI latency of a stream beat on a link      ``top_e2e_bb/repair_latency``,
+repaired by a retrain (a stuck lane onto a         ``top_faults_rf/repair_latency``
+spare), against the 14 cycles of the performance   (latency compared with the unrepaired
+section and the unrepaired latency; the retrain    one only: the 14 is for Baseband-DFE)
+back to ACTIVE within 4,000 cycles
 A full request queue does not block the response   ``prot_rsp_pool``
 that drains it (separate credit pools)
 No credit counter negative or above its pool       assertions in ``dnb_prot_tx_gate_chk`` and
