@@ -93,10 +93,10 @@ Raw retrain under AXI traffic: link_up falls on    ``top_e2e_rf/raw_retrain`` (t
 both dies, every request answered once (SLVERR
 if the drop lost it), LINK_DOWN and AXI_LINKLOSS
 raised, the link back in Raw, traffic resumes
-FDI-to-FDI latency of a stream beat on a link      ``top_e2e_bb/repair_latency``,
-repaired by a retrain (a stuck lane onto a         ``top_faults_rf/repair_latency``
-spare), against the 14 cycles of the performance   (latency compared with the unrepaired
-section and the unrepaired latency; the retrain    one only: the 14 is for Baseband-DFE)
+FDI-to-FDI latency of a stream beat on a link      ``+test=repair_latency``: in no
+repaired by a retrain (a stuck lane onto a         folder's runs yet (its last revision
+spare), against the 14 cycles of the performance   has not been run)
+section and the unrepaired latency; the retrain
 back to ACTIVE within 4,000 cycles
 A full request queue does not block the response   ``prot_rsp_pool``
 that drains it (separate credit pools)
