@@ -10,6 +10,8 @@ module dnb_env_bind;
       .tx_ready     (fdi.tx_ready),
       .tx_hdr       (fdi.tx_hdr),
       .tx_data      (fdi.tx_data),
+      .tx_lead_count(fdi.tx_lead_count),
+      .tx_lead      (fdi.tx_lead),
       .rx_count     (fdi.rx_count),
       .rx_hdr       (fdi.rx_hdr),
       .rx_slot      (fdi.rx_slot),
