@@ -135,7 +135,18 @@ reads answered after the link came back
 A stream packet cut by a link loss closed by an    ``prot_stream_loss``
 abort beat; link loss under random traffic;        ``prot_link_loss_mixed``,
 reset of the AXI domain alone (known issues)       ``prot_domain_reset``
-Throughput, latency and corrupted-flit cost        ``top_e2e_bb/perf`` (``make perf``)
+FDI items with lead header slots: AW with its      ``prot_lead_items``,
+burst's first W beat, WS slots leading their       ``prot_lead_items_rfctl`` (``random``;
+beat, R and SH headers leading their first beat;   ``lead_shapes``: known issue), lead-slot
+WS slots in full, narrow and unaligned INCR, WRAP  assertions of ``dnb_fdi_chk``
+and FIXED bursts against strobes the bench
+implies itself; narrow beats on their implied
+strobe; AR between W beats; R groups of 1 to 8
+beats; a new TDEST every beat; slots and credits
+per item (``BEAT_SLOTS`` + lead count) within the
+pools and all returned
+Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
+steady-state windows
 =================================================  ========================================
 
 Cover points
