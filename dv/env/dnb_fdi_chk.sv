@@ -70,10 +70,8 @@ module dnb_fdi_chk #(
       (link_up && tx_valid[c] && !tx_ready[c] && !tx_hdr[c]) ##1 link_up |->
         $stable(
         tx_lead_count[c]
-    ) && $stable(
-        tx_lead[c]
     ))
-    else $error("dnb_fdi_chk: class %0d lead slots changed before tx_ready", c);
+    else $error("dnb_fdi_chk: class %0d lead count changed before tx_ready", c);
 
     a_tx_lead_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -114,6 +112,14 @@ module dnb_fdi_chk #(
       end else begin : g_str
         assign ok = (k == 0) && msg == MsgSh;
       end
+
+      // Only the lead slots the item uses are payload.
+      a_lead_slot_stable :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (link_up && used && !tx_ready[c]) ##1 link_up |-> $stable(
+          tx_lead[c][k]
+      ))
+      else $error("dnb_fdi_chk: class %0d lead slot %0d changed before tx_ready", c, k);
 
       a_lead_slot :
       assert property (@(posedge clk_i) disable iff (!rst_ni) link_up && used |-> ok)

@@ -46,7 +46,7 @@ module tb_prot_lead_items #(
       .FLIT_NUM     (FLIT_NUM),
       .FLIT_DEN     (FLIT_DEN),
       .KEEP_CHECK_IN(1'b1),
-      .MAX_CYCLES   (2000000),
+      .MAX_CYCLES   (600000),
       .NAME         ("prot_lead_items")
   ) u_bench ();
 
@@ -208,7 +208,7 @@ module tb_prot_lead_items #(
     end
     u_bench.u_loop.ready_pct = gaps ? 80 : 100;
     u_bench.u_loop.idle_pct  = gaps ? 10 : 0;
-    u_bench.wait_quiet(1000000, ok);
+    u_bench.wait_quiet(200000, ok);
     rpt.check(ok, $sformatf("%s: not every request answered or beat delivered", what));
   endtask
 
