@@ -40,6 +40,29 @@ slots) and the implied strobes (formats section) are there to meet:
 ``make perf`` runs the main scenario and prints each measured figure against its target; the
 README quotes the figures with that target's name.
 
+How ``make perf`` measures (``top_e2e_bb/perf``, two Baseband-DFE dies over the 6-cycle
+channel, AXI and link clocks at 500 MHz). Each throughput phase queues all its 4 KB writes on
+both dies at once, with full strobes and every ready high: 300 writes per die for target 1,
+300 writes and 10,000 stream beats per die for target 2, 2,000 writes per die for target 4.
+Per direction, the window opens when the partner's manager port has taken 100 of the phase's
+writes (the write-data buffer, the FIFOs and the credit pools have filled by then; while they
+fill, the subordinate port accepts beats faster than the bridges pass them on) and closes when
+it has taken all but ``OUTSTANDING`` + 2 (after the last ``AW`` the W beats would flow without
+``AW`` items between them). Steady state is checked rather than assumed: the W beats in flight
+between the subordinate port and the partner's manager port, and the stream beats between the
+two stream ports, may differ by at most 16 between the window's two ends (in target 4's
+window 16 plus the request pool's 64 beats, which a replay can hold back), and the manager
+driver and the stream source must still hold traffic when it closes; otherwise the run fails.
+Target 1 is the W beats accepted on the subordinate port per link cycle over that window (the
+lower of the two directions; the rate at the partner's manager port is printed beside it); a
+figure above one beat per cycle fails as a measurement error. Target 2 is the W and stream
+data bytes delivered to the partner per cycle over the raw lane bytes, in the same window;
+above the slot share (240 of 256 bytes) it fails as a measurement error. Target 4 is the
+relative loss of target 1's figure when the channel's bit errors, from 1,500 cycles after the
+writes are queued (before the window opens) until the window closes, corrupt about one flit in
+10,000. Target 3 is the largest latency of 20 single stream beats sent 200 cycles apart on an
+idle link.
+
 Bandwidth budget (targets 1 and 2)
 ----------------------------------
 
@@ -71,10 +94,10 @@ the lane bytes are slots. Per direction, with 4 KB writes one way and their resp
   two items, 0.5 stream beats per cycle. Targets 6 to 8 need those slots to lead their beat in
   one item (interfaces section, FDI), which leaves the link (15 slots per flit) as the bound:
   about 269.8 slots per 4 KB write at p = 20%, and 9 slots per stream beat (its SH header).
-* The window of a measurement lies wholly inside the traffic: the writes queued must outlast
-  the settling time and the window at the target rate (at 0.9 beats per cycle, 1,500 + 4,000
-  cycles need about 4,950 beats per direction, 155 writes of 4 KB); a window that reaches past
-  the last beat reports the idle tail as lost throughput.
+* The window of a measurement lies wholly inside the traffic, after the buffers have filled
+  and before the last writes (how ``make perf`` measures, above): a window that reaches past
+  the last beat reports the idle tail as lost throughput, and one that opens while buffers
+  fill counts their filling as throughput.
 
 Credit round trip and pool size. A slot's credit leaves the transmitter's counter when its
 item enters the credit gate's output register and comes back when the partner's pool has

@@ -2,7 +2,15 @@
 // dnb_env_pkg): AXI write beats per cycle for 4 KB writes both ways, payload share of the raw
 // lane bandwidth with the stream saturated too, FDI-to-FDI and AXI-to-AXI latency of a stream
 // beat, and the throughput cost of one corrupted flit in 10,000 (bit errors in the channel
-// model). Figures are printed as MEASURED lines.
+// model). Figures are printed as MEASURED lines, each with its target.
+// Throughput windows are in steady state: each phase queues its writes at once, and per
+// direction the window opens when WIN_SKIP writes have reached the partner's manager port
+// (the write-data buffer, FIFOs and credit pools have filled by then: the subordinate port
+// accepts beats ahead of the bridges' rate only while they fill) and closes OUTSTANDING + 2
+// writes before the last (after the last AW the W beats flow without AW items between them).
+// Steady state is checked, not assumed: the beats in flight between the subordinate port and
+// the partner's manager port (and, with the stream, between the stream ports) may change by at
+// most STEADY_BEATS over the window, and the queues must still hold traffic when it closes.
 class dnb_e2e_perf_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -18,28 +26,132 @@ class dnb_e2e_perf_test #(
     .DESTW(DESTW),
     .USERW(USERW)
 );
-  task perf_window(int unsigned cycles, output real beats_per_cycle, output real payload_share);
-    longint unsigned w0[2];
-    longint unsigned dw0[2];
-    longint unsigned s0[2];
+  localparam int unsigned WIN_SKIP = 100;
+  localparam int unsigned STEADY_BEATS = 16;
+
+  // One steady-state window per direction over a phase of n_writes 4 KB writes (and the stream,
+  // when queued) that starts now. Per direction d: the window opens when die 1-d's manager port
+  // has taken WIN_SKIP writes of die d and closes at n_writes - OUTSTANDING - 2 writes. Returns
+  // the lower of the two directions' W beats accepted on the subordinate port per link cycle
+  // (the target's definition) and of their payload shares (W and stream data bytes delivered to
+  // the partner per cycle, against the raw lane bytes), with a text of the window figures and
+  // the cycle in which the earlier window opened. steady_beats bounds the change of the beats
+  // in flight over the window.
+  task perf_window(int unsigned n_writes, output real beats_per_cycle, output real payload_share,
+                   output string why, output longint unsigned opened,
+                   input int unsigned steady_beats = STEADY_BEATS);
+    int unsigned beats4k = 4096 / (DW / 8);
+    longint unsigned lo = longint'(WIN_SKIP) * beats4k;
+    longint unsigned hi = longint'(n_writes - outstanding - 2) * beats4k;
+    longint unsigned base_out[2];
+    longint unsigned c0[2];
+    longint unsigned c1[2];
+    longint unsigned in0[2];
+    longint unsigned in1[2];
+    longint unsigned out0[2];
+    longint unsigned out1[2];
+    longint unsigned sin0[2];
+    longint unsigned sin1[2];
+    longint unsigned sout0[2];
+    longint unsigned sout1[2];
+    bit started[2];
+    bit ended[2];
     real bpc[2];
     real share[2];
+    longint unsigned waited = 0;
+    rpt.check(hi > lo + 4 * beats4k, $sformatf(
+              "perf window: %0d writes leave a window of %0d beats", n_writes, hi - lo));
     for (int d = 0; d < 2; d++) begin
-      w0[d]  = env.sub_mon[d].w_beats;
-      dw0[d] = env.mgr_mon[d].w_beats;
-      s0[d]  = env.sink_mon[d].n_beats;
+      base_out[d] = env.mgr_mon[1-d].w_beats;
+      started[d]  = 0;
+      ended[d]    = 0;
     end
-    wait_lclk(cycles);
+    while (!(ended[0] && ended[1]) && waited < 50 * hi + 100000) begin
+      wait_lclk(1);
+      waited++;
+      for (int d = 0; d < 2; d++) begin
+        longint unsigned u = env.mgr_mon[1-d].w_beats - base_out[d];
+        if (!started[d] && u >= lo) begin
+          started[d] = 1;
+          c0[d] = lcyc;
+          in0[d] = env.sub_mon[d].w_beats;
+          out0[d] = env.mgr_mon[1-d].w_beats;
+          sin0[d] = env.src_mon[d].n_beats;
+          sout0[d] = env.sink_mon[1-d].n_beats;
+        end
+        if (started[d] && !ended[d] && u >= hi) begin
+          ended[d] = 1;
+          c1[d] = lcyc;
+          in1[d] = env.sub_mon[d].w_beats;
+          out1[d] = env.mgr_mon[1-d].w_beats;
+          sin1[d] = env.src_mon[d].n_beats;
+          sout1[d] = env.sink_mon[1-d].n_beats;
+          // The window must lie inside the traffic: an idle tail would count as lost
+          // throughput, and a drained stream source would lower the payload share.
+          rpt.check(env.mgr_drv[d].w_q.size() != 0, $sformatf(
+                    "perf window: die %0d ran out of queued writes before the window ended", d));
+          rpt.check(sin1[d] == sin0[d] || !env.src_drv[d].idle(), $sformatf(
+                    "perf window: die %0d's stream source drained before the window ended", d));
+        end
+      end
+    end
+    why = "";
     for (int d = 0; d < 2; d++) begin
-      // The window must lie inside the traffic: an idle tail would count as lost throughput.
-      rpt.check(env.mgr_drv[d].w_q.size() != 0, $sformatf(
-                "perf window: die %0d ran out of queued writes before the window ended", d));
-      bpc[d] = real'(env.sub_mon[d].w_beats - w0[d]) / real'(cycles);
-      share[d] = real'((env.mgr_mon[d].w_beats - dw0[d]) + (env.sink_mon[d].n_beats - s0[d])) *
-          real'(DW / 8) / (real'(cycles) * real'(raw_bytes));
+      longint occ0;
+      longint occ1;
+      longint socc0;
+      longint socc1;
+      real cyc;
+      if (!ended[d]) begin
+        rpt.error($sformatf("perf window: die %0d's window never closed (%0d cycles)", d, waited));
+        bpc[d]   = 0.0;
+        share[d] = 0.0;
+        continue;
+      end
+      cyc   = real'(c1[d] - c0[d]);
+      occ0  = longint'(in0[d]) - longint'(out0[d]);
+      occ1  = longint'(in1[d]) - longint'(out1[d]);
+      socc0 = longint'(sin0[d]) - longint'(sout0[d]);
+      socc1 = longint'(sin1[d]) - longint'(sout1[d]);
+      rpt.check(occ1 - occ0 <= steady_beats && occ0 - occ1 <= steady_beats, $sformatf(
+                {
+                  "perf window: die %0d not in steady state: W beats in flight %0d at the start, ",
+                  "%0d at the end"
+                },
+                d,
+                occ0,
+                occ1
+                ));
+      rpt.check(socc1 - socc0 <= steady_beats && socc0 - socc1 <= steady_beats, $sformatf(
+                {
+                  "perf window: die %0d not in steady state: stream beats in flight %0d at the ",
+                  "start, %0d at the end"
+                },
+                d,
+                socc0,
+                socc1
+                ));
+      bpc[d] = real'(in1[d] - in0[d]) / cyc;
+      share[d] = real'((out1[d] - out0[d]) + (sout1[d] - sout0[d])) * real'(DW / 8) /
+          (cyc * real'(raw_bytes));
+      why = {
+        why,
+        $sformatf(
+            "%sdie %s %0.3f (%0d beats in %0d cycles, partner port %0.3f, in flight %0d to %0d)",
+            d == 0 ? "" : "; ",
+            d == 0 ? "A" : "B",
+            bpc[d],
+            in1[d] - in0[d],
+            c1[d] - c0[d],
+            real'(out1[d] - out0[d]) / cyc,
+            occ0,
+            occ1
+        )
+      };
     end
     beats_per_cycle = (bpc[0] < bpc[1]) ? bpc[0] : bpc[1];
-    payload_share   = (share[0] < share[1]) ? share[0] : share[1];
+    payload_share = (share[0] < share[1]) ? share[0] : share[1];
+    opened = (started[0] && started[1]) ? ((c0[0] < c0[1]) ? c0[0] : c0[1]) : lcyc;
   endtask
 
   function void queue_4k_writes(int unsigned d, int unsigned n);
@@ -74,6 +186,9 @@ class dnb_e2e_perf_test #(
     real bpc;
     real share;
     real unused_share;
+    string why;
+    longint unsigned opened;
+    int unsigned n_writes = 3 * n_bursts;
     set_backpressure(100, 0);
     for (int d = 0; d < 2; d++) begin
       env.mgr_knobs[d].w_lead_pct = 0;
@@ -82,21 +197,29 @@ class dnb_e2e_perf_test #(
     end
     reset_and_train();
     // Target 1: 4 KB writes in both directions.
-    for (int d = 0; d < 2; d++) queue_4k_writes(d, 2 * n_bursts);
-    wait_lclk(1500);
-    perf_window(4000, bpc, unused_share);
-    $display("MEASURED top_perf axi_write_beats_per_cycle %0.3f target 0.9", bpc);
+    for (int d = 0; d < 2; d++) queue_4k_writes(d, n_writes);
+    perf_window(n_writes, bpc, unused_share, why, opened);
+    $display("MEASURED top_perf axi_write_beats_per_cycle %0.3f target 0.9 (%s)", bpc, why);
     rpt.check(bpc >= 0.9, $sformatf("AXI write beats per cycle %0.3f below the target 0.9", bpc));
+    // Each bridge moves at most one W beat per cycle: a figure above it is a measurement error.
+    rpt.check(
+        bpc <= 1.0, $sformatf(
+        "AXI write beats per cycle %0.3f above one beat per cycle: not a steady-state figure", bpc
+        ));
     wait_quiet(400000, "perf writes");
     // Target 2: writes and a saturated stream in both directions.
     for (int d = 0; d < 2; d++) begin
-      queue_4k_writes(d, 2 * n_bursts);
-      queue_stream(d, 8000);
+      queue_4k_writes(d, n_writes);
+      queue_stream(d, 100 * n_bursts);
     end
-    wait_lclk(1500);
-    perf_window(4000, unused_share, share);
-    $display("MEASURED top_perf payload_share %0.1f%% target 85%%", 100.0 * share);
+    perf_window(n_writes, unused_share, share, why, opened);
+    $display("MEASURED top_perf payload_share %0.1f%% target 85%% (writes %s)", 100.0 * share, why);
     rpt.check(share >= 0.85, $sformatf("payload share %0.1f%% below the target 85%%", 100.0 * share
+              ));
+    // Payload is at most the slot share of a 256-byte flit, 240 of its 256 bytes.
+    rpt.check(share <= 240.0 / 256.0, $sformatf(
+              "payload share %0.1f%% above the flit's slot share: not a steady-state figure",
+              100.0 * share
               ));
     wait_quiet(400000, "perf writes and stream");
     // Target 3: latency of single stream beats on an idle link.
@@ -113,9 +236,9 @@ class dnb_e2e_perf_test #(
       wait_lclk(200);
     end
     wait_quiet(20000, "perf latency");
-    $display("MEASURED top_perf stream_fdi_to_fdi_cycles %0d (min %0d, %0d beats) target 14",
+    $display("MEASURED top_perf stream_fdi_to_fdi_cycles %0d target 14 (min %0d, %0d beats)",
              fdi_lat_max, fdi_lat_min, fdi_lat_n);
-    $display("MEASURED top_perf stream_axi_to_axi_cycles %0d (min %0d, %0d beats) target 32",
+    $display("MEASURED top_perf stream_axi_to_axi_cycles %0d target 32 (min %0d, %0d beats)",
              env.sb[0].lat_max, env.sb[0].lat_min, env.sb[0].lat_n);
     rpt.check(fdi_lat_n == 20, $sformatf("FDI latency measured on %0d of 20 beats", fdi_lat_n));
     rpt.check(env.sb[0].lat_n == 20, "AXI latency not measured on every beat");
@@ -127,32 +250,48 @@ class dnb_e2e_perf_test #(
     perf_errors(bpc);
   endtask
 
+  // The errors start 1,500 cycles after the writes are queued, before the steady-state window
+  // opens (WIN_SKIP writes later), and stay on until it has closed.
   task perf_errors(real clean_bpc);
     real bpc;
     real unused_share;
     real cost;
+    string why;
     longint unsigned crc0;
     longint unsigned cyc0;
-    for (int d = 0; d < 2; d++) queue_4k_writes(d, 20 * n_bursts);
-    wait_lclk(1500);
-    for (int c = 0; c < 2; c++) begin
-      lane_cfg[c].ber = 1.0e-4 / 2048.0;
-      for (int m = 0; m < dnb_fe_pkg::dnb_fe_lane_cfg::MAX_M; m++) begin
-        for (int p = 0; p < dnb_fe_pkg::dnb_fe_lane_cfg::MAX_PL; p++) begin
-          lane_cfg[c].err_lane[m][p] = 1'b1;
-        end
-      end
-    end
+    longint unsigned crc0_cyc;
+    longint unsigned opened;
+    int unsigned n_writes = 20 * n_bursts;
     crc0 = crc_errs;
     cyc0 = lcyc;
-    perf_window(60000, bpc, unused_share);
+    crc0_cyc = lcyc;
+    for (int d = 0; d < 2; d++) queue_4k_writes(d, n_writes);
+    fork
+      begin
+        wait_lclk(1500);
+        cyc0 = lcyc;
+        for (int c = 0; c < 2; c++) begin
+          lane_cfg[c].ber = 1.0e-4 / 2048.0;
+          for (int m = 0; m < dnb_fe_pkg::dnb_fe_lane_cfg::MAX_M; m++) begin
+            for (int p = 0; p < dnb_fe_pkg::dnb_fe_lane_cfg::MAX_PL; p++) begin
+              lane_cfg[c].err_lane[m][p] = 1'b1;
+            end
+          end
+        end
+      end
+    join_none
+    // A replay holds back at most the request pool's beats at either end of the window.
+    perf_window(n_writes, bpc, unused_share, why, opened,
+                STEADY_BEATS + int'(env.probe[0].credit_pool) / beat_slots);
+    rpt.check(opened > cyc0 && cyc0 != crc0_cyc,
+              "perf window with errors opened before the errors started");
     for (int c = 0; c < 2; c++) lane_cfg[c].clear_faults();
     cost = 1.0 - bpc / clean_bpc;
     $display("%s",
              $sformatf(
-                 {"MEASURED top_perf corrupted_flit_cost %0.2f%% (%0.3f beats per cycle against ",
-                  "%0.3f clean, %0d CRC errors in %0d cycles) target 3%%"}, 100.0 * cost, bpc,
-                   clean_bpc, crc_errs - crc0, lcyc - cyc0));
+                 {"MEASURED top_perf corrupted_flit_cost %0.2f%% target 3%% (%0.3f beats per ",
+                  "cycle against %0.3f clean, %0d CRC errors in %0d cycles; %s)"}, 100.0 * cost,
+                   bpc, clean_bpc, crc_errs - crc0, lcyc - cyc0, why));
     rpt.check(crc_errs > crc0, "no flit was corrupted: the error injection did not work");
     rpt.check(cost <= 0.03, $sformatf(
               "corrupted flits cost %0.2f%%, above the target 3%%", 100.0 * cost));
