@@ -161,24 +161,27 @@ Cycle   Register
         asynchronous FIFO (no output register: the FIFO's ready is a registered flag)
  4-6    asynchronous FIFO: write, two synchronizer stages of the write pointer, read side
  7      credit gate output register: the FDI handshake
- 21     FDI to FDI, 14 cycles (budget above): the beat's slots are on ``rx_slot``; the receive
-        pool is empty, so the item (the beat and its ``SH`` header, when both are in the
-        group) forms from ``rx_slot`` and is written into the asynchronous FIFO in the same
-        cycle (the pool's bypass; a pool that holds slots adds 2 cycles, bank write and bank
-        read)
- 22     asynchronous FIFO towards ``aclk``: write pointer register
- 23-24  the two synchronizer stages of the write pointer, in ``aclk``
- 25     FIFO storage read from the registered read pointer into the read-side stage: the item
+ 21     FDI to FDI, 14 cycles (budget above): the beat's slots are on ``rx_slot``
+ 22     receive pool bank write (the item forms in the pool: the beat and its ``SH``
+        header, when both are in the group)
+ 23     receive pool bank read into the pool's output stage, which falls through into the
+        asynchronous FIFO towards ``aclk``
+ 24     asynchronous FIFO: write pointer register
+ 25-26  the two synchronizer stages of the write pointer, in ``aclk``
+ 27     FIFO storage read from the registered read pointer into the read-side stage: the item
         is on the FIFO's output, and ``dnb_prot_rx_stream`` takes header and beat together
- 26     ``dnb_prot_rx_stream`` output register (skid buffer): ``m_axis`` valid
+ 28     ``dnb_prot_rx_stream`` output register (skid buffer): ``m_axis`` valid
 ======  ========================================================================================
 
-The receive side's share is 5 cycles from ``rx_slot`` to ``m_axis`` valid: 4 in the
-asynchronous FIFO (pointer register, two synchronizer stages, storage read) and the output
-register, every one of them needed at 500 MHz (the crossing, and a registered AXI output);
-the AXI clock's phase against the link clock can add a cycle at the synchronizers. About 26
-to 27 cycles in all by this budget, against the target of 32 and the aim of 26; ``make perf``
-has not measured the path since the receive pool's bypass was added (its last figure, 28, is
-of the earlier path). The grouping on the transmit
+The receive side's share is 7 cycles from ``rx_slot`` to ``m_axis`` valid: the pool's bank
+write and read, 4 in the asynchronous FIFO (pointer register, two synchronizer stages, storage
+read) and the output register, every one of them needed at 500 MHz (the pool's banks are
+register-file macros with a registered read, then the crossing, and a registered AXI output);
+the AXI clock's phase against the link clock can add a cycle at the synchronizers. About 28
+to 29 cycles in all by this budget, against the target of 32 and the aim of 26; ``make perf``
+measures it. An item that reaches an empty pool could go straight into the pool's output
+stage (a bypass of the bank write and read, 2 cycles); it is not built, because it lets the
+last beats of a stream packet reach ``m_axis`` inside the link-loss synchronizer window,
+which the stream link-loss test does not yet expect. The grouping on the transmit
 side could also pass a lone beat straight to the sender when its data FIFO is empty (a bypass
 of the two-cycle RAM FIFO).

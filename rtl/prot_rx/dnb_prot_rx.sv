@@ -9,8 +9,8 @@
 //   link-loss drain) and dnb_prot_rx_stream in aclk. fdi.link_up crosses to aclk through
 //   dnb_tech_sync; live_o/hold_o tell the TX bridge whether requests go to the link; w_open_i:
 //   writes held by the tracker still owe W beats.
-// Latency: rx_slot to AXI valid 5 to 6 link cycles through an empty pool (its bypass, the
-//   asynchronous FIFO's 4, the output register), 2 more while the pool holds slots.
+// Latency: rx_slot to AXI valid 7 to 8 link cycles (pool bank write and read, the
+//   asynchronous FIFO's 4, the output register).
 // Throughput: one item per class per cycle; a header and the beat it leads are one item.
 // Handshakes: no backpressure on fdi.rx_*: credits bound each pool; valid/ready on AXI.
 // Outstanding counts and error events reach lclk through dnb_handshake_sync and

@@ -11,12 +11,10 @@
 //   last LEAD slots written before it. The read decision is one flop lookup at the registered
 //   read pointer and a compare with the registered occupancy; an item's slots are in distinct
 //   banks, read in one cycle into a two-entry fall-through output stage.
-// Bypass: when the pool is empty, nothing is in flight and the stage has room, the first item
-//   of a received group goes into the stage in its arrival cycle (its slots are written and
-//   freed at once). Credits: cred_released_o advances by the item's slots as it leaves the stage.
+// Credits: cred_released_o advances by the item's slots as it leaves the stage.
 // Link loss: while link_up_i is low pool and count are cleared and slots ignored; the stage
 //   still drains (its AXI side drops everything while it sees the link down).
-// Latency: rx_slot in cycle t to out_* in t (bypass), else t+2 at the earliest.
+// Latency: rx_slot in cycle t to out_* in t+2 at the earliest.
 // Handshakes: no backpressure on the slot input (credits bound it); valid/ready on out_*.
 module dnb_prot_rx_pool #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -96,16 +94,14 @@ module dnb_prot_rx_pool #(
   logic [BankBits-1:0] rlo;
   logic [WordBits-1:0] rhi;
   logic                rd_issue;
-  logic                byp;
   logic [NeedBits-1:0] need;
-  logic [NeedBits-1:0] byp_need;
-  logic [NeedBits-1:0] taken;  // slots leaving the pool this cycle (read or bypass)
+  logic [NeedBits-1:0] taken;  // slots leaving the pool this cycle
 
   assign wlo   = wptr_q[BankBits-1:0];
   assign whi   = wptr_q[PtrBits-1:BankBits];
   assign rlo   = rptr_q[BankBits-1:0];
   assign rhi   = rptr_q[PtrBits-1:BankBits];
-  assign taken = rd_issue ? need : (byp ? byp_need : '0);
+  assign taken = rd_issue ? need : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !link_up_i) begin
@@ -270,7 +266,6 @@ module dnb_prot_rx_pool #(
   logic                 stage_room;
   logic                 stage_in_ready;
   logic [ ItemBits-1:0] rd_item;
-  logic [ ItemBits-1:0] byp_item;
 
   // The size of the item at the read pointer: a beat, a header alone, or a lead and its beat.
   function automatic logic [NeedBits-1:0] item_slots(logic hdr, logic [DistBits-1:0] lead);
@@ -320,32 +315,6 @@ module dnb_prot_rx_pool #(
 
   assign rd_item = {rd_alone_q, LW'(rd_dist_q), rd_lead, rd_data};
 
-  // Bypass: the first item of the received group, straight from the slot inputs.
-  logic                        byp_hdr;
-  logic [DistBits-1:0]         byp_dist;
-  logic [    LEAD-1:0][SB-1:0] byp_lead;
-  logic [      BS-1:0][SB-1:0] byp_data;
-
-  assign byp_hdr = win_hdr[LEAD];
-  assign byp_dist = win_dist[LEAD];
-  assign byp_need = item_slots(byp_hdr, byp_dist);
-  assign byp = (occ_q == '0) && !inflight_q && stage_room &&
-               (CmpBits'(byp_need) <= CmpBits'(wr_cnt)) && (wr_cnt != '0);
-
-  for (genvar m = 0; m < LEAD; m++) begin : g_byp_lead
-    assign byp_lead[m] = in_slot_pad[m];
-  end
-  logic [DistBits-1:0] byp_lead_count;
-
-  assign byp_lead_count = byp_hdr ? byp_dist : '0;
-
-  for (genvar k = 0; k < BS; k++) begin : g_byp_data
-    assign byp_data[k] = in_slot_pad[int'(byp_lead_count)+k];
-  end
-
-  assign byp_item = {byp_hdr && (byp_dist == '0), LW'(byp_lead_count), byp_lead, byp_data};
-
-  // A bypass needs nothing in flight, so the two inputs never land together.
   dnb_sync_fifo #(
       .WIDTH       (ItemBits),
       .DEPTH       (StageDepth),
@@ -354,9 +323,9 @@ module dnb_prot_rx_pool #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (inflight_q || byp),
+      .in_valid_i (inflight_q),
       .in_ready_o (stage_in_ready),
-      .in_data_i  (inflight_q ? rd_item : byp_item),
+      .in_data_i  (rd_item),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_data_o ({out_hdr_o, out_lead_count_o, out_lead_o, out_data_o}),

@@ -69,7 +69,6 @@ module dnb_prot_rx_bind;
       .rx_slot_i       (rx_slot_i),
       .occ_q           (occ_q),
       .rd_issue        (rd_issue),
-      .byp             (byp),
       .need            (need),
       .inflight_q      (inflight_q),
       .stage_in_ready  (stage_in_ready),

@@ -2,8 +2,7 @@
 //
 // Checks: the occupancy never exceeds CREDIT_SLOTS, neither on the registered count nor with
 //   the slots being written; an item is read only when all its slots are in the pool; read
-//   data lands only when the output stage has room; a bypass only into an empty pool with
-//   nothing in flight, never with a read; out_valid_o holds with stable payload until
+//   data lands only when the output stage has room; out_valid_o holds with stable payload until
 //   out_ready_i. Item boundaries against a model of the class's slot stream (the slots
 //   received, in order): each item leaving the pool is the stream's next slots, a header alone
 //   or up to LEAD header slots (a first one, then WS slots only, at most WS_SLOTS of them)
@@ -30,7 +29,6 @@ module dnb_prot_rx_pool_chk #(
     input logic [                    FSLOTS-1:0][SB-1:0] rx_slot_i,
     input logic [                   OccBits-1:0]         occ_q,
     input logic                                          rd_issue,
-    input logic                                          byp,
     input logic [                  NeedBits-1:0]         need,
     input logic                                          inflight_q,
     input logic                                          stage_in_ready,
@@ -56,14 +54,9 @@ module dnb_prot_rx_pool_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> int'(need) <= int'(occ_q))
   else $error("dnb_prot_rx_pool: item read before all its slots arrived");
 
-  a_bypass_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    byp |-> (occ_q == '0) && !inflight_q && !rd_issue)
-  else $error("dnb_prot_rx_pool: bypass with slots in the pool or an item in flight");
-
   a_stage_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !link_up_i)
-    (inflight_q || byp) |-> stage_in_ready)
+    inflight_q |-> stage_in_ready)
   else $error("dnb_prot_rx_pool: an item reached the output stage while it was full");
 
   a_out_stable :
@@ -147,7 +140,7 @@ module dnb_prot_rx_pool_chk #(
         $error("dnb_prot_rx_pool: cred_released_o %0d, items took %0d slots", cred_released_o,
                taken_q);
       end
-      // Slots of this cycle first: a bypassed item leaves in the cycle its slots arrive.
+      // Slots of this cycle first (an item leaves at the earliest two cycles later).
       for (int unsigned i = 0; i < int'(wr_cnt); i++) begin
         slot_t s;
         s.hdr  = rx_hdr_i[i];
