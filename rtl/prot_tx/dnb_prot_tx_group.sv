@@ -8,10 +8,11 @@
 //   a beat arrives that cannot join it, or on demand_i when no descriptor is waiting
 //   (the message is sent with as many beats as are waiting, never waiting for more). At most
 //   one descriptor is pushed per cycle.
-// Latency: a beat is on data_o 2 cycles after it is accepted; its group's descriptor is pushed
-//   in the cycle after it is accepted at the earliest and is on desc_o in that cycle (the
-//   descriptor FIFO falls through when empty), so the header leaves one cycle ahead of the
-//   group's first beat.
+// Latency: a beat accepted into an empty data FIFO is on data_o in the next cycle (its direct
+//   register), behind other beats 2 cycles after it at the earliest; its group's descriptor
+//   is pushed in the cycle after the beat is accepted at the earliest and is on desc_o in that
+//   cycle (the descriptor FIFO falls through when empty), so a lone group's descriptor and
+//   first beat appear together and leave as one item.
 // Handshakes: valid/ready on the beat input, the descriptor output and the data output.
 //   The descriptor FIFO holds as many descriptors as the data FIFO holds beats, so it never
 //   blocks a beat the data FIFO can take.
