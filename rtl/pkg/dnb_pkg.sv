@@ -484,4 +484,36 @@ package dnb_pkg;
                                         // error counter LANE_ERR shows
   } dnb_ctrl_t;
 
+  // Protocol TX bridge ---------------------------------------------------------------------------
+  // AW or AR fields the bridge carries unchanged into the AW and AR header slots (formats
+  // section, protocol messages); the address is the slot's 48-bit field, zero-extended.
+  typedef struct packed {
+    logic [47:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    logic        lock;
+    logic [3:0]  cache;
+    logic [2:0]  prot;
+    logic [3:0]  qos;
+    logic [3:0]  region;
+  } ax_fields_t;
+
+  // What a W burst's implied strobes need (formats section, W strobes): the address bits below
+  // the data width (7 at 1,024-bit data, the widest), AxSIZE, AxBURST and AxLEN[3:0] (a WRAP
+  // burst has at most 16 transfers).
+  localparam int unsigned STRB_ADDR_BITS = 7;
+  typedef struct packed {
+    logic [STRB_ADDR_BITS-1:0] addr;
+    logic [2:0]                size;
+    logic [1:0]                burst;
+    logic [3:0]                len;
+  } w_burst_t;
+
+  // Lead header slots a class's beat items carry at most: REQ an AW header and up to two WS
+  // slots, RSP an R header, STREAM an SH header (interfaces section, FDI).
+  function automatic int unsigned class_lead_slots(int unsigned c);
+    return (c == int'(CL_REQ)) ? MAX_LEAD_SLOTS : 1;
+  endfunction
+
 endpackage

@@ -9,9 +9,10 @@
 //   report the manager-port requests the RX bridge has accepted, so that responses to
 //   requests from before a link loss are discarded even after the link is back (live_i ||
 //   hold_i is the RX bridge's link state that bounds those requests).
-// Latency: AXI handshake to fdi.tx_valid about 6 to 8 link cycles (input register, grouping,
-//   asynchronous FIFO of 3 to 4 cycles, credit gate output register).
-// Throughput: one item per class per cycle; one W beat per cycle with full strobes.
+// Latency: AXI handshake to fdi.tx_valid about 6 to 7 link cycles (input register, grouping or
+//   W stage, asynchronous FIFO of 3 to 4 cycles, credit gate output register).
+// Throughput: one item per class per cycle: a beat item carries its message header (AW, R, SH)
+//   and its WS strobe slots as lead slots, so one W, R or stream beat per cycle.
 // Handshakes: valid/ready on every channel; see each submodule.
 // Clocks: clk_a_i/rst_a_ni (aclk), clk_l_i/rst_l_ni (lclk), resets already synchronized to
 //   their clocks and asserted together.
@@ -59,12 +60,16 @@ module dnb_prot_tx #(
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
-  logic [NCL-1:0]         item_valid;
-  logic [NCL-1:0]         item_ready;
-  logic [NCL-1:0]         item_hdr;
-  logic [NCL-1:0][DW-1:0] item_data;
-  logic                   err_proto_a;
-  logic                   link_up_a;
+  logic [      NCL-1:0]                                     item_valid;
+  logic [      NCL-1:0]                                     item_ready;
+  logic [      NCL-1:0]                                     item_hdr;
+  logic [      NCL-1:0][             DW-1:0]                item_data;
+  logic [      NCL-1:0][LEAD_COUNT_BITS-1:0]                item_lead_count;
+  logic [      NCL-1:0][ MAX_LEAD_SLOTS-1:0][SLOT_BITS-1:0] item_lead;
+  logic [SLOT_BITS-1:0]                                     rsp_lead;
+  logic [SLOT_BITS-1:0]                                     str_lead;
+  logic                                                     err_proto_a;
+  logic                                                     link_up_a;
 
   // The RX bridge's synchronized link state: live_i is low while the link is down or its drain
   // runs, hold_i is high while the link is up and the drain runs, so their OR is high exactly
@@ -75,63 +80,75 @@ module dnb_prot_tx #(
   dnb_prot_tx_axi #(
       .CFG(CFG)
   ) u_axi (
-      .clk_i       (clk_a_i),
-      .rst_ni      (rst_a_ni),
-      .live_i      (live_i),
-      .hold_i      (hold_i),
-      .s_axi       (s_axi),
-      .trk         (trk),
-      .w_open_o    (w_open_o),
-      .item_valid_o(item_valid[CL_REQ]),
-      .item_ready_i(item_ready[CL_REQ]),
-      .item_hdr_o  (item_hdr[CL_REQ]),
-      .item_data_o (item_data[CL_REQ])
+      .clk_i            (clk_a_i),
+      .rst_ni           (rst_a_ni),
+      .live_i           (live_i),
+      .hold_i           (hold_i),
+      .s_axi            (s_axi),
+      .trk              (trk),
+      .w_open_o         (w_open_o),
+      .item_valid_o     (item_valid[CL_REQ]),
+      .item_ready_i     (item_ready[CL_REQ]),
+      .item_hdr_o       (item_hdr[CL_REQ]),
+      .item_data_o      (item_data[CL_REQ]),
+      .item_lead_count_o(item_lead_count[CL_REQ]),
+      .item_lead_o      (item_lead[CL_REQ])
   );
 
   dnb_prot_tx_rsp #(
       .CFG(CFG)
   ) u_rsp (
-      .clk_i       (clk_a_i),
-      .rst_ni      (rst_a_ni),
-      .link_up_i   (link_up_a),
-      .mgr_aw_i    (mgr_aw_i),
-      .mgr_aw_tag_i(mgr_aw_tag_i),
-      .mgr_ar_i    (mgr_ar_i),
-      .mgr_ar_tag_i(mgr_ar_tag_i),
-      .m_axi       (m_axi),
-      .item_valid_o(item_valid[CL_RSP]),
-      .item_ready_i(item_ready[CL_RSP]),
-      .item_hdr_o  (item_hdr[CL_RSP]),
-      .item_data_o (item_data[CL_RSP])
+      .clk_i            (clk_a_i),
+      .rst_ni           (rst_a_ni),
+      .link_up_i        (link_up_a),
+      .mgr_aw_i         (mgr_aw_i),
+      .mgr_aw_tag_i     (mgr_aw_tag_i),
+      .mgr_ar_i         (mgr_ar_i),
+      .mgr_ar_tag_i     (mgr_ar_tag_i),
+      .m_axi            (m_axi),
+      .item_valid_o     (item_valid[CL_RSP]),
+      .item_ready_i     (item_ready[CL_RSP]),
+      .item_hdr_o       (item_hdr[CL_RSP]),
+      .item_data_o      (item_data[CL_RSP]),
+      .item_lead_count_o(item_lead_count[CL_RSP]),
+      .item_lead_o      (rsp_lead)
   );
 
   dnb_prot_tx_stream #(
       .CFG(CFG)
   ) u_stream (
-      .clk_i       (clk_a_i),
-      .rst_ni      (rst_a_ni),
-      .live_i      (live_i),
-      .s_axis      (s_axis),
-      .err_proto_o (err_proto_a),
-      .item_valid_o(item_valid[CL_STR]),
-      .item_ready_i(item_ready[CL_STR]),
-      .item_hdr_o  (item_hdr[CL_STR]),
-      .item_data_o (item_data[CL_STR])
+      .clk_i            (clk_a_i),
+      .rst_ni           (rst_a_ni),
+      .live_i           (live_i),
+      .s_axis           (s_axis),
+      .err_proto_o      (err_proto_a),
+      .item_valid_o     (item_valid[CL_STR]),
+      .item_ready_i     (item_ready[CL_STR]),
+      .item_hdr_o       (item_hdr[CL_STR]),
+      .item_data_o      (item_data[CL_STR]),
+      .item_lead_count_o(item_lead_count[CL_STR]),
+      .item_lead_o      (str_lead)
   );
+
+  // RSP and STREAM items carry one lead slot at most (their message header).
+  assign item_lead[CL_RSP] = (MAX_LEAD_SLOTS * SLOT_BITS)'(rsp_lead);
+  assign item_lead[CL_STR] = (MAX_LEAD_SLOTS * SLOT_BITS)'(str_lead);
 
   dnb_prot_tx_gate #(
       .CFG(CFG)
   ) u_gate (
-      .clk_a_i       (clk_a_i),
-      .rst_a_ni      (rst_a_ni),
-      .item_valid_i  (item_valid),
-      .item_ready_o  (item_ready),
-      .item_hdr_i    (item_hdr),
-      .item_data_i   (item_data),
-      .clk_l_i       (clk_l_i),
-      .rst_l_ni      (rst_l_ni),
-      .partner_pool_i(partner_pool_i),
-      .fdi           (fdi)
+      .clk_a_i          (clk_a_i),
+      .rst_a_ni         (rst_a_ni),
+      .item_valid_i     (item_valid),
+      .item_ready_o     (item_ready),
+      .item_hdr_i       (item_hdr),
+      .item_data_i      (item_data),
+      .item_lead_count_i(item_lead_count),
+      .item_lead_i      (item_lead),
+      .clk_l_i          (clk_l_i),
+      .rst_l_ni         (rst_l_ni),
+      .partner_pool_i   (partner_pool_i),
+      .fdi              (fdi)
   );
 
   // Error events cross to lclk. An event while the previous one is still crossing is merged

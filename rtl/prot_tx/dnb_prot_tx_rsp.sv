@@ -1,9 +1,11 @@
 // dnb_prot_tx_rsp: response class of the protocol TX bridge (AXI clock domain).
 //
-// Function: the local SoC's B and R responses on the manager port become B headers and R
-//   messages (an R header followed by up to 8 beats of one ID and response, ending at RLAST;
-//   dnb_prot_tx_group forms the groups). A sender takes one message at a time, B and R in
-//   turn when both wait, and gives one item per cycle to the FIFO towards the link clock.
+// Function: the local SoC's B and R responses on the manager port become B header items and
+//   R messages (an R header and up to 8 beats of one ID and response, ending at RLAST;
+//   dnb_prot_tx_group forms the groups). An R message's first item is its first beat led by
+//   the R header (lead count 1), then one beat item per beat. A sender takes one message at a
+//   time, B and R in turn when both wait, and gives one item per cycle to the FIFO towards
+//   the link clock.
 // Link loss: per tag the bridge counts the manager-port requests whose responses are owed
 //   (AW or AR accepted by the RX bridge, minus B or R-with-last sent); while link_up_i is low
 //   these counts are copied into per-tag stale counts. A message is dropped as it is sent
@@ -12,7 +14,8 @@
 //   the first responses of a tag after a link loss are exactly its stale ones. So BREADY and
 //   RREADY stay high, the manager port's bursts complete, and no response to a request from
 //   before the link loss reaches the partner, even after the link is back.
-// Latency: B to item 1 cycle; R beat to its header item 2 cycles, to its own item 3.
+// Latency: B to item 1 cycle; the first R beat of a group to its item (with the header) 2
+//   cycles.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_rsp #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -33,57 +36,91 @@ module dnb_prot_tx_rsp #(
     output logic                                               item_valid_o,
     input  logic                                               item_ready_i,
     output logic                                               item_hdr_o,
-    output logic              [         CFG.AXI_DATA_BITS-1:0] item_data_o
+    output logic              [         CFG.AXI_DATA_BITS-1:0] item_data_o,
+    output logic              [  dnb_pkg::LEAD_COUNT_BITS-1:0] item_lead_count_o,
+    output logic              [    dnb_cfg_pkg::SLOT_BITS-1:0] item_lead_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
 
   localparam int unsigned DW = CFG.AXI_DATA_BITS;
   localparam int unsigned TW = tag_bits(CFG);
-  localparam int unsigned ItemBits = DW + 1;
-  localparam int unsigned KeyBits = TW + 2;  // tag and response
+  localparam int unsigned LW = LEAD_COUNT_BITS;
   localparam int unsigned CntBits = $clog2(MAX_GROUP_BEATS + 1);
-  localparam int unsigned DescBits = KeyBits + CntBits + 1 + MAX_GROUP_BEATS + 1;
   localparam int unsigned RDepth = 16;  // R beats waiting: two full groups
 
+  // A response's key: the manager port's ID is the tag the partner sent.
+  typedef struct packed {
+    logic [TW-1:0] tag;
+    logic [1:0]    resp;
+  } rsp_key_t;
+
+  typedef struct packed {
+    rsp_key_t      key;
+    logic          last;
+    logic [DW-1:0] data;
+  } r_beat_t;
+
+  // A group's descriptor (dnb_prot_tx_group's layout): key, beats, RLAST on the last beat,
+  // one unused user bit per beat and one unused end bit.
+  typedef struct packed {
+    rsp_key_t                   key;
+    logic [CntBits-1:0]         beats;
+    logic                       last;
+    logic [MAX_GROUP_BEATS-1:0] user;
+    logic                       end_info;
+  } r_desc_t;
+
+  localparam int unsigned KeyBits = $bits(rsp_key_t);
+
   // B input register ----------------------------------------------------------------------------
-  logic          b_valid;
-  logic          b_take;
-  logic [TW+1:0] b_q;
+  logic     b_valid;
+  logic     b_take;
+  rsp_key_t b_in;
+  rsp_key_t b_q;
+
+  assign b_in.tag  = TW'(m_axi.b_id);
+  assign b_in.resp = m_axi.b_resp;
 
   dnb_skid_buffer #(
-      .WIDTH(TW + 2)
+      .WIDTH(KeyBits)
   ) u_b_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (m_axi.b_valid),
       .in_ready_o (m_axi.b_ready),
-      .in_data_i  ({TW'(m_axi.b_id), m_axi.b_resp}),
+      .in_data_i  (b_in),
       .out_valid_o(b_valid),
       .out_ready_i(b_take),
       .out_data_o (b_q)
   );
 
   // R input register and grouping ---------------------------------------------------------------
-  logic                r_valid;
-  logic                r_ready;
-  logic [   DW+TW+2:0] r_q;  // {id, resp, last, data}
-  logic                desc_valid;
-  logic                desc_take;
-  logic [DescBits-1:0] desc;
-  logic                rd_valid;
-  logic                rd_take;
-  logic [      DW-1:0] rd_data;
-  logic                demand;
+  logic             r_valid;
+  logic             r_ready;
+  r_beat_t          r_in;
+  r_beat_t          r_q;
+  logic             desc_valid;
+  logic             desc_take;
+  r_desc_t          desc;
+  logic             rd_valid;
+  logic             rd_take;
+  logic    [DW-1:0] rd_data;
+  logic             demand;
+
+  assign r_in.key.tag  = TW'(m_axi.r_id);
+  assign r_in.key.resp = m_axi.r_resp;
+  assign r_in.last     = m_axi.r_last;
+  assign r_in.data     = m_axi.r_data;
 
   dnb_skid_buffer #(
-      .WIDTH(DW + TW + 3)
+      .WIDTH($bits(r_beat_t))
   ) u_r_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (m_axi.r_valid),
       .in_ready_o (m_axi.r_ready),
-      .in_data_i  ({TW'(m_axi.r_id), m_axi.r_resp, m_axi.r_last, m_axi.r_data}),
+      .in_data_i  (r_in),
       .out_valid_o(r_valid),
       .out_ready_i(r_ready),
       .out_data_o (r_q)
@@ -100,11 +137,11 @@ module dnb_prot_tx_rsp #(
       .rst_ni      (rst_ni),
       .in_valid_i  (r_valid),
       .in_ready_o  (r_ready),
-      .in_key_i    (r_q[DW+TW+2:DW+1]),
-      .in_last_i   (r_q[DW]),
+      .in_key_i    (r_q.key),
+      .in_last_i   (r_q.last),
       .in_user_i   (1'b0),
       .in_end_i    (1'b0),
-      .in_data_i   (r_q[DW-1:0]),
+      .in_data_i   (r_q.data),
       .demand_i    (demand),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_take),
@@ -114,13 +151,11 @@ module dnb_prot_tx_rsp #(
       .data_o      (rd_data)
   );
 
-  logic [           TW-1:0] d_tag;
-  logic [              1:0] d_resp;
-  logic [      CntBits-1:0] d_beats;
-  logic                     d_last;
-  logic [MAX_GROUP_BEATS:0] d_unused;
+  logic [     TW-1:0] d_tag;
+  logic [CntBits-1:0] d_beats;
 
-  assign {d_tag, d_resp, d_beats, d_last, d_unused} = desc;
+  assign d_tag   = desc.key.tag;
+  assign d_beats = desc.beats;
 
   // Owed and stale responses per tag -------------------------------------------------------------
   // Hazard: the stale window is the link-down time of the RX bridge's request handler, which
@@ -149,12 +184,12 @@ module dnb_prot_tx_rsp #(
   logic                     r_drop;
   logic                     msg_drop;  // the message leaving the sender is dropped
 
-  assign b_stale = (wr_stale_q[b_q[TW+1:2]] != '0);
+  assign b_stale = (wr_stale_q[b_q.tag] != '0);
   assign r_stale = (rd_stale_q[d_tag] != '0);
 
   for (genvar t = 0; t < N; t++) begin : g_owed
     assign wr_owed_next[t] = wr_owed_q[t] + OwBits'(mgr_aw_i && (mgr_aw_tag_i == TW'(t)))
-                             - OwBits'(b_done && (b_q[TW+1:2] == TW'(t)));
+                             - OwBits'(b_done && (b_q.tag == TW'(t)));
     assign rd_owed_next[t] = rd_owed_q[t] + OwBits'(mgr_ar_i && (mgr_ar_tag_i == TW'(t)))
                              - OwBits'(r_done && (d_tag == TW'(t)));
 
@@ -171,7 +206,7 @@ module dnb_prot_tx_rsp #(
           wr_stale_q[t] <= wr_owed_next[t];
           rd_stale_q[t] <= rd_owed_next[t];
         end else begin
-          if (b_done && msg_drop && (b_q[TW+1:2] == TW'(t)) && (wr_stale_q[t] != '0)) begin
+          if (b_done && msg_drop && (b_q.tag == TW'(t)) && (wr_stale_q[t] != '0)) begin
             wr_stale_q[t] <= wr_stale_q[t] - OwBits'(1);
           end
           if (r_done && msg_drop && (d_tag == TW'(t)) && (rd_stale_q[t] != '0)) begin
@@ -183,10 +218,11 @@ module dnb_prot_tx_rsp #(
   end
 
   // Message sender ------------------------------------------------------------------------------
-  logic                 busy_q;  // sending the beats of an R message
+  logic                 busy_q;  // sending the beats of an R message after its first
   logic [  CntBits-1:0] rem_q;  // beats of it still to send
   logic                 dead_q;  // the message in progress is dropped
   logic                 prefer_b_q;
+  logic                 r_ok;  // an R group and its first beat are both waiting
   logic                 sel_b;
   logic                 sel_r;
   logic                 sel_beat;
@@ -196,37 +232,39 @@ module dnb_prot_tx_rsp #(
   logic                 taken;
   logic [SLOT_BITS-1:0] b_slot;
   logic [SLOT_BITS-1:0] r_slot;
-  logic [ ItemBits-1:0] out_in;
 
-  // An item offered to the output register and not taken is offered again, unchanged, in the
-  // next cycle (hold_q), whatever arrives meanwhile or however the link state changes.
+  // An item offered to the output and not taken is offered again, unchanged, in the next
+  // cycle (hold_q), whatever arrives meanwhile or however the link state changes.
   logic                 hold_q;
-  logic [          1:0] hold_sel_q;  // {b, r} of a held header
+  logic [          1:0] hold_sel_q;  // {b, r} of a held message start
   logic                 fresh_b;
 
-  assign fresh_b = b_valid && (!desc_valid || prefer_b_q);
+  // The R header waits for its first beat (a descriptor is pushed only once its beats are in
+  // the data FIFO, so the beat follows within a cycle) and both leave as one item.
+  assign r_ok = desc_valid && rd_valid;
+  assign fresh_b = b_valid && (!r_ok || prefer_b_q);
   assign sel_beat = busy_q && rd_valid;
   assign sel_b = !busy_q && (hold_q ? hold_sel_q[1] : fresh_b);
-  assign sel_r = !busy_q && (hold_q ? hold_sel_q[0] : (desc_valid && !fresh_b));
+  assign sel_r = !busy_q && (hold_q ? hold_sel_q[0] : (r_ok && !fresh_b));
   assign b_drop = !link_up_i || b_stale;
   assign r_drop = !link_up_i || r_stale;
   assign sel_dead = busy_q ? dead_q : (!hold_q && (sel_b ? b_drop : r_drop));
   assign msg_drop = sel_dead;
   assign b_done = b_take;
-  assign r_done = desc_take && d_last;
+  assign r_done = desc_take && desc.last;
   assign taken = (sel_beat || sel_b || sel_r) && (sel_dead || out_in_ready);
   assign out_in_valid = (sel_beat || sel_b || sel_r) && !sel_dead;
   assign b_take = sel_b && taken;
   assign desc_take = sel_r && taken;
-  assign rd_take = sel_beat && taken;
+  assign rd_take = (sel_beat || sel_r) && taken;
   assign demand = !busy_q;
 
   always_comb begin
     slot_b_t s;
     s      = '0;
     s.msg  = MSG_B;
-    s.tag  = 8'(b_q[TW+1:2]);
-    s.resp = b_q[1:0];
+    s.tag  = 8'(b_q.tag);
+    s.resp = b_q.resp;
     b_slot = s;
   end
 
@@ -235,21 +273,18 @@ module dnb_prot_tx_rsp #(
     s       = '0;
     s.msg   = MSG_R;
     s.tag   = 8'(d_tag);
-    s.resp  = d_resp;
-    s.last  = d_last;
+    s.resp  = desc.key.resp;
+    s.last  = desc.last;
     s.beats = 4'(d_beats);
     r_slot  = s;
   end
 
-  always_comb begin
-    if (sel_beat) begin
-      out_in = {1'b0, rd_data};
-    end else if (sel_b) begin
-      out_in = {1'b1, DW'(b_slot)};
-    end else begin
-      out_in = {1'b1, DW'(r_slot)};
-    end
-  end
+  // A B is a header item; a message start is its first beat led by the R header.
+  assign item_hdr_o        = sel_b;
+  assign item_data_o       = sel_b ? DW'(b_slot) : rd_data;
+  assign item_lead_count_o = LW'(sel_r);
+  // Zero lead slot on other items, so that a held item's whole payload is stable.
+  assign item_lead_o       = sel_r ? r_slot : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -269,8 +304,8 @@ module dnb_prot_tx_rsp #(
       prefer_b_q <= 1'b0;
     end else begin
       if (desc_take) begin
-        busy_q <= 1'b1;
-        rem_q  <= d_beats;
+        busy_q <= (d_beats != CntBits'(1));
+        rem_q  <= d_beats - CntBits'(1);
         dead_q <= sel_dead;
       end else if (rd_take) begin
         busy_q <= (rem_q != CntBits'(1));
@@ -286,9 +321,8 @@ module dnb_prot_tx_rsp #(
   // registered flag and its storage is the register, so no output register is needed here.
   assign item_valid_o = out_in_valid;
   assign out_in_ready = item_ready_i;
-  assign {item_hdr_o, item_data_o} = out_in;
 
   logic unused;
-  assign unused = ^d_unused;
+  assign unused = ^{desc.user, desc.end_info};
 
 endmodule

@@ -2,33 +2,37 @@
 //
 // Function: AXI4-Stream beats are grouped (dnb_prot_tx_group) into messages of up to 8
 //   consecutive beats of one TDEST ending at TLAST: an SH header (TDEST, beat count, TLAST,
-//   valid bytes of the last beat, TUSER of each beat) followed by the beats, one item per cycle
-//   into the asynchronous FIFO towards the link clock side.
+//   valid bytes of the last beat, TUSER of each beat) and the beats. A message's first item is
+//   its first beat led by the SH header (lead count 1), then one beat item per beat, one item
+//   per cycle into the asynchronous FIFO towards the link clock side.
 // TKEEP: all ones on a beat without TLAST, contiguous from byte 0 on a TLAST beat; any other
 //   pattern is carried as all ones and raises err_proto_o for one cycle.
 // Link loss: while live_i is low every message is dropped as it is sent (TREADY stays high).
 //   A packet cut by the loss (a message without TLAST sent, or a message of it dropped) has
 //   the rest of its messages dropped up to its TLAST, even once the link is live again.
-// Latency: beat to its SH header item 2 cycles at the earliest (skid, group), to its own 3.
-// Throughput: one beat per cycle accepted; a message of n beats takes n+1 items.
+// Latency: the first beat of a message to its item (with the SH header) 2 cycles at the
+//   earliest (skid; group, whose data FIFO passes a beat into an empty FIFO in one cycle).
+// Throughput: one beat per cycle accepted; a message of n beats takes n items.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_stream #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset (AXI clock domain)
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Link state from the RX bridge
-    input  logic                                      live_i,
+    input  logic                                          live_i,
     // AXI4-Stream input
-           dnb_axis_if.dst                            s_axis,
+           dnb_axis_if.dst                                s_axis,
     // Unsupported TKEEP pattern seen (one-cycle event)
-    output logic                                      err_proto_o,
+    output logic                                          err_proto_o,
     // Stream class items towards the link clock side
-    output logic                                      item_valid_o,
-    input  logic                                      item_ready_i,
-    output logic                                      item_hdr_o,
-    output logic           [CFG.STREAM_DATA_BITS-1:0] item_data_o
+    output logic                                          item_valid_o,
+    input  logic                                          item_ready_i,
+    output logic                                          item_hdr_o,
+    output logic           [    CFG.STREAM_DATA_BITS-1:0] item_data_o,
+    output logic           [dnb_pkg::LEAD_COUNT_BITS-1:0] item_lead_count_o,
+    output logic           [  dnb_cfg_pkg::SLOT_BITS-1:0] item_lead_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -156,8 +160,10 @@ module dnb_prot_tx_stream #(
   logic                 taken;
   logic [SLOT_BITS-1:0] sh_slot;
 
+  // The SH header waits for its first beat (a descriptor is pushed only once its beats are in
+  // the data FIFO) and both leave as one item.
   assign sel_beat = busy_q && sd_valid;
-  assign sel_hdr  = !busy_q && desc_valid;
+  assign sel_hdr  = !busy_q && desc_valid && sd_valid;
   // A header offered and not taken stays offered (hold_q) even if the link state changes.
   logic hold_q;
 
@@ -201,7 +207,7 @@ module dnb_prot_tx_stream #(
   assign taken = (sel_beat || sel_hdr) && (sel_dead || out_in_ready);
   assign out_in_valid = (sel_beat || sel_hdr) && !sel_dead;
   assign desc_take = sel_hdr && taken;
-  assign sd_take = sel_beat && taken;
+  assign sd_take = (sel_beat || sel_hdr) && taken;
   assign demand = !busy_q;
 
   always_comb begin
@@ -222,9 +228,9 @@ module dnb_prot_tx_stream #(
       rem_q  <= '0;
       dead_q <= 1'b0;
     end else if (desc_take) begin
-      busy_q <= 1'b1;
-      rem_q  <= d_beats;
-      dead_q <= !live_i;
+      busy_q <= (d_beats != CntBits'(1));
+      rem_q  <= d_beats - CntBits'(1);
+      dead_q <= sel_dead;
     end else if (sd_take) begin
       busy_q <= (rem_q != CntBits'(1));
       rem_q  <= rem_q - CntBits'(1);
@@ -233,8 +239,13 @@ module dnb_prot_tx_stream #(
 
   // The asynchronous FIFO towards the link clock takes the item directly: its ready is a
   // registered flag and its storage is the register, so no output register is needed here.
-  assign item_valid_o = out_in_valid;
-  assign out_in_ready = item_ready_i;
-  assign {item_hdr_o, item_data_o} = sel_beat ? {1'b0, sd_data} : {1'b1, DW'(sh_slot)};
+  assign item_valid_o      = out_in_valid;
+  assign out_in_ready      = item_ready_i;
+  // Every stream item is a beat item; a message's first carries the SH header.
+  assign item_hdr_o        = 1'b0;
+  assign item_data_o       = sd_data;
+  assign item_lead_count_o = (dnb_pkg::LEAD_COUNT_BITS)'(sel_hdr);
+  // Zero lead slot on other items, so that a held item's whole payload is stable.
+  assign item_lead_o       = sel_hdr ? sh_slot : '0;
 
 endmodule

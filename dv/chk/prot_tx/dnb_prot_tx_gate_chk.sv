@@ -1,16 +1,20 @@
 // dnb_prot_tx_gate_chk: credit assertions for dnb_prot_tx_gate, bound from dnb_prot_tx_bind.
 //
 // Checks per class: an item moves to the FDI output register only with the credits for all
-//   its slots (1 for a header, BEAT_SLOTS for a beat) and only with the link up; the count
-//   never exceeds CREDIT_SLOTS; a return never exceeds the credits in use, so the partner's
-//   pool is never overrun; with the link down the counts are home and nothing is offered.
+//   its slots (1 for a header item, BEAT_SLOTS plus its lead count for a beat item) and only
+//   with the link up; a beat item's lead count within the class's maximum; the count never
+//   exceeds CREDIT_SLOTS; a return never exceeds the credits in use, so the partner's pool is
+//   never overrun; with the link down the counts are home and nothing is offered.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_tx_gate_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned NCL = dnb_pkg::NUM_CLASSES,
     localparam int unsigned Pool = CFG.CREDIT_SLOTS,
     localparam int unsigned CountBits = $clog2(Pool + 1),
-    localparam int unsigned TakeBits = $clog2(dnb_cfg_pkg::beat_slots(CFG) + 1),
+    localparam int unsigned TakeBits = $clog2(
+        dnb_cfg_pkg::beat_slots(CFG) + dnb_pkg::MAX_LEAD_SLOTS + 1
+    ),
+    localparam int unsigned LW = dnb_pkg::LEAD_COUNT_BITS,
     localparam int unsigned CB = dnb_cfg_pkg::CRED_CNT_BITS
 ) (
     input logic                          clk_l_i,
@@ -18,6 +22,7 @@ module dnb_prot_tx_gate_chk #(
     input logic                          link_up,
     input logic [NCL-1:0]                load,
     input logic [NCL-1:0]                fifo_hdr,
+    input logic [NCL-1:0][       LW-1:0] fifo_lead_count,
     input logic [NCL-1:0][ TakeBits-1:0] take,
     input logic [NCL-1:0][CountBits-1:0] avail,
     input logic [NCL-1:0][       CB-1:0] give_q,
@@ -26,11 +31,18 @@ module dnb_prot_tx_gate_chk #(
   localparam int unsigned BS = dnb_cfg_pkg::beat_slots(CFG);
 
   for (genvar c = 0; c < NCL; c++) begin : g_class
+    localparam int LS = int'(dnb_pkg::class_lead_slots(c));
+
     a_take_paid :
     assert property (@(posedge clk_l_i) disable iff (!rst_l_ni)
-      load[c] |-> (int'(take[c]) == (fifo_hdr[c] ? 1 : int'(BS))) &&
+      load[c] |-> (int'(take[c]) == (fifo_hdr[c] ? 1 : int'(BS) + int'(fifo_lead_count[c]))) &&
                   (int'(take[c]) <= int'(avail[c])))
     else $error("dnb_prot_tx_gate: class %0d item sent without credits for its slots", c);
+
+    a_lead_max :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni)
+      load[c] && !fifo_hdr[c] |-> (int'(fifo_lead_count[c]) <= LS))
+    else $error("dnb_prot_tx_gate: class %0d beat item with %0d lead slots", c, fifo_lead_count[c]);
 
     a_take_only_loaded :
     assert property (@(posedge clk_l_i) disable iff (!rst_l_ni) !load[c] |-> (take[c] == '0))

@@ -2,7 +2,9 @@
 //
 // Checks: the descriptor and data outputs hold valid with a stable payload until ready; the
 //   open group holds 1..8 beats and never grows past 8; a sealed group takes no beat; at most
-//   one descriptor per cycle is pushed, and only when the descriptor FIFO has room.
+//   one descriptor per cycle is pushed, and only when the descriptor FIFO has room; a
+//   descriptor never waits more than one cycle for the data FIFO to show a beat (the senders
+//   send a header only with its first beat).
 // Latency and handshakes: none; input-only module.
 module dnb_prot_tx_group_chk #(
     parameter  int unsigned DATA_BITS = 1024,
@@ -47,6 +49,11 @@ module dnb_prot_tx_group_chk #(
   a_sealed_no_join :
   assert property (@(posedge clk_i) disable iff (!rst_ni) join_grp |-> open_q && !sealed_q)
   else $error("dnb_prot_tx_group: a beat joined a sealed or closed group");
+
+  a_desc_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_valid_o && !data_valid_o |=> data_valid_o)
+  else $error("dnb_prot_tx_group: descriptor waiting with no beat in the data FIFO");
 
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> desc_in_ready)
