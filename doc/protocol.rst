@@ -82,27 +82,46 @@ TX bridge
 
 AXI side (``aclk``):
 
-* AW: tracker allocation gives the tag; an ``AW`` header item is queued. AR likewise (``AR``
-  header). Address, length, size and burst are carried unchanged: the partner's manager issues
-  the same burst, so bursts are split only at slot and flit boundaries, never as AXI
-  transactions.
-* W: beats enter the write-data buffer (a ``dnb_sync_fifo``-style FIFO over
-  ``dnb_tech_ram_2p``, ``OUTSTANDING`` beats at Baseband-DFE and RF-control alike); a W beat is
-  queued only after its burst's AW header has been queued (AXI4 write data follows AW order).
-  A beat with partial strobes is preceded by its ``WS`` header items.
-* Manager-port responses (local SoC answering the partner): each B gives a ``B`` header; R beats
-  are grouped, up to 8 consecutive beats of one ID (as many as are waiting, never waiting for
-  more), into one ``R`` header followed by the beats.
+* AW: tracker allocation gives the tag; an ``AW`` header is queued, and with it, in AW order,
+  what the burst's implied strobes need (low address bits, size, burst type, length; formats
+  section, W strobes). AR likewise (``AR`` header). Address, length, size and burst are
+  carried unchanged: the partner's manager issues the same burst, so bursts are split only at
+  slot and flit boundaries, never as AXI transactions.
+* W: beats enter the write-data buffer (``dnb_prot_ram_fifo`` over ``dnb_tech_ram_2p``,
+  ``OUTSTANDING`` beats at Baseband-DFE and RF-control alike; a beat that finds it empty passes
+  through a direct register in one cycle), then a W stage register, where the beat's
+  ``WSTRB`` is compared with its implied strobe once its burst's AW is allocated. Each W beat
+  is one beat item (interfaces section, FDI): a beat whose strobe is not its implied one
+  carries its ``WS`` slots as lead slots (part 0 first), and the first beat of a burst whose
+  ``AW`` header is still waiting carries that header as its first lead slot, so a request
+  item has at most three lead slots. An ``AW`` header is never held back waiting for W data:
+  while no W beat is in the W stage it goes as a header item of its own; while beats of
+  earlier bursts keep the W stage busy it waits for its own first beat and leads it, so a
+  steady stream of writes costs one item per beat. ``AR`` headers are
+  always header items; they take turns with the other items when both wait. A W beat leaves
+  only behind its burst's ``AW`` (sent before it, or leading it): AXI4 write data follows AW
+  order.
+* Manager-port responses (local SoC answering the partner): each B gives a ``B`` header item;
+  R beats are grouped, up to 8 consecutive beats of one ID (as many as are waiting, never
+  waiting for more), into one ``R`` message: its first beat item led by the ``R`` header, then
+  one beat item per further beat.
 * Stream in: beats are grouped up to 8 consecutive beats of one TDEST ending at TLAST (as many
-  as are waiting, never waiting for more) into one ``SH`` header followed by the beats. TKEEP
-  must be all ones except on a TLAST beat, where it must be contiguous from byte 0; other TKEEP
-  patterns are carried as all ones and logged as ``ERR_PROTO``.
+  as are waiting, never waiting for more) into one ``SH`` message, whose header leads its
+  first beat item. TKEEP must be all ones except on a TLAST beat, where it must be contiguous
+  from byte 0; other TKEEP patterns are carried as all ones and logged as ``ERR_PROTO``.
+* Grouping (``dnb_prot_tx_group``): beats go into a data FIFO (``dnb_prot_ram_fifo``, which a
+  beat into an empty FIFO passes in one cycle) as they arrive; a group is closed into a
+  descriptor when a beat cannot join it or when the sender is idle and no descriptor waits.
+  The sender starts a message only when its descriptor and its first beat are both there.
 
-FDI side (``lclk``): per class an ``dnb_async_fifo`` (depth 16 items) and a credit gate: an
-item goes to ``fdi.tx_*`` only when the class's ``dnb_credit_counter`` holds its slots
-(1 header, ``BEAT_SLOTS`` per beat). Partner counts (``cred_partner``) are turned into returns
-``(new - last) mod 4096``. When ``link_up`` is low, items are discarded at the gate (requests
-are answered by the RX bridge's link-loss drain) and the counters are cleared.
+FDI side (``lclk``): per class an ``dnb_async_fifo`` (depth 16 items, each with its lead count
+and lead slots: storage for three lead slots at REQ, one at RSP and STREAM) and a credit gate: an item goes to ``fdi.tx_*`` only when the class's
+``dnb_credit_counter`` holds its slots (1 for a header item, ``BEAT_SLOTS`` plus its lead count
+for a beat item; the gate compares the count with a registered threshold per item size), and
+the output register drives ``tx_lead_count`` and ``tx_lead`` with the item. Partner counts
+(``cred_partner``) are turned into returns ``(new - last) mod 4096``. When ``link_up`` is low,
+items are discarded at the gate (requests are answered by the RX bridge's link-loss drain) and
+the counters are cleared.
 
 RX bridge
 ---------
