@@ -122,28 +122,42 @@ Cycle  Register
 Total: 14 cycles, the target, with no margin. Skew in the channel adds the skew in words.
 
 AXI to AXI, stream beat, in link cycles (the AXI clock at the same frequency, offset in
-phase); each line is one register on the beat's path (the first beat of a group; its ``SH``
-header leaves one cycle ahead of it):
+phase); each line is one register on the beat's path (the first beat of a group, which carries
+its ``SH`` header as its lead slot). The transmit side's lines follow the registers of
+``dnb_prot_tx_stream``, ``dnb_prot_tx_group``, ``dnb_prot_ram_fifo``, ``dnb_async_fifo`` and
+``dnb_prot_tx_gate``:
 
 ======  ========================================================================================
 Cycle   Register
 ======  ========================================================================================
  0      ``s_axis`` handshake
- 1      TX bridge input register (``dnb_prot_tx_stream``'s skid buffer)
- 2      grouping: the beat is written into the group's data FIFO; the group closes and its
-        descriptor falls through to the sender, whose ``SH`` header goes into the asynchronous
-        FIFO
- 3      the data FIFO's read register and fall-through stage: the beat goes into the
-        asynchronous FIFO (no output register: the FIFO's ready is a registered flag)
- 4-6    asynchronous FIFO: write, two synchronizer stages of the write pointer, read side
- 7      credit gate output register: the FDI handshake
- 21     FDI to FDI, 14 cycles (budget above)
- 22-23  receive pool: input register and bank write, bank read
- 24-27  asynchronous FIFO towards ``aclk``
- 28     ``dnb_prot_rx_stream`` output register: ``m_axis`` valid
+ 1      TX bridge input register (``dnb_prot_tx_stream``'s skid buffer): the group takes the
+        beat, which finds the data FIFO empty and goes to its direct register instead of the RAM
+ 2      the direct register lands in the data FIFO's fall-through stage, and the group closes
+        (the sender is idle, no descriptor waits) with its descriptor falling through to the
+        sender: the beat item led by its ``SH`` header is written into the asynchronous FIFO
+        (no output register: the FIFO's ready is a registered flag)
+ 3-5    asynchronous FIFO: write pointer register, two synchronizer stages of the write
+        pointer, storage read (3 to 4 cycles by the clocks' phase)
+ 6      credit gate output register: the FDI handshake (6 to 7 by the phase)
+ 20     FDI to FDI, 14 cycles (budget above)
+ 21-22  receive pool: input register and bank write, bank read
+ 23-26  asynchronous FIFO towards ``aclk``
+ 27     ``dnb_prot_rx_stream`` output register: ``m_axis`` valid
 ======  ========================================================================================
 
-About 28 to 29 cycles against the target of 32 (``make perf`` measures 29). The aim of 26
-cycles or fewer would need two more registers out of the path: the grouping could pass a
-lone beat straight to the sender when its data FIFO is empty (a bypass of the two-cycle RAM
-FIFO), and the receive pool could pass an item that finds it empty to its output.
+The transmit side's share is 6 cycles from the ``s_axis`` handshake to the FDI handshake (7
+when the AXI clock's phase costs a cycle at the synchronizers): the input register, the
+group's close with the data FIFO's direct register, 3 in the asynchronous FIFO (write pointer
+register, two synchronizer stages, storage read) and the credit gate's output register. Each is
+needed at 500 MHz: the skid buffer cuts ``TREADY``, the group's open-group register is where an
+arriving beat's key meets the group's, the asynchronous FIFO is the crossing, and the gate's
+output register takes the credit compare off the FDI. The data FIFO passes a beat into an
+empty FIFO in one cycle instead of its RAM path's two (RAM write, then RAM read), and the
+``SH`` header rides in the beat's item, so it costs no cycle ahead of the beat. A further cut, closing a lone beat's group in the cycle it arrives
+with its data passed straight through, would put the group's key compare, the descriptor's
+fall-through, the sender's choice and its cut-packet lookup (one of 256 TDEST flags) in one
+cycle ahead of the asynchronous FIFO's write; it is not taken. With the receive side of this
+table, about 27 to 28 cycles in all against the target of 32 and the aim of 26, counted from
+the registers (``make perf`` has not measured this layout); a receive pool that passes an item
+finding it empty straight to its output would take up to two more cycles off.
