@@ -1,15 +1,17 @@
 // dnb_slot_buffer: one class's slot buffer in the flit packer, with FDI bypass.
 //
-// Function: a ring of DEPTH 16-byte slots with read and write pointers. The class's slot stream
-//   this cycle is the buffered slots followed by the slots of the FDI item accepted in this
-//   cycle (1 slot for a header item; for a beat item its item_lead_count_i lead header slots
-//   and then its BEAT_SLOTS data slots); view_o shows its first VIEW_SLOTS
-//   slots, so an item that meets an empty or short buffer goes straight into the flit being
-//   built. take_i slots leave from the front. Every accepted item is written into the ring at
-//   the write pointer; when it is taken at once the read pointer simply moves past it.
-// Timing: view_o depends only on registered pointers, the ring and this cycle's item (no late
-//   select); take_i, the late arbitration result, only moves the read pointer and the
-//   occupancy, so no data register is enabled or shifted by it.
+// Function: a ring of DEPTH 16-byte slots in ROWS rows of BANKS banks (index row * BANKS +
+//   bank; BANKS: the smallest divisor of DEPTH holding the largest item and the view). The
+//   slot stream is the buffered slots, then the slots of the item accepted this cycle (a
+//   header slot, or item_lead_count_i lead header slots and BEAT_SLOTS data slots); view_o
+//   shows its first VIEW_SLOTS slots (an item meeting a short buffer goes straight into the
+//   flit). take_i slots leave from the front; every item is written at the write pointer.
+// Structure: consecutive stream slots lie in distinct banks. Each bank selects its slot of the
+//   item by its offset from the write bank; it offers its buffered slot or, past the
+//   occupancy, the item's (bypass); a log-depth rotator by the read bank orders the view.
+// Timing: view_o depends only on registered pointers, the ring and this cycle's item; take_i,
+//   the late arbitration result, only moves the read pointer and the occupancy, so no data
+//   register is enabled or shifted by it.
 // Latency: combinational view; entries, pointers and occupancy update on the clock edge.
 // Handshakes: ready_o (room for a whole beat, from the registered occupancy only) is the
 //   caller's condition for item_valid_i; take_i never exceeds avail_o (both asserted).
@@ -47,8 +49,23 @@ module dnb_slot_buffer #(
     output logic [        CW-1:0]         occ_o
 );
 
+  // Smallest divisor of DEPTH that is at least MIN_BANKS (DEPTH itself at worst).
+  function automatic int unsigned bank_count(int unsigned depth, int unsigned min_banks);
+    for (int unsigned b = min_banks; b < depth; b++) begin
+      if ((depth % b) == 0) begin
+        return b;
+      end
+    end
+    return depth;
+  endfunction
+
+  localparam int unsigned MinBanks = (ITEM_SLOTS > VIEW_SLOTS) ? ITEM_SLOTS : VIEW_SLOTS;
+  localparam int unsigned BANKS = bank_count(DEPTH, MinBanks);
+  localparam int unsigned ROWS = DEPTH / BANKS;
   localparam int unsigned PW = $clog2(DEPTH);
-  localparam int unsigned IW = $clog2(ITEM_SLOTS);
+  localparam int unsigned BW = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned RW = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned STAGES = $clog2(BANKS);
 
   if (DEPTH < 2 * ITEM_SLOTS) begin : g_chk_depth
     $error("dnb_slot_buffer: DEPTH must hold at least two of the largest items");
@@ -62,20 +79,47 @@ module dnb_slot_buffer #(
 
   localparam logic [CW-1:0] ReadyMax = CW'(DEPTH - ITEM_SLOTS);
   localparam logic [CW-1:0] ViewC = CW'(VIEW_SLOTS);
-  localparam logic [PW:0] DepthC = (PW + 1)'(DEPTH);
+  localparam logic [BW:0] BanksC = (BW + 1)'(BANKS);
+  localparam logic [RW-1:0] LastRow = RW'(ROWS - 1);
 
-  // Ring index arithmetic on values below 2 * DEPTH: one compare and subtract, no modulo.
-  function automatic logic [PW-1:0] wrap(logic [PW:0] v);
-    return (v >= DepthC) ? PW'(v - DepthC) : PW'(v);
+  // A ring position as bank and row. Advancing by n <= BANKS slots: one compare and subtract
+  // on the bank, a step of the row on wrap; no modulo.
+  typedef struct packed {
+    logic [RW-1:0] row;
+    logic [BW-1:0] bank;
+  } pos_t;
+
+  function automatic pos_t advance(pos_t p, logic [BW:0] n);
+    logic [BW:0] b;
+    pos_t        q;
+    b = (BW + 1)'(p.bank) + n;
+    q = p;
+    if (b >= BanksC) begin
+      q.bank = BW'(b - BanksC);
+      q.row  = (p.row == LastRow) ? '0 : p.row + RW'(1);
+    end else begin
+      q.bank = BW'(b);
+    end
+    return q;
   endfunction
 
-  logic [DEPTH-1:0][SB-1:0] ring_q;
-  logic [DEPTH-1:0]         ring_hdr_q;
-  logic [   PW-1:0]         rd_q;
-  logic [   PW-1:0]         wr_q;
-  logic [   CW-1:0]         occ_q;
-  logic [   CW-1:0]         item_slots;
-  logic [   CW-1:0]         total;
+  // Distance from bank `from` forward to bank `to`, modulo BANKS.
+  function automatic logic [BW-1:0] bank_ofs(logic [BW-1:0] to, logic [BW-1:0] from);
+    return (to >= from) ? BW'(to - from) : BW'((BW + 1)'(to) + BanksC - (BW + 1)'(from));
+  endfunction
+
+  logic [ROWS-1:0][BANKS-1:0][SB-1:0] ring_q;
+  logic [ROWS-1:0][BANKS-1:0]         ring_hdr_q;
+  pos_t                               rd_q_pos;
+  pos_t                               wr_q_pos;
+  logic [  PW-1:0]                    rd_q;  // ring index of the read position
+  logic [  PW-1:0]                    wr_q;  // ring index of the write position
+  logic [  CW-1:0]                    occ_q;
+  logic [  CW-1:0]                    item_slots;
+  logic [  CW-1:0]                    total;
+
+  assign rd_q = PW'(rd_q_pos.row) * PW'(BANKS) + PW'(rd_q_pos.bank);
+  assign wr_q = PW'(wr_q_pos.row) * PW'(BANKS) + PW'(wr_q_pos.bank);
 
   assign ready_o = (occ_q <= ReadyMax);
   assign occ_o = occ_q;
@@ -85,88 +129,95 @@ module dnb_slot_buffer #(
   assign avail_o = (total > ViewC) ? ViewC : total;
 
   // ---------------------------------------------------------------------------------------
-  // The item's slots in stream order: the header slot; or the lead slots, then the beat's
-  // data slots (a shift by the lead count, 0 to ML: one small mux per slot).
+  // The item aligned to the write bank: bank b receives item slot (b - write bank) mod BANKS
+  // of the item's stream order (the header slot; or the lead slots, then the beat's data
+  // slots). Each bank selects one of the item's slots by a decode of that offset and the
+  // lead count: one AND-OR per bit over the item's ML + BEAT_SLOTS slots.
   // ---------------------------------------------------------------------------------------
-  logic [ITEM_SLOTS-1:0][SB-1:0] item_vec;
-  logic [ITEM_SLOTS-1:0]         item_vec_hdr;
+  logic [BANKS-1:0][SB-1:0] item_bank;
+  logic [BANKS-1:0]         item_bank_hdr;
+  logic [BANKS-1:0][BW-1:0] wofs;  // position of each bank's slot within the item
 
-  for (genvar j = 0; j < ITEM_SLOTS; j++) begin : g_item
-    // Lead slot index for j below ML (used only there; clamped so every index is in range).
-    localparam int unsigned JL = (j < ML) ? j : ML - 1;
-
-    logic [SB-1:0] v;
-    logic          vh;
+  for (genvar b = 0; b < BANKS; b++) begin : g_item
+    assign wofs[b] = bank_ofs(BW'(b), wr_q_pos.bank);
 
     always_comb begin
-      v  = '0;
-      vh = 1'b0;
+      item_bank[b]     = '0;
+      item_bank_hdr[b] = 1'b0;
       if (item_hdr_i) begin
-        if (j == 0) begin
-          v  = item_data_i[0];
-          vh = 1'b1;
+        if (wofs[b] == '0) begin
+          item_bank[b]     = item_data_i[0];
+          item_bank_hdr[b] = 1'b1;
         end
       end else begin
-        for (int unsigned l = 0; l <= ML; l++) begin
-          if (LW'(l) == item_lead_count_i) begin
-            if (j < l) begin
-              v  = item_lead_i[JL];
-              vh = 1'b1;
-            end else if (j - l < BEAT_SLOTS) begin
-              v = item_data_i[j-l];
-            end
+        for (int unsigned i = 0; i < ML; i++) begin
+          if ((wofs[b] == BW'(i)) && (LW'(i) < item_lead_count_i)) begin
+            item_bank[b]     = item_bank[b] | item_lead_i[i];
+            item_bank_hdr[b] = 1'b1;
+          end
+        end
+        for (int unsigned d = 0; d < BEAT_SLOTS; d++) begin
+          if ((BW + 1)'(wofs[b]) == (BW + 1)'(item_lead_count_i) + (BW + 1)'(d)) begin
+            item_bank[b] = item_bank[b] | item_data_i[d];
           end
         end
       end
     end
-
-    assign item_vec[j]     = v;
-    assign item_vec_hdr[j] = vh;
   end
 
   // ---------------------------------------------------------------------------------------
-  // View: buffered slots from the read pointer, then the item's slots (bypass)
+  // Per bank: ring writes, and the bank's slot for the view (buffered, else the item's)
   // ---------------------------------------------------------------------------------------
-  for (genvar k = 0; k < VIEW_SLOTS; k++) begin : g_view
-    logic [PW-1:0] ring_idx;
-    logic [CW-1:0] item_ofs;
-    logic [SB-1:0] item_slot;
-    logic          item_hdr;
+  logic [BANKS-1:0][SB-1:0] bank_slot;
+  logic [BANKS-1:0]         bank_hdr;
 
-    assign ring_idx = wrap((PW + 1)'(rd_q) + (PW + 1)'(k));
-    assign item_ofs = CW'(k) - occ_q;
-
-    always_comb begin
-      item_slot = '0;
-      item_hdr  = 1'b0;
-      if (item_ofs < CW'(ITEM_SLOTS)) begin
-        item_slot = item_vec[IW'(item_ofs)];
-        item_hdr  = item_vec_hdr[IW'(item_ofs)];
-      end
-    end
-
-    assign view_o[k]     = (CW'(k) < occ_q) ? ring_q[ring_idx] : item_slot;
-    assign view_hdr_o[k] = (CW'(k) < occ_q) ? ring_hdr_q[ring_idx] : item_hdr;
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Ring writes: the item's slots at the write pointer
-  // ---------------------------------------------------------------------------------------
-  for (genvar e = 0; e < DEPTH; e++) begin : g_entry
-    logic [PW-1:0] ofs;
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [BW-1:0] rofs;  // position of the bank's slot within the view
+    logic [RW-1:0] wrow;
+    logic [RW-1:0] rrow;
     logic          wr_en;
 
-    // Offset of this entry from the write pointer, modulo DEPTH.
-    assign ofs   = wrap((PW + 1)'(e) + DepthC - (PW + 1)'(wr_q));
-    assign wr_en = item_valid_i && (CW'(ofs) < item_slots);
+    assign rofs = bank_ofs(BW'(b), rd_q_pos.bank);
+    // Banks before the write (read) bank lie in the next row.
+    assign wrow  = (BW'(b) >= wr_q_pos.bank) ? wr_q_pos.row :
+                   ((wr_q_pos.row == LastRow) ? '0 : wr_q_pos.row + RW'(1));
+    assign rrow  = (BW'(b) >= rd_q_pos.bank) ? rd_q_pos.row :
+                   ((rd_q_pos.row == LastRow) ? '0 : rd_q_pos.row + RW'(1));
+    assign wr_en = item_valid_i && (CW'(wofs[b]) < item_slots);
 
-    always_ff @(posedge clk_i) begin
-      if (wr_en) begin
-        ring_q[e]     <= item_vec[IW'(ofs)];
-        ring_hdr_q[e] <= item_vec_hdr[IW'(ofs)];
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      always_ff @(posedge clk_i) begin
+        if (wr_en && (wrow == RW'(r))) begin
+          ring_q[r][b]     <= item_bank[b];
+          ring_hdr_q[r][b] <= item_bank_hdr[b];
+        end
       end
     end
+
+    assign bank_slot[b] = (CW'(rofs) < occ_q) ? ring_q[rrow][b] : item_bank[b];
+    assign bank_hdr[b]  = (CW'(rofs) < occ_q) ? ring_hdr_q[rrow][b] : item_bank_hdr[b];
   end
+
+  // ---------------------------------------------------------------------------------------
+  // View: the banks rotated to read order; view slot k is bank (read bank + k) mod BANKS.
+  // ---------------------------------------------------------------------------------------
+  logic [STAGES:0][BANKS-1:0][SB-1:0] rrot;
+  logic [STAGES:0][BANKS-1:0]         rrot_hdr;
+
+  assign rrot[0]     = bank_slot;
+  assign rrot_hdr[0] = bank_hdr;
+
+  for (genvar s = 0; s < STAGES; s++) begin : g_rrot
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      localparam int unsigned From = (b + (1 << s)) % BANKS;
+
+      assign rrot[s+1][b]     = rd_q_pos.bank[s] ? rrot[s][From] : rrot[s][b];
+      assign rrot_hdr[s+1][b] = rd_q_pos.bank[s] ? rrot_hdr[s][From] : rrot_hdr[s][b];
+    end
+  end
+
+  assign view_o     = rrot[STAGES][VIEW_SLOTS-1:0];
+  assign view_hdr_o = rrot_hdr[STAGES][VIEW_SLOTS-1:0];
 
   // ---------------------------------------------------------------------------------------
   // Pointers and occupancy
@@ -177,23 +228,23 @@ module dnb_slot_buffer #(
 
   // Bits of take_i above TW are zero (take_i never exceeds VIEW_SLOTS) and are not read
   // (lint waiver).
-  logic [VIEW_SLOTS:0][PW-1:0] rd_next;
+  pos_t [VIEW_SLOTS:0]         rd_next;
   logic [VIEW_SLOTS:0][CW-1:0] occ_next;
 
   for (genvar t = 0; t <= VIEW_SLOTS; t++) begin : g_next
-    assign rd_next[t]  = wrap((PW + 1)'(rd_q) + (PW + 1)'(t));
+    assign rd_next[t]  = advance(rd_q_pos, (BW + 1)'(t));
     assign occ_next[t] = total - CW'(t);
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      rd_q  <= '0;
-      wr_q  <= '0;
-      occ_q <= '0;
+      rd_q_pos <= '0;
+      wr_q_pos <= '0;
+      occ_q    <= '0;
     end else begin
-      rd_q  <= rd_next[take_i[TW-1:0]];
-      wr_q  <= wrap((PW + 1)'(wr_q) + (PW + 1)'(item_slots));
-      occ_q <= occ_next[take_i[TW-1:0]];
+      rd_q_pos <= rd_next[take_i[TW-1:0]];
+      wr_q_pos <= advance(wr_q_pos, (BW + 1)'(item_slots));
+      occ_q    <= occ_next[take_i[TW-1:0]];
     end
   end
 
