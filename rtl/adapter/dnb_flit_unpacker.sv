@@ -1,16 +1,16 @@
 // dnb_flit_unpacker: header decode, slot demux per class, credit and ack extraction.
 //
 // Function: stage 1 (aligned with CRC check stage 1) registers the flit's slots, the slot-map
-//   decode (class and header flag per slot), each slot's position within its class (parallel
-//   prefix counts), the stack/protocol ID and reserved slot type check, and the ack and credit
-//   fields of the 256B header (DATA flits) or of CTRL slot 0. Stage 2
-//   (aligned with CRC stage 2 and the retry receiver's decision) registers, per class, the
-//   class's slots compacted in slot order onto fdi.rx_slot with rx_hdr and rx_count, the
-//   partner's credit counts onto fdi.cred_partner and the partner's ack or nak as a one-cycle
-//   pulse onto ack; all of it only when dec.deliver is high for the flit (rx_count is zero
-//   otherwise; the slot registers load regardless and are don't-care then). A delivered flit
-//   with a reserved slot type or stack ID 1 (no enabled destination) is dropped whole and gives
-//   a proto_err_o pulse; protocol IDs 0 and 1 are both delivered, slots routed by type. IDLE flits carry no slots; PDS never reaches here (RX gearbox).
+//   decode (class and header flag per slot), each slot's move within its class (the slots of
+//   other classes before it, from parallel prefix counts), the stack/protocol ID and reserved
+//   slot type check, and the ack and credit fields of the 256B header (DATA flits) or of CTRL
+//   slot 0. Stage 2 (aligned with CRC stage 2 and the retry receiver's decision) registers, per
+//   class, the class's slots compacted in slot order by a log-depth network onto fdi.rx_slot
+//   with rx_hdr and rx_count, the partner's credit counts onto fdi.cred_partner and the
+//   partner's ack or nak as a one-cycle pulse onto ack; all of it only when dec.deliver is high
+//   for the flit (rx_count is zero otherwise; the slot registers load regardless). A delivered
+//   flit with a reserved slot type or stack ID 1 is dropped whole with a proto_err_o pulse;
+//   protocol IDs 0 and 1 are both delivered, slots routed by type. IDLE flits carry no slots.
 // Latency: 2 cycles: a flit presented on in in cycle T is on fdi.rx_* in cycle T+2.
 // Handshakes: in.ready is tied high (no backpressure); dec.valid/deliver are read in T+1.
 // Reset: synchronous; link_reset_i (level) also clears the partner credit counts to zero, as
@@ -62,6 +62,7 @@ module dnb_flit_unpacker #(
   logic       [          FS-1:0][   1:0] cls;  // class of each slot, CL_NONE when empty
   logic       [          FS-1:0]         hdr;
   logic       [          FS-1:0][IW-1:0] idx;  // position of the slot within its class
+  logic       [          FS-1:0][IW-1:0] move;  // places the slot moves to the front
   logic       [         NCL-1:0][IW-1:0] cnt;
   logic                                  rsvd_type;
   logic                                  id_err;
@@ -105,8 +106,9 @@ module dnb_flit_unpacker #(
   // Fields decoded elsewhere (kind and IDs from the flit bits, seq and replay start by the
   // retry receiver) or reserved.
   logic unused_fields;
-  assign unused_fields = ^{h256.rsvd, h256.seq, h256.proto_id, h256.stack_id, h256.kind, h68.proto_id,
-                           cslot.rsvd_hi, cslot.replay_seq, cslot.rsvd_lo, cslot.replay_start};
+  assign unused_fields = ^{h256.rsvd, h256.seq, h256.proto_id, h256.stack_id, h256.kind,
+                           h68.proto_id, cslot.rsvd_hi, cslot.replay_seq, cslot.rsvd_lo,
+                           cslot.replay_start};
 
   // Slot types: 2c+1 header, 2c+2 data of class c; 0 empty; 7 reserved. A slot's position
   // within its class is the count of same-class slots before it: one small population count
@@ -143,6 +145,11 @@ module dnb_flit_unpacker #(
         end
       end
     end
+  end
+
+  // The compaction moves each slot towards the front by the slots of other classes before it.
+  for (genvar k = 0; k < FS; k++) begin : g_dist
+    assign move[k] = IW'(k) - idx[k];
   end
 
   for (genvar c = 0; c < NCL; c++) begin : g_cnt
@@ -187,7 +194,7 @@ module dnb_flit_unpacker #(
   logic [ FS-1:0][SB-1:0] s1_slot_q;
   logic [ FS-1:0][   1:0] s1_cls_q;
   logic [ FS-1:0]         s1_hdr_q;
-  logic [ FS-1:0][IW-1:0] s1_idx_q;
+  logic [ FS-1:0][IW-1:0] s1_move_q;
   logic [NCL-1:0][IW-1:0] s1_cnt_q;
   logic                   s1_ack_q;
   logic                   s1_nak_q;
@@ -210,7 +217,7 @@ module dnb_flit_unpacker #(
       s1_slot_q   <= slot;
       s1_cls_q    <= cls;
       s1_hdr_q    <= hdr;
-      s1_idx_q    <= idx;
+      s1_move_q   <= move;
       s1_cnt_q    <= cnt;
       s1_ack_q    <= ack_v;
       s1_nak_q    <= nak_v;
@@ -239,20 +246,56 @@ module dnb_flit_unpacker #(
   assign take      = s1_valid_q && dec.valid && dec.deliver && !s1_err_q;
   assign take_data = take && (s1_kind_q == FK_DATA);
 
-  // Compaction: output j of class c is the slot of class c at position j.
-  always_comb begin
-    cmp_slot = '0;
-    cmp_hdr  = '0;
-    for (int unsigned c = 0; c < NCL; c++) begin
-      for (int unsigned j = 0; j < FS; j++) begin
-        for (int unsigned k = j; k < FS; k++) begin
-          if ((s1_cls_q[k] == 2'(c)) && (s1_idx_q[k] == IW'(j))) begin
-            cmp_slot[c][j] = cmp_slot[c][j] | s1_slot_q[k];
-            cmp_hdr[c][j]  = cmp_hdr[c][j] | s1_hdr_q[k];
-          end
+  // Compaction: output j of class c is the slot of class c at position j. Per class a
+  // log-depth network of CS stages: in stage s every slot of the class whose move (the
+  // slots of other classes before it) has bit s set moves 2^s places towards the front. Taking
+  // the move bits from the lowest up, no two slots ever meet in one place, so each place
+  // takes the slot from 2^s places behind or keeps its own (an AND-OR of two per bit); a
+  // place that receives no slot of the class is zero.
+  localparam int unsigned CS = (FS > 1) ? $clog2(FS) : 1;
+
+  for (genvar c = 0; c < NCL; c++) begin : g_cmp
+    logic [CS:0][FS-1:0][SB-1:0] net_slot;
+    logic [CS:0][FS-1:0]         net_hdr;
+    logic [CS:0][FS-1:0]         net_valid;
+    logic [CS:0][FS-1:0][IW-1:0] net_move;
+
+    for (genvar k = 0; k < FS; k++) begin : g_in
+      assign net_valid[0][k] = (s1_cls_q[k] == 2'(c));
+      assign net_slot[0][k]  = s1_slot_q[k];
+      assign net_hdr[0][k]   = s1_hdr_q[k];
+      assign net_move[0][k]  = s1_move_q[k];
+    end
+
+    for (genvar s = 0; s < CS; s++) begin : g_stage
+      for (genvar p = 0; p < FS; p++) begin : g_place
+        logic from_up;
+        logic stay;
+
+        if (p + (1 << s) < FS) begin : g_up
+          localparam int unsigned Up = p + (1 << s);
+          assign from_up = net_valid[s][Up] && net_move[s][Up][s];
+          assign net_slot[s+1][p] = ({SB{from_up}} & net_slot[s][Up]) |
+                                    ({SB{stay}} & net_slot[s][p]);
+          assign net_hdr[s+1][p] = (from_up && net_hdr[s][Up]) || (stay && net_hdr[s][p]);
+          assign net_move[s+1][p] = from_up ? net_move[s][Up] : net_move[s][p];
+        end else begin : g_last
+          assign from_up          = 1'b0;
+          assign net_slot[s+1][p] = {SB{stay}} & net_slot[s][p];
+          assign net_hdr[s+1][p]  = stay && net_hdr[s][p];
+          assign net_move[s+1][p] = net_move[s][p];
         end
+        assign stay = net_valid[s][p] && !net_move[s][p][s];
+        assign net_valid[s+1][p] = from_up || stay;
       end
     end
+
+    assign cmp_slot[c] = net_slot[CS];
+    assign cmp_hdr[c]  = net_hdr[CS];
+
+    // The last stage's valid flags and moves are not needed: an empty place is zero already.
+    logic unused_net;
+    assign unused_net = ^{net_valid[CS], net_move[CS]};
   end
 
   always_ff @(posedge clk_i) begin
