@@ -128,7 +128,6 @@ module dnb_tx_gearbox #(
   logic [FW-1:0]         pds_pos;
   logic [CG-1:0][GB-1:0] flit_pad;
   logic [CG-1:0][GB-1:0] flit_sh;
-  logic [CG-1:0]         flit_mask;
   logic [CG-1:0][GB-1:0] comb;
   logic [WG-1:0][GB-1:0] acc_d;
   logic [FW-1:0]         fill_d;
@@ -144,31 +143,37 @@ module dnb_tx_gearbox #(
   assign pds_pos    = fill_q + (accept ? fg : '0);
 
   always_comb begin
-    flit_pad  = '0;
-    flit_mask = '0;
+    flit_pad = '0;
     for (int unsigned g = 0; g < FG_MAX; g++) begin
       if (FW'(g) < fg) begin
-        flit_pad[g]  = in.flit[GB*g+:GB];
-        flit_mask[g] = 1'b1;
+        flit_pad[g] = in.flit[GB*g+:GB];
       end
     end
   end
 
-  // The flit lands at the fill position (before this cycle's chunk leaves).
-  logic [CG-1:0] flit_mask_sh;
-  assign flit_sh      = flit_pad << (fill_q * GB);
-  assign flit_mask_sh = flit_mask << fill_q;
+  // The flit lands at the fill position (before this cycle's chunk leaves). A flit is taken
+  // only while the fill leaves room for it, so the shift is over the fills up to WG minus the
+  // smallest ring flit (SW bits, fewer shifter stages than the fill register's width);
+  // flit_sh is used only when a flit is taken. The shifted flit is zero outside its own
+  // granules and the PDS position lies past the flit, so the kept granules, the flit and the
+  // PDS never overlap and are merged by an OR of three masked terms, not a priority mux.
+  localparam int unsigned SW = $clog2(WG - FG68 + 1);
+
+  logic [SW-1:0] land;
+  assign land    = SW'(fill_q);
+  assign flit_sh = flit_pad << (land * GB);
 
   always_comb begin
     for (int unsigned g = 0; g < CG; g++) begin
+      comb[g] = '0;
       if ((g < WG) && (FW'(g) < fill_q)) begin
         comb[g] = acc_q[g<WG?g : 0];
-      end else if (accept && flit_mask_sh[g]) begin
-        comb[g] = flit_sh[g];
-      end else if (close && (FW'(g) == pds_pos)) begin
-        comb[g] = PDS_GRANULE;
-      end else begin
-        comb[g] = '0;
+      end
+      if (accept) begin
+        comb[g] = comb[g] | flit_sh[g];
+      end
+      if (close && (FW'(g) == pds_pos)) begin
+        comb[g] = comb[g] | PDS_GRANULE;
       end
     end
   end

@@ -69,7 +69,8 @@ module dnb_adapter_bind;
       .FW      (FW),
       .WG      (WG),
       .CG      (CG),
-      .RG      (RG)
+      .RG      (RG),
+      .SW      (SW)
   ) u_dnb_tx_gearbox_chk (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),

@@ -4,14 +4,16 @@
 //   withdraws them); the accumulator fill never exceeds its size; nothing is sent or taken
 //   into the accumulator during a flush; a replay-start flit goes out only after one
 //   transfer slot without a chunk; a PDS granule closes a chunk only with zero granules after
-//   it to the chunk's end (the exact PDS the receiver requires).
+//   it to the chunk's end (the exact PDS the receiver requires); a flit is taken only at a
+//   fill within the landing shifter's SW-bit range.
 // Latency and handshakes: none; input-only module.
 module dnb_tx_gearbox_chk #(
     parameter int unsigned RDI_BITS = 2048,
     parameter int unsigned FW       = 8,
     parameter int unsigned WG       = 98,
     parameter int unsigned CG       = 99,
-    parameter int unsigned RG       = 64
+    parameter int unsigned RG       = 64,
+    parameter int unsigned SW       = 7
 ) (
     // Clock, reset and flush of the checked gearbox
     input logic                      clk_i,
@@ -64,6 +66,10 @@ module dnb_tx_gearbox_chk #(
   a_fill_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_q <= FW'(WG))
   else $error("dnb_tx_gearbox: accumulator fill %0d above %0d granules", fill_q, WG);
+
+  a_land_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> (32'(fill_q) < (1 << SW)))
+  else $error("dnb_tx_gearbox: flit taken at fill %0d, beyond the landing shifter", fill_q);
 
   a_flush_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !tx_valid && !accept)
