@@ -38,11 +38,25 @@ export MACRO_PLACE_HALO   = 2 2
 # (a flat 1,025-bit bridge took 17 GB), and the units' figures are read per module.
 export SYNTH_HIERARCHICAL = 1
 
+# With DNB_KEEP_ADAPTER=1 (make synth SYNTH_CONFIGS=RFCTL DNB_KEEP_ADAPTER=1) the adapter's
+# submodules are kept as well, so its figures are read per submodule. The boundaries stop
+# optimization across the submodules (more cells, slower paths: implementation section), so
+# the unit figures come from the default run.
+DNB_KEEP_ADAPTER ?= 0
+DNB_ADAPTER_SUBS = flit_packer:u_adapter.u_packer retry_tx:u_adapter.u_retry_tx \
+  tx_gearbox:u_adapter.u_tx_gearbox rx_gearbox:u_adapter.u_rx_gearbox \
+  crc_check:u_adapter.u_crc_chk retry_rx:u_adapter.u_retry_rx \
+  flit_unpacker:u_adapter.u_unpacker lsm:u_adapter.u_lsm crc_gen:u_adapter.u_retry_tx.u_crc_gen \
+  retry_buf:u_adapter.u_retry_tx.u_retry_buf \
+  $(foreach c,0 1 2,slot_buffer:u_adapter.u_packer.g_class[$(c)].u_slot_buffer)
+DNB_ADAPTER_KEEP = $(if $(filter 1,$(DNB_KEEP_ADAPTER)),$(DNB_ADAPTER_SUBS))
+
 # The units keep their own modules (the flow flattens small modules), so their figures are
 # read per unit; the front end names each module after its instance path.
-export SYNTH_KEEP_MODULES = $(foreach u,prot_tx:u_prot_tx prot_rx:u_prot_rx \
-  prot_tracker:u_tracker adapter:u_adapter phy:u_phy phy_tx:u_phy.u_tx phy_rx:u_phy.u_rx \
-  ltsm:u_ltsm sb_ctrl:u_sb_ctrl regs:u_regs,dnb_$(word 1,$(subst :, ,$(u)))$$dnb_d2d_top.$(word 2,$(subst :, ,$(u))))
+DNB_UNIT_KEEP = prot_tx:u_prot_tx prot_rx:u_prot_rx prot_tracker:u_tracker adapter:u_adapter \
+  phy:u_phy phy_tx:u_phy.u_tx phy_rx:u_phy.u_rx ltsm:u_ltsm sb_ctrl:u_sb_ctrl regs:u_regs
+export SYNTH_KEEP_MODULES = $(foreach u,$(DNB_UNIT_KEEP) $(DNB_ADAPTER_KEEP),\
+  dnb_$(word 1,$(subst :, ,$(u)))$$dnb_d2d_top.$(word 2,$(subst :, ,$(u))))
 
 # Every macro the RAM wrappers can choose (dnb_tech_pkg's tables).
 DNB_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 \

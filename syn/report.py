@@ -91,6 +91,21 @@ def totals(mods, name, memo):
     return t
 
 
+def kept_below(mods, name):
+    """Rows for the modules kept below a unit, depth first: label and slack key are the
+    instance path below the top (u_unit/u_sub/...), the front end's module name carrying it."""
+    rows = []
+    for sub in sorted(mods[name][1]):
+        if "$dnb_d2d_top." not in sub or MACRO.match(sub):
+            continue
+        path = sub.split("$dnb_d2d_top.")[-1].replace(".", "/")
+        # Generate blocks are part of an instance name, not a level of hierarchy.
+        path = re.sub(r"/(g_[A-Za-z0-9_]+\[\d+\])/", r"/\1.", path)
+        rows.append((path, sub, path))
+        rows.extend(kept_below(mods, sub))
+    return rows
+
+
 def parse_sta(text):
     slack = {}
     seen = set()
@@ -135,6 +150,7 @@ def main():
         for sub in sorted(mods["dnb_d2d_top"][1]):
             inst = sub.split("$")[-1].split(".")[-1] if "$" in sub else sub
             rows.append((inst, sub, inst))
+            rows.extend(kept_below(mods, sub))
         for label, mod, inst in rows:
             t = totals(mods, mod, memo)
             wns = []

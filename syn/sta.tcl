@@ -1,8 +1,9 @@
 # OpenSTA at the slow corner (ASAP7 SS libraries and the macros' Liberty files) on one synthesized
 # netlist of `make synth`, before placement: no wire parasitics, ideal clocks. Environment:
 # DNB_RESULTS (the run's results folder), DNB_LIBS (Liberty files), DNB_SDC.
-# Prints, per clock and per top-level unit instance, the worst setup slack of the paths that end
-# there, as "SLACK <clock> <instance or top> <ps>", and "NOPATH <clock>" for a clock without
+# Prints, per clock and per top-level unit instance (and per instance path below a unit, as
+# u_unit/u_sub), the worst setup slack of the paths that end there, as
+# "SLACK <clock> <instance or top> <ps>", and "NOPATH <clock>" for a clock without
 # paths; the clock crossings bounded by set_max_delay in the SDC form their own group, printed
 # as clock "crossing". Resets are not yet buffered before placement, so paths from the reset synchronizers and
 # reset ports are left out here (the tool notes' condition for timing a netlist before
@@ -36,6 +37,15 @@ foreach {clk group} {lclk lclk aclk aclk pclk pclk sbclk sbclk crossing {path de
     regexp {^(u_[A-Za-z0-9_]+)/} $ep -> unit
     if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
       dict set worst $unit $slack
+    }
+    # The unit's kept submodules: every instance prefix below the unit (the endpoint's last
+    # two names are its cell and pin).
+    set names [split $ep /]
+    for {set n 2} {$n <= [llength $names] - 2} {incr n} {
+      set sub [join [lrange $names 0 [expr {$n - 1}]] /]
+      if {$unit ne "top" && (![dict exists $worst $sub] || $slack < [dict get $worst $sub])} {
+        dict set worst $sub $slack
+      }
     }
   }
   dict for {unit slack} $worst {
