@@ -31,7 +31,8 @@ Transmit path: FDI -> packer -> (``dnb_flit_if``) -> retry TX (seq, ack fields, 
 buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
 Receive path: RDI -> RX gearbox -> (``dnb_flit_if``) -> CRC check -> retry RX -> unpacker -> FDI.
 The unpacker works alongside the CRC check: in the check's first stage it registers the slot-map
-decode and per-class prefix counts, in the second the compacted slots, and its outputs are gated
+decode and per-class prefix counts, in the second the compacted slots (a log-depth compaction
+network per class, below), and its outputs are gated
 by the retry RX decision made in that same cycle (deliver, drop as bad, drop as rejected, drop
 as duplicate), so a flit is on ``rx_slot`` two cycles after the RX gearbox presents it.
 
@@ -48,8 +49,9 @@ reject decode of its own and must not have one that rejects more than the rule.
 Flit packer and arbiter
 -----------------------
 
-Per class the packer holds a slot buffer (``dnb_slot_buffer``, 3 beats: ``3*BEAT_SLOTS``
-slots) that accepts one FDI item per cycle (``tx_ready`` is high when the buffer has room for a
+Per class the packer holds a slot buffer (``dnb_slot_buffer``, ``max(3*BEAT_SLOTS,
+2*(BEAT_SLOTS+MAX_LEAD_SLOTS))`` slots: three beats, and at least two of the largest items;
+24 slots at Baseband-DFE, 10 at RF-control) that accepts one FDI item per cycle (``tx_ready`` is high when the buffer has room for a
 whole beat, from its registered occupancy, and the LSM does not stop the packer). Each cycle it
 may emit one flit (``FLIT_SLOTS`` = 15 slots in 256B format, 4 in 68B; Raw uses the
 configuration's layout). The flit is filled class by class in an order chosen per flit by a
@@ -89,7 +91,17 @@ cycle ``t`` is in the flit register in cycle ``t+1`` (1 cycle, the packer's shar
 budget). The slot buffer is a ring with read and write pointers: its view of the first
 ``FLIT_SLOTS`` slots is selected by registered pointers only, every accepted item is written at
 the write pointer, and the arbitration result (late in the cycle) only moves the read pointer,
-so no wide register is shifted or enabled by it; the only late-selected data multiplexer is the
+so no wide register is shifted or enabled by it. The ring is stored as rows of ``BANKS``
+banks, ``BANKS`` the smallest divisor of the depth that is at least the largest item and the
+view (24 banks of one row at Baseband-DFE, 5 banks of 2 rows at RF-control), so consecutive
+slots of the stream always lie in distinct banks: each bank receives at most one slot of an
+item and gives at most one slot to the view. Each bank selects its slot of the accepted item
+by its offset from the write bank (an AND-OR over the item's slots); it offers its buffered
+slot, or past the occupancy the item's slot (the bypass); a log-depth rotator by the read bank
+(``ceil(log2(BANKS))`` stages of 2:1 multiplexers) puts the banks in view order. No data
+multiplexer has more inputs than the item has slots, where a view slot selected among all ring
+entries and all item slots would need one of ``DEPTH + ITEM_SLOTS``. The only late-selected
+data multiplexer is the
 placement of each class's slots at its start slot in the flit (one of ``FLIT_SLOTS`` inputs). To
 keep the control path short, the allocation (slot counts, start slots, slot ownership) is
 computed for each of the three possible first classes in parallel with the arbiter, and the
@@ -280,7 +292,10 @@ TX and RX gearboxes
 
 The TX gearbox writes each flit (68 or 256 bytes) at the current granule offset of an
 accumulator of ``RDI_BYTES + 2*flit`` bytes on 4-byte granules (the flit lands through a
-multiplexer selected by the registered fill, at most one flit per cycle) and sends an RDI chunk
+shifter by the registered fill, at most one flit per cycle; a flit is taken only while the
+fill leaves room for it, so the shifter covers the fills up to the accumulator size less the
+smallest flit, and the kept granules, the flit and the PDS, which never overlap, are merged by
+an OR) and sends an RDI chunk
 whenever the accumulator holds a whole chunk and the PHY is ready. It closes a partly filled
 chunk with the PDS header and zeros (formats section) when no flit follows, and at once when
 the chunk just sent ended inside a flit, so that the next chunk is complete for the next
@@ -487,8 +502,15 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``dec`` (``dnb_rxdec_if.unpacker``); ``fdi`` (receive and ``cred_partner`` signals);
   ``ack`` (``dnb_ack_if.unpacker``); ``link_reset_i`` (level: partner counts to zero);
   ``proto_err_o`` (pulse). Stage 1 registers the slots, the slot-map decode, each slot's
-  position within its class (parallel prefix counts) and the ack and credit fields (256B DATA
-  header, or CTRL slot 0); stage 2 registers the compacted slots of each class. The retry
+  move within its class (the slots of other classes before it, from parallel prefix counts)
+  and the ack and credit fields (256B DATA header, or CTRL slot 0); stage 2 registers the
+  compacted slots of each class. The compaction is a network of ``ceil(log2(FLIT_SLOTS))``
+  stages per class (4 at Baseband-DFE, 2 at RF-control): in stage ``s`` every slot of the
+  class whose move has bit ``s`` set moves ``2^s`` places to the front. With the move bits
+  taken from the lowest up no two slots meet in one place, so each place takes the slot
+  ``2^s`` behind it or keeps its own (an AND-OR of two per bit), and a place that receives no
+  slot of the class is zero; output ``j`` is the class's slot ``j`` in slot order for any
+  slot map, as with a direct multiplexer of all slots per output. The retry
   receiver's decision (late in the cycle) gates only ``rx_count``, the credit and ack
   registers, never the enables of the wide slot registers. Both destinations of this release
   (protocol ID 0 and 1, stack ID 0) are delivered, each slot routed by its slot type; a flit of
@@ -500,7 +522,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   drain), ``link_reset_i`` (level: the transmit path reset), ``idle_o`` (no slot buffered and
   no DATA flit in the flit register). Latency 1 cycle.
 ``dnb_slot_buffer``
-  one class's ring of ``3*BEAT_SLOTS`` slots: the accepted item, ``view_o``/``view_hdr_o``
+  one class's ring of slots (depth above) in banks: the accepted item, ``view_o``/``view_hdr_o``
   (first ``FLIT_SLOTS`` slots of buffer plus item), ``avail_o``, ``take_i``, ``ready_o``.
 ``dnb_tx_gearbox``
   ``in`` (``dnb_flit_if.dst``), ``rdi`` (transmit signals), ``fmt_i``, ``flush_i`` (level:

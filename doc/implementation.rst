@@ -18,8 +18,9 @@ These are the specification's implementation targets:
 4. The flow accepts both configurations **without overriding its memory limit** (no plain
    memory over 4,096 bits).
 
-The area of the adapter's packer and unpacker slot structure is measured here; its rebuild
-comes with the new FDI item format.
+The adapter's slot structures (the packer's slot buffers and the unpacker's compaction) are
+built from log-depth rotators and compaction networks (adapter section); their figures are
+measured per submodule below.
 
 Flow
 ----
@@ -41,7 +42,16 @@ Flow
   section, "Timing constraints").
 * ``syn/report.py``: per configuration and per unit, cells, standard-cell and macro area
   (um2), flops, macros, worst setup slack per clock and for the bounded crossings, and the
-  run's peak memory. It fails on a missing report, section or clock.
+  run's peak memory; also a row for each module kept below a unit (``u_phy/u_rx``, and with
+  ``DNB_KEEP_ADAPTER=1`` the adapter's submodules). It fails on a missing report, section or
+  clock.
+
+``make synth SYNTH_CONFIGS=RFCTL DNB_KEEP_ADAPTER=1`` keeps the adapter's submodules as well
+(packer, the three slot buffers, retry transmitter with its CRC generator and retry buffer, the
+gearboxes, CRC check, retry receiver, unpacker, LSM), so the adapter is read per submodule.
+The extra boundaries stop optimization across those modules: on the same design the adapter
+measured more cells and a slower worst path that way than in the default run (below), so the
+unit figures are those of the default run.
 
 A unit cannot be synthesized alone or beside black-box neighbours: the units' ports are
 SystemVerilog interfaces, which the slang front end accepts neither on a top module nor on a
@@ -100,6 +110,42 @@ RF-control pools and the registered tracker allocation; before those changes (an
 storage already in macros) the same run gave 238,722 cells whole, 78,082 in the adapter,
 47,286 in the receive bridge and 40,470 in the transmit bridge.
 
+RF-control adapter by submodule, ``make synth SYNTH_CONFIGS=RFCTL DNB_KEEP_ADAPTER=1`` on
+commit 5a6a734 (before the slot-structure rebuild; the same keep list was set in
+``syn/config.mk`` for that run): cells (flops among them).
+
+==============================  =======  ======
+Submodule                       Cells    Flops
+==============================  =======  ======
+Adapter                         121,037  10,767
+Packer, with its slot buffers   76,064   4,617
+Slot buffer REQ                 22,328   1,304
+Slot buffer RSP                 22,328   1,304
+Slot buffer STREAM              24,182   1,304
+Retry TX, with CRC generator    9,105    1,299
+CRC generator                   6,115    1,194
+TX gearbox                      13,860   1,226
+RX gearbox                      8,218    687
+CRC check                       3,843    580
+Unpacker                        8,306    2,194
+Retry RX                        723      65
+LSM                             880      97
+==============================  =======  ======
+
+That run gave 292,272 cells whole and a worst link-clock slack of -23 ps in the adapter (a
+control path from the LSM's stop through the FDI ready, a slot buffer's occupancy, the
+allocation and the take back into the occupancy), against 290,321 cells and +528 ps in the
+default run above: the kept submodule boundaries cost about 2,400 cells and 550 ps. The slot
+buffers were 69,000 of the adapter's 121,000 cells: every view slot selected among all ring
+entries and the item's slots, every ring entry among the item's slots. They are now built in
+banks with a log-depth rotator (adapter section), the unpacker's compaction is a log-depth
+network, and the TX gearbox's landing shifter covers only the fills a flit can land at; the
+adapter tests show the same results, and a co-simulation of the old and new slot buffer and
+unpacker on random inputs (400,000 and 200,000 cycles, both configurations) found no output
+difference. The ``make synth`` figures of the rebuilt adapter are not in this section yet:
+the runs started after the rebuild did not complete on the shared machine in the time
+available.
+
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
 the largest 2,306 bits, against the 4,096-bit limit). The run was stopped after 18 minutes,
@@ -121,7 +167,8 @@ Against the targets
    input register went (the unpacker's output is registered) and the transmit bridge's
    8 x 289 write buffer went into macros as the storage rule says: 47,286 and 40,470. The
    adapter's growth since (78,082 to 118,657) comes with the sequence-number, framing, credit
-   and destination logic and has not been worked on.
+   and destination logic. The adapter by submodule (above) showed the three slot buffers at
+   69,000 cells; they have been rebuilt, and the rebuilt adapter is not yet measured.
    In an earlier run of the same flow that kept the common cells as modules, each crossing
    FIFO took about 3,300 cells (mostly its read-ahead stage, two registers of the 257-bit item),
    each RAM FIFO of the transmit bridge about 3,200 and each skid buffer 2,200 to 2,700; the
