@@ -16,7 +16,13 @@
 //    or the remaining R beats of a read whose answer the link lost, too); a write
 //    burst in flight at the destination is completed there with its owed W beats at WSTRB
 //    zero (protocol section, link loss): from the first beat with zero strobes on, every beat
-//    of the burst has zero strobes;
+//    of the burst has zero strobes. Such a write can reach the destination manager port
+//    before the source SoC has given its last W beats (the source's owed beats are accepted
+//    and discarded, and its B, SLVERR, comes after the last one): it is held as an early
+//    write until the source's write completes, and must then be that write (requests keep
+//    their order), with zero strobes at least on its last beat. Writes the source took ahead
+//    of a write that reached the destination after a link loss never arrive (one request
+//    class, in order): they were lost with the link and are answered with SLVERR;
 //  - stream beats arrive in order with TDATA (kept bytes), TDEST and TUSER unchanged, TLAST,
 //    and TKEEP all ones, or on a TLAST beat the first bytes when the source TKEEP was
 //    contiguous from byte 0 (any other pattern is carried as all ones).
@@ -55,6 +61,9 @@ class dnb_e2e_model;
   bit rd_cut[int unsigned];  // reads whose remaining beats come with SLVERR (link lost)
   dnb_axi_txn wr_drop_at_tag[int unsigned][$];
   dnb_axi_txn rd_drop_at_tag[int unsigned][$];
+  // Writes the destination completed at a link loss before the source SoC had given all of
+  // their W beats (destination view, in arrival order), waiting for the source's write.
+  dnb_axi_txn wr_early[$];
   // Counters for the reports.
   int unsigned n_wr;
   int unsigned n_rd;
@@ -62,6 +71,8 @@ class dnb_e2e_model;
   int unsigned n_r;
   int unsigned n_s;
   int unsigned n_slverr;
+  int unsigned n_early;  // writes that reached the destination before their source completed
+  int unsigned n_lost;  // writes lost on their way at a link loss
   int unsigned serial;
 
   function new(string n, int unsigned bus_bytes_i, dnb_dv_pkg::dnb_dv_report r);
@@ -75,6 +86,8 @@ class dnb_e2e_model;
     n_r = 0;
     n_s = 0;
     n_slverr = 0;
+    n_early = 0;
+    n_lost = 0;
     serial = 0;
   endfunction
 
@@ -84,6 +97,7 @@ class dnb_e2e_model;
     rd_cut.delete();
     wr_drop_at_tag.delete();
     rd_drop_at_tag.delete();
+    wr_early.delete();
     wr_to_dst.delete();
     rd_to_dst.delete();
     wr_at_tag.delete();
@@ -110,10 +124,27 @@ class dnb_e2e_model;
 
   // ---- source subordinate port: requests ----
   function void src_write(dnb_axi_txn t);
+    dnb_axi_txn d;
     t.serial = serial++;
-    wr_to_dst.push_back(t);
     wr_open[int'(t.id)].push_back(t);
     n_wr++;
+    if (wr_early.size() != 0) begin
+      // The oldest early write is this one: every source write ahead of it completed on the
+      // source port before it (W follows AW order), and reached the destination or was lost.
+      d = wr_early.pop_front();
+      if (t.same_req(d)) begin
+        check_beats(t, d, 1);
+        dropped[t.serial] = 1;  // its B at the source is the link loss's SLVERR
+        return;
+      end
+      rpt.error($sformatf(
+                "%s: write %s at the destination that no source request explains (completed %s)",
+                name,
+                d.req_str(),
+                "before its source write; the next source write is another"
+                ));
+    end
+    wr_to_dst.push_back(t);
   endfunction
 
   function void src_read(dnb_axi_txn t);
@@ -154,35 +185,30 @@ class dnb_e2e_model;
   endfunction
 
   // ---- destination manager port: requests ----
-  function void dst_write(dnb_axi_txn d);
-    dnb_axi_txn  s;
-    int unsigned tag;
-    bit          cut;
-    // Dropped requests that never arrived (flushed at the link loss) are skipped.
-    while (wr_to_dst.size() != 0 && dropped.exists(
-        wr_to_dst[0].serial
-    ) && !wr_to_dst[0].same_req(
-        d
-    )) begin
-      void'(wr_to_dst.pop_front());
-    end
-    if (wr_to_dst.size() == 0) begin
-      rpt.error($sformatf(
-                "%s: write %s at the destination that no source request explains", name, d.req_str()
-                ));
-      return;
-    end
-    s   = wr_to_dst.pop_front();
-    tag = int'(d.id);
-    rpt.check(s.same_req(d), $sformatf(
-              "%s: write fields: sent %s, arrived %s", name, s.req_str(), d.req_str()));
+  // Beats of the destination's write d against the source's write s. With cut_ok (a link
+  // loss), beats owed at the loss come with zero strobes from the first such beat to the last.
+  function void check_beats(dnb_axi_txn s, dnb_axi_txn d, bit cut_ok);
+    bit cut;
     cut = 0;
     for (int unsigned k = 0; k < s.beats() && k < d.beats(); k++) begin
       bit [MAX_DATA_BITS-1:0] m;
+      if (k >= s.strb.size()) begin
+        // A beat the source never gave (its AXI domain was reset): owed, zero strobes.
+        rpt.check(cut_ok && d.strb[k] == '0, $sformatf(
+                  "%s: write %s beat %0d, never given by the source, has strobes %0h",
+                  name,
+                  s.req_str(),
+                  k,
+                  d.strb[k]
+                  ));
+        rpt.check(d.last[k] == (k + 1 == d.beats()), $sformatf(
+                  "%s: write %s WLAST on beat %0d", name, s.req_str(), k));
+        cut = 1;
+        continue;
+      end
       m = '0;
       for (int unsigned b = 0; b < bus_bytes; b++) if (s.strb[k][b]) m[8*b+:8] = 8'hFF;
-      // Beats owed at a link loss: zero strobes from the first such beat to the last.
-      if (link_lost && d.strb[k] == '0 && (cut || s.strb[k] != '0)) cut = 1;
+      if (cut_ok && d.strb[k] == '0 && (cut || s.strb[k] != '0)) cut = 1;
       if (cut) begin
         rpt.check(d.strb[k] == '0, $sformatf(
                   "%s: write %s beat %0d has strobes %0h after a beat owed at the link loss",
@@ -204,6 +230,58 @@ class dnb_e2e_model;
       rpt.check(d.last[k] == (k + 1 == d.beats()), $sformatf(
                 "%s: write %s WLAST on beat %0d", name, s.req_str(), k));
     end
+  endfunction
+
+  function void dst_write(dnb_axi_txn d);
+    dnb_axi_txn  s;
+    int unsigned tag;
+    int          j;
+    int          n_ahead;
+    tag = int'(d.id);
+    if (link_lost) begin
+      // Requests arrive in the source's order: the first waiting source write with d's fields
+      // is d, and every write ahead of it was lost with the link (never arrives; the source
+      // answers it with SLVERR). With none, d came before its source write was complete.
+      j = -1;
+      for (int i = 0; i < wr_to_dst.size() && j < 0; i++) if (wr_to_dst[i].same_req(d)) j = i;
+      n_ahead = (j < 0) ? wr_to_dst.size() : j;
+      repeat (n_ahead) begin
+        s = wr_to_dst.pop_front();
+        if (!dropped.exists(s.serial)) n_lost++;
+        dropped[s.serial] = 1;
+      end
+      if (j < 0) begin
+        rpt.check(d.strb[d.beats()-1] == '0, $sformatf(
+                  "%s: write %s at the destination before its source gave the last W beat, %s",
+                  name,
+                  d.req_str(),
+                  "with strobes on its last beat"
+                  ));
+        wr_early.push_back(d);
+        wr_drop_at_tag[tag].push_back(d);
+        n_early++;
+        return;
+      end
+    end else begin
+      // Dropped requests that never arrived (flushed at the link loss) are skipped.
+      while (wr_to_dst.size() != 0 && dropped.exists(
+          wr_to_dst[0].serial
+      ) && !wr_to_dst[0].same_req(
+          d
+      )) begin
+        void'(wr_to_dst.pop_front());
+      end
+    end
+    if (wr_to_dst.size() == 0) begin
+      rpt.error($sformatf(
+                "%s: write %s at the destination that no source request explains", name, d.req_str()
+                ));
+      return;
+    end
+    s = wr_to_dst.pop_front();
+    rpt.check(s.same_req(d), $sformatf(
+              "%s: write fields: sent %s, arrived %s", name, s.req_str(), d.req_str()));
+    check_beats(s, d, link_lost);
     if (dropped.exists(s.serial)) begin
       wr_drop_at_tag[tag].push_back(s);
       return;
@@ -361,6 +439,37 @@ class dnb_e2e_model;
     end
   endfunction
 
+  // The source die's AXI domain was reset alone, its SoC with it: every request outstanding on
+  // the source port is forgotten there (no response may come for it, so a later one is
+  // reported as a response with nothing outstanding) and dropped: one on its way may still
+  // reach the destination, and one there may still be answered, both unchecked. cut: the
+  // writes whose AW the source port had taken without all of their W beats, in AW order, each
+  // with the beats it was given; at the destination their owed beats have zero strobes.
+  function void src_reset(dnb_axi_txn cut[$]);
+    dnb_axi_txn d;
+    foreach (wr_open[id]) foreach (wr_open[id][i]) drop_request(wr_open[id][i]);
+    foreach (rd_open[id]) foreach (rd_open[id][i]) drop_request(rd_open[id][i]);
+    wr_open.delete();
+    rd_open.delete();
+    rd_src_beat.delete();
+    rd_cut.delete();
+    rd_data.delete();
+    rd_resp.delete();
+    b_seen.delete();
+    b_resp.delete();
+    foreach (cut[i]) begin
+      cut[i].serial = serial++;
+      n_wr++;
+      if (wr_early.size() != 0 && cut[i].same_req(wr_early[0])) begin
+        d = wr_early.pop_front();
+        check_beats(cut[i], d, 1);
+      end else begin
+        dropped[cut[i].serial] = 1;
+        wr_to_dst.push_back(cut[i]);
+      end
+    end
+  endfunction
+
   // A request answered with SLVERR after link loss may never reach the destination, or may
   // have reached it without an answer: it is marked dropped (see dropped).
   function void drop_request(dnb_axi_txn s);
@@ -382,6 +491,11 @@ class dnb_e2e_model;
         return;
       end
     end
+  endfunction
+
+  // Writes at the destination still waiting for their source write (early writes).
+  function int unsigned unexplained();
+    return wr_early.size();
   endfunction
 
   // Requests on their way to the destination, dropped ones not counted.

@@ -95,7 +95,38 @@ class dnb_e2e_scoreboard #(
 
   // Nothing in flight in this direction.
   function bit drained();
-    return model.outstanding() == 0 && model.to_dst() == 0 && model.s_q.size() == 0;
+    return model.outstanding() == 0 && model.to_dst() == 0 && model.s_q.size() == 0 &&
+        model.unexplained() == 0;
+  endfunction
+
+  // The source die's AXI domain was reset alone (its SoC with it): what the source monitor
+  // observed before is taken first; then the model forgets the source's outstanding requests
+  // (dnb_e2e_model::src_reset), given the writes whose W beats were still being given, and
+  // the source monitor forgets what it held. Call while the source port is in reset.
+  function void src_reset();
+    dnb_axi_txn cut[$];
+    step();
+    foreach (src_sub.aw_pend[i]) begin
+      dnb_axi_txn t = src_sub.aw_pend[i];
+      // Only the oldest open write can have beats: W follows AW order.
+      if (i == 0) begin
+        foreach (src_sub.wd_q[k]) begin
+          t.data.push_back(src_sub.wd_q[k]);
+          t.strb.push_back(src_sub.ws_q[k]);
+          t.last.push_back(src_sub.wl_q[k]);
+        end
+      end
+      cut.push_back(t);
+    end
+    model.src_reset(cut);
+    src_sub.wr_q.delete();
+    src_sub.ar_q.delete();
+    src_sub.b_q.delete();
+    src_sub.r_q.delete();
+    src_sub.aw_pend.delete();
+    src_sub.wd_q.delete();
+    src_sub.ws_q.delete();
+    src_sub.wl_q.delete();
   endfunction
 
   function void flush();
@@ -129,7 +160,9 @@ class dnb_e2e_scoreboard #(
         {
           "%s: writes=%0d reads=%0d B=%0d R beats=%0d stream beats=%0d ",
           "SLVERR=%0d; not yet at the destination: %0d writes %0d reads %0d beats; ",
-          "at the destination unanswered: %0d writes %0d reads"
+          "at the destination unanswered: %0d writes %0d reads; ",
+          "writes completed at a link loss before their source: %0d (%0d unexplained), ",
+          "lost on the way: %0d"
         },
         model.name,
         model.n_wr,
@@ -142,7 +175,10 @@ class dnb_e2e_scoreboard #(
         model.rd_to_dst.size(),
         model.s_q.size(),
         at_dst_wr,
-        at_dst_rd
+        at_dst_rd,
+        model.n_early,
+        model.unexplained(),
+        model.n_lost
     );
   endfunction
 endclass
