@@ -99,6 +99,10 @@ class dnb_e2e_test_factory #(
         dnb_e2e_degrade_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "domain_reset": begin
+        dnb_e2e_domain_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

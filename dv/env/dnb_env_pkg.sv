@@ -31,5 +31,6 @@ package dnb_env_pkg;
   `include "dnb_e2e_irq_test.svh"
   `include "dnb_e2e_counters_test.svh"
   `include "dnb_e2e_degrade_test.svh"
+  `include "dnb_e2e_domain_reset_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage

@@ -105,6 +105,8 @@ module tb_top_e2e #(
   end
 
   dnb_e2e_ctrl_if ctrl (.clk_i(lclk));
+  // No AXI domain is reset alone unless a test asks for it.
+  initial ctrl.axi_rst_n = 2'b11;
 
   // Front-end ports of both dies
   logic [1:0]             irq;
@@ -136,17 +138,19 @@ module tb_top_e2e #(
     // itself would put the agents into reset before the design and drop their valids under
     // it.)
     logic       die_rst_n;
+    logic       axi_dom_rst_n;  // the die's AXI domain: the die's reset or its own
     logic [1:0] a_rst_cycles;  // bench-only counters of request cycles, cleared at time 0
     logic [1:0] p_rst_cycles;
     logic       a_rst_n;
     logic       p_rst_n;
     assign die_rst_n = ctrl.rst_n && ctrl.die_rst_n[d];
+    assign axi_dom_rst_n = die_rst_n && ctrl.axi_rst_n[d];
     // After three clock edges with the request low, the synchronizer chain (two stages) holds
     // the request whatever its initial state.
     initial a_rst_cycles = '0;
     initial p_rst_cycles = '0;
     always @(posedge aclk) begin
-      if (!die_rst_n && a_rst_cycles != 2'd3) a_rst_cycles <= a_rst_cycles + 2'd1;
+      if (!axi_dom_rst_n && a_rst_cycles != 2'd3) a_rst_cycles <= a_rst_cycles + 2'd1;
     end
     always @(posedge pclk) begin
       if (!die_rst_n && p_rst_cycles != 2'd3) p_rst_cycles <= p_rst_cycles + 2'd1;
@@ -200,7 +204,7 @@ module tb_top_e2e #(
         .lclk_i            (lclk),
         .lrst_ni           (die_rst_n),
         .aclk_i            (aclk),
-        .arst_ni           (die_rst_n),
+        .arst_ni           (axi_dom_rst_n),
         .pclk_i            (pclk),
         .prst_ni           (die_rst_n),
         .sbclk_i           (sbclk),
