@@ -93,11 +93,34 @@ Register map: reset values, read-write,            ``regs_map`` (register block,
 read-only, write-only, ``PSLVERR`` on unmapped     configurations, against the IP-XACT
 offsets and partial writes                         descriptions), ``top_regs_rf/regs`` (both
                                                    dies at the top)
-Interrupts raised by injected errors, ``irq``,     ``top_regs_rf/irq``, ``top_faults_rf/cut``
-W1C; first-error capture                           (LINK_DOWN, AXI_LINKLOSS),
-                                                   ``top_faults_rf/dead_lane``
-Counters count what was injected; per-lane error   ``top_regs_rf/counters``
-counters of every lane
+Interrupts raised by injected errors, ``irq``,     ``top_regs_rf/irq`` (LINK_UP, CRC,
+W1C; first-error capture                           SB_PACKET, SB_TIMEOUT, RR_DONE, PROTO by
+                                                   a TKEEP hole, PM_NAK by a lost PM request,
+                                                   PHY_LINK, REPLAY_ESC, SB_STALE by a stalled
+                                                   sideband, LINK_DOWN_ERR, AXI_LINKLOSS and
+                                                   LINK_DOWN by a partner reset,
+                                                   TRAIN_TIMEOUT, PARAM_MISMATCH; ERR_FIRST),
+                                                   ``top_regs_rf/irq_train_fail``
+                                                   (TRAIN_FAIL, known issue),
+                                                   ``top_faults_rf/cut``,
+                                                   ``top_faults_rf/dead_lane``. Not raised at
+                                                   the top: SEQ (no device-model fault makes
+                                                   a good CRC with a wrong sequence number,
+                                                   and no test raises it), a PROTO from a
+                                                   flit or message the RX side cannot take
+                                                   (only a faulty partner sends one;
+                                                   ``adapter_retry_reject``), and a PM_NAK
+                                                   sent by the partner (none sends one)
+Counters count what was injected (flits, CRC       ``top_regs_rf/counters``,
+errors, replays, retrains, bad sideband packets);  ``top_regs_rf/retrain_count`` and
+per-lane error counters of every lane: zero on     ``top_regs_rf/lane_counters`` (known
+clean lanes, the lane with training errors,        issues)
+valid framing errors in ACTIVE per module
+Reset of one die's AXI clock domain alone under    ``top_domain_reset_rf`` (known issue
+traffic: the partner's requests answered once,     until the design takes the link down on
+no response for a request from before the reset,   a one-domain reset)
+both links back, fresh traffic, credits and tags
+in step
 Remote register access while training and under    ``top_regs_rf/remote``, ``regs_map``
 traffic; refused writes; RR_CMD while busy;        (send timeout)
 timeouts of send and wait

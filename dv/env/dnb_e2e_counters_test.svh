@@ -1,18 +1,15 @@
-// dnb_e2e_counters_test: the counters and the per-lane error counters at the top, each
+// dnb_e2e_counters_test: the flit and error counters (CNT_*) at the top, each
 // against what was injected (part of dnb_env_pkg):
-//  - flits: after CNT_CLR on a quiet link, random traffic without errors: each die's
-//    CNT_FLIT_TX equals the partner's CNT_FLIT_RX, both nonzero;
+//  - flits: after CNT_CLR on a quiet link (the flit counters back to at most 2, below what
+//    they held: a quiet link may still send an ack or credit flit), random traffic without
+//    errors: each die's CNT_FLIT_TX equals the partner's CNT_FLIT_RX, both nonzero;
 //  - CRC errors and replays: K single-byte corruptions (one lane word of one data lane for one
 //    cycle), spaced, while die A saturates the link to die B: die B's CNT_CRC_ERR is K and die
 //    A's CNT_REPLAY is K;
-//  - retrains: K CMD.RETRAIN on die A: CNT_RETRAIN is K on both dies;
 //  - bad sideband packets: K corrupted packets to die B: die B's CNT_SB_ERR is K;
-//  - nothing injected: CNT_PROTO_DROP and CNT_SEQ_ERR stay zero; CNT_CLR zeroes all;
-//  - per lane: every physical lane's LANE_ERR (LANE_SEL) of both dies is readable; with bit
-//    errors on one data lane of channel A to B during training (PATTERN.PATTERN_ERR_MAX raised
-//    so the lane is kept), die B's count for that lane is nonzero and every other lane's zero.
-// The per-lane counters hold the last training pattern compare; counting in ACTIVE is not
-// part of this release (registers section).
+//  - nothing injected: CNT_PROTO_DROP and CNT_SEQ_ERR stay zero; CNT_CLR zeroes all.
+// CNT_RETRAIN is checked in dnb_e2e_retrain_count_test, the per-lane counters (LANE_ERR) in
+// dnb_e2e_lane_counters_test.
 class dnb_e2e_counters_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -56,41 +53,29 @@ class dnb_e2e_counters_test #(
     bit [31:0] rx[2];
     bit err;
     int unsigned k_crc = 5;
-    int unsigned k_retrain = 3;
     int unsigned k_sb = 2;
-    int unsigned err_lane = 5;
-    int unsigned waited;
-    // Per-lane counters: bit errors on one lane of channel A to B during training.
-    ctrl.rst_n <= 1'b0;
-    wait_lclk(100);
-    env.flush();
-    lane_cfg[0].set_errors(2.0e-3, 0, err_lane);
-    ctrl.rst_n <= 1'b1;
-    wr(1, "PATTERN", fval("PATTERN", "PATTERN_WORDS", 256) | fval("PATTERN", "PATTERN_ERR_MAX", 255
-       ));
-    wait_links_up(400000, "training with lane errors", waited);
-    lane_cfg[0].clear_faults();
-    for (int d = 0; d < 2; d++) begin
-      for (int unsigned p = 0; p < num_modules * phy_lanes; p++) begin
-        wr(d, "LANE_SEL", fval("LANE_SEL", "LANE", p));
-        rd(d, "LANE_ERR", v);
-        if (d == 1 && p == err_lane) begin
-          rpt.check(v != 0, $sformatf("die B LANE_ERR of lane %0d is 0 with errors injected", p));
-          rpt.info($sformatf("die B LANE_ERR of lane %0d: %0d", p, v));
-        end else begin
-          rpt.check(v == 0, $sformatf(
-                    "die %0d LANE_ERR of lane %0d is %0d, no error injected", d, p, v));
-        end
-      end
-    end
-    // Flits: a quiet link, cleared, traffic, quiet again.
     set_backpressure(100, 0);
+    reset_and_train();
+    // Flits: a quiet link, cleared, traffic, quiet again. A quiet link may still send a
+    // flit now and then (an ack or credit return), so the flit counters must only have gone
+    // back below what they held before the clear; the error counters must read zero.
+    traffic(4, "before the counter clear");
     wait_lclk(3000);
+    for (int d = 0; d < 2; d++) rd(d, "CNT_FLIT_TX", tx[d]);
+    rpt.check(tx[0] > 4 && tx[1] > 4, $sformatf(
+              "CNT_FLIT_TX %0d and %0d after training, before the clear", tx[0], tx[1]));
     clear_both();
     for (int d = 0; d < 2; d++) begin
       for (int i = 0; i < 8; i++) begin
         rd(d, cnt_names[i], v);
-        rpt.check(v == 0, $sformatf("die %0d %s = %0d after CNT_CLR", d, cnt_names[i], v));
+        if (i < 2) begin
+          rpt.check(
+              v <= 2 && v < tx[d], $sformatf(
+              "die %0d %s = %0d after CNT_CLR (CNT_FLIT_TX %0d before)", d, cnt_names[i], v, tx[d]
+              ));
+        end else begin
+          rpt.check(v == 0, $sformatf("die %0d %s = %0d after CNT_CLR", d, cnt_names[i], v));
+        end
       end
     end
     traffic(n_bursts / 2, "flit counters");
@@ -134,21 +119,6 @@ class dnb_e2e_counters_test #(
     wait_quiet(400000, "CRC counter traffic");
     check_cnt(1, "CNT_CRC_ERR", k_crc, "one-byte corruptions");
     check_cnt(0, "CNT_REPLAY", k_crc, "one-byte corruptions");
-    // Retrains.
-    clear_both();
-    for (int k = 0; k < k_retrain; k++) begin
-      wr(0, "CMD", fval("CMD", "RETRAIN", 1));
-      wait_lclk(200);
-      wait_links_up(100000, "retrain", waited);
-      waited = 0;
-      while (!(env.probe[0].ltsm_state == dnb_pkg::LT_ACTIVE &&
-               env.probe[1].ltsm_state == dnb_pkg::LT_ACTIVE) && waited < 100000) begin
-        wait_lclk(1);
-        waited++;
-      end
-    end
-    check_cnt(0, "CNT_RETRAIN", k_retrain, "CMD.RETRAIN");
-    check_cnt(1, "CNT_RETRAIN", k_retrain, "CMD.RETRAIN (partner)");
     // Bad sideband packets.
     clear_both();
     wr(0, "SB_TMO", fval("SB_TMO", "SB_TIMEOUT", 2000));

@@ -1,14 +1,31 @@
 // dnb_e2e_irq_test: interrupts and first-error capture at the top, each raised by injecting
-// its error through the device models (part of dnb_env_pkg). For each event: the INT_STATUS
-// bit is set on the die that detects it, irq rises when the bit is enabled in INT_ENABLE,
-// writing zero leaves the bit, writing one clears it and irq falls. Injected here: LINK_UP
-// (training), CRC (bit errors A to B), SB_PACKET (a corrupted sideband packet A to B), its
-// remote access's SB_TIMEOUT and RR_DONE on die A, PARAM_MISMATCH (no common flit format, die
-// A), TRAIN_FAIL (every lane of channel A to B stuck, die B). ERR_FIRST on die B holds the
-// first error (CRC, with the LTSM and LSM states of ACTIVE) while a later one (SB_PACKET)
-// comes, and after ERR_CLR captures the next one. LINK_DOWN, AXI_LINKLOSS and TRAIN_TIMEOUT
-// are raised in dnb_e2e_cut_test, REPLAY_ESC in dnb_e2e_dead_lane_test; SEQ, SB_STALE, PROTO
-// and PM_NAK have no injection through the device models and are not raised at the top.
+// its error through the device models or the agents (part of dnb_env_pkg). For each event:
+// the INT_STATUS bit is set on the die that detects it, irq rises when the bit is enabled in
+// INT_ENABLE, writing zero leaves the bit, writing one clears it and irq falls. Injected here,
+// in this order:
+//  - LINK_UP on both dies (training);
+//  - CRC on die B (bit errors A to B under traffic);
+//  - SB_PACKET on die B (a corrupted sideband packet A to B), the SB_TIMEOUT and RR_DONE of
+//    the remote read it carried on die A; ERR_FIRST on die B holds the CRC error (with the
+//    LTSM and LSM states of ACTIVE) over the later SB_PACKET, and after ERR_CLR captures the
+//    next one (SB_PACKET);
+//  - PROTO on die A (stream packets with TKEEP patterns the TX bridge does not carry, from die
+//    A's SoC), with ERR_FIRST on die A;
+//  - PM_NAK on die A (the sideband packet with die A's LM_PM_REQ dropped: the LSM's time-out
+//    gives PM entry up as if refused, adapter section), with ERR_FIRST on die A;
+//  - PHY_LINK on die B (module 0's forwarded clock A to B lost for 100 cycles in ACTIVE);
+//  - REPLAY_ESC on die A (a data lane A to B dies under traffic; the retrain repairs it);
+//  - SB_STALE on die A (the sideband B to A stalled during a training for longer than the
+//    LTSM's request repeat, so late duplicate responses arrive);
+//  - LINK_DOWN_ERR, AXI_LINKLOSS and LINK_DOWN on die A (die B reset alone with die A's
+//    requests outstanding, each answered once with SLVERR);
+//  - TRAIN_TIMEOUT on die A (CMD.RETRAIN with the sideband stalled both ways, a test-length
+//    TRAIN_TMO);
+//  - PARAM_MISMATCH on die A (no common flit format).
+// TRAIN_FAIL is raised in dnb_e2e_irq_train_fail_test. Not raised at the top: SEQ (the CRC
+// covers the sequence number, so no channel or sideband fault of the device models makes a
+// flit with a good CRC and a wrong sequence number), and a PM_NAK from a partner's
+// LM_PM_NAK (no LSM of this release sends one, errors section).
 class dnb_e2e_irq_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -74,13 +91,51 @@ class dnb_e2e_irq_test #(
     wait_lclk(30000);
   endtask
 
-  virtual task body();
+  // ERR_FIRST of die d holds code (valid).
+  task first_check(int unsigned d, dnb_pkg::err_code_e code, string what);
+    bit [31:0] v;
+    rd(d, "ERR_FIRST", v);
+    rpt.check(fget("ERR_FIRST", "VALID", v) == 1 && fget("ERR_FIRST", "CODE", v) == code, $sformatf(
+              "%s: die %0d ERR_FIRST 0x%08h, expected code %s", what, d, v, code.name()));
+  endtask
+
+  // Clears INT_STATUS and ERR_FIRST of die d.
+  task clear_errors(int unsigned d);
+    wr(d, "INT_STATUS", 32'hFFFF_FFFF);
+    wr(d, "ERR_CLR", fval("ERR_CLR", "CLEAR", 1));
+  endtask
+
+  // Waits until both links are up and both LTSMs in ACTIVE.
+  task wait_active(string what);
+    int unsigned waited;
+    wait_links_up(200000, what, waited);
+    waited = 0;
+    while (!(env.probe[0].ltsm_state == dnb_pkg::LT_ACTIVE &&
+             env.probe[1].ltsm_state == dnb_pkg::LT_ACTIVE) && waited < 200000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    rpt.check(
+        env.probe[0].ltsm_state == dnb_pkg::LT_ACTIVE &&
+              env.probe[1].ltsm_state == dnb_pkg::LT_ACTIVE,
+        $sformatf(
+        "%s: LTSMs %s / %s, not ACTIVE",
+        what,
+        env.probe[0].ltsm_state.name(),
+        env.probe[1].ltsm_state.name()
+        ));
+  endtask
+
+  // A reset of both dies; the test then writes what training must read and releases it.
+  task hold_reset();
+    ctrl.rst_n <= 1'b0;
+    wait_lclk(100);
+    env.flush();
+  endtask
+
+  task crc_and_sideband();
     bit [31:0] v;
     bit err;
-    set_backpressure(80, 20);
-    reset_and_train();
-    irq_check(0, "LINK_UP", "training");
-    irq_check(1, "LINK_UP", "training");
     wr(1, "INT_STATUS", 32'hFFFF_FFFF);
     wr(1, "ERR_CLR", fval("ERR_CLR", "CLEAR", 1));
     rd(1, "ERR_FIRST", v);
@@ -114,17 +169,146 @@ class dnb_e2e_irq_test #(
     rpt.check(fget("ERR_FIRST", "VALID", v) == 0, $sformatf("ERR_FIRST 0x%08h after ERR_CLR", v));
     sb_cfg[0].corrupt_packets = 1;
     remote(0, 0, 16'(reg_offset("ID")), 32'h0, v, err, 2000);
-    rd(1, "ERR_FIRST", v);
-    rpt.check(fget("ERR_FIRST", "VALID", v) == 1 && fget("ERR_FIRST", "CODE", v
-              ) == dnb_pkg::ERR_SB_PACKET, $sformatf(
-              "ERR_FIRST 0x%08h: expected SB_PACKET after the clear", v));
+    first_check(1, dnb_pkg::ERR_SB_PACKET, "after the clear");
     wait_quiet(400000, "traffic during the interrupt checks");
-    // No common flit format: Raw only on die A, 68-byte only on die B. Each training attempt
-    // fails again, so once the event is seen both dies stop training (LINK_EN low) before the
-    // interrupt is checked.
-    ctrl.rst_n <= 1'b0;
+  endtask
+
+  // Stream packets from die A's SoC with a TKEEP hole (on the TLAST beat or a middle beat):
+  // carried as all ones (the model expects that), ERR_PROTO on die A's TX bridge.
+  task proto();
+    clear_errors(0);
+    env.sseq[0].bad_keep_pct = 100;
+    queue_random(0, 0, 0, 4);
+    env.sseq[0].bad_keep_pct = 0;
+    wait_quiet(100000, "stream packets with TKEEP holes");
+    irq_check(0, "PROTO", "TKEEP hole on the stream input");
+    first_check(0, dnb_pkg::ERR_PROTO, "TKEEP hole");
+  endtask
+
+  // The sideband packet that carries die A's LM_PM_REQ (the first A to B after CMD.PM_L1 on a
+  // quiet link) is dropped: die A's LSM gives PM entry up after TRAIN_TIMEOUT cycles as if
+  // refused (PM_NAK, adapter section, time-out) and stays ACTIVE; die B never saw it.
+  task pm_nak();
+    bit [31:0] st;
+    wr(0, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
+    wait_quiet(100000, "before the lost PM request");
+    clear_errors(0);
+    sb_cfg[0].drop_packets = 1;
+    wr(0, "CMD", fval("CMD", "PM_L1", 1));
+    wait_int(0, "PM_NAK", 60000);
+    irq_check(0, "PM_NAK", "PM request lost");
+    first_check(0, dnb_pkg::ERR_PM_NAK, "PM request lost");
+    for (int d = 0; d < 2; d++) begin
+      rd(d, "STATUS", st);
+      rpt.check(fget("STATUS", "LSM_STATE", st) == dnb_pkg::LS_ACTIVE && fget(
+                "STATUS", "LINK_UP", st) == 1, $sformatf(
+                "PM request lost: die %0d STATUS 0x%08h, expected ACTIVE and link up", d, st));
+    end
+    sb_cfg[0].drop_packets = 0;
+    wr(0, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 200000));
+    traffic(n_bursts / 4, "after the lost PM request");
+  endtask
+
+  // Module 0's forwarded clock A to B lost in ACTIVE: clock lock loss, PHY_LINK on die B, and
+  // a retrain; nothing is lost.
+  task phy_link();
+    bit [31:0] v;
+    clear_errors(1);
+    for (int d = 0; d < 2; d++) queue_random(d, n_bursts / 2, n_bursts / 2, 0);
+    wait_lclk(500);
+    lane_cfg[0].clk_fail[0] = 1'b1;
     wait_lclk(100);
-    env.flush();
+    lane_cfg[0].clk_fail[0] = 1'b0;
+    wait_int(1, "PHY_LINK", 20000);
+    wait_active("after the forwarded-clock loss");
+    irq_check(1, "PHY_LINK", "forwarded-clock loss");
+    rd(1, "ERR_FIRST", v);
+    rpt.info($sformatf("forwarded-clock loss: die B ERR_FIRST 0x%08h", v));
+    wait_quiet(400000, "after the forwarded-clock loss");
+  endtask
+
+  // A data lane A to B dies under traffic: CRC errors, replays escalate (REPLAY_ESC on die
+  // A), and the retrain repairs the lane with a spare; nothing is lost.
+  task replay_esc();
+    clear_errors(0);
+    for (int d = 0; d < 2; d++) queue_random(d, n_bursts, n_bursts, 0);
+    wait_lclk(500);
+    lane_cfg[0].set_stuck(0, 3, 1'b0);
+    wait_int(0, "REPLAY_ESC", 50000);
+    wait_active("after the dead lane");
+    irq_check(0, "REPLAY_ESC", "dead lane under traffic");
+    wait_quiet(400000, "after the dead lane");
+    lane_cfg[0].clear_faults();
+  endtask
+
+  // The sideband B to A stalls during a training for 3,000 cycles, about three of the
+  // LTSM's 1,024-cycle request repeats: die A's repeated requests are each answered, and the
+  // answers after the first come to die A for a state it has left (stale).
+  task sb_stale();
+    hold_reset();
+    ctrl.rst_n <= 1'b1;
+    wait_lclk(300);
+    sb_cfg[1].stall = 1;
+    wait_lclk(3000);
+    sb_cfg[1].stall = 0;
+    wait_active("training with the sideband B to A stalled");
+    wait_int(0, "SB_STALE", 20000);
+    irq_check(0, "SB_STALE", "sideband stalled during training");
+    traffic(n_bursts / 4, "after the stalled sideband");
+  endtask
+
+  // Die B reset alone with die A's requests outstanding: LINK_DOWN_ERR, AXI_LINKLOSS and
+  // LINK_DOWN on die A, every request answered once with SLVERR.
+  task link_loss();
+    bit all_taken;
+    wr(0, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
+    wr(1, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
+    clear_errors(0);
+    fill_outstanding(outstanding, 3, all_taken);
+    env.sb[0].model.link_lost = 1;
+    ctrl.die_rst_n <= 2'b01;
+    wait_lclk(4);
+    env.flush_manager(1);
+    fork
+      check_all_slverr(outstanding, "partner reset");
+      begin
+        wait_lclk(1000);
+        ctrl.die_rst_n <= 2'b11;
+        env.sub_drv[1].accept = 1;
+      end
+    join
+    wait_relinked("after the partner reset", 200000);
+    env.sb[0].model.link_lost = 0;
+    irq_check(0, "LINK_DOWN_ERR", "partner reset");
+    irq_check(0, "AXI_LINKLOSS", "partner reset");
+    irq_check(0, "LINK_DOWN", "partner reset");
+    traffic(n_bursts / 4, "after the partner reset");
+  endtask
+
+  // CMD.RETRAIN on die A with the sideband stalled both ways: die A's RETRAIN exchange times
+  // out (TRAIN_TIMEOUT), then training resumes once the sideband runs again.
+  task train_timeout();
+    wr(0, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
+    wr(1, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
+    wait_quiet(100000, "before the stalled retrain");
+    clear_errors(0);
+    sb_cfg[0].stall = 1;
+    sb_cfg[1].stall = 1;
+    wr(0, "CMD", fval("CMD", "RETRAIN", 1));
+    wait_int(0, "TRAIN_TIMEOUT", 100000);
+    sb_cfg[0].stall = 0;
+    sb_cfg[1].stall = 0;
+    wait_active("after the stalled retrain");
+    irq_check(0, "TRAIN_TIMEOUT", "retrain with the sideband stalled");
+    traffic(n_bursts / 4, "after the stalled retrain");
+  endtask
+
+  // No common flit format: Raw only on die A, 68-byte only on die B. Each training attempt
+  // fails again, so once the event is seen both dies stop training (LINK_EN low) before the
+  // interrupt is checked.
+  task param_mismatch();
+    bit [31:0] v;
+    hold_reset();
     ctrl.rst_n <= 1'b1;
     wr(0, "CTRL", fval("CTRL", "LINK_EN", 1) | fval("CTRL", "RATE_CAP", 3) | fval(
        "CTRL", "FMT_MASK", 1));
@@ -133,18 +317,26 @@ class dnb_e2e_irq_test #(
     wait_int(0, "PARAM_MISMATCH", 100000);
     stop_training();
     irq_check(0, "PARAM_MISMATCH", "no common format");
-    // Too many stuck lanes to train (every lane of module 0, A to B).
-    ctrl.rst_n <= 1'b0;
-    wait_lclk(100);
-    env.flush();
-    for (int p = 0; p < phy_lanes; p++) lane_cfg[0].set_stuck(0, p, 1'b0);
-    ctrl.rst_n <= 1'b1;
-    wr(0, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
-    wr(1, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 20000));
-    wait_int(1, "TRAIN_FAIL", 200000);
-    stop_training();
-    irq_check(1, "TRAIN_FAIL", "stuck lanes");
-    lane_cfg[0].clear_faults();
+    // The failed trainings before it leave stale training messages (ERR_SB_STALE), which may
+    // come first: ERR_FIRST is only reported here.
+    rd(0, "ERR_FIRST", v);
+    rpt.info($sformatf("no common format: die A ERR_FIRST 0x%08h", v));
+  endtask
+
+  virtual task body();
+    set_backpressure(80, 20);
+    reset_and_train();
+    irq_check(0, "LINK_UP", "training");
+    irq_check(1, "LINK_UP", "training");
+    crc_and_sideband();
+    proto();
+    pm_nak();
+    phy_link();
+    replay_esc();
+    sb_stale();
+    link_loss();
+    train_timeout();
+    param_mismatch();
     reset_and_train();
     traffic(n_bursts / 2, "after the interrupt checks");
   endtask

@@ -103,6 +103,18 @@ class dnb_e2e_test_factory #(
         dnb_e2e_domain_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "irq_train_fail": begin
+        dnb_e2e_irq_train_fail_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "lane_counters": begin
+        dnb_e2e_lane_counters_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "retrain_count": begin
+        dnb_e2e_retrain_count_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -32,5 +32,8 @@ package dnb_env_pkg;
   `include "dnb_e2e_counters_test.svh"
   `include "dnb_e2e_degrade_test.svh"
   `include "dnb_e2e_domain_reset_test.svh"
+  `include "dnb_e2e_irq_train_fail_test.svh"
+  `include "dnb_e2e_lane_counters_test.svh"
+  `include "dnb_e2e_retrain_count_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage
