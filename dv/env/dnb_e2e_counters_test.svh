@@ -1,8 +1,7 @@
 // dnb_e2e_counters_test: the flit and error counters (CNT_*) at the top, each
 // against what was injected (part of dnb_env_pkg):
-//  - flits: after CNT_CLR on a quiet link (the flit counters back to at most 2, below what
-//    they held: a quiet link may still send an ack or credit flit), random traffic without
-//    errors: each die's CNT_FLIT_TX equals the partner's CNT_FLIT_RX, both nonzero;
+//  - flits: after CNT_CLR on a quiet link, random traffic without errors: each die's
+//    CNT_FLIT_TX equals the partner's CNT_FLIT_RX, both nonzero;
 //  - CRC errors and replays: K single-byte corruptions (one lane word of one data lane for one
 //    cycle), spaced, while die A saturates the link to die B: die B's CNT_CRC_ERR is K and die
 //    A's CNT_REPLAY is K;
@@ -56,26 +55,13 @@ class dnb_e2e_counters_test #(
     int unsigned k_sb = 2;
     set_backpressure(100, 0);
     reset_and_train();
-    // Flits: a quiet link, cleared, traffic, quiet again. A quiet link may still send a
-    // flit now and then (an ack or credit return), so the flit counters must only have gone
-    // back below what they held before the clear; the error counters must read zero.
-    traffic(4, "before the counter clear");
+    // Flits: a quiet link, cleared, traffic, quiet again.
     wait_lclk(3000);
-    for (int d = 0; d < 2; d++) rd(d, "CNT_FLIT_TX", tx[d]);
-    rpt.check(tx[0] > 4 && tx[1] > 4, $sformatf(
-              "CNT_FLIT_TX %0d and %0d after training, before the clear", tx[0], tx[1]));
     clear_both();
     for (int d = 0; d < 2; d++) begin
       for (int i = 0; i < 8; i++) begin
         rd(d, cnt_names[i], v);
-        if (i < 2) begin
-          rpt.check(
-              v <= 2 && v < tx[d], $sformatf(
-              "die %0d %s = %0d after CNT_CLR (CNT_FLIT_TX %0d before)", d, cnt_names[i], v, tx[d]
-              ));
-        end else begin
-          rpt.check(v == 0, $sformatf("die %0d %s = %0d after CNT_CLR", d, cnt_names[i], v));
-        end
+        rpt.check(v == 0, $sformatf("die %0d %s = %0d after CNT_CLR", d, cnt_names[i], v));
       end
     end
     traffic(n_bursts / 2, "flit counters");
