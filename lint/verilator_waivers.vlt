@@ -42,4 +42,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_slot_buffer.sv" -match "*'ta
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'awh_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'arh_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'info_count'*"
+/* The implied-strobe FIFO is written only by an AW allocation, which waits for its room
+   (info_room), so its ready is not read by the design (dnb_sync_fifo_chk asserts that no write
+   meets a full FIFO). */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'info_in_ready'*"
+/* The W stage's first-beat flag is read only by the bound checker (an AW lead slot only on a
+   burst's first beat); the design needs no flag: a beat with no AW sent ahead of it for its
+   burst (bursts_q zero) is a first beat, and its AW leads it. */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'wf'*"
+/* The slot buffer's ring indices of the read and write positions feed only the bound
+   checker's occupancy rule; the design works on the row and bank fields. */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_slot_buffer.sv" -match "*'rd_q'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_slot_buffer.sv" -match "*'wr_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_group.sv" -match "*'desc_in_ready'*"
