@@ -86,6 +86,32 @@ group of crossing paths bounded in the SDC.
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
 Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Whole      297,423  39,745        14,110     43,123  119     458    453    3,856  6,875  1,358
+u_adapter  95,121   12,434        4,550      10,243  3       458    -      -      -      -
+u_ltsm     2,582    348           0          380     0       822    -      -      -      1,358
+u_phy      29,790   4,332         0          4,964   0       850    -      -      -      1,358
+u_prot_rx  66,848   8,217         5,190      8,752   63      977    846    -      -      1,500
+u_tracker  21,160   2,745         0          3,126   0       -      453    -      -      -
+u_prot_tx  57,095   8,172         4,370      11,181  53      862    666    -      -      1,754
+u_regs     5,315    793           0          1,033   0       736    -      6,736  -      1,530
+u_sb_ctrl  19,482   2,695         0          3,432   0       1,026  -      -      6,877  1,743
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+
+These figures are of the design with the beat items that carry their header and strobe
+slots (wider crossing FIFOs in both bridges, the transmit bridge's W stage register), the
+rebuilt slot buffers, unpacker compaction and TX gearbox shifter, the per-lane error counters
+and the protocol reset. The run took 1.1 GB at its peak; paths between clocks outside the
+SDC's crossing bounds: none. Every clock is positive; the worst paths are +453 ps (AXI clock,
+in the tracker) and +458 ps (link clock, in the adapter). Against the previous revision's run
+(below), the adapter fell from 118,657 to 95,121 cells, while the receive bridge grew from
+52,577 to 66,848 and the transmit bridge from 42,251 to 57,095 (the lead slots in their
+crossing FIFOs and stages, and the W stage).
+
+The previous revision's run, before those changes:
+
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
 Whole      290,321  37,214        12,210     37,693  96      528    674    3,856  6,876  1,358
 u_adapter  118,657  14,124        4,550      10,241  3       528    -      -      -      -
 u_ltsm     2,631    352           0          380     0       941    -      -      -      1,358
@@ -142,38 +168,41 @@ banks with a log-depth rotator (adapter section), the unpacker's compaction is a
 network, and the TX gearbox's landing shifter covers only the fills a flit can land at; the
 adapter tests show the same results, and a co-simulation of the old and new slot buffer and
 unpacker on random inputs (400,000 and 200,000 cycles, both configurations) found no output
-difference. The ``make synth`` figures of the rebuilt adapter are not in this section yet:
-the runs started after the rebuild did not complete on the shared machine in the time
-available.
+difference. The rebuilt adapter is the 95,121 cells of the first table (run on the whole
+design, submodules not kept).
 
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
-the largest 2,306 bits, against the 4,096-bit limit). The run was stopped after 18 minutes,
-during fine synthesis, at a peak of 0.7 GB, to leave the machine to the RF-control run: its
-coarse synthesis took six to seven times RF-control's, so the whole run takes several hours
-here. Baseband-DFE has no cell, area or slack figures yet.
+the largest 2,306 bits, against the 4,096-bit limit). Two runs were stopped before the end:
+one after 18 minutes, during fine synthesis, at 0.7 GB, and one (on the revision before the
+beat items with header and strobe slots) after 50 minutes, during technology mapping of the
+adapter, at 3.8 GB, when the machine's memory ran short of the tests running beside it. The
+whole run takes several hours here. Baseband-DFE has no cell, area or slack figures yet.
 
 Against the targets
 -------------------
 
-1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,631), register block
-   (5,210), sideband controller (19,155), tracker (21,160) and PHY (28,657) meet it; the
-   transmit bridge (42,251), the receive bridge (52,577) and the adapter (118,657) do not.
-   RF-control whole is 290,321 cells, 96 of them macros, against the 40,000 aim. Two attempts
+1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,582), register block
+   (5,315), sideband controller (19,482), tracker (21,160) and PHY (29,790) meet it; the
+   transmit bridge (57,095), the receive bridge (66,848) and the adapter (95,121) do not.
+   RF-control whole is 297,423 cells, 119 of them macros, against the 40,000 aim. Attempts
    at the storage: first it went into the register-file and RAM macros (crossing FIFOs,
    receive pools, data and descriptor FIFOs, retry buffer; before that the flow refused the
    design under its memory limit), for which ``make synth`` measured 255,240 cells whole,
    52,218 in the receive bridge and 52,780 in the transmit bridge; then the receive pool's
    input register went (the unpacker's output is registered) and the transmit bridge's
    8 x 289 write buffer went into macros as the storage rule says: 47,286 and 40,470. The
-   adapter's growth since (78,082 to 118,657) comes with the sequence-number, framing, credit
-   and destination logic. The adapter by submodule (above) showed the three slot buffers at
-   69,000 cells; they have been rebuilt, and the rebuilt adapter is not yet measured.
+   adapter grew (78,082 to 118,657) with the sequence-number, framing, credit and
+   destination logic, and the rebuilt slot buffers, compaction and gearbox shifter took it
+   to 95,121. The bridges grew with the lead slots of the beat items (52,577 to 66,848 and
+   42,251 to 57,095): their crossing FIFOs' read-ahead and output stages are flops of the
+   whole item width.
    In an earlier run of the same flow that kept the common cells as modules, each crossing
    FIFO took about 3,300 cells (mostly its read-ahead stage, two registers of the 257-bit item),
    each RAM FIFO of the transmit bridge about 3,200 and each skid buffer 2,200 to 2,700; the
    adapter's largest parts were the packer (7,600 cells plus 8,700 per class slot buffer) and
    the unpacker (8,400).
-2. Not measured: the Baseband-DFE whole run was stopped before the end (0.7 GB when stopped).
-3. Met at RF-control (worst +528 ps at 500 MHz); not measured at Baseband-DFE.
+2. Not measured: the Baseband-DFE whole runs were stopped before the end (3.8 GB at the
+   latest stop).
+3. Met at RF-control (worst +453 ps, AXI clock, at 500 MHz); not measured at Baseband-DFE.
 4. Met for both configurations.
