@@ -44,7 +44,8 @@ standard. The specification is in `doc/` (reStructuredText, start at `doc/index.
 (`CFG`); parameters are checked at elaboration. Clocks: link 500 MHz, AXI 500 MHz
 (asynchronous), APB 100 MHz, sideband 100 MHz. Tested configurations: the two above, each
 paired with itself at the top level; in PHY pair benches also 4 x 16 lanes, and pairs of
-RF-control dies that differ in `MAX_RATE` or module count (these do not train: Known issues).
+RF-control dies that differ in `MAX_RATE` or module count, which train to the lower rate on the
+modules both have (`phy_mixed_rate`, `phy_mixed_modules`; not tested at the top level).
 Configurations of 4 x 64 lanes are rejected at elaboration.
 
 ## Layout
@@ -92,17 +93,27 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   and carry random AXI4 writes, reads and stream packets in both directions with
   backpressure, checked against the reference model (`top_e2e_bb`, `top_e2e_rf`, the AXI
   clock at 500, 487 and 250 MHz against the 500 MHz link clock); reset under traffic; link
-  loss with every request outstanding, each answered once with SLVERR.
+  loss with every request outstanding, each answered once with SLVERR; a Raw-format retrain
+  under AXI traffic at RF-control (`top_e2e_rf/raw_retrain`); a reset of one die's AXI clock
+  domain alone under traffic both ways, which takes the link down on both dies, answers each
+  of the partner's requests once and brings the link back with credits and tags in step
+  (`top_domain_reset_rf`).
 - Faults at the top (`top_faults_rf`): lane skew, bit errors both ways, stuck, dead and
   crossed lanes, reversed wiring with a lane failing after reversal detect, a lane dying in
-  ACTIVE, a retrain with a rate change and PLL relock, a channel cut and a partner reset,
-  width and rate degrade.
+  ACTIVE, a retrain with a rate change and PLL relock, a channel cut and a partner reset
+  (also with every request taken by the partner's SoC and its responses held: `cut_held`,
+  `partner_reset_held`), width and rate degrade.
 - Registers at the top and alone (`regs_map`, `top_regs_rf`): the register file against the
   IP-XACT description generated from the SystemRDL map (offsets, reset values, access types,
   PSLVERR on every unmapped offset), remote register access while training, remote access
-  timeouts and RR_CMD while busy; both dies asking for PM under traffic (`pm_busy`). The `pm`
-  run checks L1 entry after the retry buffer emptied, STATUS in L1 and L1 exit before its L2
-  part, which fails (known issue 7).
+  timeouts and RR_CMD while busy; both dies asking for PM under traffic (`pm_busy`); PM L1
+  entry after the retry buffer emptied, STATUS in L1, L1 exit and L2 (`pm`); each interrupt
+  the errors section defines raised by injecting its error, except SEQ (`irq`,
+  `irq_train_fail`; see Known issues), with ERR_FIRST holding the first; CRC, replay,
+  sideband and retrain counters against what was injected (`retrain_count`; `counters`, a
+  known issue only for its zero check of the flit counters after a clear on a quiet link);
+  per-lane error counters reading zero on clean lanes, counting training errors and valid
+  framing errors in ACTIVE (`lane_counters`).
 - Adapter (`adapter_*`): CRC-32C and CRC-16 with the sequence number covered; flits deleted,
   repeated, reordered and corrupted in both CRC formats, recovered by go-back-N with nothing
   lost or duplicated; every bit of a chunk's first header flipped in turn; exact PDS
@@ -115,8 +126,14 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   dead lane in the idle half); forwarded clock lost, or repaired onto the track lane; failed
   valid lane repaired onto a spare; dropped and corrupted training messages recovered by
   resend; partner restart in ACTIVE; early and stale messages; 4 x 16 lanes; RDI-to-RDI
-  latency the same repaired or not.
-- Protocol bridges over a flit-level loopback model (`prot_*`): exclusive pairs against an
+  latency the same repaired or not; pairs that differ in lane word width (`MAX_RATE` 1
+  against 2) or in module count train to the lower rate on the modules both have and carry
+  lane-accurate data, and pairs that cannot link fail with `ERR_TRAIN_FAIL`.
+- Protocol bridges over a flit-level loopback model (`prot_*`): FDI beat items that carry
+  their message header and `WS` strobe slots (AW with its burst's first W beat, a partial
+  strobe's `WS` slots with its beat, R and SH headers with their group's first beat), every
+  shape reached and checked against strobes the bench computes from the formats section
+  (`prot_lead_items`, `prot_lead_items_rfctl`); exclusive pairs against an
   exclusive monitor (EXOKAY, and OKAY after a competing write), BREADY held low, reads
   answered after the link came back, stream packets cut by a link loss closed by an abort
   beat, link loss under random traffic, separate request and response pools.
@@ -155,52 +172,56 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 Each line: what, and why it is open. Runs listed in a `test.cfg` as known issues report XFAIL
 and do not fail `make test`.
 
-1. The FDI item format lets a beat carry its message header and strobe slots (interfaces
-   section) and the packer takes such items, but the bridges still send header items and
-   plain beat items: the protocol throughput targets other than full-strobe writes are missed
-   (`prot_loopback`, figures above), and 4 KB full-strobe writes measure 0.970 against 0.97.
-   `make perf`'s 0.976 write beats per cycle is measured over a window in which buffers still
-   fill, above the 32/33 item-rate bound of the bridges; `prot_loopback`'s steady-state window
-   is the one to read.
-   The packer's slot views and the unpacker's compaction are not yet log-depth shifters.
-2. A reset of the AXI clock domain alone under traffic desynchronizes the two dies
-   (`prot_domain_reset`, known issue): nothing takes the link down on a one-domain reset; the
-   integration section requires all resets together.
-3. AXI to AXI latency (28 cycles) is within its target of 32 but above the aim of 26 cycles
-   (performance section).
+1. PROT_FIGURES
+2. `prot_domain_reset` (bridges alone, known issue): its loopback model does not model the
+   top level's protocol reset (a reset of the AXI or link domain alone resets the bridges and
+   tracker on both clocks and the adapter takes the link down on both dies: integration
+   section, resets), so the partner still answers requests the reset die's tracker lost;
+   `top_domain_reset_rf` checks the rule through two whole dies and passes. A link-domain
+   reset alone also resets the bridges' AXI side: requests outstanding on the subordinate
+   port then get no response (the integration section asks the SoC to reset its AXI fabric
+   with it).
+3. LATENCY_FIGURE
 4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control:
-   positive setup slack on every clock before placement (worst +528 ps at 500 MHz),
-   but three units are over the specification's 40,000 standard cells per unit (adapter
-   118,657, receive bridge 52,577, transmit bridge 42,251) and the whole design is 290,321
-   cells, 96 of them macros (implementation section), after two attempts at the storage.At Baseband-DFE the flow accepts the design under its memory limit, but the whole
-   run takes several hours here and has not completed: no Baseband-DFE cells, area or slack,
-   and the memory target is not measured. OpenSTA does not take `set_max_delay
-   -datapath_only`; the SDC bounds the crossings with `-ignore_clock_latency` instead
-   (integration section). The RDI is not registered at the adapter-PHY boundary, and the two
-   are not timed together at Baseband-DFE.
+   positive setup slack on every clock before placement (worst +453 ps, AXI clock, in the
+   tracker), but three units are over the specification's 40,000 standard cells per unit
+   (adapter 95,121, receive bridge 66,848, transmit bridge 57,095) and the whole design is
+   297,423 cells, 119 of them macros (implementation section). At Baseband-DFE the flow accepts
+   the design under its memory limit, but no whole run has completed here (two runs stopped,
+   the latest after 50 minutes at 3.8 GB, in technology mapping of the adapter): no
+   Baseband-DFE cells, area or slack, and the memory target is not measured; the mixed-pair
+   muxes of the logical PHY (only built at 16-bit lane words) are untimed. OpenSTA does not
+   take `set_max_delay -datapath_only`; the SDC bounds the crossings with
+   `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
+   adapter-PHY boundary, and the two are not timed together at Baseband-DFE.
 5. Coverage, formal and mutant targets (`coverage`, `formal`, `mutants`) are not built; the
    covergroups are sampled but not collected.
-6. Dies with different `MAX_RATE` (lane word widths) or different module counts do not train
-   (`phy_mixed_rate`, `phy_mixed_modules`, train runs: known issues); a pair of different word
-   widths fails by the substate timeout rather than with `ERR_TRAIN_FAIL`. Pairs that differ
-   in the rate and width caps of `CTRL` train to the lower rate and width.
-7. `top_regs_rf`, known issues: `counters` (LANE_ERR reads 1 on lanes without injected errors;
-   LANE_ERR holds the last pattern compare and does not count in ACTIVE), `irq` (every lane of
-   a module stuck gives TRAIN_TIMEOUT, not the errors section's TRAIN_FAIL), `pm` (the L2 part:
-   the reference model does not take a write completed with zero strobes at the L2 link loss).
-   The SEQ, SB_STALE, PROTO and PM_NAK interrupts are not raised at the top.
-8. `top_e2e_bb`, `cut` and `partner_reset` (known issues): with die B's SoC stalled, die B's
-   SoC takes only about 34 of die A's 64 writes and 38 of its 64 reads before the drop, so the
-   case of 64 and 64 at the partner is not reached at Baseband-DFE (RF-control reaches its 8
-   and 8 in `top_faults_rf`). Every one of the 128 outstanding requests gets one SLVERR and the
-   links come back in both runs.
-9. A Raw-format retrain is checked at the adapter (link_up falls, losses bounded by it); no
-   top-level test retrains a Raw link under AXI traffic. FDI-to-FDI latency on a repaired link
-   is not measured at the top; the PHY benches measure
-   the RDI-to-RDI part, which does not change with repair.
-10. The LTSM logs `ERR_SB_STALE` for a late duplicate of the previous state's response, which
-    the link training section says to drop silently. The LFSR banks per lane are not shared,
-    and Baseband-DFE's 16-word deskew has no skew budget of its own in the specification.
+6. Mixed pairs (different `MAX_RATE` or module count) are tested in PHY pair benches only: not
+   at the top level (the adapter over different RDI chunk sizes), not with a word-width and a
+   module-count difference together, not with a rate step down in narrow mode, and not four
+   modules against one. A module with fewer than a quarter of its lanes matching the lane ID
+   pattern leaves MB_REVERSAL by the substate timeout (logical PHY section, limitations).
+7. `top_regs_rf`, known issue `counters`: its check that CNT_FLIT_TX and CNT_FLIT_RX read zero
+   after CNT_CLR on a quiet link fails (die B reads 1 and 1): the adapter's periodic credit
+   resend sends CTRL flits on a quiet link, so the check needs an exact expectation of the
+   flits sent after the clear; the run's CRC, replay, sideband and error counter checks pass.
+   SEQ is raised by no test (with the sequence number in the CRC only a faulty transmitter
+   gives it), nor is a PM_NAK sent by the partner (no state manager sends one; the PM_NAK
+   interrupt is raised by the local PM time-out). The `remote` run compares remote reads with
+   local reads, so it does not catch a fault that corrupts a register's read on both dies
+   (`regs` does).
+8. TOPBB_CUT
+9. A Raw-format retrain under AXI traffic is tested at RF-control only (`top_e2e_rf/raw_retrain`),
+   with no stream traffic during the drop. FDI-to-FDI latency on a repaired link at the top
+   (`+test=repair_latency`) is in no folder's runs: at RF-control it measured 23 cycles before
+   and after the repair, and 67 for the first beat after the repairing retrain (one CRC error,
+   a nak round trip); Baseband-DFE has not run it. The PHY benches measure the RDI-to-RDI part,
+   which does not change with repair.
+10. The LFSR banks per lane are not shared, one popcount module is not used everywhere, and the
+    receive pool passes no item straight to its output when it is empty (2 cycles of the AXI
+    to AXI latency): such a bypass lets a stream packet's last beats reach `m_axis` inside the
+    link-loss synchronizer window, which `prot_stream_loss` does not expect (it counts the
+    packets open at its own loss time).
 11. The protocol TX credit gate uses at most the partner's advertised pool (a larger one only
     up to the local `CREDIT_SLOTS`); pairs with different pools are tested at the adapter, not
     at the top.
@@ -213,5 +234,6 @@ and do not fail `make test`.
 13. Responses of one class stay in order: a manager that holds BREADY low until its reads
     complete would wait forever (`prot_bready_hold` keeps reads behind a held B, as the
     specification orders them).
-14. The top-level assertions are off for the first 60 cycles; `make test` takes far longer than
-    CI's ten-minute aim (`bash .ci/run` took 30 minutes on 8 cores: 247 runs passed, 13 known-issue runs).
+14. The top-level assertions are on from the third edge of every clock with reset requested,
+    not from time 0 (a pattern-compare checker fires on the random power-up state before
+    reset); `make test` takes far longer than CI's ten-minute aim (CI_TIME).
