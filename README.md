@@ -108,8 +108,9 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   PSLVERR on every unmapped offset), remote register access while training, remote access
   timeouts and RR_CMD while busy; both dies asking for PM under traffic (`pm_busy`); PM L1
   entry after the retry buffer emptied, STATUS in L1, L1 exit and L2 (`pm`); each interrupt
-  the errors section defines raised by injecting its error, except SEQ (`irq`,
-  `irq_train_fail`; see Known issues), with ERR_FIRST holding the first; CRC, replay,
+  the errors section defines raised by injecting its error, except SEQ and SB_STALE (`irq`,
+  a known issue only for its SB_STALE part, and `irq_train_fail`), with ERR_FIRST holding
+  the first; CRC, replay,
   sideband and retrain counters against what was injected (`retrain_count`; `counters`, a
   known issue only for its zero check of the flit counters after a clear on a quiet link);
   per-lane error counters reading zero on clean lanes, counting training errors and valid
@@ -150,21 +151,22 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| AXI write beats per cycle, 4 KB writes both ways, 256-byte flits | 0.976 | 0.9 | `make perf` |
-| Payload share of raw lane bandwidth, stream saturated too | 89.8% | 85% | `make perf` |
-| Stream beat FDI to FDI | 14 | 14 | `make perf` |
-| Stream beat AXI to AXI | 28 | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 (9 CRC errors in 60,000 cycles) | 0.98% (0.966 against 0.976 beats per cycle) | at most 3% | `make perf` |
+| AXI write beats per cycle, 4 KB writes both ways, 256-byte flits | 0.976 (previous revision) | 0.9 | `make perf` |
+| Payload share of raw lane bandwidth, stream saturated too | 89.8% (previous revision) | 85% | `make perf` |
+| Stream beat FDI to FDI | 14 (previous revision) | 14 | `make perf` |
+| Stream beat AXI to AXI | 28 (previous revision) | 32 | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (9 CRC errors in 60,000 cycles) | 0.98% (0.966 against 0.976 beats per cycle; previous revision) | at most 3% | `make perf` |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
 | Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
 | RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make test` (`phy_pair_*_hard/latency`) |
 | Adapter alone: 256-byte flits per cycle while traffic waits | 1.000, 0 bubbles in 4,000 cycles | 1 | `make test` (`adapter_loopback_bbdfe`) |
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make test` (`adapter_loopback_bbdfe`) |
-| Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 0.970 / 0.699 / 0.889 / 0.500 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
-| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
-| RF-control standard cells per unit, largest three (adapter, receive bridge, transmit bridge) | 118,657, 52,577, 42,251 (the other five units 2,631 to 28,657) | under 40,000 per unit | `make synth` |
-| RF-control whole: cells (macros among them) | 290,321 (96) | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control | +528 ps (500 MHz link clock, in the adapter); every clock positive | positive | `make synth` |
+| Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
+| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.437 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
+| Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
+| RF-control standard cells per unit, largest three (adapter, receive bridge, transmit bridge) | 95,121, 66,848, 57,095 (the other five units 2,582 to 29,790) | under 40,000 per unit | `make synth` |
+| RF-control whole: cells (macros among them) | 297,423 (119) | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control | +453 ps (500 MHz AXI clock, in the tracker; link clock +458 ps, in the adapter); every clock positive | positive | `make synth` |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
@@ -172,7 +174,11 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 Each line: what, and why it is open. Runs listed in a `test.cfg` as known issues report XFAIL
 and do not fail `make test`.
 
-1. PROT_FIGURES
+1. The receive pool passes no item straight to its output when it is empty (2 cycles of the
+   AXI-to-AXI latency): such a bypass lets a stream packet's last beats reach `m_axis` inside
+   the link-loss synchronizer window, which `prot_stream_loss` does not expect (it counts the
+   packets open at its own loss time, not at the bridge's). During steady W traffic an AW
+   waits for its own first W beat to ride with it, so the partner sees the AW later.
 2. `prot_domain_reset` (bridges alone, known issue): its loopback model does not model the
    top level's protocol reset (a reset of the AXI or link domain alone resets the bridges and
    tracker on both clocks and the adapter takes the link down on both dies: integration
@@ -181,7 +187,11 @@ and do not fail `make test`.
    reset alone also resets the bridges' AXI side: requests outstanding on the subordinate
    port then get no response (the integration section asks the SoC to reset its AXI fabric
    with it).
-3. LATENCY_FIGURE
+3. AXI to AXI latency: the budget from the registers gives 27 to 28 cycles (performance
+   section), within the target of 32 and above the aim of 26. The `make perf` figures in the
+   table above are of the previous revision (its window counted buffers filling, which is why
+   it read 0.976 against the bridges' former 32/33 item-rate bound); `make perf` now measures
+   in steady state and has not been run to its end on this revision.
 4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control:
    positive setup slack on every clock before placement (worst +453 ps, AXI clock, in the
    tracker), but three units are over the specification's 40,000 standard cells per unit
@@ -201,27 +211,32 @@ and do not fail `make test`.
    module-count difference together, not with a rate step down in narrow mode, and not four
    modules against one. A module with fewer than a quarter of its lanes matching the lane ID
    pattern leaves MB_REVERSAL by the substate timeout (logical PHY section, limitations).
-7. `top_regs_rf`, known issue `counters`: its check that CNT_FLIT_TX and CNT_FLIT_RX read zero
-   after CNT_CLR on a quiet link fails (die B reads 1 and 1): the adapter's periodic credit
-   resend sends CTRL flits on a quiet link, so the check needs an exact expectation of the
-   flits sent after the clear; the run's CRC, replay, sideband and error counter checks pass.
-   SEQ is raised by no test (with the sequence number in the CRC only a faulty transmitter
-   gives it), nor is a PM_NAK sent by the partner (no state manager sends one; the PM_NAK
-   interrupt is raised by the local PM time-out). The `remote` run compares remote reads with
-   local reads, so it does not catch a fault that corrupts a register's read on both dies
-   (`regs` does).
-8. TOPBB_CUT
+7. `top_regs_rf`, known issue `irq` for its SB_STALE part: the sideband stalled during
+   training now delivers only late duplicates of the previous state's response, which the
+   LTSM drops without `ERR_SB_STALE` (link training section), so the injection needs a stale
+   message of another state; the run's other interrupts pass. Known issue `counters`: its
+   check that CNT_FLIT_TX and CNT_FLIT_RX read zero after CNT_CLR on a quiet link fails (die
+   B reads 1 and 1): a quiet link still sends CTRL flits by the adapter section's periodic
+   credit resend, so the check needs an exact expectation of the flits sent after the clear;
+   the run's CRC, replay, sideband and error counter checks pass. SEQ is raised by no test
+   (with the sequence number in the CRC only a faulty transmitter gives it), nor is a PM_NAK
+   sent by the partner (no state manager sends one; the PM_NAK interrupt is raised by the
+   local PM time-out). The `remote` run compares remote reads with local reads, so it does
+   not catch a fault that corrupts a register's read on both dies (`regs` does).
+8. `top_e2e_bb`, `cut` and `partner_reset` (known issues): with die B's SoC stalled, die A's
+   port takes only about 34 of 64 writes and 38 of 64 reads of 4 beats: by the RTL the path
+   holds about 166 items (die A's 64-beat write-data buffer and 16-item FIFO, die B's 512-slot
+   request pool), fewer than the 256 W beats, and reads queue behind the writes in the one
+   request class. With every request taken by die B's SoC and the responses held
+   (`+soc_hold`) the drop passes at RF-control (`top_faults_rf/cut_held`,
+   `partner_reset_held`, 8 and 8); that mode is not run at Baseband-DFE.
 9. A Raw-format retrain under AXI traffic is tested at RF-control only (`top_e2e_rf/raw_retrain`),
    with no stream traffic during the drop. FDI-to-FDI latency on a repaired link at the top
    (`+test=repair_latency`) is in no folder's runs: at RF-control it measured 23 cycles before
    and after the repair, and 67 for the first beat after the repairing retrain (one CRC error,
    a nak round trip); Baseband-DFE has not run it. The PHY benches measure the RDI-to-RDI part,
    which does not change with repair.
-10. The LFSR banks per lane are not shared, one popcount module is not used everywhere, and the
-    receive pool passes no item straight to its output when it is empty (2 cycles of the AXI
-    to AXI latency): such a bypass lets a stream packet's last beats reach `m_axis` inside the
-    link-loss synchronizer window, which `prot_stream_loss` does not expect (it counts the
-    packets open at its own loss time).
+10. The LFSR banks per lane are not shared, and one popcount module is not used everywhere.
 11. The protocol TX credit gate uses at most the partner's advertised pool (a larger one only
     up to the local `CREDIT_SLOTS`); pairs with different pools are tested at the adapter, not
     at the top.
@@ -236,4 +251,6 @@ and do not fail `make test`.
     specification orders them).
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
-    reset); `make test` takes far longer than CI's ten-minute aim (CI_TIME).
+    reset); `make test` takes far longer than CI's ten-minute aim (`bash .ci/run` took over
+    an hour on 8 cores; the Baseband-DFE top-level bench alone takes about 30 minutes to
+    build with two threads).
