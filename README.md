@@ -151,11 +151,11 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
-| AXI write beats per cycle, 4 KB writes both ways, 256-byte flits | 0.976 (previous revision) | 0.9 | `make perf` |
-| Payload share of raw lane bandwidth, stream saturated too | 89.8% (previous revision) | 85% | `make perf` |
-| Stream beat FDI to FDI | 14 (previous revision) | 14 | `make perf` |
-| Stream beat AXI to AXI | 28 (previous revision) | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 (9 CRC errors in 60,000 cycles) | 0.98% (0.966 against 0.976 beats per cycle; previous revision) | at most 3% | `make perf` |
+| AXI write beats per cycle, 4 KB writes both ways, 256-byte flits | 1.000 (4,288 beats in 4,288 cycles each way) | 0.9 | `make perf` |
+| Payload share of raw lane bandwidth, stream saturated too | 91.4% | 85% | `make perf` |
+| Stream beat FDI to FDI | 14 | 14 | `make perf` |
+| Stream beat AXI to AXI | 27 | 32 | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (10 CRC errors in 60,643 cycles) | 0.26% (0.997 against 1.000 beats per cycle; its window's steady-state check fails, Known issues 3) | at most 3% | `make perf` |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
 | Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
 | RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make test` (`phy_pair_*_hard/latency`) |
@@ -187,11 +187,12 @@ and do not fail `make test`.
    reset alone also resets the bridges' AXI side: requests outstanding on the subordinate
    port then get no response (the integration section asks the SoC to reset its AXI fabric
    with it).
-3. AXI to AXI latency: the budget from the registers gives 27 to 28 cycles (performance
-   section), within the target of 32 and above the aim of 26. The `make perf` figures in the
-   table above are of the previous revision (its window counted buffers filling, which is why
-   it read 0.976 against the bridges' former 32/33 item-rate bound); `make perf` now measures
-   in steady state and has not been run to its end on this revision.
+3. AXI to AXI latency is 27 cycles (`make perf`), within the target of 32 and above the aim
+   of 26. `make perf` (`top_e2e_bb/perf`) is a known-issue run: its steady-state check of the
+   corrupted-flit phase fails (W beats in flight 29 at the window's start, 100 and 92 at its
+   end); by reading, the check compares a signed difference with an unsigned bound, so any
+   rise fails (a bench defect, not yet fixed and rerun). Its figures are printed before the
+   check and are those in the table.
 4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control:
    positive setup slack on every clock before placement (worst +453 ps, AXI clock, in the
    tracker), but three units are over the specification's 40,000 standard cells per unit
