@@ -36,6 +36,7 @@ filesets:
       - rtl/tech/dnb_tech_ram_2p_macro.sv
       - rtl/tech/dnb_tech_sync.sv
       - rtl/tech/dnb_tech_clkgate.sv
+      - rtl/tech/dnb_tech_reg_en.sv
       - rtl/tech/dnb_tech_ram_1p.sv
       - rtl/tech/dnb_tech_ram_2p_2clk.sv
       - rtl/tech/dnb_tech_ram_2p.sv

@@ -88,6 +88,16 @@ Storage rule (``dnb_tech_pkg``)
   enable latched during the low phase is high. Model: latch plus AND; synthesis: ASAP7
   ``ICGx1_ASAP7_75t_R``.
 
+``dnb_tech_reg_en`` -- datapath register with a load enable
+  Parameter: ``WIDTH``. Ports: ``clk_i``, ``en_i``, ``d_i``, ``q_o`` (no reset: datapath).
+  ``q_o`` takes ``d_i`` at a rising edge with ``en_i`` high. In synthesis a register of at
+  least ``CLOCK_GATE_MIN_BITS`` (8) bits is plain flops on a clock gated by ``en_i`` through
+  ``dnb_tech_clkgate``: the ASAP7 library has no enable flop, so an enable otherwise costs a
+  multiplexer per bit. Simulation uses an enable flop, which loads and holds on the same
+  edges. ``en_i`` must meet the clock gate's setup to the rising edge like a flop input. The
+  gate's test enable is tied low (no scan insertion in this flow). Wide datapath registers
+  (stage registers, flop storage rows) use it.
+
 ``dnb_tech_sync`` -- synchronizer flops
   Parameters: ``STAGES`` (>= 2, default 2), ``RESET_VALUE`` (1 bit).
   Ports: ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``. A chain of ``STAGES`` flops, reset to

@@ -21,6 +21,10 @@ package dnb_tech_pkg;
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam int unsigned MACRO_MIN_DEPTH = 8;
 
+  // Narrowest register that dnb_tech_reg_en builds on a gated clock in synthesis: one clock
+  // gate (an ICG cell and its enable path) is worth about eight enable multiplexers.
+  localparam int unsigned CLOCK_GATE_MIN_BITS = 8;
+
   // Placement halo around each macro (the flow's MACRO_PLACE_HALO), in 0.001 um.
   localparam int unsigned MACRO_HALO = 2000;
 

@@ -9,6 +9,7 @@ rtl/tech/dnb_tech_ram_2p_macro.sv
 // Level 1: the wrappers (dnb_tech_ram_2p is built on dnb_tech_ram_2p_2clk).
 rtl/tech/dnb_tech_sync.sv
 rtl/tech/dnb_tech_clkgate.sv
+rtl/tech/dnb_tech_reg_en.sv
 rtl/tech/dnb_tech_ram_1p.sv
 rtl/tech/dnb_tech_ram_2p_2clk.sv
 rtl/tech/dnb_tech_ram_2p.sv
