@@ -2,7 +2,9 @@
 # Run every test folder of dv/tests (or the names given) in parallel and print one summary line
 # "N passed, N failed". Known-issue runs that failed as listed (XFAIL) are counted apart.
 # Parallelism: JOBS folders at a time (default nproc / 2), each Verilator build with
-# nproc / JOBS threads, so the builds together never use more threads than the machine has.
+# VERILATOR_JOBS threads (default nproc / JOBS, so the builds together never use more threads
+# than the machine has). Folders marked HEAVY in their test.cfg start first, then the other
+# top-level folders (top_*), then the rest: the longest builds do not wait for a free slot.
 # Exit status 1 when any folder's run_test.sh failed, when a result is missing, or when
 # nothing ran.
 set -u
@@ -11,7 +13,7 @@ build="${BUILD_DIR:-$root/build/tests}"
 cpus="$(nproc)"
 jobs="${JOBS:-$((cpus / 2))}"
 [ "$jobs" -ge 1 ] || jobs=1
-vjobs=$((cpus / jobs))
+vjobs="${VERILATOR_JOBS:-$((cpus / jobs))}"
 [ "$vjobs" -ge 1 ] || vjobs=1
 export VERILATOR_JOBS="$vjobs"
 # One id per invocation: folders that share a build build it once (run_test.sh).
@@ -23,10 +25,21 @@ else
   names="$(for d in dv/tests/*/; do [ -f "$d/test.cfg" ] && basename "$d"; done)"
 fi
 [ -n "$names" ] || { echo "no tests found"; echo "0 passed, 1 failed"; exit 1; }
+heavy="" top="" rest=""
+for n in $names; do
+  if grep -q '^HEAVY=1' "dv/tests/$n/test.cfg" 2>/dev/null; then
+    heavy="$heavy $n"
+  elif [ "${n#top_}" != "$n" ]; then
+    top="$top $n"
+  else
+    rest="$rest $n"
+  fi
+done
+order="$heavy $top $rest"
 mkdir -p "$build"
 for n in $names; do rm -f "$build/$n.result" "$build/$n.rc"; done
 echo "running $(echo "$names" | wc -w) test folder(s), $jobs at a time, $vjobs build threads each"
-printf '%s\n' $names | xargs -P "$jobs" -I{} sh -c \
+printf '%s\n' $order | xargs -P "$jobs" -I{} sh -c \
   "dv/bin/run_test.sh {} '$build' > '$build/{}.result' 2>&1; echo \$? > '$build/{}.rc'"
 pass=0; fail=0; xfail=0; bad=0
 for n in $names; do
