@@ -11,7 +11,8 @@
 # and a listed run that passes is XPASS, also a failure (the known issue is stale). A build
 # error is always FAIL.
 # Build threads: VERILATOR_JOBS (default 2). HEAVY=1 in test.cfg builds under a lock in the
-# build folder, so only one such build runs at a time.
+# build folder, so only one such build runs at a time. RUN_JOBS=n in test.cfg runs n of the
+# folder's runs at a time (default 1).
 # Exit status: 0 when every run is PASS or XFAIL, 1 otherwise.
 set -u
 name="$1"
@@ -20,7 +21,7 @@ build_root="${2:-$root/build/tests}"
 build="$build_root/$name"
 cfg="$root/dv/tests/$name/test.cfg"
 TOP="" FILES="" ARGS="" SEEDS="1" KNOWN_ISSUE="" KNOWN_RUNS="" KNOWN_FAIL="" VFLAGS="" RUNS=""
-HEAVY=""
+HEAVY="" RUN_JOBS=""
 [ -f "$cfg" ] || { echo "FAIL $name: no test.cfg"; exit 1; }
 # shellcheck disable=SC1090
 . "$cfg"
@@ -59,8 +60,38 @@ if [ ! -f "$stamp" ]; then
   tail -n 20 "$build/build.log"
   exit 1
 fi
+# Runs: RUN_JOBS in test.cfg (default 1) runs of the one build at a time; each writes its
+# verdict lines to its own file, printed in list order once all have ended.
+run_one() {
+  local tag="$1" known="$2" seed="$3" log="$4" run_args="$5" rc passed
+  # shellcheck disable=SC2086
+  timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +seed="$seed" $ARGS $run_args >"$log" 2>&1
+  rc=$?
+  passed=0
+  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" &&
+    ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
+    passed=1
+  fi
+  if [ "$known" -eq 0 ] && [ $passed -eq 1 ]; then
+    echo "PASS $tag seed=$seed"
+  elif [ "$known" -eq 1 ] && [ $passed -eq 1 ]; then
+    echo "XPASS $tag seed=$seed (listed as known issue, passed: update test.cfg)"
+    echo "BADRUN"
+  elif [ "$known" -eq 1 ] && [ $rc -ne 124 ] && grep -q -E -e "$KNOWN_FAIL" "$log"; then
+    echo "XFAIL $tag seed=$seed rc=$rc (known issue: $KNOWN_ISSUE)"
+  else
+    echo "FAIL $tag seed=$seed rc=$rc (see $log)"
+    [ "$known" -eq 0 ] || echo "  known issue listed, but the log lacks: $KNOWN_FAIL"
+    grep -m 5 -e "TEST FAILED" -e "%Error" -e "ERROR" "$log"
+    echo "BADRUN"
+  fi
+  grep -h "^MEASURED" "$log" || true
+}
+[ -n "$RUN_JOBS" ] && [ "$RUN_JOBS" -ge 1 ] 2>/dev/null || RUN_JOBS=1
 status=0
 ran=0
+results=()
 [ -n "$RUNS" ] || RUNS=":"
 for run in $RUNS; do
   label="${run%%:*}"
@@ -77,30 +108,24 @@ for run in $RUNS; do
   for seed in $SEEDS; do
     ran=$((ran + 1))
     log="$build/run${label:+_$label}_seed$seed.log"
-    # shellcheck disable=SC2086
-    timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +seed="$seed" $ARGS $run_args >"$log" 2>&1
-    rc=$?
-    passed=0
-    if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" &&
-      ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
-      passed=1
-    fi
-    if [ $known -eq 0 ] && [ $passed -eq 1 ]; then
-      echo "PASS $tag seed=$seed"
-    elif [ $known -eq 1 ] && [ $passed -eq 1 ]; then
-      echo "XPASS $tag seed=$seed (listed as known issue, passed: update test.cfg)"
-      status=1
-    elif [ $known -eq 1 ] && [ $rc -ne 124 ] && grep -q -E -e "$KNOWN_FAIL" "$log"; then
-      echo "XFAIL $tag seed=$seed rc=$rc (known issue: $KNOWN_ISSUE)"
-    else
-      echo "FAIL $tag seed=$seed rc=$rc (see $log)"
-      [ $known -eq 0 ] || echo "  known issue listed, but the log lacks: $KNOWN_FAIL"
-      grep -m 5 -e "TEST FAILED" -e "%Error" -e "ERROR" "$log"
-      status=1
-    fi
-    grep -h "^MEASURED" "$log" || true
+    res="$log.result"
+    rm -f "$res"
+    results+=("$res")
+    while [ "$(jobs -rp | wc -l)" -ge "$RUN_JOBS" ]; do
+      wait -n
+    done
+    run_one "$tag" "$known" "$seed" "$log" "$run_args" >"$res" 2>&1 &
   done
+done
+wait
+for res in "${results[@]}"; do
+  if [ ! -f "$res" ]; then
+    echo "FAIL $name: no verdict ($res)"
+    status=1
+    continue
+  fi
+  grep -v '^BADRUN$' "$res"
+  ! grep -q '^BADRUN$' "$res" || status=1
 done
 if [ $ran -eq 0 ]; then
   echo "FAIL $name: no run selected (RUNS_ONLY=${RUNS_ONLY:-})"
