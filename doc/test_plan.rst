@@ -56,9 +56,9 @@ Packing in Raw, 68B and 256B, PDS, one 256-byte    ``adapter_loopback_bbdfe``,
 flit per cycle with no bubble                      ``adapter_loopback_rfctl``
 Training to ACTIVE at full width, both             ``phy_pair_bbdfe``, ``phy_pair_rfctl``,
 configurations, lane-accurate data                 ``top_e2e_*``
-Lane skew up to the tolerated skew                 ``top_faults_rf/skew``
-(``DESKEW_DEPTH - 2`` words) on every lane, both
-directions
+Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew``
+mapped out (``DESKEW_DEPTH - 3`` words) on
+every lane, both directions
 Bit errors both ways: nak during replay,           ``top_faults_rf/biterr``
 corrupted flits that may carry acks, nothing lost
 Stuck and crossed lanes repaired by spares; a      ``top_faults_rf/lanes``,

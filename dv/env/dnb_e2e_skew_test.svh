@@ -1,8 +1,10 @@
 // dnb_e2e_skew_test: lane skew up to the deskew limit (part of dnb_env_pkg). Before training,
 // every data, spare and valid lane of both directions gets a random skew of 0 to the
-// specification's tolerated skew (DESKEW_DEPTH - 2 words), one data lane per module exactly
-// the limit and another zero; the links must train and random traffic with backpressure must
-// be delivered intact. Reached: the largest skew in use equals the limit.
+// specification's tolerated skew (DESKEW_DEPTH - 3 words), one data lane per module exactly
+// the limit and another zero; the links must train with no lane mapped out (LANE_FAIL zero
+// for every module of both dies: the skew is absorbed by the deskew, not repaired by a spare)
+// and random traffic with backpressure must be delivered intact. Reached: the largest skew in
+// use equals the limit.
 class dnb_e2e_skew_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -20,8 +22,9 @@ class dnb_e2e_skew_test #(
 );
   virtual task body();
     int unsigned limit = 0;
-    // The tolerated skew of the specification's table (physical layer section).
-    limit = (cfg_name == "BBDFE") ? 14 : 6;
+    bit [127:0] mask;
+    // The tolerated skew of the specification's table (logical PHY section): DESKEW_DEPTH - 3.
+    limit = (cfg_name == "BBDFE") ? 13 : 5;
     for (int c = 0; c < 2; c++) begin
       lane_cfg[c].random_skew(num_modules, phy_lanes, limit);
       for (int m = 0; m < num_modules; m++) begin
@@ -40,6 +43,17 @@ class dnb_e2e_skew_test #(
     rpt.info($sformatf("skew up to %0d words on every lane, both directions", limit));
     set_backpressure(70, 25);
     reset_and_train();
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        lane_fail_mask(d, m, mask);
+        rpt.check(mask == '0, $sformatf(
+                  "die %0d module %0d: LANE_FAIL 0x%0h after training with skew (expected none)",
+                  d,
+                  m,
+                  mask
+                  ));
+      end
+    end
     traffic(n_bursts, "with lane skew");
   endtask
 endclass

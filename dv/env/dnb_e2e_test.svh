@@ -218,6 +218,17 @@ class dnb_e2e_test #(
     end
   endtask
 
+  // The failed-lane mask of module m, receive direction of die d, from LANE_FAIL.
+  task lane_fail_mask(int unsigned d, int unsigned m, output bit [127:0] mask);
+    bit [31:0] w;
+    mask = '0;
+    for (int unsigned k = 0; k < (phy_lanes + 31) / 32; k++) begin
+      wr(d, "LANE_FAIL_SEL", fval("LANE_FAIL_SEL", "WORD", k) | fval("LANE_FAIL_SEL", "MODULE", m));
+      rd(d, "LANE_FAIL", w);
+      mask[32*k+:32] = w;
+    end
+  endtask
+
   task wait_lclk(int unsigned n);
     repeat (n) @(posedge ctrl.clk_i);
   endtask
