@@ -105,14 +105,7 @@ module dnb_phy_rx #(
     assign desk_used_next[m] = mod_act[m] ? map_used_next[m] : '0;
   end
 
-  always_comb begin
-    fold_log = 2'd0;
-    if ((M == 4) && (link_modules_i == 2'd0)) begin
-      fold_log = 2'd2;
-    end else if ((M >= 2) && (32'(link_modules_i) + 1 < M)) begin
-      fold_log = 2'd1;
-    end
-  end
+  assign fold_log = dnb_pkg::phy_fold_log(M, link_modules_i);
 
   dnb_phy_deskew #(
       .CFG(CFG)

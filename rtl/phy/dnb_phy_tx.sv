@@ -116,16 +116,9 @@ module dnb_phy_tx #(
   assign data_mode = (tx_mode_i == TXM_DATA);
   assign pat_mode  = (tx_mode_i == TXM_PATTERN);
 
-  always_comb begin
-    fold_log = 2'd0;
-    if ((M == 4) && (link_modules_i == 2'd0)) begin
-      fold_log = 2'd2;
-    end else if ((M >= 2) && (32'(link_modules_i) + 1 < M)) begin
-      fold_log = 2'd1;
-    end
-  end
+  assign fold_log  = dnb_pkg::phy_fold_log(M, link_modules_i);
 
-  assign ph_last = ((3'd1 << fold_log) << half_width_i) - 3'd1;
+  assign ph_last   = ((3'd1 << fold_log) << half_width_i) - 3'd1;
 
   for (genvar m = 0; m < M; m++) begin : g_act
     assign mod_act[m] = (m <= int'(link_modules_i));

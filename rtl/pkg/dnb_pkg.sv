@@ -276,6 +276,19 @@ package dnb_pkg;
     return (word_bits == 8) ? {8'h00, SCR_SYNC_BYTE} : {SCR_SYNC_BYTE, 8'hFF};
   endfunction
 
+  // Striping over fewer link modules than the die has (logical PHY section, mixed module
+  // counts): log2 of the shares each link module sends one after another. link_modules is the
+  // number of link modules minus one; num_modules the die's modules (1, 2 or 4).
+  function automatic logic [1:0] phy_fold_log(int unsigned num_modules, logic [1:0] link_modules);
+    if ((num_modules == 4) && (link_modules == 2'd0)) begin
+      return 2'd2;
+    end
+    if ((num_modules >= 2) && (32'(link_modules) + 1 < num_modules)) begin
+      return 2'd1;
+    end
+    return 2'd0;
+  endfunction
+
   // Sideband protocol version of the SBINIT request and response (formats section).
   localparam logic [3:0] LT_SB_VERSION = 4'd1;
 
