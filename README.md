@@ -237,7 +237,11 @@ and do not fail `make test`.
    and after the repair, and 67 for the first beat after the repairing retrain (one CRC error,
    a nak round trip); Baseband-DFE has not run it. The PHY benches measure the RDI-to-RDI part,
    which does not change with repair.
-10. The LFSR banks per lane are not shared, and one popcount module is not used everywhere.
+10. The logical PHY keeps two LFSR banks per direction although a lane never uses both at
+    once: the training pattern's LFSRs (one per physical lane, after the lane map, seeded by
+    physical lane) and the scramblers (one per logical lane, before the map, seeded by logical
+    lane). Sharing them needs the training pattern generated before the lane map, a change of
+    the pattern's definition (formats section); not done.
 11. The protocol TX credit gate uses at most the partner's advertised pool (a larger one only
     up to the local `CREDIT_SLOTS`); pairs with different pools are tested at the adapter, not
     at the top.
