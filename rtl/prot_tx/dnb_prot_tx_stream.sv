@@ -196,7 +196,10 @@ module dnb_prot_tx_stream #(
         open_q <= '0;
         cut_q  <= cut_q | open_q;
       end
-      if (desc_take && sel_dead) begin
+      // A message taken while live_i is low or its TDEST is cut belongs to a cut packet, also
+      // when it is sent because its header was already offered (hold_q): it leaves the TDEST
+      // cut up to its TLAST, never open (a held header is not withdrawn, so sel_dead is low).
+      if (desc_take && (!live_i || cut_q[d_dest])) begin
         open_q[d_dest] <= 1'b0;
         cut_q[d_dest]  <= !d_last;
       end else if (desc_take) begin
