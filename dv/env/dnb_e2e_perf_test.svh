@@ -101,6 +101,9 @@ class dnb_e2e_perf_test #(
       longint occ1;
       longint socc0;
       longint socc1;
+      // Signed bound: compared with an unsigned operand, a signed difference would be taken
+      // as unsigned, and any change of the beats in flight (a fall as well as a rise) fails.
+      longint bound = longint'(steady_beats);
       real cyc;
       if (!ended[d]) begin
         rpt.error($sformatf("perf window: die %0d's window never closed (%0d cycles)", d, waited));
@@ -113,7 +116,7 @@ class dnb_e2e_perf_test #(
       occ1  = longint'(in1[d]) - longint'(out1[d]);
       socc0 = longint'(sin0[d]) - longint'(sout0[d]);
       socc1 = longint'(sin1[d]) - longint'(sout1[d]);
-      rpt.check(occ1 - occ0 <= steady_beats && occ0 - occ1 <= steady_beats, $sformatf(
+      rpt.check(occ1 - occ0 <= bound && occ0 - occ1 <= bound, $sformatf(
                 {
                   "perf window: die %0d not in steady state: W beats in flight %0d at the start, ",
                   "%0d at the end"
@@ -122,7 +125,7 @@ class dnb_e2e_perf_test #(
                 occ0,
                 occ1
                 ));
-      rpt.check(socc1 - socc0 <= steady_beats && socc0 - socc1 <= steady_beats, $sformatf(
+      rpt.check(socc1 - socc0 <= bound && socc0 - socc1 <= bound, $sformatf(
                 {
                   "perf window: die %0d not in steady state: stream beats in flight %0d at the ",
                   "start, %0d at the end"
