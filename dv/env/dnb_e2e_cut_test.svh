@@ -45,6 +45,7 @@ class dnb_e2e_cut_test #(
     traffic(n_bursts / 4, "before the cut");
     wr(0, "INT_STATUS", 32'hFFFF_FFFF);
     fill(outstanding);
+    check_at_drop(outstanding, "channel cut");
     env.sb[0].model.link_lost = 1;
     for (int c = 0; c < 2; c++) begin
       for (int m = 0; m < num_modules; m++) lane_cfg[c].clk_fail[m] = 1'b1;

@@ -144,6 +144,30 @@ class dnb_e2e_drop_test #(
              ));
   endtask
 
+  // Right before the drop: every one of die A's 2 n requests is still outstanding and
+  // unanswered (reference model), and with +soc_hold still held by die B's SoC, so that the
+  // drop meets the scenario that fill() reached.
+  function void check_at_drop(int unsigned n, string what);
+    int unsigned held_wr;
+    int unsigned held_rd;
+    rpt.check(env.sb[0].model.outstanding() == 2 * n, $sformatf(
+              "%s: %0d requests outstanding at die A at the drop, expected %0d",
+              what,
+              env.sb[0].model.outstanding(),
+              2 * n
+              ));
+    if (!soc_stall) begin
+      held_at_b(held_wr, held_rd);
+      rpt.check(held_wr == n && held_rd == n, $sformatf(
+                "%s: die B's SoC holds %0d writes and %0d reads at the drop, expected %0d each",
+                what,
+                held_wr,
+                held_rd,
+                n
+                ));
+    end
+  endfunction
+
   // After the links are back: die B's SoC answers the requests it held from before the drop
   // (and takes and answers any it had stalled). None of those answers may reach die A's port.
   task release_held();

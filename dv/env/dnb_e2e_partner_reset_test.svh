@@ -34,6 +34,7 @@ class dnb_e2e_partner_reset_test #(
     traffic(n_bursts / 4, "before the partner reset");
     wr(0, "INT_STATUS", 32'hFFFF_FFFF);
     fill(outstanding);
+    check_at_drop(outstanding, "partner reset");
     env.sb[0].model.link_lost = 1;
     ctrl.die_rst_n <= 2'b01;
     wait_lclk(4);
