@@ -8,7 +8,8 @@
 //    the cycle its last slot is on die B's rx_slot.
 //  - Data lane 5 of module 0 of channel A to B sticks at ones and die A's CMD.RETRAIN
 //    retrains the link: the retrain must repair the lane with a spare (die B's LANE_FAIL
-//    shows lane 5 and only it) and return to ACTIVE within target 5's 4,000 cycles.
+//    shows lane 5 and only it; both dies at full width and the rate they had) and return to
+//    ACTIVE within target 5's 4,000 cycles.
 //  - Random traffic both ways over the repaired link, checked end to end; then the 20 beats
 //    again: every beat measured, no CRC error during the beats, the largest latency within
 //    the target and equal to the unrepaired one. Figures are printed as MEASURED lines.
@@ -97,6 +98,7 @@ class dnb_e2e_repair_latency_test #(
     longint unsigned t_left;
     longint unsigned crc0;
     int unsigned waited;
+    bit [1:0] rate0;
     set_backpressure(100, 0);
     reset_and_train();
     for (int d = 0; d < 2; d++) begin
@@ -107,6 +109,7 @@ class dnb_e2e_repair_latency_test #(
     lane_fail_mask(1, 0, mask);
     rpt.check(mask == '0, $sformatf("die B LANE_FAIL 0x%0h before the fault, expected none", mask));
     measure("unrepaired", lat_clean);
+    rate0 = env.probe[0].rate;
     lane_cfg[0].set_stuck(0, BAD_LANE, 1'b1);
     wr(0, "CMD", fval("CMD", "RETRAIN", 1));
     rpt.info($sformatf("lane %0d of channel A to B stuck at ones; die A: CMD.RETRAIN", BAD_LANE));
@@ -133,6 +136,18 @@ class dnb_e2e_repair_latency_test #(
     rpt.check(
         lcyc - t_left <= RETRAIN_TARGET, $sformatf(
         "the repairing retrain took %0d cycles, above the target %0d", lcyc - t_left, RETRAIN_TARGET
+        ));
+    // A repair, not a degrade: full width and the same rate on both dies.
+    rpt.check(
+        !env.probe[0].half_width && !env.probe[1].half_width && env.probe[0].rate == rate0 &&
+        env.probe[1].rate == rate0,
+        $sformatf(
+        "the retrain degraded the link (half width %0b / %0b, rate %0d / %0d, %0d before)",
+        env.probe[0].half_width,
+        env.probe[1].half_width,
+        env.probe[0].rate,
+        env.probe[1].rate,
+        rate0
         ));
     lane_fail_mask(1, 0, mask);
     want = '0;
