@@ -83,21 +83,23 @@ each; a real drop (channel cut, partner reset)     (L2), ``top_e2e_bb/cut``,
 with 64 writes and 64 reads of 4 beats             ``top_e2e_bb/partner_reset``,
 outstanding while the partner's SoC takes no       ``top_faults_rf/cut``,
 request (Baseband-DFE: known issue, the path       ``top_faults_rf/partner_reset`` (8 and 8)
-holds the W beats of about 34 such writes)
-The same drop with every request taken by the      ``top_faults_rf/cut_held``,
-partner's SoC, which holds the responses: all      ``top_faults_rf/partner_reset_held``
-tracked at die A (its OUTSTANDING register shows   (8 and 8; not run at Baseband-DFE)
-them), one SLVERR each, the held answers given
-after the link is back never reach die A
+holds the W beats of only 24 such writes)
+The same drop with every request taken by the      ``top_e2e_bb/cut_held``,
+partner's SoC, which holds the responses: all      ``top_e2e_bb/partner_reset_held`` (64 and
+tracked at die A (its OUTSTANDING register shows   64), ``top_faults_rf/cut_held``,
+them) and still held at the drop, one SLVERR       ``top_faults_rf/partner_reset_held``
+each, the held answers given after the link is     (8 and 8)
+back never reach die A, traffic after
 Raw retrain under AXI traffic: link_up falls on    ``top_e2e_rf/raw_retrain`` (three seeds)
 both dies, every request answered once (SLVERR
 if the drop lost it), LINK_DOWN and AXI_LINKLOSS
 raised, the link back in Raw, traffic resumes
-FDI-to-FDI latency of a stream beat on a link      ``+test=repair_latency``: in no
-repaired by a retrain (a stuck lane onto a         folder's runs yet (its last revision
-spare), against the 14 cycles of the performance   has not been run)
-section and the unrepaired latency; the retrain
-back to ACTIVE within 4,000 cycles
+FDI-to-FDI latency of a stream beat on a link      ``top_e2e_bb/repair_latency`` (the 14
+repaired by a retrain (a stuck lane onto a         cycles are stated for Baseband-DFE);
+spare: LANE_FAIL shows that lane only, full width  not run at RF-control (known issue: the
+and the same rate), against the 14 cycles of the   first beat after the repair, seed 3)
+performance section and the unrepaired latency;
+the retrain back to ACTIVE within 4,000 cycles
 A full request queue does not block the response   ``prot_rsp_pool``
 that drains it (separate credit pools)
 No credit counter negative or above its pool       assertions in ``dnb_prot_tx_gate_chk`` and

@@ -155,7 +155,9 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Payload share of raw lane bandwidth, stream saturated too | 91.4% | 85% | `make perf` |
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 (10 CRC errors in 60,643 cycles) | 0.26% (0.997 against 1.000 beats per cycle; its window's steady-state check fails, Known issues 3) | at most 3% | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (10 CRC errors in 60,643 cycles) | 0.26% (0.997 against 1.000 beats per cycle; W beats in flight 29 to 100 and 29 to 92 over the window, within its steady-state bound of 80) | at most 3% | `make perf` |
+| Stream beat FDI to FDI at the top, Baseband-DFE, before / after a retrain that repairs a stuck lane with a spare | 14 / 14 | 14, unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`) |
+| That repairing retrain at the top, Baseband-DFE, back to ACTIVE | 1,921 | 4,000 | `make test` (`top_e2e_bb/repair_latency`) |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
 | Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
 | RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make test` (`phy_pair_*_hard/latency`) |
@@ -188,11 +190,7 @@ and do not fail `make test`.
    port then get no response (the integration section asks the SoC to reset its AXI fabric
    with it).
 3. AXI to AXI latency is 27 cycles (`make perf`), within the target of 32 and above the aim
-   of 26. `make perf` (`top_e2e_bb/perf`) is a known-issue run: its steady-state check of the
-   corrupted-flit phase fails (W beats in flight 29 at the window's start, 100 and 92 at its
-   end); by reading, the check compares a signed difference with an unsigned bound, so any
-   rise fails (a bench defect, not yet fixed and rerun). Its figures are printed before the
-   check and are those in the table.
+   of 26.
 4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control:
    positive setup slack on every clock before placement (worst +453 ps, AXI clock, in the
    tracker), but three units are over the specification's 40,000 standard cells per unit
@@ -225,18 +223,23 @@ and do not fail `make test`.
    local PM time-out). The `remote` run compares remote reads with local reads, so it does
    not catch a fault that corrupts a register's read on both dies (`regs` does).
 8. `top_e2e_bb`, `cut` and `partner_reset` (known issues): with die B's SoC stalled, die A's
-   port takes only about 34 of 64 writes and 38 of 64 reads of 4 beats: by the RTL the path
-   holds about 166 items (die A's 64-beat write-data buffer and 16-item FIFO, die B's 512-slot
-   request pool), fewer than the 256 W beats, and reads queue behind the writes in the one
-   request class. With every request taken by die B's SoC and the responses held
-   (`+soc_hold`) the drop passes at RF-control (`top_faults_rf/cut_held`,
-   `partner_reset_held`, 8 and 8); that mode is not run at Baseband-DFE.
+   port takes only 24 of 64 writes of 4 beats (and all 64 reads): the path holds fewer than
+   the 256 W beats of 64 such writes (die A's 64-beat write-data buffer and 16-item FIFO, die
+   B's 512-slot request pool, which the 64 AR headers share); by that sum about 34 writes
+   would fit, and why only 24 are taken is not traced. With every request taken by die B's
+   SoC and the responses held (`+soc_hold`) the drop passes in both configurations:
+   `top_e2e_bb/cut_held` and `partner_reset_held` (64 writes and 64 reads outstanding at die
+   A, 128 SLVERR), `top_faults_rf/cut_held` and `partner_reset_held` (8 and 8).
 9. A Raw-format retrain under AXI traffic is tested at RF-control only (`top_e2e_rf/raw_retrain`),
    with no stream traffic during the drop. FDI-to-FDI latency on a repaired link at the top
-   (`+test=repair_latency`) is in no folder's runs: at RF-control it measured 23 cycles before
-   and after the repair, and 67 for the first beat after the repairing retrain (one CRC error,
-   a nak round trip); Baseband-DFE has not run it. The PHY benches measure the RDI-to-RDI part,
-   which does not change with repair.
+   runs at Baseband-DFE (`top_e2e_bb/repair_latency`) but in no RF-control folder: through
+   the `top_e2e_rf` bench on seeds 1 to 3 it measured 20 cycles before the repair and 20 after
+   (retrain 1,861 cycles), except 23 for the first beat after the repair on seed 3 (no CRC
+   error), which fails the test's check that the repair leaves the latency unchanged. That
+   beat is sent as soon as the traffic before it has drained, probably while that traffic's
+   credit return (a CTRL flit, adapter section) is still on the link (not traced). A
+   `test.cfg` cannot list one seed of a run as a known issue, so the run is not in
+   `top_e2e_rf`; waiting the beat gap before the first beat too is not yet built or run.
 10. The LFSR banks per lane are not shared, and one popcount module is not used everywhere.
 11. The protocol TX credit gate uses at most the partner's advertised pool (a larger one only
     up to the local `CREDIT_SLOTS`); pairs with different pools are tested at the adapter, not
