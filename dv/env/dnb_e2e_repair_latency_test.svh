@@ -12,7 +12,8 @@
 //    ACTIVE within target 5's 4,000 cycles.
 //  - Random traffic both ways over the repaired link, checked end to end; then the 20 beats
 //    again: every beat measured, no CRC error during the beats, the largest latency within
-//    the target and equal to the unrepaired one. Figures are printed as MEASURED lines.
+//    the target, the smallest equal to the unrepaired smallest (a beat that meets a periodic
+//    credit CTRL flit waits a flit longer). Figures are printed as MEASURED lines.
 class dnb_e2e_repair_latency_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -33,27 +34,21 @@ class dnb_e2e_repair_latency_test #(
   localparam int unsigned RETRAIN_TARGET = 4000;  // performance section, target 5
   localparam int unsigned BAD_LANE = 5;
 
-  // The failed-lane mask of module m, receive direction of die d, from LANE_FAIL.
-  task lane_fail_mask(int unsigned d, int unsigned m, output bit [127:0] mask);
-    bit [31:0] w;
-    mask = '0;
-    for (int unsigned k = 0; k < (phy_lanes + 31) / 32; k++) begin
-      wr(d, "LANE_FAIL_SEL", fval("LANE_FAIL_SEL", "WORD", k) | fval("LANE_FAIL_SEL", "MODULE", m));
-      rd(d, "LANE_FAIL", w);
-      mask[32*k+:32] = w;
-    end
-  endtask
-
   // BEATS single stream beats from die A, one every 200 cycles on an idle link, each measured
-  // alone (fdi_lat_* of the base test, reset before each beat); returns the largest
-  // FDI-to-FDI latency. Checked: every beat measured, and no CRC error on either die during
-  // the beats (the channel has no bit errors: a replay would add its round trip).
-  task measure(string what, output longint unsigned lat_max);
+  // alone (fdi_lat_* of the base test, reset before each beat); returns the largest and the
+  // smallest FDI-to-FDI latency. The first beat waits 200 cycles after the traffic too, so the
+  // credit-return CTRL flits of that traffic (CTRL.CREDIT_TIMEOUT, 64 cycles) are sent before
+  // it. A beat may still meet a periodic credit resend (adapter section: one CTRL flit per
+  // 16 x CREDIT_TIMEOUT + 15 cycles on an idle link), which delays it by a flit; the smallest
+  // latency is the path's own. Checked: every beat measured, and no CRC error on either die
+  // during the beats (the channel has no bit errors: a replay would add its round trip).
+  task measure(string what, output longint unsigned lat_max, output longint unsigned lat_min);
     longint unsigned crc0;
-    longint unsigned lat_min = '1;
     int unsigned n = 0;
     string lats = "";
+    lat_min = '1;
     wait_quiet(400000, {what, ": before the latency beats"});
+    wait_lclk(200);
     lat_max = 0;
     crc0 = crc_errs;
     for (int unsigned i = 0; i < BEATS; i++) begin
@@ -95,6 +90,8 @@ class dnb_e2e_repair_latency_test #(
     bit [127:0] want;
     longint unsigned lat_clean;
     longint unsigned lat_repaired;
+    longint unsigned min_clean;
+    longint unsigned min_repaired;
     longint unsigned t_left;
     longint unsigned crc0;
     int unsigned waited;
@@ -108,7 +105,7 @@ class dnb_e2e_repair_latency_test #(
     end
     lane_fail_mask(1, 0, mask);
     rpt.check(mask == '0, $sformatf("die B LANE_FAIL 0x%0h before the fault, expected none", mask));
-    measure("unrepaired", lat_clean);
+    measure("unrepaired", lat_clean, min_clean);
     rate0 = env.probe[0].rate;
     lane_cfg[0].set_stuck(0, BAD_LANE, 1'b1);
     wr(0, "CMD", fval("CMD", "RETRAIN", 1));
@@ -163,11 +160,14 @@ class dnb_e2e_repair_latency_test #(
     rpt.info($sformatf(
              "%0d CRC errors from the repairing retrain to the end of the traffic", crc_errs - crc0
              ));
-    measure("repaired", lat_repaired);
-    rpt.check(lat_repaired == lat_clean, $sformatf(
-              "FDI-to-FDI latency %0d on the repaired link, %0d before the repair",
-              lat_repaired,
-              lat_clean
+    measure("repaired", lat_repaired, min_repaired);
+    // The repair must not change the path: the smallest latency (a beat that met no CTRL
+    // flit) is the same before and after; the largest stays within the target (Baseband-DFE,
+    // in measure()).
+    rpt.check(min_repaired == min_clean, $sformatf(
+              "FDI-to-FDI latency %0d on the repaired link, %0d before the repair (smallest)",
+              min_repaired,
+              min_clean
               ));
   endtask
 endclass
