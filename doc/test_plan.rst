@@ -95,11 +95,11 @@ both dies, every request answered once (SLVERR
 if the drop lost it), LINK_DOWN and AXI_LINKLOSS
 raised, the link back in Raw, traffic resumes
 FDI-to-FDI latency of a stream beat on a link      ``top_e2e_bb/repair_latency`` (the 14
-repaired by a retrain (a stuck lane onto a         cycles are stated for Baseband-DFE);
-spare: LANE_FAIL shows that lane only, full width  not run at RF-control (known issue: the
-and the same rate), against the 14 cycles of the   first beat after the repair, seed 3)
-performance section and the unrepaired latency;
-the retrain back to ACTIVE within 4,000 cycles
+repaired by a retrain (a stuck lane onto a         cycles are stated for Baseband-DFE),
+spare: LANE_FAIL shows that lane only, full width  ``top_e2e_rf/repair_latency`` (three
+and the same rate), against the 14 cycles of the   seeds; the smallest latency compared,
+performance section and the unrepaired latency;    as a beat meeting a periodic credit
+the retrain back to ACTIVE within 4,000 cycles     CTRL flit waits a flit longer)
 A full request queue does not block the response   ``prot_rsp_pool``
 that drains it (separate credit pools)
 No credit counter negative or above its pool       assertions in ``dnb_prot_tx_gate_chk`` and

@@ -156,8 +156,8 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
 | Throughput cost of one corrupted flit in 10,000 (10 CRC errors in 60,643 cycles) | 0.26% (0.997 against 1.000 beats per cycle; W beats in flight 29 to 100 and 29 to 92 over the window, within its steady-state bound of 80) | at most 3% | `make perf` |
-| Stream beat FDI to FDI at the top, Baseband-DFE, before / after a retrain that repairs a stuck lane with a spare | 14 / 14 | 14, unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`) |
-| That repairing retrain at the top, Baseband-DFE, back to ACTIVE | 1,921 | 4,000 | `make test` (`top_e2e_bb/repair_latency`) |
+| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3) | 14 (Baseband-DFE), unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
+| That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
 | Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
 | RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make test` (`phy_pair_*_hard/latency`) |
@@ -231,15 +231,7 @@ and do not fail `make test`.
    `top_e2e_bb/cut_held` and `partner_reset_held` (64 writes and 64 reads outstanding at die
    A, 128 SLVERR), `top_faults_rf/cut_held` and `partner_reset_held` (8 and 8).
 9. A Raw-format retrain under AXI traffic is tested at RF-control only (`top_e2e_rf/raw_retrain`),
-   with no stream traffic during the drop. FDI-to-FDI latency on a repaired link at the top
-   runs at Baseband-DFE (`top_e2e_bb/repair_latency`) but in no RF-control folder: through
-   the `top_e2e_rf` bench on seeds 1 to 3 it measured 20 cycles before the repair and 20 after
-   (retrain 1,861 cycles), except 23 for the first beat after the repair on seed 3 (no CRC
-   error), which fails the test's check that the repair leaves the latency unchanged. That
-   beat is sent as soon as the traffic before it has drained, probably while that traffic's
-   credit return (a CTRL flit, adapter section) is still on the link (not traced). A
-   `test.cfg` cannot list one seed of a run as a known issue, so the run is not in
-   `top_e2e_rf`; waiting the beat gap before the first beat too is not yet built or run.
+   with no stream traffic during the drop.
 10. The logical PHY keeps two LFSR banks per direction although a lane never uses both at
     once: the training pattern's LFSRs (one per physical lane, after the lane map, seeded by
     physical lane) and the scramblers (one per logical lane, before the map, seeded by logical
