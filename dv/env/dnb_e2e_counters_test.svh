@@ -1,7 +1,13 @@
 // dnb_e2e_counters_test: the flit and error counters (CNT_*) at the top, each
 // against what was injected (part of dnb_env_pkg):
-//  - flits: after CNT_CLR on a quiet link, random traffic without errors: each die's
-//    CNT_FLIT_TX equals the partner's CNT_FLIT_RX, both nonzero;
+//  - flits: CNT_FLIT_TX and CNT_FLIT_RX of each die read exactly the flits the flit monitors
+//    on that die's RDI (dnb_e2e_flit_mon) counted sent and received good between its CNT_CLR
+//    and the read: right after the clear on a quiet link (where the adapter section's
+//    periodic credit resend still sends CTRL flits), and after random traffic without errors
+//    (nonzero). The clear and each read count only when no flit passed either monitor from
+//    MON_MARGIN link cycles before the APB access to MON_MARGIN cycles after it, so that the
+//    moment the access takes effect in the link clock domain does not matter; an access with
+//    a flit in its window is repeated. No flit may be received bad meanwhile;
 //  - CRC errors and replays: K single-byte corruptions (one lane word of one data lane for one
 //    cycle), spaced, while die A saturates the link to die B: die B's CNT_CRC_ERR is K and die
 //    A's CNT_REPLAY is K;
@@ -35,6 +41,68 @@ class dnb_e2e_counters_test #(
       "CNT_SEQ_ERR"
   };
 
+  // Link cycles around an APB access in which no flit may pass the die's monitors for the
+  // access to count (more than the adapter's and the APB crossing's latencies).
+  localparam int unsigned MON_MARGIN = 64;
+  localparam int unsigned MON_TRIES = 16;
+  longint unsigned base_tx [2];  // monitor counts at the last exact clear of each die
+  longint unsigned base_rx [2];
+  longint unsigned base_bad[2];
+
+  // Clears die d's counters with no flit near the access, and takes the monitors' counts.
+  task clear_exact(int unsigned d);
+    longint unsigned s0[3];
+    bit ok = 0;
+    for (int i = 0; i < MON_TRIES && !ok; i++) begin
+      s0 = '{env.probe[d].flit_tx, env.probe[d].flit_rx, env.probe[d].flit_rx_bad};
+      wait_lclk(MON_MARGIN);
+      wr(d, "CNT_CLR", fval("CNT_CLR", "CLEAR", 1));
+      wait_lclk(MON_MARGIN);
+      ok = s0[0] == env.probe[d].flit_tx && s0[1] == env.probe[d].flit_rx &&
+          s0[2] == env.probe[d].flit_rx_bad;
+    end
+    rpt.check(ok, $sformatf("die %0d: no CNT_CLR without a flit near it in %0d tries", d, MON_TRIES
+              ));
+    base_tx[d]  = env.probe[d].flit_tx;
+    base_rx[d]  = env.probe[d].flit_rx;
+    base_bad[d] = env.probe[d].flit_rx_bad;
+  endtask
+
+  // Reads CNT_FLIT_TX or CNT_FLIT_RX of die d with no flit near the read and compares it with
+  // the flits its monitor counted since the clear; returns the value read.
+  task check_flits_exact(int unsigned d, string r, string what, output bit [31:0] v);
+    longint unsigned s0;
+    longint unsigned want;
+    bit tx = (r == "CNT_FLIT_TX");
+    bit ok = 0;
+    for (int i = 0; i < MON_TRIES && !ok; i++) begin
+      s0 = tx ? env.probe[d].flit_tx : env.probe[d].flit_rx;
+      wait_lclk(MON_MARGIN);
+      rd(d, r, v);
+      wait_lclk(MON_MARGIN);
+      ok = s0 == (tx ? env.probe[d].flit_tx : env.probe[d].flit_rx);
+    end
+    want = tx ? s0 - base_tx[d] : s0 - base_rx[d];
+    rpt.check(
+        ok, $sformatf(
+        "%s: die %0d: no read of %s without a flit near it in %0d tries", what, d, r, MON_TRIES));
+    rpt.check(v == 32'(want), $sformatf(
+              "%s: die %0d %s = %0d, its RDI monitor counted %0d %s since CNT_CLR",
+              what,
+              d,
+              r,
+              v,
+              want,
+              tx ? "flits sent" : "flits received good"
+              ));
+    rpt.check(env.probe[d].flit_rx_bad == base_bad[d], $sformatf(
+              "%s: die %0d received %0d bad flits with nothing injected",
+              what,
+              d,
+              env.probe[d].flit_rx_bad - base_bad[d]
+              ));
+  endtask
+
   task clear_both();
     wr(0, "CNT_CLR", fval("CNT_CLR", "CLEAR", 1));
     wr(1, "CNT_CLR", fval("CNT_CLR", "CLEAR", 1));
@@ -55,27 +123,46 @@ class dnb_e2e_counters_test #(
     int unsigned k_sb = 2;
     set_backpressure(100, 0);
     reset_and_train();
-    // Flits: a quiet link, cleared, traffic, quiet again.
+    // Flits: a quiet link, cleared, traffic, quiet again. The quiet phase lasts several
+    // periods of the periodic credit resend (16 x CREDIT_TIMEOUT + 15 cycles).
     wait_lclk(3000);
-    clear_both();
+    for (int d = 0; d < 2; d++) clear_exact(d);
     for (int d = 0; d < 2; d++) begin
       for (int i = 0; i < 8; i++) begin
-        rd(d, cnt_names[i], v);
-        rpt.check(v == 0, $sformatf("die %0d %s = %0d after CNT_CLR", d, cnt_names[i], v));
+        if (cnt_names[i] == "CNT_FLIT_TX" || cnt_names[i] == "CNT_FLIT_RX") begin
+          check_flits_exact(d, cnt_names[i], "quiet link after CNT_CLR", v);
+        end else begin
+          rd(d, cnt_names[i], v);
+          rpt.check(v == 0, $sformatf("die %0d %s = %0d after CNT_CLR", d, cnt_names[i], v));
+        end
       end
     end
+    wait_lclk(4000);
+    for (int d = 0; d < 2; d++) begin
+      check_flits_exact(d, "CNT_FLIT_TX", "quiet link", tx[d]);
+      check_flits_exact(d, "CNT_FLIT_RX", "quiet link", rx[d]);
+    end
+    rpt.info($sformatf(
+             "quiet link: A sent %0d, received %0d; B sent %0d, received %0d flits",
+             tx[0],
+             rx[0],
+             tx[1],
+             rx[1]
+             ));
+    rpt.check(tx[0] != 0 && tx[1] != 0 && rx[0] != 0 && rx[1] != 0,
+              "quiet link: no periodic CTRL flit in 4,000 cycles (the scenario was not reached)");
     traffic(n_bursts / 2, "flit counters");
     wait_lclk(3000);
     for (int d = 0; d < 2; d++) begin
-      rd(d, "CNT_FLIT_TX", tx[d]);
-      rd(d, "CNT_FLIT_RX", rx[d]);
+      check_flits_exact(d, "CNT_FLIT_TX", "after traffic", tx[d]);
+      check_flits_exact(d, "CNT_FLIT_RX", "after traffic", rx[d]);
     end
     rpt.info(
         $sformatf(
         "flits: A sent %0d, B received %0d; B sent %0d, A received %0d", tx[0], rx[1], tx[1], rx[0]
         ));
-    rpt.check(tx[0] != 0 && tx[0] == rx[1], "CNT_FLIT_TX of die A differs from die B's RX");
-    rpt.check(tx[1] != 0 && tx[1] == rx[0], "CNT_FLIT_TX of die B differs from die A's RX");
+    rpt.check(tx[0] != 0 && tx[1] != 0 && rx[0] != 0 && rx[1] != 0,
+              "after traffic: no flit counted on some die");
     // CRC errors: single-byte corruptions while die A saturates the link.
     clear_both();
     env.mgr_knobs[0].sparse_pct = 0;

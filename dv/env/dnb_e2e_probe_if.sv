@@ -1,6 +1,7 @@
 // dnb_e2e_probe_if: internal states of one die that the end-to-end covergroups and
 // measurements sample (dnb_e2e_cov, dnb_e2e_test). The test bench assigns every signal from
-// the die's hierarchy; nothing here drives the design.
+// the die's hierarchy or from the flit monitors on the die's RDI (dnb_e2e_flit_mon); nothing
+// here drives the design.
 interface dnb_e2e_probe_if (
     input logic clk_i  // link clock
 );
@@ -22,4 +23,9 @@ interface dnb_e2e_probe_if (
   // FDI stream class, for the FDI-to-FDI latency of stream beats.
   logic fdi_tx_beat;  // a stream data item handshake on this die's FDI
   logic [4:0] fdi_rx_slots;  // stream data slots on this die's FDI receive side
+  // Flit monitors on this die's RDI (dnb_e2e_flit_mon): flits sent, flits received good and
+  // flits received bad (or rejected) since time 0.
+  longint unsigned flit_tx;
+  longint unsigned flit_rx;
+  longint unsigned flit_rx_bad;
 endinterface

@@ -2,7 +2,8 @@
 // through the front-end and channel device models (dnb_fe_pair, a 6-cycle channel), with AXI4,
 // AXI4-Stream and APB agents on both dies (dnb_env_pkg), AXI4 and AXI4-Stream protocol
 // checkers on every port (each also checks that nothing is left outstanding at the end), the
-// FDI checker bound into both adapters (dnb_env_bind), and the probes of the covergroups.
+// FDI checker bound into both adapters (dnb_env_bind), the probes of the covergroups and the
+// flit monitors on each die's RDI (dnb_e2e_flit_mon).
 // CONFIG selects the shipped configuration ("BBDFE" or "RFCTL"); +test=<name> selects the test
 // (dnb_e2e_test_factory).
 // Clocks, both dies sharing them: periods in ps from +lclk_ps= (2000: 500 MHz), +aclk_ps=
@@ -499,6 +500,41 @@ module tb_top_e2e #(
     assign probe.fdi_rx_slots = 5'(u_dut.fdi.rx_count[dnb_pkg::CL_STR]) - 5'($countones(
         rx_str_hdr
     ));
+
+    // Flit monitors on the die's RDI, transmit and receive (for the flit counters' checks).
+    logic rdi_tx_xfer;  // a chunk handshake on the RDI transmit side
+    logic lsm_active;
+    longint unsigned rdi_tx_bad;  // unused: the transmit side checks no CRC
+    assign rdi_tx_xfer = u_dut.rdi.tx_valid && u_dut.rdi.tx_ready;
+    assign lsm_active  = (u_dut.csr.lsm_state == dnb_pkg::LS_ACTIVE);
+    dnb_e2e_flit_mon #(
+        .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
+        .RAW_BYTES((CFG.FDI_BYTES == 256) ? 256 : 68),
+        .RX       (1'b0)
+    ) u_flit_mon_tx (
+        .clk_i      (lclk),
+        .valid_i    (rdi_tx_xfer),
+        .data_i     (u_dut.rdi.tx_data),
+        .active_i   (lsm_active),
+        .seq_reset_i(!u_dut.fdi.link_up),
+        .fmt_i      (u_dut.csr.adp_fmt),
+        .flits_o    (probe.flit_tx),
+        .bad_o      (rdi_tx_bad)
+    );
+    dnb_e2e_flit_mon #(
+        .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
+        .RAW_BYTES((CFG.FDI_BYTES == 256) ? 256 : 68),
+        .RX       (1'b1)
+    ) u_flit_mon_rx (
+        .clk_i      (lclk),
+        .valid_i    (u_dut.rdi.rx_valid),
+        .data_i     (u_dut.rdi.rx_data),
+        .active_i   (lsm_active),
+        .seq_reset_i(!u_dut.fdi.link_up),
+        .fmt_i      (u_dut.csr.adp_fmt),
+        .flits_o    (probe.flit_rx),
+        .bad_o      (probe.flit_rx_bad)
+    );
   end
 
   // Front end and channel models between the dies.

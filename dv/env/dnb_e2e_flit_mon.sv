@@ -1,0 +1,188 @@
+// dnb_e2e_flit_mon: flit monitor on one direction of a die's RDI (test bench only), written
+// from the formats section (flits on the raw boundary, CRC, sequence number in the CRC) and the
+// retry receiver's rules of the adapter section. It cuts the chunk stream into flits: a flit
+// position whose first granule has kind FK_PDS (or, in a CRC format, is 32'h1 or 32'h2 with
+// zeros to the end of the chunk) ends the chunk; anything else starts a flit of the current
+// format's size. The framing restarts at a chunk boundary while the die's LSM is not in
+// LS_ACTIVE (the gearboxes' flush); on the transmit side a chunk handshake in such a cycle is
+// still taken (an offered chunk is sent first).
+//  - Transmit side (RX = 0): flits_o counts every flit sent (DATA, CTRL, IDLE).
+//  - Receive side (RX = 1): flits_o counts every flit received good: CTRL and IDLE flits with
+//    CRC(bytes) in their CRC field, DATA flits with CRC(bytes) ^ SEQ_TERM(r), r the monitor's
+//    own count of the next DATA flit (0 after a link reset, set by a good CTRL flit with replay
+//    start, advanced by each good DATA flit); in Raw every flit. A bad flit, or a good DATA
+//    flit for a destination not enabled or with a reserved slot type, counts in bad_o and
+//    enters the error state, in which DATA flits are dropped unchecked until a good CTRL flit
+//    with replay start. seq_reset_i (the receive path in reset) clears r and the error state.
+// The counters wrap only past 2^64. Latency: a flit is counted at the clock edge that takes the
+// chunk holding its end.
+module dnb_e2e_flit_mon #(
+    parameter int unsigned RDI_BYTES = 16,  // bytes per RDI chunk
+    parameter int unsigned RAW_BYTES = 68,  // flit bytes in Raw format
+    parameter bit RX = 1'b0  // 1: receive side (CRC check), 0: transmit side
+) (
+    // Link clock
+    input logic clk_i,
+    // One RDI chunk per cycle with valid_i (transmit: the valid/ready handshake)
+    input logic valid_i,
+    input logic [8*RDI_BYTES-1:0] data_i,
+    // The die's state: LSM in LS_ACTIVE, receive path in reset, trained flit format
+    input logic active_i,
+    input logic seq_reset_i,
+    input dnb_pkg::fmt_e fmt_i,
+    // Counts
+    output longint unsigned flits_o,
+    output longint unsigned bad_o
+);
+  localparam int unsigned GRANULES = RDI_BYTES / 4;
+  localparam int unsigned MAX_FLIT = 256;
+
+  logic [8*MAX_FLIT-1:0] flit;  // bytes of the flit being collected
+  int unsigned fill;  // bytes collected; 0 at a flit position
+  bit err_state;  // receive side: DATA flits dropped until a replay start
+  logic [7:0] r;  // receive side: number of the next DATA flit
+  logic [31:0] crc8_tbl[2][256];  // byte-wise CRC tables: [0] CRC-16, [1] CRC-32C
+  logic [31:0] seq_tbl[2][256];  // SEQ_TERM(s): [0] 68-byte, [1] 256-byte format
+
+  // One bit of the bit-serial reference of the CRC section: fb = crc[msb] ^ d; crc <<= 1;
+  // if (fb) crc ^= POLY.
+  function automatic logic [31:0] crc_bit(logic [31:0] crc, logic d, int unsigned w);
+    logic [31:0] mask = (w == 32) ? 32'hFFFF_FFFF : 32'h0000_FFFF;
+    logic [31:0] poly = (w == 32) ? dnb_pkg::CRC32_POLY : {16'h0, dnb_pkg::CRC16_POLY};
+    logic fb = crc[w-1] ^ d;
+    crc = (crc << 1) & mask;
+    if (fb) crc = crc ^ poly;
+    return crc;
+  endfunction
+
+  initial begin
+    for (int p = 0; p < 2; p++) begin
+      automatic int unsigned w = (p == 0) ? 16 : 32;
+      automatic int unsigned cov = (p == 0) ? dnb_pkg::CRC68_BYTE : dnb_pkg::CRC256_BYTE;
+      for (int v = 0; v < 256; v++) begin
+        // Table entry: the register after 8 bits v from a zero register (MSB first).
+        automatic logic [31:0] c = '0;
+        for (int i = 7; i >= 0; i--) c = crc_bit(c, 1'(v >> i), w);
+        crc8_tbl[p][v] = c;
+        // SEQ_TERM(v): 8 bits of v, then 8 * covered bytes zero bits.
+        for (int b = 0; b < 8 * cov; b++) c = crc_bit(c, 1'b0, w);
+        seq_tbl[p][v] = c;
+      end
+    end
+  end
+
+  // CRC of the covered bytes (byte 0 first), all-ones initial value, byte-wise from the table.
+  function automatic logic [31:0] crc_of(logic [8*MAX_FLIT-1:0] f, int unsigned p);
+    int unsigned w = (p == 0) ? 16 : 32;
+    int unsigned cov = (p == 0) ? dnb_pkg::CRC68_BYTE : dnb_pkg::CRC256_BYTE;
+    logic [31:0] mask = (w == 32) ? 32'hFFFF_FFFF : 32'h0000_FFFF;
+    logic [31:0] c = mask;
+    for (int b = 0; b < cov; b++) begin
+      logic [7:0] idx = 8'(c >> (w - 8)) ^ f[8*b+:8];
+      c = ((c << 8) & mask) ^ crc8_tbl[p][idx];
+    end
+    return c;
+  endfunction
+
+  function automatic int unsigned flit_bytes(dnb_pkg::fmt_e f);
+    if (f == dnb_pkg::FMT_256) return 256;
+    if (f == dnb_pkg::FMT_68) return 68;
+    return RAW_BYTES;
+  endfunction
+
+  // A whole flit: counted (transmit), or checked and counted (receive).
+  function automatic void take_flit(dnb_pkg::fmt_e f);
+    int unsigned p = (f == dnb_pkg::FMT_256) ? 1 : 0;
+    int unsigned hdr_slot = (f == dnb_pkg::FMT_256) ? 96 : 16;  // bit of slot 0
+    int unsigned n_slots = (f == dnb_pkg::FMT_256) ? 15 : 4;
+    int unsigned map_lsb = (f == dnb_pkg::FMT_256) ? 36 : 4;
+    int unsigned cov = (p == 0) ? dnb_pkg::CRC68_BYTE : dnb_pkg::CRC256_BYTE;
+    logic [1:0] kind = flit[1:0];
+    logic [31:0] field;
+    logic [31:0] syn;
+    bit rejected = 1'b0;
+    if (!RX || f == dnb_pkg::FMT_RAW) begin
+      flits_o++;
+      return;
+    end
+    field = (p == 0) ? {16'h0, flit[8*cov+:16]} : flit[8*cov+:32];
+    syn   = crc_of(flit, p) ^ field;
+    if (kind == dnb_pkg::FK_DATA) begin
+      if (err_state) return;  // dropped unchecked
+      for (int i = 0; i < n_slots; i++) begin
+        if (flit[map_lsb+3*i+:3] == dnb_pkg::ST_RSVD) rejected = 1'b1;
+      end
+      if (flit[2]) rejected = 1'b1;  // stack_id 1: not enabled
+      if (syn == seq_tbl[p][r] && !rejected) begin
+        flits_o++;
+        r++;
+      end else begin
+        bad_o++;
+        err_state = 1'b1;
+      end
+    end else if (syn == 0) begin
+      flits_o++;
+      if (kind == dnb_pkg::FK_CTRL && flit[hdr_slot+2]) begin
+        r = flit[hdr_slot+16+:8];
+        err_state = 1'b0;
+      end
+    end else begin
+      bad_o++;
+      err_state = 1'b1;
+    end
+  endfunction
+
+  initial begin
+    flits_o = 0;
+    bad_o = 0;
+    fill = 0;
+    err_state = 1'b0;
+    r = '0;
+    flit = '0;
+    forever begin
+      @(posedge clk_i);
+      if (RX && seq_reset_i) begin
+        r = '0;
+        err_state = 1'b0;
+      end
+      if (valid_i && (active_i || !RX)) begin
+        automatic int unsigned fb = flit_bytes(fmt_i);
+        automatic bit crc_fmt = (fmt_i != dnb_pkg::FMT_RAW);
+        for (int g = 0; g < GRANULES; g++) begin
+          automatic logic [31:0] gr = data_i[32*g+:32];
+          if (fill == 0 && fb != RDI_BYTES) begin
+            automatic bit rest_zero = 1'b1;
+            for (int k = g + 1; k < GRANULES; k++) if (data_i[32*k+:32] != 0) rest_zero = 1'b0;
+            if (gr[1:0] == dnb_pkg::FK_PDS) begin
+              // A PDS, or a framing error (the next flit is bad either way when it is one).
+              if (gr != 32'(dnb_pkg::PDS_GRANULE) || !rest_zero) begin
+                if (RX) begin
+                  bad_o++;
+                  err_state = 1'b1;
+                end
+              end
+              break;
+            end
+            if (crc_fmt && rest_zero && (gr == 32'h1 || gr == 32'h2)) begin
+              if (RX) begin
+                bad_o++;
+                err_state = 1'b1;
+              end
+              break;
+            end
+          end
+          flit[8*fill+:32] = gr;
+          fill += 4;
+          if (fill >= fb) begin
+            take_flit(fmt_i);
+            fill = 0;
+            flit = '0;
+          end
+        end
+      end else if (!active_i) begin
+        fill = 0;
+        flit = '0;
+      end
+    end
+  end
+endmodule
