@@ -13,19 +13,31 @@
 //    A's SoC), with ERR_FIRST on die A;
 //  - PM_NAK on die A (the sideband packet with die A's LM_PM_REQ dropped: the LSM's time-out
 //    gives PM entry up as if refused, adapter section), with ERR_FIRST on die A;
+//  - PM_NAK on die A from an LM_PM_NAK: die A's LM_PM_REQ is dropped again and the bench
+//    delivers an LM_PM_NAK to die A while it waits for the answer (a packet built by the
+//    formats section's rules, check byte included, through the sideband model; no LSM of this
+//    release sends one): PM_NAK far earlier than the time-out, die A back in ACTIVE, with
+//    ERR_FIRST on die A;
 //  - PHY_LINK on die B (module 0's forwarded clock A to B lost for 100 cycles in ACTIVE);
 //  - REPLAY_ESC on die A (a data lane A to B dies under traffic; the retrain repairs it);
-//  - SB_STALE on die A (the sideband B to A stalled during a training for longer than the
-//    LTSM's request repeat, so late duplicate responses arrive);
+//  - no SB_STALE on die A from the sideband B to A stalled during a training for longer than
+//    the LTSM's request repeat: the late duplicates of the previous state's response that
+//    arrive (counted in the packets die B sent) are dropped silently (link training section);
+//  - SB_STALE on die A from stale training messages replayed to it in ACTIVE by the sideband
+//    model (die B's SBINIT response and MT_DESKEW request of that training, messages of
+//    neither the current state nor the previous one), each with ERR_FIRST on die A; the
+//    link stays ACTIVE;
 //  - LINK_DOWN_ERR, AXI_LINKLOSS and LINK_DOWN on die A (die B reset alone with die A's
 //    requests outstanding, each answered once with SLVERR);
 //  - TRAIN_TIMEOUT on die A (CMD.RETRAIN with the sideband stalled both ways, a test-length
 //    TRAIN_TMO);
 //  - PARAM_MISMATCH on die A (no common flit format).
-// TRAIN_FAIL is raised in dnb_e2e_irq_train_fail_test. Not raised at the top: SEQ (the CRC
-// covers the sequence number, so no channel or sideband fault of the device models makes a
-// flit with a good CRC and a wrong sequence number), and a PM_NAK from a partner's
-// LM_PM_NAK (no LSM of this release sends one, errors section).
+// Every packet the bench builds or replays has its check byte verified first against the
+// formats section's CRC-8, which is also checked on every packet die B sent meanwhile.
+// TRAIN_FAIL is raised in dnb_e2e_irq_train_fail_test. Not raised at the top: SEQ (only the
+// 256-byte format has the seq field, which RF-control does not carry, and the CRC covers the
+// sequence number, so no channel or sideband fault of the device models makes a flit with a
+// good CRC and a wrong sequence number).
 class dnb_e2e_irq_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -41,6 +53,85 @@ class dnb_e2e_irq_test #(
     .DESTW(DESTW),
     .USERW(USERW)
 );
+  typedef dnb_fe_pkg::dnb_fe_sb_packet_t sb_packet_t;
+
+  // CRC-8 of a sideband packet (formats section, sideband packets): polynomial 0x07, initial
+  // zero, MSB first, over header bits [55:0] then, with data, data bits [63:0], byte 0 first.
+  function bit [7:0] sb_check_byte(bit [63:0] hdr, bit [63:0] data, bit has_data);
+    bit [7:0] c = '0;
+    int unsigned n = has_data ? 15 : 7;
+    for (int unsigned b = 0; b < n; b++) begin
+      bit [7:0] x = (b < 7) ? hdr[8*b+:8] : data[8*(b-7)+:8];
+      for (int i = 7; i >= 0; i--) begin
+        bit fb = c[7] ^ x[i];
+        c = c << 1;
+        if (fb) c = c ^ 8'h07;
+      end
+    end
+    return c;
+  endfunction
+
+  function bit [63:0] sb_header(sb_packet_t p);
+    return {p.words[1], p.words[0]};
+  endfunction
+
+  // The packet's length and check byte as the formats section defines them.
+  function bit sb_packet_ok(sb_packet_t p);
+    bit [63:0] h = sb_header(p);
+    bit [63:0] data = {p.words[3], p.words[2]};
+    return p.n_words == (h[10] ? 4 : 2) && h[63:56] == sb_check_byte(h, data, h[10]);
+  endfunction
+
+  // A packet without data: opcode, class and info, the check byte computed here.
+  function sb_packet_t sb_build(bit [7:0] opcode, dnb_pkg::sb_class_e mclass, bit [31:0] info);
+    sb_packet_t p;
+    bit [63:0] h = '0;
+    h[7:0] = opcode;
+    h[9:8] = mclass;
+    h[47:16] = info;
+    h[63:56] = sb_check_byte(h, '0, 1'b0);
+    p.words = '{h[31:0], h[63:32], 32'h0, 32'h0};
+    p.n_words = 2;
+    p.dropped = 1'b0;
+    p.t = 0;
+    return p;
+  endfunction
+
+  // The first packet of class c with this opcode in the log of direction d (-1 if none).
+  function int sb_find(int unsigned d, dnb_pkg::sb_class_e c, bit [7:0] opcode);
+    foreach (sb_cfg[d].sent[i]) begin
+      bit [63:0] h = sb_header(sb_cfg[d].sent[i]);
+      if (h[9:8] == c && h[7:0] == opcode) return i;
+    end
+    return -1;
+  endfunction
+
+  // Every packet logged in direction d has the check byte and length of the formats section.
+  function void sb_log_check(int unsigned d, string what);
+    int unsigned bad = 0;
+    foreach (sb_cfg[d].sent[i]) if (!sb_packet_ok(sb_cfg[d].sent[i])) bad++;
+    rpt.check(sb_cfg[d].sent.size() != 0 && bad == 0, $sformatf(
+              "%s: %0d of %0d sideband packets logged without the check byte computed here",
+              what,
+              bad,
+              sb_cfg[d].sent.size()
+              ));
+  endfunction
+
+  // Delivers packet p to the receiver of direction d and waits until the model sent it.
+  task sb_inject(int unsigned d, sb_packet_t p, string what);
+    int unsigned n0 = sb_cfg[d].packets_injected;
+    int unsigned waited = 0;
+    rpt.check(sb_packet_ok(p), $sformatf("%s: the packet to inject fails its own check", what));
+    sb_cfg[d].inject.push_back(p);
+    while (sb_cfg[d].packets_injected == n0 && waited < 20000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    rpt.check(sb_cfg[d].packets_injected == n0 + 1, $sformatf(
+              "%s: the sideband model did not deliver the injected packet", what));
+  endtask
+
   // Waits for INT_STATUS.f on die d, checks irq with the bit enabled, W1C, irq low after.
   task irq_check(int unsigned d, string f, string what);
     bit [31:0] v;
@@ -209,6 +300,50 @@ class dnb_e2e_irq_test #(
     traffic(n_bursts / 4, "after the lost PM request");
   endtask
 
+  // An LM_PM_NAK to die A while it waits for the answer to its LM_PM_REQ (which the link
+  // drops, so die B never answers): ERR_PM_NAK at once, not after TRAIN_TIMEOUT (its reset
+  // value of 200,000 cycles), and die A back in plain ACTIVE (adapter section, link state
+  // manager).
+  task pm_nak_received();
+    bit [31:0] st;
+    int i;
+    int unsigned waited = 0;
+    longint unsigned t0;
+    wr(0, "TRAIN_TMO", fval("TRAIN_TMO", "TRAIN_TIMEOUT", 200000));
+    wait_quiet(100000, "before the refused PM request");
+    clear_errors(0);
+    sb_cfg[0].sent.delete();
+    sb_cfg[0].record = 1;
+    sb_cfg[0].drop_packets = 1;
+    wr(0, "CMD", fval("CMD", "PM_L1", 1));
+    while (sb_cfg[0].drop_packets != 0 && waited < 20000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    wait_lclk(50);
+    i = sb_find(0, dnb_pkg::SBC_LINK, dnb_pkg::LM_PM_REQ);
+    rpt.check(i >= 0 && sb_cfg[0].sent[i].dropped, $sformatf(
+              "refused PM request: die A's LM_PM_REQ not sent and dropped (%0d packets logged)",
+              sb_cfg[0].sent.size()
+              ));
+    t0 = lcyc;
+    sb_inject(1, sb_build(dnb_pkg::LM_PM_NAK, dnb_pkg::SBC_LINK, 32'h0), "LM_PM_NAK");
+    wait_int(0, "PM_NAK", 20000);
+    rpt.info($sformatf("LM_PM_NAK: PM_NAK on die A within %0d cycles of the injection", lcyc - t0));
+    first_check(0, dnb_pkg::ERR_PM_NAK, "LM_PM_NAK received");
+    irq_check(0, "PM_NAK", "LM_PM_NAK received");
+    for (int d = 0; d < 2; d++) begin
+      rd(d, "STATUS", st);
+      rpt.check(fget("STATUS", "LSM_STATE", st) == dnb_pkg::LS_ACTIVE && fget(
+                "STATUS", "LINK_UP", st) == 1, $sformatf(
+                "LM_PM_NAK received: die %0d STATUS 0x%08h, expected ACTIVE and link up", d, st));
+    end
+    sb_log_check(0, "refused PM request");
+    sb_cfg[0].record = 0;
+    sb_cfg[0].drop_packets = 0;
+    traffic(n_bursts / 4, "after the refused PM request");
+  endtask
+
   // Module 0's forwarded clock A to B lost in ACTIVE: clock lock loss, PHY_LINK on die B, and
   // a retrain; nothing is lost.
   task phy_link();
@@ -243,18 +378,73 @@ class dnb_e2e_irq_test #(
 
   // The sideband B to A stalls during a training for 3,000 cycles, about three of the
   // LTSM's 1,024-cycle request repeats: die A's repeated requests are each answered, and the
-  // answers after the first come to die A for a state it has left (stale).
+  // answers after the first reach die A in the next state, as late duplicates of the previous
+  // state's response, which it drops without an error. Then die B's SBINIT response and
+  // MT_DESKEW request of that training are replayed to die A in ACTIVE: messages of neither
+  // its current state nor the previous one (LINKINIT), each dropped with ERR_SB_STALE.
   task sb_stale();
+    bit [31:0] v;
+    int unsigned dup;
+    int i;
+    bit [7:0] op;
     hold_reset();
+    sb_cfg[1].sent.delete();
+    sb_cfg[1].record = 1;
     ctrl.rst_n <= 1'b1;
     wait_lclk(300);
     sb_cfg[1].stall = 1;
     wait_lclk(3000);
     sb_cfg[1].stall = 0;
     wait_active("training with the sideband B to A stalled");
-    wait_int(0, "SB_STALE", 20000);
-    irq_check(0, "SB_STALE", "sideband stalled during training");
-    traffic(n_bursts / 4, "after the stalled sideband");
+    wait_lclk(2000);
+    sb_cfg[1].record = 0;
+    sb_log_check(1, "training with a stalled sideband");
+    // Training responses die B sent again (the repeats that reach die A late).
+    dup = 0;
+    for (int k = 0; k < sb_cfg[1].sent.size(); k++) begin
+      bit [63:0] h = sb_header(sb_cfg[1].sent[k]);
+      if (h[9:8] != dnb_pkg::SBC_TRAIN || h[0] != 1'b1) continue;
+      for (int j = 0; j < k; j++) begin
+        if (sb_header(sb_cfg[1].sent[j]) == h) begin
+          dup++;
+          break;
+        end
+      end
+    end
+    rpt.info($sformatf(
+             "stalled sideband: die B sent %0d packets, %0d repeated responses",
+             sb_cfg[1].sent.size(),
+             dup
+             ));
+    rpt.check(dup != 0, "stalled sideband: die B sent no repeated training response");
+    rd(0, "INT_STATUS", v);
+    rpt.check(fget("INT_STATUS", "SB_STALE", v) == 0, $sformatf(
+              {
+                "stalled sideband: late duplicates of the previous state's response raised ",
+                "SB_STALE on die A (INT_STATUS 0x%08h)"
+              },
+              v
+              ));
+    // Stale messages of that training, replayed to die A in ACTIVE.
+    for (int m = 0; m < 2; m++) begin
+      op = (m == 0) ? {2'b00, dnb_pkg::LT_SBINIT, 1'b1} : {2'b00, dnb_pkg::LT_MT_DESKEW, 1'b0};
+      i  = sb_find(1, dnb_pkg::SBC_TRAIN, op);
+      rpt.check(i >= 0, $sformatf("die B sent no training message 0x%02h", op));
+      if (i < 0) continue;
+      clear_errors(0);
+      rd(0, "INT_STATUS", v);
+      rpt.check(fget("INT_STATUS", "SB_STALE", v) == 0, "INT_STATUS.SB_STALE set before replay");
+      sb_inject(1, sb_cfg[1].sent[i], $sformatf("stale training message 0x%02h", op));
+      wait_int(0, "SB_STALE", 20000);
+      first_check(0, dnb_pkg::ERR_SB_STALE, $sformatf("stale training message 0x%02h", op));
+      irq_check(0, "SB_STALE", $sformatf("stale training message 0x%02h", op));
+      rpt.check(env.probe[0].ltsm_state == dnb_pkg::LT_ACTIVE && links_up(), $sformatf(
+                "stale training message 0x%02h: die A left ACTIVE (%s)",
+                op,
+                env.probe[0].ltsm_state.name()
+                ));
+    end
+    traffic(n_bursts / 4, "after the stale messages");
   endtask
 
   // Die B reset alone with die A's requests outstanding: LINK_DOWN_ERR, AXI_LINKLOSS and
@@ -331,6 +521,7 @@ class dnb_e2e_irq_test #(
     crc_and_sideband();
     proto();
     pm_nak();
+    pm_nak_received();
     phy_link();
     replay_esc();
     sb_stale();

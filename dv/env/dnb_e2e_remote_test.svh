@@ -1,6 +1,9 @@
 // dnb_e2e_remote_test: remote register access at the top (part of dnb_env_pkg). Each die
 // reads and writes the partner's registers over the sideband, as the driver does it
-// (dnb_e2e_test::remote), and checks the values against the partner's own APB view:
+// (dnb_e2e_test::remote), and checks the values against the register description (the
+// constant registers ID, CAP0 and CAP1 read their reset values from the IP-XACT description;
+// a register written remotely reads the value written) and against the partner's own APB
+// view:
 //  - during training (the training messages share the sideband), from both dies at once;
 //  - on the active link under random traffic, with a retrain requested in the middle (its
 //    training and link-management messages share the sideband);
@@ -28,21 +31,27 @@ class dnb_e2e_remote_test #(
 );
   bit [31:0] id_value;
 
-  // Remote read of the partner's register r, compared with the partner's APB view.
+  // Remote read of the partner's constant register r (ID, CAP0, CAP1), compared with its reset
+  // value in the register description and with the partner's APB view.
   task remote_read_check(int unsigned d, string r, string what);
     bit [31:0] v;
     bit [31:0] local_v;
+    bit [31:0] want;
     bit err;
+    want = map.by_name(r).reset_value();
     remote(d, 0, 16'(reg_offset(r)), 32'h0, v, err);
     rd(1 - d, r, local_v);
-    rpt.check(!err && v == local_v, $sformatf(
-              "%s: die %0d remote read of %s: error %0b, 0x%08h, partner reads 0x%08h",
+    rpt.check(!err && v == want && local_v == want, $sformatf(
+              "%s: die %0d remote read of %s: error %0b, 0x%08h, partner reads 0x%08h, %s",
               what,
               d,
               r,
               err,
               v,
-              local_v
+              local_v,
+              $sformatf(
+                  "description's reset value 0x%08h", want
+              )
               ));
   endtask
 

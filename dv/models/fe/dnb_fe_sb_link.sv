@@ -6,6 +6,8 @@
 // to one until the link is back on schedule. cfg.drop_packets removes the next packets and
 // cfg.corrupt_packets flips bit cfg.corrupt_bit of word 0 of the next packets (dnb_fe_sb_cfg).
 // A packet is never cut: a stall, drop or corrupt decision is taken at a packet's first word.
+// With cfg.record every packet sent is logged in cfg.sent; a packet in cfg.inject is delivered
+// at the next gap between delivered packets, ahead of the held ones, then one idle cycle.
 // Latency: cfg.delay sideband cycles (at least 1: the output is registered). No handshake.
 // Counters readable by the test: packets_sent, packets_delivered, packets_dropped,
 // packets_corrupted.
@@ -28,15 +30,19 @@ module dnb_fe_sb_link (
 
   dnb_fe_pkg::dnb_fe_sb_cfg cfg;
 
-  entry_t                   q                                                       [$];
-  longint unsigned          cyc;
-  bit                       out_busy;  // the last delivered cycle was a packet word
-  bit                       dropping;
-  bit                       in_busy;
-  int unsigned              packets_sent;
-  int unsigned              packets_delivered;
-  int unsigned              packets_dropped;
-  int unsigned              packets_corrupted;
+  entry_t q[$];
+  longint unsigned cyc;
+  bit out_busy;  // the last delivered cycle was a packet word
+  bit dropping;
+  bit in_busy;
+  int unsigned packets_sent;
+  int unsigned packets_delivered;
+  int unsigned packets_dropped;
+  int unsigned packets_corrupted;
+  dnb_fe_pkg::dnb_fe_sb_packet_t rec;  // the packet being sent, while cfg.record
+  dnb_fe_pkg::dnb_fe_sb_packet_t inj;  // the packet being injected
+  int unsigned inj_pos;  // words of inj delivered; inj_on while injecting
+  bit inj_on;
 
   function void set_cfg(dnb_fe_pkg::dnb_fe_sb_cfg c);
     cfg = c;
@@ -51,6 +57,38 @@ module dnb_fe_sb_link (
     end
   end
 
+  // cfg.record: the words of each packet sent, logged when its idle cycle follows. A packet
+  // the link drops is marked, whether it was logged before the drop decision or after it.
+  longint unsigned drop_t[$];  // first-word cycles of dropped packets not yet logged
+
+  function automatic void record_word(logic valid, logic [31:0] word);
+    if (valid && !in_busy) begin
+      rec.n_words = 0;
+      rec.dropped = 1'b0;
+      rec.t = cyc;
+    end
+    if (valid && rec.n_words < 4) begin
+      rec.words[rec.n_words] = word;
+      rec.n_words++;
+    end
+    if (!valid && in_busy && cfg.record) begin
+      foreach (drop_t[i]) if (drop_t[i] == rec.t) rec.dropped = 1'b1;
+      cfg.sent.push_back(rec);
+    end
+  endfunction
+
+  function automatic void mark_dropped(longint unsigned t);
+    bit found = 1'b0;
+    foreach (cfg.sent[i]) begin
+      if (cfg.sent[i].t == t) begin
+        cfg.sent[i].dropped = 1'b1;
+        found = 1'b1;
+      end
+    end
+    if (!found) drop_t.push_back(t);
+    if (drop_t.size() > 16) void'(drop_t.pop_front());
+  endfunction
+
   task automatic step();
     if (cfg == null) cfg = new();
     if (!rst_ni) begin
@@ -63,6 +101,9 @@ module dnb_fe_sb_link (
       packets_delivered = 0;
       packets_dropped = 0;
       packets_corrupted = 0;
+      inj_on = 1'b0;
+      inj_pos = 0;
+      drop_t.delete();
       rx_word_o  <= '0;
       rx_valid_o <= 1'b0;
     end else begin
@@ -73,8 +114,27 @@ module dnb_fe_sb_link (
       e.valid = tx_valid_i;
       e.t = cyc;
       if (tx_valid_i && !in_busy) packets_sent++;
+      record_word(tx_valid_i, tx_word_i);
       in_busy = tx_valid_i;
       q.push_back(e);
+      if (!inj_on && !out_busy && !cfg.stall && cfg.inject.size() > 0) begin
+        inj = cfg.inject.pop_front();
+        inj_on = 1'b1;
+        inj_pos = 0;
+      end
+      if (inj_on) begin
+        // An injected packet's words, then its idle cycle; the held packets wait.
+        if (inj_pos < inj.n_words) begin
+          rx_word_o  <= inj.words[inj_pos];
+          rx_valid_o <= 1'b1;
+          inj_pos++;
+        end else begin
+          rx_valid_o <= 1'b0;
+          inj_on = 1'b0;
+          cfg.packets_injected++;
+        end
+        sent = 1'b1;
+      end
       while (!sent && q.size() > 0 && q[0].t + 64'(d) <= cyc + 1) begin
         if (!q[0].valid) begin
           // An idle cycle: kept when on schedule, removed when behind it (after a stall).
@@ -98,6 +158,7 @@ module dnb_fe_sb_link (
               cfg.drop_packets--;
               dropping = 1'b1;
               packets_dropped++;
+              mark_dropped(e.t);
             end else begin
               if (cfg.corrupt_packets > 0) begin
                 cfg.corrupt_packets--;
