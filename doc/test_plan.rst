@@ -113,36 +113,44 @@ read-only, write-only, ``PSLVERR`` on unmapped     configurations, against the I
 offsets and partial writes                         descriptions), ``top_regs_rf/regs`` (both
                                                    dies at the top)
 Interrupts raised by injected errors, ``irq``,     ``top_regs_rf/irq`` (LINK_UP, CRC,
-W1C; first-error capture                           SB_PACKET, SB_TIMEOUT, RR_DONE, PROTO by
-                                                   a TKEEP hole, PM_NAK by a lost PM request,
-                                                   PHY_LINK, REPLAY_ESC, SB_STALE by a stalled
-                                                   sideband, LINK_DOWN_ERR, AXI_LINKLOSS and
-                                                   LINK_DOWN by a partner reset,
+W1C; first-error capture; late duplicate           SB_PACKET, SB_TIMEOUT, RR_DONE, PROTO by
+training responses dropped silently                a TKEEP hole, PM_NAK by a lost PM request
+                                                   and by an ``LM_PM_NAK`` the sideband
+                                                   model delivers, PHY_LINK, REPLAY_ESC,
+                                                   SB_STALE by old training messages the
+                                                   sideband model replays in ACTIVE (none
+                                                   from the late duplicates of a stalled
+                                                   sideband), LINK_DOWN_ERR, AXI_LINKLOSS
+                                                   and LINK_DOWN by a partner reset,
                                                    TRAIN_TIMEOUT, PARAM_MISMATCH; ERR_FIRST),
                                                    ``top_regs_rf/irq_train_fail``
-                                                   (TRAIN_FAIL, known issue),
+                                                   (TRAIN_FAIL),
                                                    ``top_faults_rf/cut``,
                                                    ``top_faults_rf/dead_lane``. Not raised at
-                                                   the top: SEQ (no device-model fault makes
-                                                   a good CRC with a wrong sequence number,
-                                                   and no test raises it), a PROTO from a
-                                                   flit or message the RX side cannot take
-                                                   (only a faulty partner sends one;
-                                                   ``adapter_retry_reject``), and a PM_NAK
-                                                   sent by the partner (none sends one)
-Counters count what was injected (flits, CRC       ``top_regs_rf/counters``,
-errors, replays, retrains, bad sideband packets);  ``top_regs_rf/retrain_count`` and
-per-lane error counters of every lane: zero on     ``top_regs_rf/lane_counters`` (known
-clean lanes, the lane with training errors,        issues)
-valid framing errors in ACTIVE per module
+                                                   the top: SEQ (RF-control has no 256-byte
+                                                   format, whose ``seq`` field it needs, and
+                                                   no Baseband-DFE test rewrites a flit), a
+                                                   PROTO from a flit or message the RX side
+                                                   cannot take (only a faulty partner sends
+                                                   one; ``adapter_retry_reject``), and a
+                                                   PM_NAK sent by a partner's LSM (none
+                                                   sends one)
+Counters count what was injected (CRC errors,      ``top_regs_rf/counters`` (flits against
+replays, retrains, bad sideband packets) and the   the flit monitors on both dies' RDI, on a
+flits sent and received good exactly (also the     quiet link and after traffic),
+periodic CTRL flits of a quiet link); per-lane     ``top_regs_rf/retrain_count`` and
+error counters of every lane: zero on clean        ``top_regs_rf/lane_counters``
+lanes, the lane with training errors, valid
+framing errors in ACTIVE per module
 Reset of one die's AXI clock domain alone under    ``top_domain_reset_rf`` (known issue
 traffic: the partner's requests answered once,     until the design takes the link down on
 no response for a request from before the reset,   a one-domain reset)
 both links back, fresh traffic, credits and tags
 in step
-Remote register access while training and under    ``top_regs_rf/remote``, ``regs_map``
-traffic; refused writes; RR_CMD while busy;        (send timeout)
-timeouts of send and wait
+Remote register access while training and under    ``top_regs_rf/remote`` (reads against the
+traffic; refused writes; RR_CMD while busy;        description's reset values and the
+timeouts of send and wait                          partner's own reads), ``regs_map`` (send
+                                                   timeout)
 Sequence numbers in the CRC: deleted, repeated,    ``adapter_retry_seq``, ``adapter_retry``
 reordered and corrupted flits in both CRC
 formats recover with no loss or duplication

@@ -108,11 +108,11 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   PSLVERR on every unmapped offset), remote register access while training, remote access
   timeouts and RR_CMD while busy; both dies asking for PM under traffic (`pm_busy`); PM L1
   entry after the retry buffer emptied, STATUS in L1, L1 exit and L2 (`pm`); each interrupt
-  the errors section defines raised by injecting its error, except SEQ and SB_STALE (`irq`,
-  a known issue only for its SB_STALE part, and `irq_train_fail`), with ERR_FIRST holding
-  the first; CRC, replay,
-  sideband and retrain counters against what was injected (`retrain_count`; `counters`, a
-  known issue only for its zero check of the flit counters after a clear on a quiet link);
+  the errors section defines raised by injecting its error, except SEQ (`irq`, with
+  SB_STALE from old training messages and PM_NAK from an `LM_PM_NAK` that the sideband
+  model delivers, and `irq_train_fail`), with ERR_FIRST holding the first; CRC, replay,
+  sideband and retrain counters against what was injected (`retrain_count`, `counters`), and
+  the flit counters exactly against flit monitors on both dies' RDI (`counters`);
   per-lane error counters reading zero on clean lanes, counting training errors and valid
   framing errors in ACTIVE (`lane_counters`).
 - Adapter (`adapter_*`): CRC-32C and CRC-16 with the sequence number covered; flits deleted,
@@ -212,18 +212,17 @@ and do not fail `make test`.
    module-count difference together, not with a rate step down in narrow mode, and not four
    modules against one. A module with fewer than a quarter of its lanes matching the lane ID
    pattern leaves MB_REVERSAL by the substate timeout (logical PHY section, limitations).
-7. `top_regs_rf`, known issue `irq` for its SB_STALE part: the sideband stalled during
-   training now delivers only late duplicates of the previous state's response, which the
-   LTSM drops without `ERR_SB_STALE` (link training section), so the injection needs a stale
-   message of another state; the run's other interrupts pass. Known issue `counters`: its
-   check that CNT_FLIT_TX and CNT_FLIT_RX read zero after CNT_CLR on a quiet link fails (die
-   B reads 1 and 1): a quiet link still sends CTRL flits by the adapter section's periodic
-   credit resend, so the check needs an exact expectation of the flits sent after the clear;
-   the run's CRC, replay, sideband and error counter checks pass. SEQ is raised by no test
-   (with the sequence number in the CRC only a faulty transmitter gives it), nor is a PM_NAK
-   sent by the partner (no state manager sends one; the PM_NAK interrupt is raised by the
-   local PM time-out). The `remote` run compares remote reads with local reads, so it does
-   not catch a fault that corrupts a register's read on both dies (`regs` does).
+7. Two interrupt causes are not raised by a design fault at the top. SEQ: only the 256-byte
+   format carries the `seq` field, which RF-control does not have, and the CRC covers the
+   sequence number, so only a transmitter that writes a wrong field gives it; no
+   Baseband-DFE test rewrites a flit and its CRC at the RDI to inject one. PM_NAK sent by a
+   partner: the adapter section defines no condition under which a die refuses PM entry (no
+   state manager sends `LM_PM_NAK`); `top_regs_rf/irq` raises PM_NAK by the local PM
+   time-out and by an `LM_PM_NAK` that the sideband model delivers (a packet the bench
+   builds), and SB_STALE by old training messages the sideband model replays in ACTIVE.
+   `top_regs_rf/counters` checks CNT_FLIT_TX and CNT_FLIT_RX exactly against flit monitors
+   on the RDI only on error-free windows (quiet link and random traffic); with CRC errors
+   and replays the registers are not compared with a flit count.
 8. `top_e2e_bb`, `cut` and `partner_reset` (known issues): with die B's SoC stalled, die A's
    port takes only about 34 of 64 writes and 38 of 64 reads of 4 beats: by the RTL the path
    holds about 166 items (die A's 64-beat write-data buffer and 16-item FIFO, die B's 512-slot
