@@ -171,7 +171,8 @@ Generic cells (``rtl/common``)
   ``count_o`` (``$clog2(DEPTH+1)`` bits). Full throughput: a write and a read can happen in the
   same cycle, also when full (with ``FALL_THROUGH``=0 a full FIFO accepts a write in the cycle it
   is read only if ``in_ready_o`` says so: ``in_ready_o`` = not full, registered-path only).
-  Storage: a flop array, or where the storage rule above puts the array in macros (the RX
+  Storage: a flop array (one ``dnb_tech_reg_en`` per word, loaded when the word is written),
+  or where the storage rule above puts the array in macros (the RX
   bridge's AW queue at Baseband-DFE, 64 x 83; the TX bridge's descriptor FIFOs), a
   ``dnb_tech_ram_2p`` with a two-word fall-through stage read ahead of demand and a direct
   register: a word written while the RAM holds nothing goes straight to the stage (a RAM
@@ -182,7 +183,7 @@ Generic cells (``rtl/common``)
   Parameters: ``WIDTH``.
   Ports: ``clk_i``, ``rst_ni``, ``in_valid_i``, ``in_ready_o``, ``in_data_i``, ``out_valid_o``,
   ``out_ready_i``, ``out_data_o``. ``in_ready_o`` and ``out_valid_o``/``out_data_o`` come from
-  flops. One cycle latency, full throughput.
+  flops. One cycle latency, full throughput. The two data registers are ``dnb_tech_reg_en``.
 
 ``dnb_wrr_arbiter`` -- weighted round-robin arbiter
   Parameters: ``N`` (requesters, >= 2); ``WEIGHT_BITS`` (>= 1).

@@ -92,7 +92,7 @@ u_ltsm     2,582    348           0          380     0       822    -      -    
 u_phy      29,790   4,332         0          4,964   0       850    -      -      -      1,358
 u_prot_rx  66,848   8,217         5,190      8,752   63      977    846    -      -      1,500
 u_tracker  21,160   2,745         0          3,126   0       -      453    -      -      -
-u_prot_tx  57,095   8,172         4,370      11,181  53      862    666    -      -      1,754
+u_prot_tx  27,286   4,747         4,200      8,367   51      890    812    -      -      1,788
 u_regs     5,315    793           0          1,033   0       736    -      6,736  -      1,530
 u_sb_ctrl  19,482   2,695         0          3,432   0       1,026  -      -      6,877  1,743
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
@@ -105,7 +105,14 @@ SDC's crossing bounds: none. Every clock is positive; the worst paths are +453 p
 in the tracker) and +458 ps (link clock, in the adapter). Against the previous revision's run
 (below), the adapter fell from 118,657 to 95,121 cells, while the receive bridge grew from
 52,577 to 66,848 and the transmit bridge from 42,251 to 57,095 (the lead slots in their
-crossing FIFOs and stages, and the W stage).
+crossing FIFOs and stages, and the W stage). The transmit bridge's row is of a later run of
+the same target, after its storage was rebuilt (transmit bridge by submodule, below): it fell
+from 57,095 to 27,286 cells (8,367 flops and clock gates, 51 macros; +890 ps link clock,
++812 ps AXI clock, +1,788 ps crossing). That run, with the other units as in the first run
+except for the common cells, gave 239,672 cells whole (117 macros, 40,438 flops), worst
++459 ps (link clock, adapter) and +542 ps (AXI clock, tracker), no path between clocks
+outside the crossing bounds, 1.0 GB peak; the other units fell with the common cells'
+enables (receive bridge 50,910, sideband controller 14,185, PHY 27,532).
 
 The previous revision's run, before those changes:
 
@@ -171,6 +178,48 @@ unpacker on random inputs (400,000 and 200,000 cycles, both configurations) foun
 difference. The rebuilt adapter is the 95,121 cells of the first table (run on the whole
 design, submodules not kept).
 
+RF-control transmit bridge by submodule, ``make synth SYNTH_CONFIGS=RFCTL`` on commit 23a65b4
+with the bridge's submodules added to the keep list for that run (``syn/config.mk`` unchanged
+in the repository): cells (flops among them). The kept boundaries make the bridge 63,846 cells
+against 57,095 in the default run.
+
+=====================================  =======  ======
+Submodule                              Cells    Flops
+=====================================  =======  ======
+Transmit bridge                        63,846   11,597
+Request class (``u_axi``)              15,314   2,811
+Write-data buffer (RAM FIFO)           5,149    885
+W stage (skid buffer)                  2,534    584
+AW, AR skid buffers (each)             748      172
+AW, AR header FIFOs (each)             1,145    261
+Strobe information FIFO                1,464    273
+Response class (``u_rsp``)             10,782   1,880
+R skid buffer                          2,284    526
+R data FIFO (RAM FIFO)                 4,608    789
+R descriptor FIFO                      1,996    362
+Stream class (``u_stream``)            13,330   2,289
+Stream skid buffer                     2,657    612
+Stream data FIFO (RAM FIFO)            4,608    789
+Stream descriptor FIFO                 1,781    282
+Credit gate (``u_gate``)               24,390   4,611
+Crossing FIFO REQ                      8,019    1,337
+Crossing FIFO RSP, STREAM (each)       4,910    825
+=====================================  =======  ======
+
+Most of these cells were registers of the whole item width that hold a word for a cycle or
+two, and the enable multiplexer of each of their bits (the library has no enable flop). The
+bridge now has: RAM FIFOs whose RAM read register (which keeps its word until the next read)
+is one output entry, beside one holding register, instead of a direct register and a
+two-entry stage; a one-entry W stage; one-entry R and stream input registers, whose ready is
+from registers only (the group's full flag and descriptor count); request items with
+``1 + strb_slots`` lead slots (two at RF-control) instead of three; and every wide datapath
+register on ``dnb_tech_reg_en`` (the gate's output registers, the request fields kept for the
+header, and, in the common cells, the words of ``dnb_sync_fifo``'s flop array, its direct
+register and ``dnb_skid_buffer``'s two registers, which the other units' FIFOs and skid
+buffers use as well). Latency and throughput are unchanged: the protocol tests (their
+throughput and latency measurements included) and ``top_e2e_rf`` pass unchanged. With these
+changes the bridge is the 27,286 cells of the first table (default run, submodules not kept).
+
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
 the largest 2,306 bits, against the 4,096-bit limit). Two runs were stopped before the end:
@@ -183,8 +232,9 @@ Against the targets
 -------------------
 
 1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,582), register block
-   (5,315), sideband controller (19,482), tracker (21,160) and PHY (29,790) meet it; the
-   transmit bridge (57,095), the receive bridge (66,848) and the adapter (95,121) do not.
+   (5,315), sideband controller (19,482), tracker (21,160), PHY (29,790) and, after its
+   storage was rebuilt, the transmit bridge (27,286, from 57,095) meet it; the receive bridge
+   (66,848) and the adapter (95,121) do not.
    RF-control whole is 297,423 cells, 119 of them macros, against the 40,000 aim. Attempts
    at the storage: first it went into the register-file and RAM macros (crossing FIFOs,
    receive pools, data and descriptor FIFOs, retry buffer; before that the flow refused the

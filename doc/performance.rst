@@ -155,9 +155,9 @@ its ``SH`` header as its lead slot). The transmit side's lines follow the regist
 Cycle   Register
 ======  ========================================================================================
  0      ``s_axis`` handshake
- 1      TX bridge input register (``dnb_prot_tx_stream``'s skid buffer): the group takes the
-        beat, which finds the data FIFO empty and goes to its direct register instead of the RAM
- 2      the direct register lands in the data FIFO's fall-through stage, and the group closes
+ 1      TX bridge input register (``dnb_prot_tx_stream``'s one-entry register): the group takes
+        the beat, which finds the data FIFO empty and goes to its holding register, not the RAM
+ 2      the holding register is the data FIFO's output, and the group closes
         (the sender is idle, no descriptor waits) with its descriptor falling through to the
         sender: the beat item led by its ``SH`` header is written into the asynchronous FIFO
         (no output register: the FIFO's ready is a registered flag)
@@ -178,11 +178,12 @@ Cycle   Register
 
 The transmit side's share is 6 cycles from the ``s_axis`` handshake to the FDI handshake (7
 when the AXI clock's phase costs a cycle at the synchronizers): the input register, the
-group's close with the data FIFO's direct register, 3 in the asynchronous FIFO (write pointer
+group's close with the data FIFO's holding register, 3 in the asynchronous FIFO (write pointer
 register, two synchronizer stages, storage read) and the credit gate's output register. Each is
-needed at 500 MHz: the skid buffer cuts ``TREADY``, the group's open-group register is where an
-arriving beat's key meets the group's, the asynchronous FIFO is the crossing, and the gate's
-output register takes the credit compare off the FDI. The data FIFO passes a beat into an
+needed at 500 MHz: the input register takes the port's beat (``TREADY`` from registers only),
+the group's open-group register is where an arriving beat's key meets the group's, the
+asynchronous FIFO is the crossing, and the gate's output register takes the credit compare off
+the FDI. The data FIFO passes a beat into an
 empty FIFO in one cycle instead of its RAM path's two (RAM write, then RAM read), and the
 ``SH`` header rides in the beat's item, so it costs no cycle ahead of the beat. A further cut,
 closing a lone beat's group in the cycle it arrives with its data passed straight through,

@@ -89,12 +89,13 @@ AXI side (``aclk``):
   slot and flit boundaries, never as AXI transactions.
 * W: beats enter the write-data buffer (``dnb_prot_ram_fifo`` over ``dnb_tech_ram_2p``,
   ``OUTSTANDING`` beats at Baseband-DFE and RF-control alike; a beat that finds it empty passes
-  through a direct register in one cycle), then a W stage register, where the beat's
+  through its holding register in one cycle), then a W stage register of one entry (it takes
+  a beat when empty or when its beat leaves in that cycle), where the beat's
   ``WSTRB`` is compared with its implied strobe once its burst's AW is allocated. Each W beat
   is one beat item (interfaces section, FDI): a beat whose strobe is not its implied one
   carries its ``WS`` slots as lead slots (part 0 first), and the first beat of a burst whose
   ``AW`` header is still waiting carries that header as its first lead slot, so a request
-  item has at most three lead slots. An ``AW`` header is never held back waiting for W data:
+  item has at most ``1 + strb_slots`` lead slots (three at Baseband-DFE, two at RF-control). An ``AW`` header is never held back waiting for W data:
   while no W beat is in the W stage it goes as a header item of its own; while beats of
   earlier bursts keep the W stage busy it waits for its own first beat and leads it, so a
   steady stream of writes costs one item per beat. ``AR`` headers are
@@ -109,13 +110,25 @@ AXI side (``aclk``):
   as are waiting, never waiting for more) into one ``SH`` message, whose header leads its
   first beat item. TKEEP must be all ones except on a TLAST beat, where it must be contiguous
   from byte 0; other TKEEP patterns are carried as all ones and logged as ``ERR_PROTO``.
+* Input registers: AW, AR and B enter through ``dnb_skid_buffer``; R and stream beats through
+  a one-entry register whose ready is "empty, or the group takes the beat", the group's ready
+  being from its registers only (data FIFO full flag, descriptor count), so RREADY and TREADY
+  depend on registers alone.
+* ``dnb_prot_ram_fifo`` (write-data buffer, grouping data FIFOs): ``DEPTH`` words in a
+  ``dnb_tech_ram_2p``, whose read register keeps its word until the next read and serves as
+  one output entry, and one holding register: a word written while the FIFO holds nothing
+  else goes to the holding register (on the output in the next cycle), any other to the RAM,
+  which is read when its read register is empty or read in that cycle. Capacity ``DEPTH + 2``;
+  one word per cycle each way.
 * Grouping (``dnb_prot_tx_group``): beats go into a data FIFO (``dnb_prot_ram_fifo``, which a
   beat into an empty FIFO passes in one cycle) as they arrive; a group is closed into a
   descriptor when a beat cannot join it or when the sender is idle and no descriptor waits.
   The sender starts a message only when its descriptor and its first beat are both there.
 
 FDI side (``lclk``): per class an ``dnb_async_fifo`` (depth 16 items, each with its lead count
-and lead slots: storage for three lead slots at REQ, one at RSP and STREAM) and a credit gate: an item goes to ``fdi.tx_*`` only when the class's
+and lead slots: storage for ``1 + strb_slots`` lead slots at REQ, three at Baseband-DFE and two at
+RF-control, one at RSP and STREAM) and a credit gate: an item goes to ``fdi.tx_*`` only when the
+class's
 ``dnb_credit_counter`` holds its slots (1 for a header item, ``BEAT_SLOTS`` plus its lead count
 for a beat item; the gate compares the count with a registered threshold per item size), and
 the output register drives ``tx_lead_count`` and ``tx_lead`` with the item. Partner counts

@@ -65,19 +65,26 @@ module dnb_skid_buffer #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load_out_from_skid) begin
-      out_data_q <= skid_data_q;
-    end else if (load_out_from_in) begin
-      out_data_q <= in_data_i;
-    end
-  end
+  // Data registers: datapath, on load enables (dnb_tech_reg_en). While the skid register is
+  // full the input is not accepted, so the output register's source is the skid register
+  // exactly when that one is full.
+  dnb_tech_reg_en #(
+      .WIDTH(WIDTH)
+  ) u_out_data (
+      .clk_i(clk_i),
+      .en_i (load_out_from_skid || load_out_from_in),
+      .d_i  (skid_valid_q ? skid_data_q : in_data_i),
+      .q_o  (out_data_q)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (load_skid) begin
-      skid_data_q <= in_data_i;
-    end
-  end
+  dnb_tech_reg_en #(
+      .WIDTH(WIDTH)
+  ) u_skid_data (
+      .clk_i(clk_i),
+      .en_i (load_skid),
+      .d_i  (in_data_i),
+      .q_o  (skid_data_q)
+  );
 
   assign out_valid_o = out_valid_q;
   assign out_data_o  = out_data_q;

@@ -121,11 +121,14 @@ module dnb_sync_fifo #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (direct) begin
-        direct_q <= in_data_i;
-      end
-    end
+    dnb_tech_reg_en #(
+        .WIDTH(WIDTH)
+    ) u_direct (
+        .clk_i(clk_i),
+        .en_i (direct),
+        .d_i  (in_data_i),
+        .q_o  (direct_q)
+    );
 
     // The RAM spans the pointers' whole range, so a pointer is a valid address even before
     // the first reset (DEPTH need not be a power of two).
@@ -202,10 +205,17 @@ module dnb_sync_fifo #(
     assign store  = in_valid_i && in_ready_o && !bypass;
     assign unload = out_valid_o && out_ready_i && !empty;
 
-    always_ff @(posedge clk_i) begin
-      if (store) begin
-        mem_q[wr_ptr_q] <= in_data_i;
-      end
+    // One datapath register per word, loaded when the word is written (dnb_tech_reg_en: a
+    // gated clock per word in synthesis instead of an enable multiplexer per bit).
+    for (genvar w = 0; w < DEPTH; w++) begin : g_word
+      dnb_tech_reg_en #(
+          .WIDTH(WIDTH)
+      ) u_word (
+          .clk_i(clk_i),
+          .en_i (store && (wr_ptr_q == PtrBits'(w))),
+          .d_i  (in_data_i),
+          .q_o  (mem_q[w])
+      );
     end
 
     // Pointers wrap at DEPTH-1 by comparison, so DEPTH need not be a power of two.

@@ -18,7 +18,7 @@
 //   WREADY stays high. hold_i (link back, drain not finished) stops new AW and AR until the
 //   drain is done.
 // Latency: AW to header item 3 cycles (skid, tracker request, header FIFO); W beat to its item
-//   2 cycles into an empty buffer (direct register, W stage). Handshakes: valid/ready
+//   2 cycles into an empty buffer (holding register, W stage). Handshakes: valid/ready
 //   everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_axi #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -219,14 +219,31 @@ module dnb_prot_tx_axi #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (aw_req) begin
-      aw_pend_f_q <= aw_q.f;
-    end
-    if (ar_req) begin
-      ar_pend_f_q <= ar_q.f;
-    end
-  end
+  localparam int unsigned AxFieldBits = $bits(ax_fields_t);
+
+  logic [AxFieldBits-1:0] aw_pend_f;
+  logic [AxFieldBits-1:0] ar_pend_f;
+
+  dnb_tech_reg_en #(
+      .WIDTH(AxFieldBits)
+  ) u_aw_pend (
+      .clk_i(clk_i),
+      .en_i (aw_req),
+      .d_i  (AxFieldBits'(aw_q.f)),
+      .q_o  (aw_pend_f)
+  );
+
+  dnb_tech_reg_en #(
+      .WIDTH(AxFieldBits)
+  ) u_ar_pend (
+      .clk_i(clk_i),
+      .en_i (ar_req),
+      .d_i  (AxFieldBits'(ar_q.f)),
+      .q_o  (ar_pend_f)
+  );
+
+  assign aw_pend_f_q = ax_fields_t'(aw_pend_f);
+  assign ar_pend_f_q = ax_fields_t'(ar_pend_f);
 
   logic                 awh_valid;
   logic                 awh_take;
@@ -415,17 +432,34 @@ module dnb_prot_tx_axi #(
     end
   end
 
-  dnb_skid_buffer #(
-      .WIDTH($bits(w_stage_t))
+  // The W stage is one register: it takes a beat when empty or when its beat leaves in the
+  // same cycle, so one beat per cycle passes. Its ready (w_take) comes from the item
+  // multiplexer's registered state and the crossing FIFO's registered ready, and reaches the
+  // write-data buffer's read enable in the same cycle (no second entry is needed to cut it).
+  localparam int unsigned WStageBits = $bits(w_stage_t);
+
+  logic                  wf_valid_q;
+  logic [WStageBits-1:0] wf_q;
+
+  assign wf_in_ready = !wf_valid_q || w_take;
+  assign wf_valid    = wf_valid_q;
+  assign wf          = w_stage_t'(wf_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wf_valid_q <= 1'b0;
+    end else if (wf_in_ready) begin
+      wf_valid_q <= wb_valid && info_valid;
+    end
+  end
+
+  dnb_tech_reg_en #(
+      .WIDTH(WStageBits)
   ) u_w_stage (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wb_valid && info_valid),
-      .in_ready_o (wf_in_ready),
-      .in_data_i  (wf_in),
-      .out_valid_o(wf_valid),
-      .out_ready_i(w_take),
-      .out_data_o (wf)
+      .clk_i(clk_i),
+      .en_i (wf_load),
+      .d_i  (WStageBits'(wf_in)),
+      .q_o  (wf_q)
   );
 
   // WS slots of the staged beat, part 0 first.

@@ -2,7 +2,7 @@
 // from the AXI clock, a credit counter and a credit gate in front of the FDI transmit port.
 //
 // Function: for each class (REQ, RSP, STREAM) a dnb_async_fifo of 16 items crosses from aclk,
-//   each item with its lead header slots (REQ up to MAX_LEAD_SLOTS, RSP and STREAM one). The
+//   each item with its lead header slots (REQ its AW and WS slots, RSP and STREAM one). The
 //   head item moves into the class's output register only when the class's credit counter
 //   holds its slots (1 for a header item, BEAT_SLOTS + lead count for a beat item); they are
 //   taken in that cycle, so every item on fdi.tx_* has been paid for. Partner counts
@@ -88,13 +88,17 @@ module dnb_prot_tx_gate #(
   assign link_up = fdi.link_up;
 
   for (genvar c = 0; c < NCL; c++) begin : g_class
-    // Lead slots this class's items carry: the FIFO stores only those.
-    localparam int unsigned LS = class_lead_slots(c);
+    // Lead slots this class's items carry: the FIFO stores only those. A request beat carries
+    // its AW and its WS slots at most (the request class checker bounds the lead count).
+    localparam int unsigned ClassLS = class_lead_slots(c);
+    localparam int unsigned ReqLS = strb_slots(CFG) + 1;
+    localparam int unsigned LS = ((c == int'(CL_REQ)) && (ReqLS < ClassLS)) ? ReqLS : ClassLS;
     localparam int unsigned ItemBits = 1 + LW + LS * SB + DW;
 
     logic [LS-1:0][SB-1:0] wr_lead;
     logic [LS-1:0][SB-1:0] rd_lead;
     logic [LS-1:0][SB-1:0] out_lead_q;
+    logic [ItemBits-1:0] out_item_q;
 
     assign wr_lead = item_lead_i[c][LS-1:0];
 
@@ -190,21 +194,24 @@ module dnb_prot_tx_gate #(
       end
     end
 
-    always_ff @(posedge clk_l_i) begin
-      if (load[c]) begin
-        out_hdr_q[c]        <= fifo_hdr[c];
-        out_data_q[c]       <= fifo_data[c];
-        out_lead_count_q[c] <= fifo_lead_count[c];
-        out_lead_q          <= rd_lead;
-      end
-    end
+    // Output register: datapath, loaded with the head item (out_valid_q qualifies it).
+    dnb_tech_reg_en #(
+        .WIDTH(ItemBits)
+    ) u_out (
+        .clk_i(clk_l_i),
+        .en_i (load[c]),
+        .d_i  ({fifo_hdr[c], fifo_lead_count[c], rd_lead, fifo_data[c]}),
+        .q_o  (out_item_q)
+    );
 
-    assign fdi.tx_valid[c]      = out_valid_q[c] && link_up;
-    assign fdi.tx_hdr[c]        = out_hdr_q[c];
-    assign fdi.tx_data[c]       = out_data_q[c];
+    assign {out_hdr_q[c], out_lead_count_q[c], out_lead_q, out_data_q[c]} = out_item_q;
+
+    assign fdi.tx_valid[c] = out_valid_q[c] && link_up;
+    assign fdi.tx_hdr[c] = out_hdr_q[c];
+    assign fdi.tx_data[c] = out_data_q[c];
     assign fdi.tx_lead_count[c] = out_lead_count_q[c];
     // Slots above the class's maximum are zero (lead slots ride in tx_lead[0] up).
-    assign fdi.tx_lead[c]       = (ML * SB)'(out_lead_q);
+    assign fdi.tx_lead[c] = (ML * SB)'(out_lead_q);
   end
 
   logic unused;

@@ -49,17 +49,18 @@ module dnb_prot_tx_bind;
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_dnb_prot_ram_fifo_chk (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .in_valid_i    (in_valid_i),
-      .in_ready_o    (in_ready_o),
-      .out_valid_o   (out_valid_o),
-      .out_ready_i   (out_ready_i),
-      .out_data_o    (out_data_o),
-      .inflight_q    (inflight_q),
-      .direct_q      (direct_q),
-      .stage_in_ready(stage_in_ready),
-      .ram_count_q   (ram_count_q)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (in_valid_i),
+      .in_ready_o  (in_ready_o),
+      .out_valid_o (out_valid_o),
+      .out_ready_i (out_ready_i),
+      .out_data_o  (out_data_o),
+      .hold_valid_q(hold_valid_q),
+      .rd_valid_q  (rd_valid_q),
+      .direct      (direct),
+      .rd_en       (rd_en),
+      .ram_count_q (ram_count_q)
   );
 
   bind dnb_prot_tx_axi dnb_prot_tx_axi_chk #(
