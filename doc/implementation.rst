@@ -217,8 +217,9 @@ register on ``dnb_tech_reg_en`` (the gate's output registers, the request fields
 header, and, in the common cells, the words of ``dnb_sync_fifo``'s flop array, its direct
 register and ``dnb_skid_buffer``'s two registers, which the other units' FIFOs and skid
 buffers use as well). Latency and throughput are unchanged: the protocol tests (their
-throughput and latency measurements included) and ``top_e2e_rf`` pass unchanged. With these
-changes the bridge is the 27,286 cells of the first table (default run, submodules not kept).
+throughput and latency measurements included), ``top_e2e_rf`` and ``top_domain_reset_rf``
+pass unchanged. With these changes the bridge is the 27,286 cells of the first table (default
+run, submodules not kept).
 
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
