@@ -73,7 +73,7 @@ Storage rule (``dnb_tech_pkg``)
   ==============================  ==============  ===================================
   Retry buffer, RF-control        16 x 544        3 x ``fakeram7_64x256``
   Protocol crossing FIFO, RF-ctl  16 x 257        6 x ``fakeregfile_32x46``
-  Receive pool bank, RF-control   16 x 128        3 x ``fakeregfile_32x46`` (4 banks)
+  Receive pool bank, RF-control   32 x 128        3 x ``fakeregfile_32x46`` (4 banks)
   Crossing FIFO, Baseband-DFE     16 x 1,025      23 x ``fakeregfile_32x46``
   Receive pool bank, BB-DFE       32 x 128        3 x ``fakeregfile_32x46`` (16 banks)
   RX bridge AW queue, BB-DFE      64 x 83         2 x ``fakeregfile_64x64``
@@ -139,12 +139,17 @@ Generic cells (``rtl/common``)
   Binary and gray pointers with one extra wrap bit; gray pointers cross through
   ``dnb_tech_sync``. Storage is a ``dnb_tech_ram_2p_2clk`` written on the write clock and read,
   registered, on the read clock (the two-clock register files in synthesis). The read side
-  reads ahead into a two-word fall-through stage: a storage read is issued when the
-  synchronized write pointer differs from the read pointer and the stage words plus the read in
-  flight are below two, so ``rd_data_o`` is valid with ``rd_valid_o`` (first-word
-  fall-through) and one word per cycle passes. The read pointer counts the reads issued: a word
-  leaves the storage, and its place is offered back to the write side, when it is read into
-  the stage. The storage address and enable come from registers and one pointer compare. Full
+  reads ahead into a two-word fall-through stage: the storage's read register, which holds
+  the last word read until the next read, and one skid register (``dnb_tech_reg_en``) of
+  ``WIDTH`` bits. A storage read is issued when the synchronized write pointer differs from the
+  read pointer and the stage holds fewer than two words; a read that lands while the read
+  register's word has not been taken moves that word into the skid register in the same edge
+  (the skid register is then empty). ``rd_data_o`` is the skid register's word when it holds
+  one, else the read register's, valid with ``rd_valid_o`` (first-word fall-through), and one
+  word per cycle passes. The read pointer counts the reads issued: a word leaves the storage,
+  and its place is offered back to the write side, when it is read into the stage. The storage
+  address and enable come from registers and one pointer compare (``rd_ready_i`` reaches only
+  the stage's valid flags), and the skid register's load enable from the same. Full
   is a registered flag from the synchronized read pointer. Latency of the first word:
   ``SYNC_STAGES`` + 1 to ``SYNC_STAGES`` + 2 read cycles (the storage read takes the cycle of
   the registered empty flag it replaces). Capacity: ``DEPTH`` words in storage plus up to two

@@ -2,19 +2,19 @@
 //
 // Function: DEPTH words of WIDTH bits in dnb_tech_ram_2p_2clk (written on wr_clk_i, registered
 //   read on rd_clk_i: the platform's two-clock register files in synthesis), read ahead into a
-//   two-word fall-through stage on the read side, so rd_data_o is valid with rd_valid_o. Binary
-//   and gray pointers carry one extra wrap bit; the gray pointers cross through dnb_tech_sync.
-//   The write side's full flag is registered from the synchronized read pointer; the read side
-//   issues a storage read when the synchronized write pointer is ahead of its read pointer and
-//   the stage has room for the word (stage words plus the read in flight below two), so the
-//   read address and enable come from registers and a pointer compare only.
+//   two-word fall-through stage: the storage's read register, which holds its word until the
+//   next read, and one skid register. Binary and gray pointers carry one extra wrap bit; the
+//   gray pointers cross through dnb_tech_sync. The write side's full flag is registered from
+//   the synchronized read pointer; the read side issues a storage read when the synchronized
+//   write pointer is ahead of its read pointer and the stage has room (words held below two),
+//   so the read address and enable come from registers and a pointer compare only.
 // Latency: first word STAGES+1 to STAGES+2 read cycles after the write (the storage read takes
 //   the cycle a registered empty flag would); freed space seen by the write side STAGES+1 to
 //   STAGES+2 write cycles after the read is issued. One word per cycle each side. Capacity
 //   DEPTH words in storage plus up to two in the stage.
 // Handshakes: valid/ready on both sides; rd_valid_o and rd_data_o hold until rd_ready_i.
 // Reset: each side publishes its reset to the other through dnb_tech_sync. A side is cleared
-//   (pointers zero, stage flushed, no transfer) while it is in reset or sees the other side in
+//   (pointers zero, stage emptied, no transfer) while it is in reset or sees the other side in
 //   reset, so the FIFO is empty and refuses writes during a reset on either side and leaves it
 //   empty. Both resets come from one source held for STAGES+2 cycles of the slower clock.
 module dnb_async_fifo #(
@@ -56,9 +56,6 @@ module dnb_async_fifo #(
     return bin ^ (bin >> 1);
   endfunction
 
-  localparam int unsigned StageDepth = 2;
-  localparam int unsigned StageBits = $clog2(StageDepth + 1);
-
   // Write domain
   logic wr_rst_q;
   logic rd_rst_seen_wr;
@@ -77,12 +74,13 @@ module dnb_async_fifo #(
   logic wr_rst_seen_rd;
   logic rd_clear;
   logic rd_issue;
-  logic inflight_q;  // a storage read issued last cycle: its word is on storage_rdata
-  logic stage_valid;
-  logic stage_ready;
-  logic stage_in_ready;
-  logic [StageBits-1:0] stage_count;
+  logic rd_pop;
+  logic inflight_q;  // storage_rdata holds a word read from the storage and not yet taken
+  logic skid_valid_q;  // the skid register holds the oldest word
+  logic [1:0] stage_count;  // words in the skid register (0 or 1)
+  logic [1:0] stage_words;  // words in the stage: the skid register and storage_rdata
   logic [WIDTH-1:0] storage_rdata;
+  logic [WIDTH-1:0] skid_q;
   ptr_t rd_bin_q;
   ptr_t rd_bin_next;
   ptr_t rd_gray_q;
@@ -186,25 +184,54 @@ module dnb_async_fifo #(
   // ---------------------------------------------------------------------------------------
   // Read side. The read pointer counts storage reads issued: a word leaves the storage (and
   // its place is offered back to the write side) when it is read into the stage.
+  // Stage: the storage's read register holds the last word read until the next read, so it is
+  // the stage's younger entry (inflight_q: its word is not yet taken) and one skid register of
+  // WIDTH bits is the older one. A read is issued only while the stage holds at most one word;
+  // when it lands over a word not yet taken, that word moves to the skid register in the same
+  // edge (the skid register is then empty: the stage held one word). The issue rule uses
+  // registers only, so rd_ready_i never reaches the storage's enable or address.
   // ---------------------------------------------------------------------------------------
-  // Room for one more word in the stage once the read in flight has landed.
-  assign rd_issue = !rd_clear && (rd_gray_q != wr_gray_sync_rd) &&
-                    ((StageBits + 1)'(stage_count) + (StageBits + 1)'(inflight_q) <
-                     (StageBits + 1)'(StageDepth));
+  assign stage_count = 2'(skid_valid_q);
+  assign stage_words = stage_count + 2'(inflight_q);
+  assign rd_issue = !rd_clear && (rd_gray_q != wr_gray_sync_rd) && (stage_words < 2'd2);
   assign rd_bin_next = rd_bin_q + ptr_t'(rd_issue);
   assign rd_gray_next = bin_to_gray(rd_bin_next);
+  // The oldest word leaves: the skid register's, else the storage's read register's.
+  assign rd_pop = rd_valid_o && rd_ready_i;
 
   always_ff @(posedge rd_clk_i) begin
     if (rd_clear) begin
-      rd_bin_q   <= '0;
-      rd_gray_q  <= '0;
-      inflight_q <= 1'b0;
+      rd_bin_q  <= '0;
+      rd_gray_q <= '0;
     end else begin
-      rd_bin_q   <= rd_bin_next;
-      rd_gray_q  <= rd_gray_next;
-      inflight_q <= rd_issue;
+      rd_bin_q  <= rd_bin_next;
+      rd_gray_q <= rd_gray_next;
     end
   end
+
+  // Stage occupancy. A word on storage_rdata stays until it is taken; one taken from the skid
+  // register leaves storage_rdata's word in place. A read landing while storage_rdata's word
+  // is neither taken nor in the skid register moves that word to the skid register.
+  always_ff @(posedge rd_clk_i) begin
+    if (rd_clear) begin
+      inflight_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      inflight_q   <= rd_issue || (inflight_q && !(rd_pop && !skid_valid_q));
+      skid_valid_q <= skid_valid_q ? !rd_pop : (rd_issue && inflight_q && !rd_pop);
+    end
+  end
+
+  // The skid register loads storage_rdata whenever a read lands over a word still held there
+  // (from registers only: if that word is taken in the same cycle, the copy is left invalid).
+  dnb_tech_reg_en #(
+      .WIDTH(WIDTH)
+  ) u_skid (
+      .clk_i(rd_clk_i),
+      .en_i (rd_issue && inflight_q),
+      .d_i  (storage_rdata),
+      .q_o  (skid_q)
+  );
 
   for (genvar bit_idx = 0; bit_idx < PtrBits; bit_idx++) begin : g_sync_wr_ptr
     dnb_tech_sync #(
@@ -218,29 +245,7 @@ module dnb_async_fifo #(
     );
   end
 
-  // The issue rule keeps the stage from overflowing, so stage_in_ready is high whenever a
-  // read lands (dnb_sync_fifo's checker asserts no write while not ready).
-  dnb_sync_fifo #(
-      .WIDTH       (WIDTH),
-      .DEPTH       (StageDepth),
-      .FALL_THROUGH(1'b1)
-  ) u_stage (
-      .clk_i      (rd_clk_i),
-      .rst_ni     (rd_rst_ni),
-      .flush_i    (rd_clear),
-      .in_valid_i (inflight_q),
-      .in_ready_o (stage_in_ready),
-      .in_data_i  (storage_rdata),
-      .out_valid_o(stage_valid),
-      .out_ready_i(stage_ready),
-      .out_data_o (rd_data_o),
-      .count_o    (stage_count)
-  );
-
-  assign rd_valid_o  = stage_valid && rd_rst_ni && !rd_clear;
-  assign stage_ready = rd_ready_i && rd_rst_ni && !rd_clear;
-
-  logic unused_stage_in_ready;
-  assign unused_stage_in_ready = stage_in_ready;
+  assign rd_valid_o = (skid_valid_q || inflight_q) && rd_rst_ni && !rd_clear;
+  assign rd_data_o  = skid_valid_q ? skid_q : storage_rdata;
 
 endmodule

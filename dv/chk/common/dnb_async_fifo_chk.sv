@@ -4,8 +4,9 @@
 //   stable data until ready (the cell), except when a reset clears the read side; no write
 //   when the storage is full and no read when the FIFO is empty, measured with the actual
 //   pointers of both domains (simulation can see both at once) and, on the read side, the
-//   words in the read-ahead stage and in flight; storage occupancy never above DEPTH; the
-//   stage never overflows.
+//   words in the read-ahead stage (the skid register and the storage's read register);
+//   storage occupancy never above DEPTH; the stage never holds more than two words, and the
+//   skid register never more than one.
 // Latency and handshakes: none; input-only module. The pointer checks are off while either
 //   side is cleared by a reset, when the pointers are being zeroed at different times, and all
 //   checks start once each side has been reset.
@@ -31,12 +32,13 @@ module dnb_async_fifo_chk #(
     input logic               rd_clear,
     input logic [PtrBits-1:0] wr_bin_q,
     input logic [PtrBits-1:0] rd_bin_q,
+    // words in the skid register; storage read register holds a word not yet taken
     input logic [        1:0] stage_count,
     input logic               inflight_q
 );
 
   logic [PtrBits-1:0] occupancy;  // words in the storage
-  logic [PtrBits+1:0] held;  // words in the storage, in flight and in the stage
+  logic [PtrBits+1:0] held;  // words in the storage and in the stage
   logic               pointers_valid;
   logic               wr_reset_seen;
   logic               rd_reset_seen;
@@ -93,7 +95,7 @@ module dnb_async_fifo_chk #(
 
   a_stage_bound :
   assert property (@(posedge rd_clk_i) disable iff (!rd_rst_ni || !rd_reset_seen)
-    (32'(stage_count) + 32'(inflight_q)) <= 2)
+    (stage_count <= 2'd1) && ((32'(stage_count) + 32'(inflight_q)) <= 2))
   else $error("dnb_async_fifo: read-ahead stage overflow");
 
   a_no_transfer_in_reset :
