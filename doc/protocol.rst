@@ -153,10 +153,13 @@ Boundaries are decided as slots are written: flops beside the banks hold each sl
 flag and its distance to the beat its lead ends in (zero: none); a beat that arrives updates the
 distances of the up to 3 slots written before it. The read takes the item at the read pointer
 from these flops and the registered occupancy (one lookup and one compare), so no search of
-the slots is on the read path, and the item's slots are read from distinct banks in one cycle
-into a two-entry output stage. When the pool is empty, nothing is in flight and the stage has
-room, the first item of a received group goes into the stage in the cycle it arrives (its
-slots are written and freed at once): a lone beat crosses the pool in no cycle of its own.
+the slots is on the read path, and the item's slots are read from distinct banks in one cycle.
+The banks' read registers hold their words until the next read, so they are the pool's output
+register: the item they hold, rotated into place, is offered to the class FIFO, and the next
+item is read in the cycle it leaves (or while none is held). The FIFO's ready is a registered
+flag, so the read enable is one gate after the occupancy compare, and one item per cycle
+passes. An item takes two cycles through the pool: the bank write, then the bank read (an
+item reaching an empty pool does not bypass the banks).
 
 The class FIFO (16 items) carries each item with its lead slots, sized per class: up to
 ``1 + strb_slots`` lead slots in the request class (3 at Baseband-DFE), one in the response and
@@ -240,7 +243,7 @@ When ``link_up`` falls (it crosses to ``aclk`` through ``dnb_tech_sync``):
   cut, and every later stream message of a cut packet (and of a packet whose first message was
   dropped) is dropped up to and including its TLAST, also after the link is back, so the tail
   of a cut packet never reaches the partner as a packet of its own.
-* Receive pools and FIFOs are flushed (a pool's two-item output stage still drains into its
+* Receive pools and FIFOs are flushed (an item held on a pool's output still leaves into its
   FIFO, whose AXI side drops everything while it sees the link down); credit counters return to
   ``CREDIT_SLOTS`` and freed-slot counts to zero. The link must stay down for more than the
   FIFOs' crossing time (about 10 cycles), which every path through LINKERROR or RESET does.

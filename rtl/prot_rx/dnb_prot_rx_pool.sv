@@ -9,13 +9,17 @@
 //   Boundaries are decided at the write: flops beside the banks hold each slot's header flag
 //   and distance to the beat its lead ends in (0: none), and a beat's arrival also updates the
 //   last LEAD slots written before it. The read decision is one flop lookup at the registered
-//   read pointer and a compare with the registered occupancy; an item's slots are in distinct
-//   banks, read in one cycle into a two-entry fall-through output stage.
-// Credits: cred_released_o advances by the item's slots as it leaves the stage.
-// Link loss: while link_up_i is low pool and count are cleared and slots ignored; the stage
-//   still drains (its AXI side drops everything while it sees the link down).
+//   read pointer, a compare with the registered occupancy and out_ready_i; an item's slots are
+//   in distinct banks, read in one cycle. The banks' read registers, which hold their words
+//   until the next read, are the output register: out_* is the item they hold, rotated into
+//   place, and the next item is read when that one leaves (or none is held).
+// Credits: cred_released_o advances by the item's slots as it leaves the pool on out_*.
+// Link loss: while link_up_i is low pool and count are cleared and slots ignored; an item
+//   already on out_* still leaves (its AXI side drops everything while it sees the link down).
 // Latency: rx_slot in cycle t to out_* in t+2 at the earliest.
 // Handshakes: no backpressure on the slot input (credits bound it); valid/ready on out_*.
+//   out_ready_i must come from registers (the asynchronous FIFO's registered ready): it
+//   enables the bank reads.
 module dnb_prot_rx_pool #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     parameter int unsigned WS_SLOTS = 0,  // WS slots a lead may hold (request class only)
@@ -62,8 +66,6 @@ module dnb_prot_rx_pool #(
   localparam int unsigned NeedBits = $clog2(MaxItem + 1);
   localparam int unsigned DistBits = $clog2(LEAD + 1);
   localparam int unsigned CB = CRED_CNT_BITS;
-  localparam int unsigned StageBits = 2;
-  localparam int unsigned StageDepth = 2;
   localparam int unsigned CmpBits = BankBits + 1;  // bank offsets against slot counts
   // Boundary window: the last LEAD slots written, then the slots of this cycle (padded to NB).
   localparam int unsigned WinSlots = LEAD + NB;
@@ -255,17 +257,15 @@ module dnb_prot_rx_pool #(
   end
 
   // Item read --------------------------------------------------------------------------------
-  logic                 head_hdr;
-  logic [ DistBits-1:0] head_dist;
-  logic                 inflight_q;
-  logic                 rd_alone_q;
-  logic [ DistBits-1:0] rd_dist_q;
-  logic [ BankBits-1:0] rd_lo_q;
-  logic [ BankBits-1:0] rd_dlo_q;  // bank of the beat's first data slot
-  logic [StageBits-1:0] stage_count;
-  logic                 stage_room;
-  logic                 stage_in_ready;
-  logic [ ItemBits-1:0] rd_item;
+  logic                head_hdr;
+  logic [DistBits-1:0] head_dist;
+  logic                inflight_q;  // the banks' read registers hold an item not yet taken
+  logic                out_free;  // no item held, or the held one leaves this cycle
+  logic                rd_alone_q;
+  logic [DistBits-1:0] rd_dist_q;
+  logic [BankBits-1:0] rd_lo_q;
+  logic [BankBits-1:0] rd_dlo_q;  // bank of the beat's first data slot
+  logic [ItemBits-1:0] rd_item;
 
   // The size of the item at the read pointer: a beat, a header alone, or a lead and its beat.
   function automatic logic [NeedBits-1:0] item_slots(logic hdr, logic [DistBits-1:0] lead);
@@ -277,15 +277,21 @@ module dnb_prot_rx_pool #(
   assign head_hdr = hdr_q[rlo][rhi];
   assign head_dist = dist_q[rlo][rhi];
   assign need = item_slots(head_hdr, head_dist);
-  assign stage_room = (StageBits + 1)'(stage_count) + (StageBits + 1)'(inflight_q) <
-                      (StageBits + 1)'(StageDepth);
-  assign rd_issue = (occ_q >= OccBits'(need)) && stage_room;
+  // A read overwrites the banks' read registers, so it waits until the held item leaves.
+  // out_ready_i is the FIFO's registered ready, so this is one gate after the occupancy
+  // compare, and at one item per cycle the next item is read in the cycle the held one leaves.
+  assign out_free = !inflight_q || out_ready_i;
+  assign rd_issue = (occ_q >= OccBits'(need)) && out_free;
 
+  // A read issued while the link is down is not kept (its slots are being cleared); an item
+  // held when the link falls still leaves.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || !link_up_i) begin
+    if (!rst_ni) begin
       inflight_q <= 1'b0;
-    end else begin
-      inflight_q <= rd_issue;
+    end else if (rd_issue && link_up_i) begin
+      inflight_q <= 1'b1;
+    end else if (out_ready_i) begin
+      inflight_q <= 1'b0;
     end
   end
 
@@ -314,23 +320,8 @@ module dnb_prot_rx_pool #(
   end
 
   assign rd_item = {rd_alone_q, LW'(rd_dist_q), rd_lead, rd_data};
-
-  dnb_sync_fifo #(
-      .WIDTH       (ItemBits),
-      .DEPTH       (StageDepth),
-      .FALL_THROUGH(1'b1)
-  ) u_stage (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (inflight_q),
-      .in_ready_o (stage_in_ready),
-      .in_data_i  (rd_item),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o ({out_hdr_o, out_lead_count_o, out_lead_o, out_data_o}),
-      .count_o    (stage_count)
-  );
+  assign out_valid_o = inflight_q;
+  assign {out_hdr_o, out_lead_count_o, out_lead_o, out_data_o} = rd_item;
 
   // Freed-slot count ---------------------------------------------------------------------------
   logic [CB-1:0] released_q;
@@ -344,8 +335,5 @@ module dnb_prot_rx_pool #(
   end
 
   assign cred_released_o = released_q;
-
-  logic unused;
-  assign unused = stage_in_ready;
 
 endmodule

@@ -1,14 +1,14 @@
 // dnb_prot_rx_pool_chk: assertions for dnb_prot_rx_pool, bound from dnb_prot_rx_bind.
 //
 // Checks: the occupancy never exceeds CREDIT_SLOTS, neither on the registered count nor with
-//   the slots being written; an item is read only when all its slots are in the pool; read
-//   data lands only when the output stage has room; out_valid_o holds with stable payload until
-//   out_ready_i. Item boundaries against a model of the class's slot stream (the slots
+//   the slots being written; an item is read only when all its slots are in the pool; a read
+//   never overwrites the banks' read registers while they hold an item not yet taken;
+//   out_valid_o holds with stable payload until out_ready_i. Item boundaries against a model of the class's slot stream (the slots
 //   received, in order): each item leaving the pool is the stream's next slots, a header alone
 //   or up to LEAD header slots (a first one, then WS slots only, at most WS_SLOTS of them)
 //   followed by BEAT_SLOTS data slots; cred_released_o is the count of slots the items took;
 //   the slots received and not yet released never exceed CREDIT_SLOTS.
-// Link loss: the model drops its slots once the output stage is empty with the link down.
+// Link loss: the model drops its slots once no item is held on out_* with the link down.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_rx_pool_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -31,7 +31,6 @@ module dnb_prot_rx_pool_chk #(
     input logic                                          rd_issue,
     input logic [                  NeedBits-1:0]         need,
     input logic                                          inflight_q,
-    input logic                                          stage_in_ready,
     input logic                                          out_valid_o,
     input logic                                          out_ready_i,
     input logic                                          out_hdr_o,
@@ -54,10 +53,9 @@ module dnb_prot_rx_pool_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> int'(need) <= int'(occ_q))
   else $error("dnb_prot_rx_pool: item read before all its slots arrived");
 
-  a_stage_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !link_up_i)
-    inflight_q |-> stage_in_ready)
-  else $error("dnb_prot_rx_pool: an item reached the output stage while it was full");
+  a_read_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue && inflight_q |-> out_ready_i)
+  else $error("dnb_prot_rx_pool: a read overwrote an item held on out_*");
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
