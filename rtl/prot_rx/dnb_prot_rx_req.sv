@@ -9,11 +9,11 @@
 //   WS: the strobe its burst implies, dnb_prot_strb_gen) and WLAST from the burst length. A
 //   beat belongs to the oldest queued burst, or to its item's own AW when none is queued. AW
 //   leaves through a queue of OUTSTANDING entries (a subordinate may wait for W before
-//   AWREADY), AR and W through skid buffers. A header slot with an unknown message code, or an
+//   AWREADY), AR and W through output registers (dnb_prot_rx_out_reg). A header slot with an unknown message code, or an
 //   AW or AR after a lead's first slot, is dropped and raises err_proto_o.
 // Link loss: while link_up_i is low the FIFO is emptied and the items dropped; every burst
 //   whose AW was already taken is completed with its remaining W beats, WSTRB zero.
-// Latency: item to AW/AR/W valid 1 cycle (queue or skid buffer).
+// Latency: item to AW/AR/W valid 1 cycle (queue or output register).
 // Handshakes: valid/ready; an item waits at the head until every channel it feeds has room.
 module dnb_prot_rx_req #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -150,8 +150,10 @@ module dnb_prot_rx_req #(
 
   // Item acceptance --------------------------------------------------------------------------
   // An item is taken whole, once every channel it feeds has room: the AW queue and the burst
-  // queue for an AW, the AR skid buffer for an AR, the W skid buffer and a burst (queued, or
-  // the item's own AW) for a beat. Room comes from registered counts and flags only: the burst
+  // queue for an AW, the AR output register for an AR, the W output register and a burst
+  // (queued, or the item's own AW) for a beat. Room comes from registered counts and flags,
+  // and for AR and W from the port's ready through the output register's one gate (its valid
+  // is a register, so no loop forms through a subordinate whose ready follows valid). The burst
   // queue's fall-through ready depends on the W side, so using it here would close a loop.
   logic take;
   logic aw_ok;
@@ -213,8 +215,8 @@ module dnb_prot_rx_req #(
   assign beat_strb = (strb_set_q || (ws_part_here != '0)) ? SW'(strb_cur) : implied;
 
   // W channel: from items, or zero-strobe beats for dead bursts.
-  // Offered only when the skid buffer has room (its ready is a register), so an offer is
-  // always taken and a link loss never withdraws one.
+  // Offered only when the output register has room (empty, or its beat leaves this cycle), so
+  // an offer is always taken and a link loss never withdraws one.
   assign w_in_valid = dead_mode ? (bq_valid && w_in_ready) : w_from_item;
   assign w_in = dead_mode ? {w_last, {SW{1'b0}}, {DW{1'b0}}} : {w_last, beat_strb, item_data_i};
   assign w_sent = w_in_valid && w_in_ready;
@@ -314,9 +316,9 @@ module dnb_prot_rx_req #(
       .count_o    (awq_count)
   );
 
-  dnb_skid_buffer #(
+  dnb_prot_rx_out_reg #(
       .WIDTH(AxBits)
-  ) u_ar_skid (
+  ) u_ar_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (take_ar),
@@ -327,9 +329,9 @@ module dnb_prot_rx_req #(
       .out_data_o (ar_out)
   );
 
-  dnb_skid_buffer #(
+  dnb_prot_rx_out_reg #(
       .WIDTH(WBits)
-  ) u_w_skid (
+  ) u_w_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (w_in_valid),

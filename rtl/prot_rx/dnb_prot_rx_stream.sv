@@ -5,7 +5,7 @@
 //   gives one AXI4-Stream beat with that TDEST and its TUSER; the group's last beat carries
 //   TLAST when the header says so, with TKEEP = the first last_bytes+1 bytes, and every other
 //   beat TKEEP all ones. The group's first beat may come in the SH header's item (item_lead_i):
-//   it takes its fields from the header directly. Beats leave through a skid buffer. A header
+//   it takes its fields from the header directly. Beats leave through an output register. A header
 //   with an unknown code, a header inside a group or a beat outside one is dropped (the whole
 //   item) and raises err_proto_o.
 // Link loss: while link_up_i is low items are dropped and the open group is abandoned; every
@@ -188,9 +188,11 @@ module dnb_prot_rx_stream #(
   assign o_in = close_beat ? {scan_q, {UW{1'b1}}, 1'b1, {KW{1'b0}}, {DW{1'b0}}}
                            : {beat_dest, o_user, o_last, o_keep, item_data_i};
 
-  dnb_skid_buffer #(
+  // Output register: m_axis.t_ready reaches the take decision through one gate (the FIFO's
+  // read-ahead stage is the buffer in front of it, dnb_prot_rx_out_reg).
+  dnb_prot_rx_out_reg #(
       .WIDTH(OutBits)
-  ) u_out_skid (
+  ) u_out_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (take_beat || close_beat),
