@@ -68,10 +68,19 @@ particular:
 * The protocol crossings between the AXI and link clocks are ``dnb_async_fifo`` over the
   two-clock register files, with a registered read and a two-item read-ahead stage, so one
   item per cycle passes and the first item takes the same cycles as with the flop storage it
-  replaces. Depth 16 covers the pointer round trip (common cells section).
+  replaces. The stage is the register files' own read register, which holds its item until
+  the next read, and one skid register of the item width on a gated clock
+  (``dnb_tech_reg_en``), so an item is held in flops only once. Depth 16 covers the pointer
+  round trip (common cells section).
 * The receive pools are banked by configuration: the power of two at or above both the slots
   written per cycle and the slots of one beat (16 banks of 32 slots at Baseband-DFE, 4 banks of
-  16 slots at RF-control), each bank a register-file grid.
+  32 slots at RF-control), each bank a register-file grid. The banks' read registers are the
+  pool's output register (protocol section, RX bridge), so a pool holds no item in flops.
+* The RX bridge's request and stream handlers drive ``m_axi`` AR and W and ``m_axis`` from
+  one-entry output registers (``dnb_prot_rx_out_reg``, on gated clocks) whose ready follows the
+  port's ready, with the crossing FIFO's stage as the buffer in front; the response handler's
+  B and R keep their skid buffers, since their take feeds the tracker's completion in the same
+  cycle.
 * The retry buffer at RF-control (16 x 544) takes three 64 x 256 macros.
 
 Measured
@@ -171,6 +180,53 @@ unpacker on random inputs (400,000 and 200,000 cycles, both configurations) foun
 difference. The rebuilt adapter is the 95,121 cells of the first table (run on the whole
 design, submodules not kept).
 
+RF-control receive bridge by submodule, ``make synth SYNTH_CONFIGS=RFCTL`` on commit 23a65b4
+with the bridge's pools, crossing FIFOs and class handlers added to the keep list on the
+command line (the form of ``syn/config.mk``; not kept in the default run), before the
+output-stage changes below: cells (flops and macros among them), worst slack in ps.
+
+==============================  =======  ======  ======  =====  =====
+Submodule                       Cells    Flops   Macros  lclk   aclk
+==============================  =======  ======  ======  =====  =====
+Receive bridge                  72,210   9,610   66      1,019  795
+Pool REQ                        14,923   1,465   12      1,019  -
+Pool RSP                        11,742   1,076   12      1,070  -
+Pool STREAM                     11,728   1,076   12      1,072  -
+Crossing FIFO REQ (515 bits)    6,466    1,081   12      1,353  971
+Crossing FIFO RSP (386 bits)    4,825    823     9       1,333  848
+Crossing FIFO STREAM (386)      4,825    823     9       1,334  795
+Request handler                 8,515    1,604   0       -      965
+Response handler                2,748    588     0       -      920
+Stream handler                  6,127    989     0       -      1,008
+==============================  =======  ======  ======  =====  =====
+
+The kept boundaries cost cells here as in the adapter's run (72,210 against the 66,848 of the
+default run on the same design). The pools were more than half of the bridge: each holds
+its output stage (two flop registers of the item), each bank's write selector (one of the
+received slots per bank) and the read selectors that rotate the banks' words into the
+item's lead and data positions. Each crossing FIFO held two flop registers of its item in
+its read-ahead stage. Since then the pools' output stage is the banks' own read registers,
+the crossing FIFOs' stage is the register files' read register and one skid register on a
+gated clock, and the request and stream handlers' AXI outputs are one-entry output
+registers (storage section); the default run of that design:
+
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Whole      254,798  34,217        14,110     37,469  119     509    516    3,856  6,876  1,358
+u_prot_rx  41,032   4,882         5,190      4,754   63      999    764    -      -      1,524
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+
+The receive bridge fell from 66,848 cells (default run, table above) to 41,032, of which 63
+are macros: 40,969 standard cells, still above the target. Its worst paths are +999 ps (link
+clock) and +764 ps (AXI clock). The same run measured the transmit bridge at 47,080 cells and
+the sideband controller at 16,993, which use the same crossing FIFO; the other units are those
+of the revision the run was made on, not the first table's. Peak memory 0.9 GB; paths between
+clocks outside the SDC's crossing bounds: none. The pools' bank write and read selectors and
+boundary flops are now most of the bridge; carrying only the header fields the handlers use
+through the crossing FIFOs (the response class reads 19 of a header slot's 128 bits) would
+drop selectors and macros, and is not built.
+
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
 the largest 2,306 bits, against the 4,096-bit limit). Two runs were stopped before the end:
@@ -184,7 +240,9 @@ Against the targets
 
 1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,582), register block
    (5,315), sideband controller (19,482), tracker (21,160) and PHY (29,790) meet it; the
-   transmit bridge (57,095), the receive bridge (66,848) and the adapter (95,121) do not.
+   transmit bridge (57,095), the receive bridge (66,848; 41,032 in the later run of the
+   receive bridge by submodule above, 40,969 of them standard cells) and the adapter (95,121)
+   do not.
    RF-control whole is 297,423 cells, 119 of them macros, against the 40,000 aim. Attempts
    at the storage: first it went into the register-file and RAM macros (crossing FIFOs,
    receive pools, data and descriptor FIFOs, retry buffer; before that the flow refused the
