@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Print the table of `make synth` from the flow's reports, per configuration and per unit:
-cells, standard-cell area, macro area (um2), flops, macros, and the worst setup slack (ps) per
+cells, standard-cell area, macro area (um2), flops, macros, clock gates, and the worst setup slack (ps) per
 clock at the slow corner before placement (and of the crossing paths the SDC bounds), the
 number of paths between clocks outside those bounds, and the run's peak memory. Reads, for each
 configuration C under SYNTH_DIR: reports/asap7/dnb_d2d/C/synth_stat.txt (Yosys stat with the
@@ -12,7 +12,8 @@ import sys
 
 CLOCKS = ["lclk", "aclk", "pclk", "sbclk", "crossing"]
 MACRO = re.compile(r"^(fakeram|fakeregfile)")
-FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL|ICG)")
+FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)")
+CLOCK_GATE = re.compile(r"^ICG")
 HEADER = re.compile(r"^\s+(\d+)\s+(\S+) (\S+)\s*$")
 ITEM = re.compile(r"^\s+(\d+)\s+(\S+)\s{3}(\S+)\s*$")
 
@@ -63,13 +64,14 @@ def parse_stat(text):
 
 
 def totals(mods, name, memo):
-    """cells, standard-cell area, macro area, flops, macros of a module and its submodules."""
+    """cells, standard-cell area, macro area, flops, macros, clock gates of a module and its
+    submodules."""
     if name in memo:
         return memo[name]
     if name not in mods:
         fail("module %s listed as a submodule but has no statistics" % name)
     cells, subs = mods[name]
-    t = [0, 0.0, 0.0, 0, 0]
+    t = [0, 0.0, 0.0, 0, 0, 0]
     for ctype, (count, area) in cells.items():
         if ctype in mods:
             continue
@@ -83,9 +85,11 @@ def totals(mods, name, memo):
             t[1] += area
         if FLOP.match(ctype):
             t[3] += count
+        if CLOCK_GATE.match(ctype):
+            t[5] += count
     for sub, n in subs.items():
         s = totals(mods, sub, memo)
-        for k in range(5):
+        for k in range(6):
             t[k] += n * s[k]
     memo[name] = t
     return t
@@ -131,8 +135,9 @@ def main():
     if len(sys.argv) < 3:
         fail("usage: report.py SYNTH_DIR CONFIG...")
     base = sys.argv[1]
-    cols = "%-6s %-11s %8s %11s %10s %7s %6s" + " %8s" * len(CLOCKS)
-    print(cols % (("config", "unit", "cells", "stdcell_um2", "macro_um2", "flops", "macros")
+    cols = "%-6s %-11s %8s %11s %10s %7s %6s %8s" + " %8s" * len(CLOCKS)
+    print(cols % (("config", "unit", "cells", "stdcell_um2", "macro_um2", "flops", "macros",
+                   "clkgates")
                   + tuple("wns_" + c[:5] for c in CLOCKS)))
     for cfg in sys.argv[2:]:
         rep = "%s/reports/asap7/dnb_d2d/%s" % (base, cfg)
@@ -161,7 +166,7 @@ def main():
                     vals = [s for (k, _), s in slack.items() if k == c]
                     v = min(vals) if vals else None
                 wns.append("-" if v is None else "%.0f" % v)
-            print(cols % ((cfg, label, t[0], "%.0f" % t[1], "%.0f" % t[2], t[3], t[4])
+            print(cols % ((cfg, label, t[0], "%.0f" % t[1], "%.0f" % t[2], t[3], t[4], t[5])
                           + tuple(wns)))
         print("%-6s paths between clocks outside the SDC's crossing bounds: %d" % (cfg, unbounded))
         print("%-6s peak memory of the flow run: %.1f GB" % (cfg, int(mem.group(1)) / 1e6))
