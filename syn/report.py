@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Print the table of `make synth` from the flow's reports, per configuration and per unit:
-cells, standard-cell area, macro area (um2), flops, macros, clock gates, and the worst setup slack (ps) per
-clock at the slow corner before placement (and of the crossing paths the SDC bounds), the
+cells, standard-cell area, macro area (um2), flops, macros, clock gates, and the worst setup
+slack (ps) per clock at the slow corner before placement (and of the crossing paths the SDC bounds), the
 number of paths between clocks outside those bounds, and the run's peak memory. Reads, for each
 configuration C under SYNTH_DIR: reports/asap7/dnb_d2d/C/synth_stat.txt (Yosys stat with the
 Liberty areas), logs/asap7/dnb_d2d/C/sta.log (syn/sta.tcl) and logs/asap7/dnb_d2d/C/time.log
