@@ -27,12 +27,19 @@ Unit                        Function
 ``dnb_lsm``                 link state manager
 ==========================  =========================================================================
 
+Wide datapath registers (the slot buffers' ring entries, the packer's flit register, the CRC
+generator's and checker's stages, both gearboxes' accumulators and chunk queues, the
+unpacker's stage registers) are ``dnb_tech_reg_en`` (common cells section): in synthesis
+plain flops on a clock gated by the load enable, as the library has no enable flop. Control
+state keeps its synchronous reset.
+
 Transmit path: FDI -> packer -> (``dnb_flit_if``) -> retry TX (seq, ack fields, CRC gen,
 buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
 Receive path: RDI -> RX gearbox -> (``dnb_flit_if``) -> CRC check -> retry RX -> unpacker -> FDI.
 The unpacker works alongside the CRC check: in the check's first stage it registers the slot-map
-decode and per-class prefix counts, in the second the compacted slots (a log-depth compaction
-network per class, below), and its outputs are gated
+decode and per-class prefix counts (the slots themselves are in the check's stage-1 flit
+register), in the second the slots with their classes, from which a log-depth compaction
+network per class (below) puts them on ``rx_slot``, and its outputs are gated
 by the retry RX decision made in that same cycle (deliver, drop as bad, drop as rejected, drop
 as duplicate), so a flit is on ``rx_slot`` two cycles after the RX gearbox presents it.
 
@@ -50,9 +57,12 @@ Flit packer and arbiter
 -----------------------
 
 Per class the packer holds a slot buffer (``dnb_slot_buffer``, ``max(3*BEAT_SLOTS,
-2*(BEAT_SLOTS+MAX_LEAD_SLOTS))`` slots: three beats, and at least two of the largest items;
-24 slots at Baseband-DFE, 10 at RF-control) that accepts one FDI item per cycle (``tx_ready`` is high when the buffer has room for a
-whole beat, from its registered occupancy, and the LSM does not stop the packer). Each cycle it
+2*(BEAT_SLOTS+L))`` slots, ``L`` the lead header slots a beat item of the class carries at
+most: 3 for REQ, 1 for RSP and STREAM (interfaces section, FDI); three beats, and at least two
+of the class's largest items; 24 slots per class at Baseband-DFE, 10 for REQ and 6 for RSP and
+STREAM at RF-control) that accepts one FDI item per cycle (``tx_ready`` is high when the
+buffer has room for the class's largest item, from its registered occupancy, and the LSM does
+not stop the packer). Each cycle it
 may emit one flit (``FLIT_SLOTS`` = 15 slots in 256B format, 4 in 68B; Raw uses the
 configuration's layout). The flit is filled class by class in an order chosen per flit by a
 ``dnb_wrr_arbiter`` over the classes that have slots (weights ``CTRL.ARB_WEIGHT``): the first
@@ -93,16 +103,20 @@ budget). The slot buffer is a ring with read and write pointers: its view of the
 the write pointer, and the arbitration result (late in the cycle) only moves the read pointer,
 so no wide register is shifted or enabled by it. The ring is stored as rows of ``BANKS``
 banks, ``BANKS`` the smallest divisor of the depth that is at least the largest item and the
-view (24 banks of one row at Baseband-DFE, 5 banks of 2 rows at RF-control), so consecutive
+view (24 banks of one row at Baseband-DFE; at RF-control 5 banks of 2 rows for REQ, 6 banks
+of one row for RSP and STREAM), so consecutive
 slots of the stream always lie in distinct banks: each bank receives at most one slot of an
 item and gives at most one slot to the view. Each bank selects its slot of the accepted item
 by its offset from the write bank (an AND-OR over the item's slots); it offers its buffered
-slot, or past the occupancy the item's slot (the bypass); a log-depth rotator by the read bank
-(``ceil(log2(BANKS))`` stages of 2:1 multiplexers) puts the banks in view order. No data
-multiplexer has more inputs than the item has slots, where a view slot selected among all ring
-entries and all item slots would need one of ``DEPTH + ITEM_SLOTS``. The only late-selected
-data multiplexer is the
-placement of each class's slots at its start slot in the flit (one of ``FLIT_SLOTS`` inputs). To
+slot, or past the occupancy the item's slot (the bypass); a log-depth rotator
+(``ceil(log2(BANKS))`` stages of 2:1 multiplexers) by the read bank less the class's start
+slot in the flit puts the banks in stream order and at the same time places them at that
+start slot, so flit slot ``k`` sees stream slot ``k - start`` (the slots below the start are
+masked by the slot ownership). No data multiplexer has more inputs than the item has slots,
+where a view slot selected among all ring entries and all item slots would need one of
+``DEPTH + ITEM_SLOTS``, and the placement needs no shifter of its own. The rotation amount
+is computed from the registered read bank for every start slot in advance; the start slot,
+late in the cycle, only selects one. To
 keep the control path short, the allocation (slot counts, start slots, slot ownership) is
 computed for each of the three possible first classes in parallel with the arbiter, and the
 grant only selects one; the arbiter's requests do not wait for the emission condition; each
@@ -291,12 +305,17 @@ TX and RX gearboxes
 -------------------
 
 The TX gearbox writes each flit (68 or 256 bytes) at the current granule offset of an
-accumulator of ``RDI_BYTES + 2*flit`` bytes on 4-byte granules (the flit lands through a
-shifter by the registered fill, at most one flit per cycle; a flit is taken only while the
-fill leaves room for it, so the shifter covers the fills up to the accumulator size less the
-smallest flit, and the kept granules, the flit and the PDS, which never overlap, are merged by
-an OR) and sends an RDI chunk
-whenever the accumulator holds a whole chunk and the PHY is ready. It closes a partly filled
+accumulator of ``RDI_BYTES + flit + min(RDI_BYTES, flit)`` bytes on 4-byte granules (100
+bytes at RF-control, 392 at Baseband-DFE in 68B format). A flit is taken while the fill leaves
+room for it, a condition of the registered fill only. With flits larger than a chunk
+(RF-control) the PHY drains the accumulator, and a flit is taken at a fill of at most two
+chunks, so while flits wait the fill never falls below one chunk and no transfer slot passes
+without one; with flits smaller than a chunk a flit is taken at any fill up to a chunk and a
+flit less one granule, so one flit per cycle goes in while the chunks leave. The flit lands
+through a shifter by the registered fill (at most one flit per cycle; the shifter covers the
+fills up to the accumulator size less the smallest flit, and the kept granules, the flit and
+the PDS, which never overlap, are merged by an OR). The gearbox sends an RDI chunk whenever
+the accumulator holds a whole chunk and the PHY is ready. It closes a partly filled
 chunk with the PDS header and zeros (formats section) when no flit follows, and at once when
 the chunk just sent ended inside a flit, so that the next chunk is complete for the next
 transfer slot: the chunk stream never has a gap inside a flit, given the PHY's regular ready
@@ -513,12 +532,18 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``SEQ_TERM(r)`` from its own ``r`` register.
 ``dnb_flit_unpacker``
   ``in`` (``dnb_flit_if.dst``, the RX gearbox output, the same flit the CRC checker sees);
+  ``s1_flit_i`` (the CRC checker's stage-1 flit register, the same flit one cycle later);
   ``dec`` (``dnb_rxdec_if.unpacker``); ``fdi`` (receive and ``cred_partner`` signals);
   ``ack`` (``dnb_ack_if.unpacker``); ``link_reset_i`` (level: partner counts to zero);
-  ``proto_err_o`` (pulse). Stage 1 registers the slots, the slot-map decode, each slot's
+  ``proto_err_o`` (pulse). Stage 1 registers the slot-map decode, each slot's
   move within its class (the slots of other classes before it, from parallel prefix counts)
-  and the ack and credit fields (256B DATA header, or CTRL slot 0); stage 2 registers the
-  compacted slots of each class. The compaction is a network of ``ceil(log2(FLIT_SLOTS))``
+  and the ack and credit fields (256B DATA header, or CTRL slot 0); its slots are those of
+  ``s1_flit_i`` (one flit register serves the CRC checker and the unpacker). Stage 2
+  registers the ``FLIT_SLOTS`` slots with their classes, header flags and moves, and the
+  compaction onto ``rx_slot`` and ``rx_hdr`` is combinational from that register (a register
+  of ``FLIT_SLOTS`` slots instead of ``3 x FLIT_SLOTS`` compacted ones; the network's levels,
+  selected by register bits only, are the delay ahead of the protocol RX bridge's pool
+  write). The compaction is a network of ``ceil(log2(FLIT_SLOTS))``
   stages per class (4 at Baseband-DFE, 2 at RF-control): in stage ``s`` every slot of the
   class whose move has bit ``s`` set moves ``2^s`` places to the front. With the move bits
   taken from the lowest up no two slots meet in one place, so each place takes the slot
@@ -526,7 +551,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   slot of the class is zero; output ``j`` is the class's slot ``j`` in slot order for any
   slot map, as with a direct multiplexer of all slots per output. The retry
   receiver's decision (late in the cycle) gates only ``rx_count``, the credit and ack
-  registers, never the enables of the wide slot registers. Both destinations of this release
+  registers, never the enable of the wide slot register. Both destinations of this release
   (protocol ID 0 and 1, stack ID 0) are delivered, each slot routed by its slot type; a flit of
   stack ID 1 (the management stack, not enabled) or with a reserved slot type is dropped and
   gives ``proto_err_o``. Latency 2 cycles.
@@ -536,8 +561,9 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   drain), ``link_reset_i`` (level: the transmit path reset), ``idle_o`` (no slot buffered and
   no DATA flit in the flit register). Latency 1 cycle.
 ``dnb_slot_buffer``
-  one class's ring of slots (depth above) in banks: the accepted item, ``view_o``/``view_hdr_o``
-  (first ``FLIT_SLOTS`` slots of buffer plus item), ``avail_o``, ``take_i``, ``ready_o``.
+  one class's ring of slots (depth above) in banks: the accepted item, ``place_i`` (the
+  class's start slot in the flit), ``view_o``/``view_hdr_o`` (the first ``FLIT_SLOTS`` slots
+  of buffer plus item, placed from ``place_i`` on), ``avail_o``, ``take_i``, ``ready_o``.
 ``dnb_tx_gearbox``
   ``in`` (``dnb_flit_if.dst``), ``rdi`` (transmit signals), ``fmt_i``, ``flush_i`` (level:
   empty, send nothing), ``resync_i`` (sampled during the flush: throw flits away until the

@@ -171,6 +171,60 @@ unpacker on random inputs (400,000 and 200,000 cycles, both configurations) foun
 difference. The rebuilt adapter is the 95,121 cells of the first table (run on the whole
 design, submodules not kept).
 
+The same keep run on commit 23a65b4 (the rebuilt slot structures; the design of the first
+table): adapter 100,935 cells (10,769 flops), 303,513 whole, worst link-clock slack -51 ps in
+the packer (a path across the kept slot-buffer boundary; +458 ps in the default run):
+
+==============================  =======  ======
+Submodule                       Cells    Flops
+==============================  =======  ======
+Adapter                         100,935  10,769
+Packer, with its slot buffers   56,244   4,617
+Slot buffer REQ                 15,263   1,304
+Slot buffer RSP                 17,737   1,304
+Slot buffer STREAM              15,460   1,304
+Retry TX, with CRC generator    9,168    1,299
+CRC generator                   6,120    1,194
+TX gearbox                      13,461   1,226
+RX gearbox                      7,824    687
+CRC check                       3,854    580
+Unpacker                        8,729    2,193
+Retry RX                        736      65
+LSM                             882      100
+==============================  =======  ======
+
+The adapter then took the datapath enables and narrower storage (adapter section): its wide
+datapath registers are ``dnb_tech_reg_en`` (flops on a gated clock in synthesis, no
+multiplexer per bit); the RSP and STREAM slot buffers hold 6 slots instead of 10 (their items
+carry one lead slot at most), and the rotator of each slot buffer also places the class's
+slots at their start slot in the flit (the packer's placement shifters are gone); the TX
+gearbox accumulator holds ``RDI_BYTES + flit + min(RDI_BYTES, flit)`` bytes (100 at
+RF-control instead of 152); the RX gearbox collects chunks in a ring of whole-chunk rows read
+through a row rotator (no shifter on the write side); the unpacker takes its stage-1 slots
+from the CRC check's flit register and registers the flit's slots in stage 2 with the
+compaction after that register. ``make synth SYNTH_CONFIGS=RFCTL`` (default run, submodules
+not kept) gave:
+
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Whole      265,982  35,862        14,110     40,792  119     303    601    3,856  6,875  1,358
+u_adapter  64,744   8,612         4,550      7,912   3       303    -      -      -      -
+u_ltsm     2,582    348           0          380     0       822    -      -      -      1,358
+u_phy      29,991   4,358         0          4,964   0       967    -      -      -      1,358
+u_prot_rx  65,995   8,174         5,190      8,752   63      1,027  952    -      -      1,520
+u_tracker  21,160   2,745         0          3,126   0       -      601    -      -      -
+u_prot_tx  56,902   8,159         4,370      11,181  53      869    767    -      -      1,754
+u_regs     5,315    793           0          1,033   0       739    -      6,736  -      1,530
+u_sb_ctrl  19,263   2,665         0          3,432   0       1,013  -      -      6,877  1,743
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+
+The run took 1.0 GB at its peak; paths between clocks outside the SDC's crossing bounds: none.
+The adapter fell from 95,121 to 64,744 cells (10,243 to 7,912 flops); the other units' RTL is
+unchanged (their small differences are the flow's). The adapter's worst link-clock path is
++303 ps, the worst in the design (+458 ps before), still above +300 ps. The adapter's
+submodule figures of this design were not measured (no ``DNB_KEEP_ADAPTER=1`` run on it).
+
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
 the largest 2,306 bits, against the 4,096-bit limit). Two runs were stopped before the end:
@@ -184,7 +238,8 @@ Against the targets
 
 1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,582), register block
    (5,315), sideband controller (19,482), tracker (21,160) and PHY (29,790) meet it; the
-   transmit bridge (57,095), the receive bridge (66,848) and the adapter (95,121) do not.
+   transmit bridge (57,095), the receive bridge (66,848) and the adapter (95,121; 64,744
+   after its datapath enables and narrower storage, above) do not.
    RF-control whole is 297,423 cells, 119 of them macros, against the 40,000 aim. Attempts
    at the storage: first it went into the register-file and RAM macros (crossing FIFOs,
    receive pools, data and descriptor FIFOs, retry buffer; before that the flow refused the

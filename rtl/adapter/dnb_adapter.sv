@@ -192,6 +192,7 @@ module dnb_adapter #(
       .rst_ni      (rst_ni),
       .link_reset_i(link_reset),
       .in          (unp_flit),
+      .s1_flit_i   (chk_flit.flit),
       .dec         (dec_if),
       .fdi         (fdi_int),
       .ack         (ack_if),

@@ -71,11 +71,15 @@ module dnb_crc_check #(
       .crc_o    (crc16)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (in_load) begin
-      part16_q <= part16;
-    end
-  end
+  // Datapath registers with a load enable (a gated clock in synthesis).
+  dnb_tech_reg_en #(
+      .WIDTH(Slices68 * Crc16Bits)
+  ) u_part16_reg (
+      .clk_i(clk_i),
+      .en_i (in_load),
+      .d_i  (part16),
+      .q_o  (part16_q)
+  );
 
   logic [Crc16Bits-1:0] syn16;
   assign syn16 = crc16 ^ s1_flit_q[8*CRC68_BYTE+:Crc16Bits];
@@ -100,11 +104,14 @@ module dnb_crc_check #(
         .crc_o    (crc32)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (in_load) begin
-        part32_q <= part32;
-      end
-    end
+    dnb_tech_reg_en #(
+        .WIDTH(Slices256 * Crc32Bits)
+    ) u_part32_reg (
+        .clk_i(clk_i),
+        .en_i (in_load),
+        .d_i  (part32),
+        .q_o  (part32_q)
+    );
 
     assign syn32 = crc32 ^ s1_flit_q[8*CRC256_BYTE+:Crc32Bits];
 
@@ -134,13 +141,21 @@ module dnb_crc_check #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (in_load) begin
-      s1_flit_q <= in.flit;
-      s1_fmt_q  <= in.fmt;
-      s1_bad_q  <= in.bad;
-    end
-  end
+  // The format is held as its encoding and cast back.
+  localparam int unsigned FmtBits = $bits(fmt_e);
+
+  logic [FmtBits-1:0] s1_fmt_bits;
+
+  dnb_tech_reg_en #(
+      .WIDTH(FlitBits + FmtBits + 1)
+  ) u_s1_reg (
+      .clk_i(clk_i),
+      .en_i (in_load),
+      .d_i  ({in.flit, FmtBits'(in.fmt), in.bad}),
+      .q_o  ({s1_flit_q, s1_fmt_bits, s1_bad_q})
+  );
+
+  assign s1_fmt_q      = fmt_e'(s1_fmt_bits);
 
   assign out.valid     = s1_valid_q;
   assign out.flit      = s1_flit_q;

@@ -92,12 +92,15 @@ module dnb_crc_gen #(
   assign seq_cov = seq_en_i ? seq_i : '0;
   assign term16  = Crc16Bits'(crc_seq_term(SeqCols16, seq_cov));
 
-  always_ff @(posedge clk_i) begin
-    if (in_load) begin
-      part16_q <= part16;
-      term16_q <= term16;
-    end
-  end
+  // Datapath registers with a load enable (a gated clock in synthesis).
+  dnb_tech_reg_en #(
+      .WIDTH(Slices68 * Crc16Bits + Crc16Bits)
+  ) u_part16_reg (
+      .clk_i(clk_i),
+      .en_i (in_load),
+      .d_i  ({part16, term16}),
+      .q_o  ({part16_q, term16_q})
+  );
 
   // Stage 2 insertion per format.
   if (Has256) begin : g_crc32
@@ -127,12 +130,14 @@ module dnb_crc_gen #(
         .crc_o    (crc32)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (in_load) begin
-        part32_q <= part32;
-        term32_q <= term32;
-      end
-    end
+    dnb_tech_reg_en #(
+        .WIDTH(Slices256 * Crc32Bits + Crc32Bits)
+    ) u_part32_reg (
+        .clk_i(clk_i),
+        .en_i (in_load),
+        .d_i  ({part32, term32}),
+        .q_o  ({part32_q, term32_q})
+    );
 
     always_comb begin
       crc_flit = s1_flit_q;
@@ -168,24 +173,35 @@ module dnb_crc_gen #(
     end
   end
 
-  // Data registers: enables only.
-  always_ff @(posedge clk_i) begin
-    if (in_load) begin
-      s1_flit_q   <= in.flit;
-      s1_fmt_q    <= in.fmt;
-      s1_bad_q    <= in.bad;
-      s1_replay_q <= in.replay;
-    end
-  end
+  // Data registers: enables only (a gated clock in synthesis). The format is held as its
+  // encoding and cast back.
+  localparam int unsigned FmtBits = $bits(fmt_e);
+  localparam int unsigned StageBits = FlitBits + FmtBits + 2;
 
-  always_ff @(posedge clk_i) begin
-    if (s1_move) begin
-      out_flit_q   <= crc_flit;
-      out_fmt_q    <= s1_fmt_q;
-      out_bad_q    <= s1_bad_q;
-      out_replay_q <= s1_replay_q;
-    end
-  end
+  logic [FmtBits-1:0] s1_fmt_bits;
+  logic [FmtBits-1:0] out_fmt_bits;
+
+  dnb_tech_reg_en #(
+      .WIDTH(StageBits)
+  ) u_s1_reg (
+      .clk_i(clk_i),
+      .en_i (in_load),
+      .d_i  ({in.flit, FmtBits'(in.fmt), in.bad, in.replay}),
+      .q_o  ({s1_flit_q, s1_fmt_bits, s1_bad_q, s1_replay_q})
+  );
+
+  assign s1_fmt_q = fmt_e'(s1_fmt_bits);
+
+  dnb_tech_reg_en #(
+      .WIDTH(StageBits)
+  ) u_out_reg (
+      .clk_i(clk_i),
+      .en_i (s1_move),
+      .d_i  ({crc_flit, FmtBits'(s1_fmt_q), s1_bad_q, s1_replay_q}),
+      .q_o  ({out_flit_q, out_fmt_bits, out_bad_q, out_replay_q})
+  );
+
+  assign out_fmt_q = fmt_e'(out_fmt_bits);
 
   assign out.valid  = out_valid_q;
   assign out.flit   = out_flit_q;

@@ -1,7 +1,8 @@
 // dnb_flit_packer: flit packer and arbiter of the adapter's transmit path.
 //
 // Function: per class (REQ, RSP, STREAM) a dnb_slot_buffer of 3 beats (at least two of the
-//   largest items) takes one FDI item per cycle (a header, or a beat with its lead slots). A dnb_wrr_arbiter over the classes with slots and the credit-return request picks,
+//   class's largest items) takes one FDI item per cycle (a header, or a beat with its lead
+//   slots). A dnb_wrr_arbiter over the classes with slots and the credit-return request picks,
 //   per flit, the class that fills the flit first; the next classes in index order fill the
 //   rest, so one flit may carry slots of all three classes. A DATA flit goes out when it is
 //   full, when the buffered slots have waited PARTIAL_FLIT_TIMEOUT cycles since they arrived
@@ -10,8 +11,7 @@
 //   released counts; a return is due when a changed count has waited credit_timeout_i cycles,
 //   or when a count has not been sent for 16 x credit_timeout_i + 15 cycles (periodic resend:
 //   CTRL flits are not replayed). With nothing else to send and idle_fill_i an IDLE flit goes
-//   out. In 256B format each DATA flit header carries one class's count, rotating REQ, RSP,
-//   STREAM.
+//   out. 256B: each DATA flit header carries one class's count, rotating REQ, RSP, STREAM.
 // Latency: 1 cycle: an FDI item accepted in cycle t is in the flit register in cycle t+1 (the
 //   allocation and the slot mux work on this cycle's items; an item meeting an empty buffer
 //   bypasses it). One flit per cycle while out.ready is high and a full flit's slots wait.
@@ -48,9 +48,6 @@ module dnb_flit_packer #(
   localparam int unsigned CB = CRED_CNT_BITS;
   localparam int unsigned FS = flit_slots(CFG);
   localparam int unsigned BS = beat_slots(CFG);
-  localparam int unsigned ML = MAX_LEAD_SLOTS;
-  // Three beats, and at least two of the largest items (a beat led by ML header slots).
-  localparam int unsigned DEPTH = (3 * BS > 2 * (BS + ML)) ? 3 * BS : 2 * (BS + ML);
   localparam int unsigned FLIT_BITS = 8 * flit_max_bytes(CFG);
   localparam int unsigned CW = 6;
   localparam int unsigned NREQ = NCL + 1;  // three classes and credit return
@@ -78,6 +75,7 @@ module dnb_flit_packer #(
   logic [NCL-1:0]                 buf_ready;
   logic [NCL-1:0][FS-1:0][SB-1:0] view;
   logic [NCL-1:0][FS-1:0]         view_hdr;
+  logic [NCL-1:0][CW-1:0]         place;  // first flit slot of each class (start, below)
   logic [NCL-1:0][CW-1:0]         avail_raw;
   logic [NCL-1:0][CW-1:0]         avail;
   logic [NCL-1:0][CW-1:0]         take;
@@ -89,13 +87,22 @@ module dnb_flit_packer #(
   assign fs_eff = lay256 ? CW'(FS) : CW'(SLOTS68);
 
   for (genvar c = 0; c < NCL; c++) begin : g_class
+    // Lead header slots of the class's beat items (interfaces section, FDI: REQ up to three,
+    // RSP and STREAM one). The buffer holds three beats, and at least two of the class's
+    // largest items (a beat led by LS header slots).
+    localparam int unsigned LS = class_lead_slots(c);
+    localparam int unsigned DEPTH = (3 * BS > 2 * (BS + LS)) ? 3 * BS : 2 * (BS + LS);
+
     assign fdi.tx_ready[c] = buf_ready[c] && !stop_i && !link_reset_i;
     assign item_acc[c]     = fdi.tx_valid[c] && fdi.tx_ready[c];
 
+    // Lead slots above LS are never used by the class (asserted on the FDI) and not read
+    // (lint waiver).
     dnb_slot_buffer #(
         .DEPTH     (DEPTH),
         .BEAT_SLOTS(BS),
-        .VIEW_SLOTS(FS)
+        .VIEW_SLOTS(FS),
+        .LEAD_SLOTS(LS)
     ) u_slot_buffer (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -104,8 +111,9 @@ module dnb_flit_packer #(
         .item_hdr_i       (fdi.tx_hdr[c]),
         .item_data_i      (fdi.tx_data[c]),
         .item_lead_count_i(fdi.tx_lead_count[c]),
-        .item_lead_i      (fdi.tx_lead[c]),
+        .item_lead_i      (fdi.tx_lead[c][LS-1:0]),
         .ready_o          (buf_ready[c]),
+        .place_i          (place[c]),
         .view_o           (view[c]),
         .view_hdr_o       (view_hdr[c]),
         .avail_o          (avail_raw[c]),
@@ -336,17 +344,16 @@ module dnb_flit_packer #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Slot mux: each class's view shifted to its start slot
+  // Slot mux: each class's view, placed at its start slot by the slot buffer's rotation
   // ---------------------------------------------------------------------------------------
   logic [ FS-1:0][       SB-1:0]         slots;
   logic [ FS-1:0][TYPE_BITS-1:0]         types;
   logic [NCL-1:0][       FS-1:0][SB-1:0] sh;
   logic [NCL-1:0][       FS-1:0]         sh_hdr;
 
-  for (genvar c = 0; c < NCL; c++) begin : g_shift
-    assign sh[c]     = view[c] << (start[c] * SB);
-    assign sh_hdr[c] = view_hdr[c] << start[c];
-  end
+  assign place  = start;
+  assign sh     = view;
+  assign sh_hdr = view_hdr;
 
   // Slot types: class c gives 2c+1 for a header slot and 2c+2 for a data slot.
   always_comb begin
@@ -446,11 +453,16 @@ module dnb_flit_packer #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      flit_q <= flit_d;
-    end
-  end
+  // The flit register: a datapath register with a load enable (a gated clock in synthesis),
+  // so the late load reaches one clock gate instead of every bit's multiplexer.
+  dnb_tech_reg_en #(
+      .WIDTH(FLIT_BITS)
+  ) u_flit_reg (
+      .clk_i(clk_i),
+      .en_i (load),
+      .d_i  (flit_d),
+      .q_o  (flit_q)
+  );
 
   assign out.valid  = valid_q;
   assign out.flit   = flit_q;

@@ -1,16 +1,17 @@
 // dnb_flit_unpacker: header decode, slot demux per class, credit and ack extraction.
 //
-// Function: stage 1 (aligned with CRC check stage 1) registers the flit's slots, the slot-map
-//   decode (class and header flag per slot), each slot's move within its class (the slots of
-//   other classes before it, from parallel prefix counts), the stack/protocol ID and reserved
-//   slot type check, and the ack and credit fields of the 256B header (DATA flits) or of CTRL
-//   slot 0. Stage 2 (aligned with CRC stage 2 and the retry receiver's decision) registers, per
-//   class, the class's slots compacted in slot order by a log-depth network onto fdi.rx_slot
-//   with rx_hdr and rx_count, the partner's credit counts onto fdi.cred_partner and the
-//   partner's ack or nak as a one-cycle pulse onto ack; all of it only when dec.deliver is high
-//   for the flit (rx_count is zero otherwise; the slot registers load regardless). A delivered
-//   flit with a reserved slot type or stack ID 1 is dropped whole with a proto_err_o pulse;
-//   protocol IDs 0 and 1 are both delivered, slots routed by type. IDLE flits carry no slots.
+// Function: stage 1 (aligned with CRC check stage 1, whose flit register s1_flit_i holds the
+//   slots) registers the slot-map decode (class and header flag per slot), each slot's move
+//   within its class (the slots of other classes before it, from parallel prefix counts), the
+//   stack/protocol ID and reserved slot type check, and the ack and credit fields of the 256B
+//   header (DATA flits) or of CTRL slot 0. Stage 2 (aligned with CRC stage 2 and the retry
+//   receiver's decision) registers the slots with their classes and moves, from which a
+//   log-depth network compacts each class's slots in slot order onto fdi.rx_slot and rx_hdr;
+//   it registers rx_count, the partner's credit counts (fdi.cred_partner) and the partner's
+//   ack or nak (a one-cycle pulse onto ack) only when dec.deliver is high for the flit
+//   (rx_count is zero otherwise; the slot register loads regardless). A delivered flit with a
+//   reserved slot type or stack ID 1 is dropped whole with a proto_err_o pulse; protocol IDs 0
+//   and 1 are both delivered, slots routed by type. IDLE flits carry no slots.
 // Latency: 2 cycles: a flit presented on in in cycle T is on fdi.rx_* in cycle T+2.
 // Handshakes: in.ready is tied high (no backpressure); dec.valid/deliver are read in T+1.
 // Reset: synchronous; link_reset_i (level) also clears the partner credit counts to zero, as
@@ -19,20 +20,23 @@ module dnb_flit_unpacker #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
     // Link reset: partner credit counts to zero
-    input  logic                 link_reset_i,
-    // Flits from the RX gearbox (the flit the CRC checker also sees)
-           dnb_flit_if.dst       in,
+    input  logic                                                          link_reset_i,
+    // Flits from the RX gearbox (the flit the CRC checker also sees), and the same flit one
+    // cycle later from the CRC checker's stage-1 register, which is its stage-1 slot register
+    // too (loaded with in.flit whenever in.valid)
+           dnb_flit_if.dst                                                in,
+    input  logic                 [8*dnb_cfg_pkg::flit_max_bytes(CFG)-1:0] s1_flit_i,
     // Retry receiver decision for the flit in stage 1
-           dnb_rxdec_if.unpacker dec,
+           dnb_rxdec_if.unpacker                                          dec,
     // FDI: receive slots and partner credit counts
-           dnb_fdi_if.adapter_rx fdi,
+           dnb_fdi_if.adapter_rx                                          fdi,
     // Partner acks and naks to the retry transmitter
-           dnb_ack_if.unpacker   ack,
+           dnb_ack_if.unpacker                                            ack,
     // Protocol error event (reserved slot type, stack or protocol ID)
-    output logic                 proto_err_o
+    output logic                                                          proto_err_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -57,7 +61,6 @@ module dnb_flit_unpacker #(
   logic                                  lay256;
   logic                                  fmt256;
   logic       [             1:0]         kind;
-  logic       [          FS-1:0][SB-1:0] slot;
   logic       [FS*TYPE_BITS-1:0]         smap;
   logic       [          FS-1:0][   1:0] cls;  // class of each slot, CL_NONE when empty
   logic       [          FS-1:0]         hdr;
@@ -86,22 +89,9 @@ module dnb_flit_unpacker #(
   assign id_err = h68.stack_id;
 
   always_comb begin
-    slot = '0;
-    smap = '0;
-    if (lay256) begin
-      for (int unsigned k = 0; k < FS; k++) begin
-        slot[k] = in.flit[H256_BITS+SB*k+:SB];
-      end
-      smap = (FS * TYPE_BITS)'(h256.slot_map);
-    end else begin
-      for (int unsigned k = 0; k < SLOTS68; k++) begin
-        slot[k] = in.flit[H68_BITS+SB*k+:SB];
-      end
-      smap = (FS * TYPE_BITS)'(h68.slot_map);
-    end
+    smap  = lay256 ? (FS * TYPE_BITS)'(h256.slot_map) : (FS * TYPE_BITS)'(h68.slot_map);
+    cslot = lay256 ? ctrl_slot_t'(in.flit[H256_BITS+:SB]) : ctrl_slot_t'(in.flit[H68_BITS+:SB]);
   end
-
-  assign cslot = slot[0];
 
   // Fields decoded elsewhere (kind and IDs from the flit bits, seq and replay start by the
   // retry receiver) or reserved.
@@ -189,9 +179,10 @@ module dnb_flit_unpacker #(
   // Stage 1 registers
   // ---------------------------------------------------------------------------------------
   logic                   s1_valid_q;
+  logic                   s1_lay256_q;
+  logic [ FS-1:0][SB-1:0] s1_slot;
   logic [    1:0]         s1_kind_q;
   logic                   s1_err_q;
-  logic [ FS-1:0][SB-1:0] s1_slot_q;
   logic [ FS-1:0][   1:0] s1_cls_q;
   logic [ FS-1:0]         s1_hdr_q;
   logic [ FS-1:0][IW-1:0] s1_move_q;
@@ -210,20 +201,61 @@ module dnb_flit_unpacker #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (in.valid) begin
-      s1_kind_q   <= kind;
-      s1_err_q    <= (kind != FK_IDLE) && (id_err || rsvd_type);
-      s1_slot_q   <= slot;
-      s1_cls_q    <= cls;
-      s1_hdr_q    <= hdr;
-      s1_move_q   <= move;
-      s1_cnt_q    <= cnt;
-      s1_ack_q    <= ack_v;
-      s1_nak_q    <= nak_v;
-      s1_seq_q    <= ack_s;
-      s1_cred_v_q <= cred_v;
-      s1_cred_n_q <= cred_n;
+  // Stage-1 datapath register with a load enable (a gated clock in synthesis); its fields
+  // are qualified by s1_valid_q.
+  localparam int unsigned S1Bits = 1 + 2 + 1 + FS * 2 + FS + FS * IW + NCL * IW + 1 + 1 + 8 +
+      NCL + NCL * CB;
+
+  dnb_tech_reg_en #(
+      .WIDTH(S1Bits)
+  ) u_s1_reg (
+      .clk_i(clk_i),
+      .en_i(in.valid),
+      .d_i({
+        lay256,
+        kind,
+        (kind != FK_IDLE) && (id_err || rsvd_type),
+        cls,
+        hdr,
+        move,
+        cnt,
+        ack_v,
+        nak_v,
+        ack_s,
+        cred_v,
+        cred_n
+      }),
+      .q_o({
+        s1_lay256_q,
+        s1_kind_q,
+        s1_err_q,
+        s1_cls_q,
+        s1_hdr_q,
+        s1_move_q,
+        s1_cnt_q,
+        s1_ack_q,
+        s1_nak_q,
+        s1_seq_q,
+        s1_cred_v_q,
+        s1_cred_n_q
+      })
+  );
+
+  // The flit's slots, from the CRC checker's stage-1 register at the layout's slot base; its
+  // header and CRC bits are decoded from in (above) and not read here (lint waiver).
+  logic unused_s1_flit;
+  assign unused_s1_flit = ^s1_flit_i;
+
+  always_comb begin
+    s1_slot = '0;
+    if (s1_lay256_q) begin
+      for (int unsigned k = 0; k < FS; k++) begin
+        s1_slot[k] = s1_flit_i[H256_BITS+SB*k+:SB];
+      end
+    end else begin
+      for (int unsigned k = 0; k < SLOTS68; k++) begin
+        s1_slot[k] = s1_flit_i[H68_BITS+SB*k+:SB];
+      end
     end
   end
 
@@ -235,8 +267,10 @@ module dnb_flit_unpacker #(
   logic [NCL-1:0][FS-1:0][SB-1:0] cmp_slot;
   logic [NCL-1:0][FS-1:0]         cmp_hdr;
   logic [NCL-1:0][IW-1:0]         rx_count_q;
-  logic [NCL-1:0][FS-1:0][SB-1:0] rx_slot_q;
-  logic [NCL-1:0][FS-1:0]         rx_hdr_q;
+  logic [ FS-1:0][SB-1:0]         s2_slot_q;
+  logic [ FS-1:0][   1:0]         s2_cls_q;
+  logic [ FS-1:0]                 s2_hdr_q;
+  logic [ FS-1:0][IW-1:0]         s2_move_q;
   logic [NCL-1:0][CB-1:0]         cred_q;
   logic                           ack_q;
   logic                           nak_q;
@@ -245,6 +279,22 @@ module dnb_flit_unpacker #(
 
   assign take      = s1_valid_q && dec.valid && dec.deliver && !s1_err_q;
   assign take_data = take && (s1_kind_q == FK_DATA);
+
+  // The stage-2 register holds the flit's slots with their classes and moves, and the
+  // compaction below is combinational from it onto fdi.rx_slot: a register of FS slots
+  // instead of one of NCL x FS compacted slots. The network is CS levels of a two-input
+  // AND-OR per bit, selected by register bits only, ahead of the protocol RX bridge's pool
+  // write. The register loads for every flit in stage 1, not only for delivered ones: the
+  // retry receiver's decision arrives late in the cycle (after CRC stage 2) and gates only
+  // rx_count, so it never fans out to the enable of the wide slot register.
+  dnb_tech_reg_en #(
+      .WIDTH(FS * (SB + 2 + 1 + IW))
+  ) u_s2_reg (
+      .clk_i(clk_i),
+      .en_i (s1_valid_q),
+      .d_i  ({s1_slot, s1_cls_q, s1_hdr_q, s1_move_q}),
+      .q_o  ({s2_slot_q, s2_cls_q, s2_hdr_q, s2_move_q})
+  );
 
   // Compaction: output j of class c is the slot of class c at position j. Per class a
   // log-depth network of CS stages: in stage s every slot of the class whose move (the
@@ -261,10 +311,10 @@ module dnb_flit_unpacker #(
     logic [CS:0][FS-1:0][IW-1:0] net_move;
 
     for (genvar k = 0; k < FS; k++) begin : g_in
-      assign net_valid[0][k] = (s1_cls_q[k] == 2'(c));
-      assign net_slot[0][k]  = s1_slot_q[k];
-      assign net_hdr[0][k]   = s1_hdr_q[k];
-      assign net_move[0][k]  = s1_move_q[k];
+      assign net_valid[0][k] = (s2_cls_q[k] == 2'(c));
+      assign net_slot[0][k]  = s2_slot_q[k];
+      assign net_hdr[0][k]   = s2_hdr_q[k];
+      assign net_move[0][k]  = s2_move_q[k];
     end
 
     for (genvar s = 0; s < CS; s++) begin : g_stage
@@ -312,15 +362,6 @@ module dnb_flit_unpacker #(
     end
   end
 
-  // The slot registers load for every flit in stage 1, not only for delivered ones: the
-  // retry receiver's decision arrives late in the cycle (after CRC stage 2) and gates only
-  // rx_count, so it never fans out to the enables of the wide slot registers.
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      rx_slot_q <= cmp_slot;
-      rx_hdr_q  <= cmp_hdr;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (take && (s1_ack_q || s1_nak_q)) begin
@@ -339,8 +380,8 @@ module dnb_flit_unpacker #(
   end
 
   assign fdi.rx_count     = rx_count_q;
-  assign fdi.rx_slot      = rx_slot_q;
-  assign fdi.rx_hdr       = rx_hdr_q;
+  assign fdi.rx_slot      = cmp_slot;
+  assign fdi.rx_hdr       = cmp_hdr;
   assign fdi.cred_partner = cred_q;
   assign ack.rx_ack_valid = ack_q;
   assign ack.rx_nak_valid = nak_q;

@@ -125,100 +125,169 @@ module dnb_rx_gearbox #(
     // -------------------------------------------------------------------------------------
     // Accumulator: flits larger than a chunk
     // -------------------------------------------------------------------------------------
+    // A ring of NR rows of one chunk each. Chunks arrive whole, so every chunk is written to
+    // one whole row at the write row (a row decode, no shifter); the read position is a row
+    // and the granule phase_q within it, and the flit is read through a rotator by the read
+    // row (WR rows, the most a flit spans) and a shifter by the phase (fewer than RG
+    // granules). A taken flit or a PDS only moves the read position. fill_q counts the
+    // granules from the read position to the write row. The ring holds every chunk that
+    // the fill admits (rest + RG <= AG, the overrun bound) at any phase.
     localparam int unsigned AG = FG_MAX + RG;
     localparam int unsigned AW = $clog2(AG + 1) + 1;
     localparam int unsigned PW = (RG > 1) ? $clog2(RG) + 1 : 2;
-    // Advance of the chunk phase per flit: the flit size modulo the chunk, per size.
+    localparam int unsigned NR = (AG + 2 * RG - 2) / RG;
+    localparam int unsigned WR = (FG_MAX + 2 * RG - 2) / RG;
+    localparam int unsigned NW = (NR > 1) ? $clog2(NR) : 1;
+    localparam int unsigned RSTAGES = $clog2(NR);
+    localparam int unsigned GW = (RG > 1) ? $clog2(RG) : 1;
+    // Advance of the chunk phase per flit, and the whole rows a flit covers, per size.
     localparam int unsigned STEP68 = FG68 % RG;
     localparam int unsigned STEPMAX = FG_MAX % RG;
+    localparam int unsigned ROWS68 = FG68 / RG;
+    localparam int unsigned ROWSMAX = FG_MAX / RG;
+    localparam logic [NW:0] NRC = (NW + 1)'(NR);
 
-    logic [AG-1:0][GB-1:0] acc_q;
-    logic [AW-1:0]         fill_q;
-    logic [PW-1:0]         phase_q;  // granule of acc_q[0] within its chunk
-    logic [AW-1:0]         fg;
-    logic [PW-1:0]         step;
-    logic                  head_pds;
-    logic                  take_flit;
-    logic [AW-1:0]         consume;
-    logic [AW-1:0]         rest;
-    logic [PW-1:0]         phase_d;
-    logic [AG-1:0][GB-1:0] kept;
-    logic [AG-1:0][GB-1:0] chunk_sh;
-    logic [AG-1:0][GB-1:0] chunk_pad;
-    logic [AG-1:0]         keep_mask;
+    logic [NR-1:0][RG*GB-1:0] ring_q;
+    logic [NW-1:0]            rd_row_q;
+    logic [NW-1:0]            wr_row_q;
+    logic [NW-1:0]            rd_row_d;
+    logic [NW-1:0]            wr_row_d;
+    logic [  NW:0]            row_adv;
+    logic [AW-1:0]            fill_q;
+    logic [PW-1:0]            phase_q;  // granule of the read position within its row
+    logic [AW-1:0]            fg;
+    logic [PW-1:0]            step;
+    logic [  NW:0]            rows;
+    logic                     head_pds;
+    logic                     take_flit;
+    logic [AW-1:0]            consume;
+    logic [AW-1:0]            rest;
+    logic [PW-1:0]            phase_d;
+    logic                     restart;
 
-    logic [RG-1:0]         zero_after;  // granule g+1 of the head's chunk is zero, or past its end
-    logic [   1:0]         head_frame;
+    // Ring rows: datapath registers with a load enable (a gated clock in synthesis).
+    for (genvar r = 0; r < NR; r++) begin : g_row
+      dnb_tech_reg_en #(
+          .WIDTH(RG * GB)
+      ) u_row_reg (
+          .clk_i(clk_i),
+          .en_i (rdi.rx_valid && (wr_row_q == NW'(r))),
+          .d_i  (rdi.rx_data),
+          .q_o  (ring_q[r])
+      );
+    end
 
-    // The head granule sits at phase_q of its chunk, and the rest of that chunk is in acc_q
-    // (chunks arrive whole): granules 1 .. RG-1-phase_q.
+    // The rows from the read row on, then the granules from the read phase on.
+    logic [RSTAGES:0][NR-1:0][RG*GB-1:0] rrot;
+    logic [WR*RG-1:0][GB-1:0]            win;
+    logic [   AG-1:0][GB-1:0]            acc;  // granule g: g granules after the read position
+
+    assign rrot[0] = ring_q;
+
+    for (genvar s = 0; s < RSTAGES; s++) begin : g_rrot
+      for (genvar r = 0; r < NR; r++) begin : g_row
+        localparam int unsigned From = (r + (1 << s)) % NR;
+
+        assign rrot[s+1][r] = rd_row_q[s] ? rrot[s][From] : rrot[s][r];
+      end
+    end
+
+    assign win = rrot[RSTAGES][WR-1:0];
+
+    // Bits of phase_q above GW are zero (phase_q < RG) and are not read (lint waiver).
+    logic [GW-1:0] ph;
+    logic [WR*RG-1:0][GB-1:0] win_sh;
+    assign ph     = GW'(phase_q);
+    assign win_sh = win >> (ph * GB);
+
+    for (genvar g = 0; g < AG; g++) begin : g_acc_gr
+      if (g < WR * RG) begin : g_in
+        assign acc[g] = win_sh[g];
+      end else begin : g_out
+        assign acc[g] = '0;
+      end
+    end
+
+    logic [RG-1:0] zero_after;  // granule g+1 of the head's chunk is zero, or past its end
+    logic [   1:0] head_frame;
+
+    // The head granule sits at phase_q of its chunk, and the rest of that chunk is in the
+    // ring (chunks arrive whole): granules 1 .. RG-1-phase_q after the read position.
     always_comb begin
       for (int unsigned g = 0; g < RG; g++) begin
-        zero_after[g] = ((g + 1) >= (RG - 32'(phase_q))) || (acc_q[(g+1<AG)?g+1 : 0] == '0);
+        zero_after[g] = ((g + 1) >= (RG - 32'(phase_q))) || (acc[(g+1<AG)?g+1 : 0] == '0);
       end
     end
 
     assign fg   = lay256 ? AW'(FG_MAX) : AW'(FG68);
     assign step = lay256 ? PW'(STEPMAX) : PW'(STEP68);
+    assign rows = lay256 ? (NW + 1)'(ROWSMAX) : (NW + 1)'(ROWS68);
     logic head_kind_pds;
     logic head_is_pds;
     logic head_is_near;
 
-    assign head_kind_pds = (flit_kind(acc_q[0][8*H68_BYTES-1:0]) == FK_PDS);
-    assign head_is_pds = (acc_q[0] == PDS_GRANULE);
-    assign head_is_near = granule_near(acc_q[0]);
+    assign head_kind_pds = (flit_kind(acc[0][8*H68_BYTES-1:0]) == FK_PDS);
+    assign head_is_pds = (acc[0] == PDS_GRANULE);
+    assign head_is_near = granule_near(acc[0]);
     assign head_frame = frame_decide(
         head_kind_pds, head_is_pds, head_is_near, &zero_after, crc_fmt
     );
     assign head_pds = (fill_q != '0) && head_frame[0];
     assign take_flit = !head_pds && (fill_q >= fg);
+    assign restart = rdi.rx_valid && fresh;
 
+    // A flit moves the read position by its size (whole rows and a phase step, with a carry
+    // into the next row), a PDS to the start of the next row.
     always_comb begin
       consume = '0;
       phase_d = phase_q;
+      row_adv = '0;
       if (take_flit) begin
         consume = fg;
         phase_d = phase_q + step;
+        row_adv = rows;
         if (phase_d >= PW'(RG)) begin
           phase_d = phase_d - PW'(RG);
+          row_adv = rows + (NW + 1)'(1);
         end
       end else if (head_pds) begin
         consume = AW'(RG) - AW'(phase_q);
         phase_d = '0;
+        row_adv = (NW + 1)'(1);
       end
-      if (rdi.rx_valid && fresh) begin
+      if (restart) begin
         phase_d = '0;
       end
     end
 
-    assign rest = (rdi.rx_valid && fresh) ? '0 : fill_q - consume;
-    assign kept = acc_q >> (consume * GB);
-
+    // row_adv < NR, so one conditional subtract gives the row modulo NR.
     always_comb begin
-      chunk_pad = '0;
-      for (int unsigned g = 0; g < RG; g++) begin
-        chunk_pad[g] = rdi.rx_data[GB*g+:GB];
+      logic [NW:0] r;
+      logic [NW:0] w;
+      r = (NW + 1)'(rd_row_q) + row_adv;
+      w = (NW + 1)'(wr_row_q) + (NW + 1)'(1);
+      rd_row_d = (r >= NRC) ? NW'(r - NRC) : NW'(r);
+      wr_row_d = rdi.rx_valid ? ((w >= NRC) ? NW'(w - NRC) : NW'(w)) : wr_row_q;
+      // The first chunk after a missed transfer slot starts a flit: the read position moves
+      // to the row it is written to, and everything before it is dropped.
+      if (restart) begin
+        rd_row_d = wr_row_q;
       end
     end
 
-    assign chunk_sh  = chunk_pad << (rest * GB);
-    assign keep_mask = ~({AG{1'b1}} << rest);
-
-    always_ff @(posedge clk_i) begin
-      if (rdi.rx_valid || (consume != '0)) begin
-        for (int unsigned g = 0; g < AG; g++) begin
-          acc_q[g] <= keep_mask[g] ? kept[g] : chunk_sh[g];
-        end
-      end
-    end
+    assign rest = restart ? '0 : fill_q - consume;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || flush_i || bypass) begin
-        fill_q  <= '0;
-        phase_q <= '0;
+        fill_q   <= '0;
+        phase_q  <= '0;
+        rd_row_q <= '0;
+        wr_row_q <= '0;
       end else begin
-        fill_q  <= rest + (rdi.rx_valid ? AW'(RG) : '0);
-        phase_q <= phase_d;
+        fill_q   <= rest + (rdi.rx_valid ? AW'(RG) : '0);
+        phase_q  <= phase_d;
+        rd_row_q <= rd_row_d;
+        wr_row_q <= wr_row_d;
       end
     end
 
@@ -226,13 +295,13 @@ module dnb_rx_gearbox #(
       ring_flit = '0;
       for (int unsigned g = 0; g < FG_MAX; g++) begin
         if (AW'(g) < fg) begin
-          ring_flit[GB*g+:GB] = acc_q[g];
+          ring_flit[GB*g+:GB] = acc[g];
         end
       end
     end
 
     assign ring_valid = !bypass && take_flit;
-    assign ring_cut   = !bypass && rdi.rx_valid && fresh && (fill_q != consume);
+    assign ring_cut   = !bypass && restart && (fill_q != consume);
     assign frame_err  = !bypass && head_pds && head_frame[1];
     assign overrun    = !bypass && rdi.rx_valid && ((rest + AW'(RG)) > AW'(AG));
   end else begin : g_queue
@@ -345,16 +414,28 @@ module dnb_rx_gearbox #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (rdi.rx_valid) begin
-        mem_q[wr_q]   <= rdi.rx_data;
-        fresh_q[wr_q] <= fresh;
-        for (int unsigned g = 0; g < RG; g++) begin
-          zero_q[wr_q][g] <= (rdi.rx_data[GB*g+:GB] == '0);
-          pds_q[wr_q][g]  <= (rdi.rx_data[GB*g+:GB] == PDS_GRANULE);
-          near_q[wr_q][g] <= granule_near(rdi.rx_data[GB*g+:GB]);
-        end
-      end
+    // Per granule of the received chunk: all zero, exactly PDS_GRANULE, a PDS with one kind
+    // bit cleared.
+    logic [RG-1:0] rx_zero;
+    logic [RG-1:0] rx_pds;
+    logic [RG-1:0] rx_near;
+
+    for (genvar g = 0; g < RG; g++) begin : g_rx_flags
+      assign rx_zero[g] = (rdi.rx_data[GB*g+:GB] == '0);
+      assign rx_pds[g]  = (rdi.rx_data[GB*g+:GB] == PDS_GRANULE);
+      assign rx_near[g] = granule_near(rdi.rx_data[GB*g+:GB]);
+    end
+
+    // Queue entries: datapath registers with a load enable (a gated clock in synthesis).
+    for (genvar e = 0; e < CHUNKS; e++) begin : g_entry
+      dnb_tech_reg_en #(
+          .WIDTH(RDI_BITS + 3 * RG + 1)
+      ) u_entry_reg (
+          .clk_i(clk_i),
+          .en_i (rdi.rx_valid && (wr_q == QP'(e))),
+          .d_i  ({rdi.rx_data, rx_zero, rx_pds, rx_near, fresh}),
+          .q_o  ({mem_q[e], zero_q[e], pds_q[e], near_q[e], fresh_q[e]})
+      );
     end
 
     always_ff @(posedge clk_i) begin
@@ -383,11 +464,14 @@ module dnb_rx_gearbox #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (take_flit) begin
-        out_flit_q <= FLIT_BITS'(cut);
-      end
-    end
+    dnb_tech_reg_en #(
+        .WIDTH(FLIT_BITS)
+    ) u_out_reg (
+        .clk_i(clk_i),
+        .en_i (take_flit),
+        .d_i  (FLIT_BITS'(cut)),
+        .q_o  (out_flit_q)
+    );
 
     assign ring_valid = out_valid_q;
     assign ring_flit = out_flit_q;

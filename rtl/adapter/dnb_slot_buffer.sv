@@ -8,10 +8,11 @@
 //   flit). take_i slots leave from the front; every item is written at the write pointer.
 // Structure: consecutive stream slots lie in distinct banks. Each bank selects its slot of the
 //   item by its offset from the write bank; it offers its buffered slot or, past the
-//   occupancy, the item's (bypass); a log-depth rotator by the read bank orders the view.
-// Timing: view_o depends only on registered pointers, the ring and this cycle's item; take_i,
-//   the late arbitration result, only moves the read pointer and the occupancy, so no data
-//   register is enabled or shifted by it.
+//   occupancy, the item's (bypass); a log-depth rotator by the read bank less place_i orders
+//   the view and places it in the flit.
+// Timing: view_o depends on registered pointers, the ring, this cycle's item and, through the
+//   rotation amount only, place_i; take_i, the late arbitration result, only moves the read
+//   pointer and the occupancy, so no data register is enabled or shifted by it.
 // Latency: combinational view; entries, pointers and occupancy update on the clock edge.
 // Handshakes: ready_o (room for a whole beat, from the registered occupancy only) is the
 //   caller's condition for item_valid_i; take_i never exceeds avail_o (both asserted).
@@ -20,8 +21,9 @@ module dnb_slot_buffer #(
     parameter  int unsigned DEPTH      = 24,
     parameter  int unsigned BEAT_SLOTS = 8,
     parameter  int unsigned VIEW_SLOTS = 15,
+    parameter  int unsigned LEAD_SLOTS = dnb_pkg::MAX_LEAD_SLOTS,
     localparam int unsigned SB         = dnb_cfg_pkg::SLOT_BITS,
-    localparam int unsigned ML         = dnb_pkg::MAX_LEAD_SLOTS,
+    localparam int unsigned ML         = LEAD_SLOTS,
     localparam int unsigned LW         = dnb_pkg::LEAD_COUNT_BITS,
     localparam int unsigned ITEM_SLOTS = BEAT_SLOTS + ML,
     localparam int unsigned CW         = 6
@@ -39,7 +41,10 @@ module dnb_slot_buffer #(
     input  logic [        ML-1:0][SB-1:0] item_lead_i,
     // Room for the largest item
     output logic                          ready_o,
-    // Slot stream view: first VIEW_SLOTS slots, header flags, and how many are valid
+    // Slot stream view placed in the flit: view_o[k] is stream slot k - place_i (for k from
+    // place_i on; the positions below it hold other slots, which the caller masks), header
+    // flags, and how many stream slots are valid
+    input  logic [        CW-1:0]         place_i,
     output logic [VIEW_SLOTS-1:0][SB-1:0] view_o,
     output logic [VIEW_SLOTS-1:0]         view_hdr_o,
     output logic [        CW-1:0]         avail_o,
@@ -72,6 +77,9 @@ module dnb_slot_buffer #(
   end
   if (VIEW_SLOTS > DEPTH) begin : g_chk_view
     $error("dnb_slot_buffer: VIEW_SLOTS must not exceed DEPTH");
+  end
+  if (LEAD_SLOTS < 1 || LEAD_SLOTS > dnb_pkg::MAX_LEAD_SLOTS) begin : g_chk_lead
+    $error("dnb_slot_buffer: LEAD_SLOTS must be 1 to MAX_LEAD_SLOTS");
   end
   if (DEPTH + ITEM_SLOTS >= (1 << CW)) begin : g_chk_cw
     $error("dnb_slot_buffer: DEPTH + ITEM_SLOTS must fit the 6-bit slot counts");
@@ -185,22 +193,64 @@ module dnb_slot_buffer #(
                    ((rd_q_pos.row == LastRow) ? '0 : rd_q_pos.row + RW'(1));
     assign wr_en = item_valid_i && (CW'(wofs[b]) < item_slots);
 
+    // Ring entries are datapath registers with a load enable (a gated clock in synthesis).
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      always_ff @(posedge clk_i) begin
-        if (wr_en && (wrow == RW'(r))) begin
-          ring_q[r][b]     <= item_bank[b];
-          ring_hdr_q[r][b] <= item_bank_hdr[b];
-        end
-      end
+      dnb_tech_reg_en #(
+          .WIDTH(SB + 1)
+      ) u_entry (
+          .clk_i(clk_i),
+          .en_i (wr_en && (wrow == RW'(r))),
+          .d_i  ({item_bank_hdr[b], item_bank[b]}),
+          .q_o  ({ring_hdr_q[r][b], ring_q[r][b]})
+      );
     end
 
-    assign bank_slot[b] = (CW'(rofs) < occ_q) ? ring_q[rrow][b] : item_bank[b];
-    assign bank_hdr[b]  = (CW'(rofs) < occ_q) ? ring_hdr_q[rrow][b] : item_bank_hdr[b];
+    logic [SB-1:0] ring_slot;
+    logic          ring_hdr;
+
+    if (ROWS > 1) begin : g_rows
+      assign ring_slot = ring_q[rrow][b];
+      assign ring_hdr  = ring_hdr_q[rrow][b];
+    end else begin : g_one_row
+      // One row: the row pointers are constant zero and not read (lint waiver).
+      logic unused_rrow;
+      assign unused_rrow = ^rrow;
+      assign ring_slot   = ring_q[0][b];
+      assign ring_hdr    = ring_hdr_q[0][b];
+    end
+
+    assign bank_slot[b] = (CW'(rofs) < occ_q) ? ring_slot : item_bank[b];
+    assign bank_hdr[b]  = (CW'(rofs) < occ_q) ? ring_hdr : item_bank_hdr[b];
   end
 
   // ---------------------------------------------------------------------------------------
-  // View: the banks rotated to read order; view slot k is bank (read bank + k) mod BANKS.
+  // View: the banks rotated to read order and placed at place_i in one rotation; view slot k
+  // is bank (read bank + k - place_i) mod BANKS. The amount is computed for every place from
+  // the registered read bank in advance; the late place_i (after the arbitration) only
+  // selects one, so the placement needs no shifter of its own.
   // ---------------------------------------------------------------------------------------
+  localparam int unsigned PLACES = VIEW_SLOTS + 1;  // place_i never exceeds VIEW_SLOTS
+  localparam int unsigned PLW = $clog2(PLACES);
+
+  logic [PLACES-1:0][BW-1:0] amt_tab;
+  logic [    BW-1:0]         amt;
+
+  assign amt_tab[0] = rd_q_pos.bank;
+
+  for (genvar p = 1; p < PLACES; p++) begin : g_amt
+    // p <= VIEW_SLOTS <= BANKS, so one conditional add of BANKS gives the residue.
+    localparam logic [BW:0] PlaceC = (BW + 1)'(p % BANKS);
+
+    assign amt_tab[p] = ((BW + 1)'(rd_q_pos.bank) >= PlaceC) ?
+        BW'((BW + 1)'(rd_q_pos.bank) - PlaceC) :
+        BW'((BW + 1)'(rd_q_pos.bank) + BanksC - PlaceC);
+  end
+
+  // Bits of place_i above PLW are zero (place_i never exceeds VIEW_SLOTS) and not read.
+  logic unused_place;
+  assign unused_place = ^place_i[CW-1:PLW];
+  assign amt = amt_tab[place_i[PLW-1:0]];
+
   logic [STAGES:0][BANKS-1:0][SB-1:0] rrot;
   logic [STAGES:0][BANKS-1:0]         rrot_hdr;
 
@@ -211,8 +261,8 @@ module dnb_slot_buffer #(
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       localparam int unsigned From = (b + (1 << s)) % BANKS;
 
-      assign rrot[s+1][b]     = rd_q_pos.bank[s] ? rrot[s][From] : rrot[s][b];
-      assign rrot_hdr[s+1][b] = rd_q_pos.bank[s] ? rrot_hdr[s][From] : rrot_hdr[s][b];
+      assign rrot[s+1][b]     = amt[s] ? rrot[s][From] : rrot[s][b];
+      assign rrot_hdr[s+1][b] = amt[s] ? rrot_hdr[s][From] : rrot_hdr[s][b];
     end
   end
 

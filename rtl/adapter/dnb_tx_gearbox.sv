@@ -2,13 +2,13 @@
 //
 // Function: when the flit size equals RDI_BYTES (256-byte layout at a 256-byte chunk) the flit
 //   is the chunk (bypass: rdi.tx_* are in.* directly). Otherwise flits are written back to back
-//   on 4-byte granules into an accumulator of RDI_BYTES + 2 flits, and a chunk is sent whenever
-//   the accumulator holds a whole one. A partly filled chunk is closed with a PDS granule and
-//   zeros when no flit follows, and also at once when the chunk stream is inside a flit (the
-//   previous chunk ended in the middle of a flit), so that the chunk stream never has a gap
-//   inside a flit. Before a replay-start CTRL flit the current chunk is closed and one RDI
-//   transfer slot (a cycle with rdi.tx_ready high) passes without a chunk, so the receiver
-//   finds the flit alignment again.
+//   on 4-byte granules into an accumulator of RDI_BYTES + flit + min(RDI_BYTES, flit), and a
+//   chunk is sent whenever it holds a whole one. A partly filled chunk is closed with a PDS
+//   granule and zeros when no flit follows, and also at once when the chunk stream is inside
+//   a flit (the previous chunk ended in the middle of a flit), so that the chunk stream never
+//   has a gap inside a flit. Before a replay-start CTRL flit the current chunk is closed and
+//   one RDI transfer slot (a cycle with rdi.tx_ready high) passes without a chunk, so the
+//   receiver finds the flit alignment again.
 // Latency: bypass, combinational; otherwise a flit accepted in cycle t is in a chunk offered
 //   from cycle t+1.
 // Handshakes: in is valid/ready; in.ready comes from the registered fill only (and rdi.tx_ready
@@ -47,7 +47,13 @@ module dnb_tx_gearbox #(
   localparam int unsigned RG = RB / 4;
   localparam int unsigned FG_MAX = RING_FLIT / 4;
   localparam int unsigned FG68 = FLIT68_BYTES / 4;
-  localparam int unsigned WG = RG + 2 * FG_MAX;  // accumulator granules
+  // Accumulator granules: a chunk and a flit, and one more of the smaller of the two. With
+  // flits larger than a chunk (RF-control) the PHY drains the accumulator: a flit is taken at
+  // a fill of at most 2 chunks, so the fill never falls below one chunk while flits wait and
+  // no transfer slot passes empty. With flits smaller than a chunk (68 bytes on a 256-byte
+  // chunk) the flits fill it: a flit is taken at a fill of up to a chunk and a flit less one
+  // granule, so one flit per cycle is taken while the chunks leave.
+  localparam int unsigned WG = RG + FG_MAX + ((RG < FG_MAX) ? RG : FG_MAX);
   localparam int unsigned CG = WG + 1;  // write window: one granule for a PDS past the end
   localparam int unsigned FW = $clog2(CG + 1) + 1;
   localparam int unsigned H68_BITS = 8 * H68_BYTES;
@@ -191,11 +197,15 @@ module dnb_tx_gearbox #(
 
   assign fill_d = close ? FW'(RG) : end1;
 
-  always_ff @(posedge clk_i) begin
-    if (emit || accept || close) begin
-      acc_q <= acc_d;
-    end
-  end
+  // Datapath register with a load enable (a gated clock in synthesis).
+  dnb_tech_reg_en #(
+      .WIDTH(WG * GB)
+  ) u_acc_reg (
+      .clk_i(clk_i),
+      .en_i (emit || accept || close),
+      .d_i  (acc_d),
+      .q_o  (acc_q)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin

@@ -8,21 +8,25 @@
 module dnb_adapter_bind;
 
   bind dnb_slot_buffer dnb_slot_buffer_chk #(
-      .DEPTH(DEPTH),
-      .CW   (CW),
-      .PW   (PW)
+      .DEPTH     (DEPTH),
+      .CW        (CW),
+      .PW        (PW),
+      .LEAD_SLOTS(LEAD_SLOTS),
+      .LW        (LW)
   ) u_dnb_slot_buffer_chk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
-      .item_valid_i(item_valid_i),
-      .ready_o     (ready_o),
-      .avail_o     (avail_o),
-      .take_i      (take_i),
-      .item_slots  (item_slots),
-      .occ_q       (occ_q),
-      .rd_q        (rd_q),
-      .wr_q        (wr_q)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .item_valid_i     (item_valid_i),
+      .item_hdr_i       (item_hdr_i),
+      .item_lead_count_i(item_lead_count_i),
+      .ready_o          (ready_o),
+      .avail_o          (avail_o),
+      .take_i           (take_i),
+      .item_slots       (item_slots),
+      .occ_q            (occ_q),
+      .rd_q             (rd_q),
+      .wr_q             (wr_q)
   );
 
   bind dnb_flit_packer dnb_flit_packer_chk #(

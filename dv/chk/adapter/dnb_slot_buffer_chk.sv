@@ -3,18 +3,23 @@
 // Checks: an item is accepted only with room for the largest item; the occupancy never exceeds
 //   DEPTH; no more slots are taken than the view offers; the occupancy follows the items
 //   written and the slots taken; the read and write pointers stay DEPTH-consistent with the
-//   occupancy.
+//   occupancy; a beat item carries at most the class's LEAD_SLOTS lead slots (the depth and
+//   the banks are sized for them).
 // Latency and handshakes: none; input-only module.
 module dnb_slot_buffer_chk #(
     parameter int unsigned DEPTH = 24,
     parameter int unsigned CW    = 6,
-    parameter int unsigned PW    = 5
+    parameter int unsigned PW    = 5,
+    parameter int unsigned LEAD_SLOTS = 3,
+    parameter int unsigned LW    = 2
 ) (
     // Ports and state of the checked buffer
     input logic          clk_i,
     input logic          rst_ni,
     input logic          flush_i,
     input logic          item_valid_i,
+    input logic          item_hdr_i,
+    input logic [LW-1:0] item_lead_count_i,
     input logic          ready_o,
     input logic [CW-1:0] avail_o,
     input logic [CW-1:0] take_i,
@@ -31,6 +36,20 @@ module dnb_slot_buffer_chk #(
   a_item_with_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) item_valid_i |-> ready_o)
   else $error("dnb_slot_buffer: item accepted without room for the largest item");
+
+  // A class with the largest lead count the field can carry needs no check.
+  if (LEAD_SLOTS < (1 << LW) - 1) begin : g_lead_bound
+    a_lead_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+      item_valid_i && !item_hdr_i |-> (32'(item_lead_count_i) <= LEAD_SLOTS))
+    else
+      $error(
+          "dnb_slot_buffer: beat item with %0d lead slots, above %0d", item_lead_count_i, LEAD_SLOTS
+      );
+  end else begin : g_lead_any
+    logic unused_lead;
+    assign unused_lead = ^{item_hdr_i, item_lead_count_i};
+  end
 
   a_occ_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occ_q <= CW'(DEPTH))
