@@ -187,7 +187,6 @@ unpacker on random inputs (400,000 and 200,000 cycles, both configurations) foun
 difference. The rebuilt adapter is the 95,121 cells of the first table (run on the whole
 design, submodules not kept).
 
-<<<<<<< ours
 RF-control transmit bridge by submodule, ``make synth SYNTH_CONFIGS=RFCTL`` on commit 23a65b4
 with the bridge's submodules added to the keep list for that run (``syn/config.mk`` unchanged
 in the repository): cells (flops among them). The kept boundaries make the bridge 63,846 cells
@@ -260,7 +259,24 @@ its read-ahead stage. Since then the pools' output stage is the banks' own read 
 the crossing FIFOs' stage is the register files' read register and one skid register on a
 gated clock, and the request and stream handlers' AXI outputs are one-entry output
 registers (storage section); the default run of that design:
-=======
+
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+Whole      254,798  34,217        14,110     37,469  119     509    516    3,856  6,876  1,358
+u_prot_rx  41,032   4,882         5,190      4,754   63      999    764    -      -      1,524
+=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
+
+The receive bridge fell from 66,848 cells (default run, table above) to 41,032, of which 63
+are macros: 40,969 standard cells, still above the target. Its worst paths are +999 ps (link
+clock) and +764 ps (AXI clock). The same run measured the transmit bridge at 47,080 cells and
+the sideband controller at 16,993, which use the same crossing FIFO; the other units are those
+of the revision the run was made on, not the first table's. Peak memory 0.9 GB; paths between
+clocks outside the SDC's crossing bounds: none. The pools' bank write and read selectors and
+boundary flops are now most of the bridge; carrying only the header fields the handlers use
+through the crossing FIFOs (the response class reads 19 of a header slot's 128 bits) would
+drop selectors and macros, and is not built.
+
 The same keep run on commit 23a65b4 (the rebuilt slot structures; the design of the first
 table): adapter 100,935 cells (10,769 flops), 303,513 whole, worst link-clock slack -51 ps in
 the packer (a path across the kept slot-buffer boundary; +458 ps in the default run):
@@ -294,26 +310,10 @@ through a row rotator (no shifter on the write side); the unpacker takes its sta
 from the CRC check's flit register and registers the flit's slots in stage 2 with the
 compaction after that register. ``make synth SYNTH_CONFIGS=RFCTL`` (default run, submodules
 not kept) gave:
->>>>>>> theirs
 
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
 Unit       Cells    Std cell um2  Macro um2  Flops   Macros  lclk   aclk   pclk   sbclk  crossing
 =========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
-<<<<<<< ours
-Whole      254,798  34,217        14,110     37,469  119     509    516    3,856  6,876  1,358
-u_prot_rx  41,032   4,882         5,190      4,754   63      999    764    -      -      1,524
-=========  =======  ============  =========  ======  ======  =====  =====  =====  =====  ========
-
-The receive bridge fell from 66,848 cells (default run, table above) to 41,032, of which 63
-are macros: 40,969 standard cells, still above the target. Its worst paths are +999 ps (link
-clock) and +764 ps (AXI clock). The same run measured the transmit bridge at 47,080 cells and
-the sideband controller at 16,993, which use the same crossing FIFO; the other units are those
-of the revision the run was made on, not the first table's. Peak memory 0.9 GB; paths between
-clocks outside the SDC's crossing bounds: none. The pools' bank write and read selectors and
-boundary flops are now most of the bridge; carrying only the header fields the handlers use
-through the crossing FIFOs (the response class reads 19 of a header slot's 128 bits) would
-drop selectors and macros, and is not built.
-=======
 Whole      265,982  35,862        14,110     40,792  119     303    601    3,856  6,875  1,358
 u_adapter  64,744   8,612         4,550      7,912   3       303    -      -      -      -
 u_ltsm     2,582    348           0          380     0       822    -      -      -      1,358
@@ -330,7 +330,6 @@ The adapter fell from 95,121 to 64,744 cells (10,243 to 7,912 flops); the other 
 unchanged (their small differences are the flow's). The adapter's worst link-clock path is
 +303 ps, the worst in the design (+458 ps before), still above +300 ps. The adapter's
 submodule figures of this design were not measured (no ``DNB_KEEP_ADAPTER=1`` run on it).
->>>>>>> theirs
 
 Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
 default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
@@ -344,16 +343,10 @@ Against the targets
 -------------------
 
 1. Missed. RF-control units under 40,000 standard cells: the LTSM (2,582), register block
-<<<<<<< ours
    (5,315), sideband controller (19,482), tracker (21,160), PHY (29,790) and, after its
    storage was rebuilt, the transmit bridge (27,286, from 57,095) meet it; the receive bridge
    (66,848; 41,032 in the later run of the receive bridge by submodule above, 40,969 of them
    standard cells) and the adapter (95,121) do not.
-=======
-   (5,315), sideband controller (19,482), tracker (21,160) and PHY (29,790) meet it; the
-   transmit bridge (57,095), the receive bridge (66,848) and the adapter (95,121; 64,744
-   after its datapath enables and narrower storage, above) do not.
->>>>>>> theirs
    RF-control whole is 297,423 cells, 119 of them macros, against the 40,000 aim. Attempts
    at the storage: first it went into the register-file and RAM macros (crossing FIFOs,
    receive pools, data and descriptor FIFOs, retry buffer; before that the flow refused the
