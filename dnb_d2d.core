@@ -92,9 +92,10 @@ filesets:
       - rtl/prot_tx/dnb_prot_tx_stream.sv
       - rtl/prot_tx/dnb_prot_tx.sv
       - rtl/prot_trk/dnb_prot_tracker.sv
+      - rtl/prot_rx/dnb_prot_rx_out_reg.sv
       - rtl/prot_rx/dnb_prot_rx_pool.sv
-      - rtl/prot_rx/dnb_prot_rx_req.sv
       - rtl/prot_rx/dnb_prot_rx_rsp.sv
+      - rtl/prot_rx/dnb_prot_rx_req.sv
       - rtl/prot_rx/dnb_prot_rx_stream.sv
       - rtl/prot_rx/dnb_prot_rx.sv
       - rtl/regs/dnb_regs_pkg.sv
