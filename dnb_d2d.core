@@ -46,6 +46,7 @@ filesets:
       - rtl/common/dnb_async_fifo.sv
       - rtl/common/dnb_sync_fifo.sv
       - rtl/common/dnb_skid_buffer.sv
+      - rtl/common/dnb_reg_slice.sv
       - rtl/common/dnb_wrr_arbiter.sv
       - rtl/common/dnb_credit_counter.sv
       - rtl/adapter/dnb_crc_core.sv
@@ -92,7 +93,6 @@ filesets:
       - rtl/prot_tx/dnb_prot_tx_stream.sv
       - rtl/prot_tx/dnb_prot_tx.sv
       - rtl/prot_trk/dnb_prot_tracker.sv
-      - rtl/prot_rx/dnb_prot_rx_out_reg.sv
       - rtl/prot_rx/dnb_prot_rx_pool.sv
       - rtl/prot_rx/dnb_prot_rx_rsp.sv
       - rtl/prot_rx/dnb_prot_rx_req.sv

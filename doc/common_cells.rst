@@ -190,6 +190,15 @@ Generic cells (``rtl/common``)
   ``out_ready_i``, ``out_data_o``. ``in_ready_o`` and ``out_valid_o``/``out_data_o`` come from
   flops. One cycle latency, full throughput. The two data registers are ``dnb_tech_reg_en``.
 
+``dnb_reg_slice`` -- one-entry register slice that registers valid and data, not ready
+  Parameters: ``WIDTH``.
+  Ports: as ``dnb_skid_buffer``. ``out_valid_o``/``out_data_o`` come from flops (the data in
+  ``dnb_tech_reg_en``); ``in_ready_o`` is ``!out_valid_o || out_ready_i``, one gate from the
+  output's ready. One cycle latency, full throughput. For a channel whose ready path is short
+  on both sides (the protocol section names its users: the RX bridge's AR, W and stream
+  outputs, the TX bridge's W stage and its R and stream inputs); half the registers of a skid
+  buffer.
+
 ``dnb_wrr_arbiter`` -- weighted round-robin arbiter
   Parameters: ``N`` (requesters, >= 2); ``WEIGHT_BITS`` (>= 1).
   Ports: ``clk_i``, ``rst_ni``; ``req_i`` [N]; ``weight_i`` [N][WEIGHT_BITS] (weight w gives a

@@ -77,7 +77,7 @@ particular:
   32 slots at RF-control), each bank a register-file grid. The banks' read registers are the
   pool's output register (protocol section, RX bridge), so a pool holds no item in flops.
 * The RX bridge's request and stream handlers drive ``m_axi`` AR and W and ``m_axis`` from
-  one-entry output registers (``dnb_prot_rx_out_reg``, on gated clocks) whose ready follows the
+  one-entry output registers (``dnb_reg_slice``, on gated clocks) whose ready follows the
   port's ready, with the crossing FIFO's stage as the buffer in front; the response handler's
   B and R keep their skid buffers, since their take feeds the tracker's completion in the same
   cycle.

@@ -111,9 +111,10 @@ AXI side (``aclk``):
   first beat item. TKEEP must be all ones except on a TLAST beat, where it must be contiguous
   from byte 0; other TKEEP patterns are carried as all ones and logged as ``ERR_PROTO``.
 * Input registers: AW, AR and B enter through ``dnb_skid_buffer``; R and stream beats through
-  a one-entry register whose ready is "empty, or the group takes the beat", the group's ready
-  being from its registers only (data FIFO full flag, descriptor count), so RREADY and TREADY
-  depend on registers alone.
+  a one-entry register slice (``dnb_reg_slice``) whose ready is "empty, or the group takes the
+  beat", the group's ready being from its registers only (data FIFO full flag, descriptor
+  count), so RREADY and TREADY depend on registers alone. The W stage is a ``dnb_reg_slice``
+  as well.
 * ``dnb_prot_ram_fifo`` (write-data buffer, grouping data FIFOs): ``DEPTH`` words in a
   ``dnb_tech_ram_2p``, whose read register keeps its word until the next read and serves as
   one output entry, and one holding register: a word written while the FIFO holds nothing

@@ -7,5 +7,6 @@ rtl/common/dnb_async_fifo.sv
 // Level 0: cells without submodules.
 rtl/common/dnb_sync_fifo.sv
 rtl/common/dnb_skid_buffer.sv
+rtl/common/dnb_reg_slice.sv
 rtl/common/dnb_wrr_arbiter.sv
 rtl/common/dnb_credit_counter.sv

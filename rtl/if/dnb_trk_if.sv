@@ -3,8 +3,9 @@
 //  - wr_alloc / rd_alloc: valid/ready into the tracker's request register; the tracker
 //    allocates it in a later cycle from registers and then pulses wr_alloc_done / rd_alloc_done
 //    with the tag on wr_alloc_tag / rd_alloc_tag (ready and the answer depend on registers
-//    only, no path from the request inputs). rd_alloc_len is the read's AXI LEN; wr_alloc_lock / rd_alloc_lock mark an exclusive access
-//    (AxLOCK), whose read and write of one ID take the same tag value.
+//    only, no path from the request inputs). rd_alloc_len is the read's AXI LEN;
+//    wr_alloc_lock / rd_alloc_lock mark an exclusive access (AxLOCK), whose read and write of
+//    one ID take the same tag value.
 //  - wr_done: one-cycle pulse with the tag of a B response received from the partner; the
 //    tracker returns the original ID combinationally (wr_done_id) and retires one write.
 //  - rd_beat: one-cycle pulse per R beat received for rd_beat_tag; the tracker returns the

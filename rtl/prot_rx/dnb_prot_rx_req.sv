@@ -9,8 +9,9 @@
 //   WS: the strobe its burst implies, dnb_prot_strb_gen) and WLAST from the burst length. A
 //   beat belongs to the oldest queued burst, or to its item's own AW when none is queued. AW
 //   leaves through a queue of OUTSTANDING entries (a subordinate may wait for W before
-//   AWREADY), AR and W through output registers (dnb_prot_rx_out_reg). A header slot with an unknown message code, or an
-//   AW or AR after a lead's first slot, is dropped and raises err_proto_o.
+//   AWREADY), AR and W through output registers (dnb_reg_slice). A header slot with an
+//   unknown message code, or an AW or AR after a lead's first slot, is dropped and raises
+//   err_proto_o.
 // Link loss: while link_up_i is low the FIFO is emptied and the items dropped; every burst
 //   whose AW was already taken is completed with its remaining W beats, WSTRB zero.
 // Latency: item to AW/AR/W valid 1 cycle (queue or output register).
@@ -316,7 +317,7 @@ module dnb_prot_rx_req #(
       .count_o    (awq_count)
   );
 
-  dnb_prot_rx_out_reg #(
+  dnb_reg_slice #(
       .WIDTH(AxBits)
   ) u_ar_reg (
       .clk_i      (clk_i),
@@ -329,7 +330,7 @@ module dnb_prot_rx_req #(
       .out_data_o (ar_out)
   );
 
-  dnb_prot_rx_out_reg #(
+  dnb_reg_slice #(
       .WIDTH(WBits)
   ) u_w_reg (
       .clk_i      (clk_i),

@@ -189,8 +189,8 @@ module dnb_prot_rx_stream #(
                            : {beat_dest, o_user, o_last, o_keep, item_data_i};
 
   // Output register: m_axis.t_ready reaches the take decision through one gate (the FIFO's
-  // read-ahead stage is the buffer in front of it, dnb_prot_rx_out_reg).
-  dnb_prot_rx_out_reg #(
+  // read-ahead stage is the buffer in front of it, dnb_reg_slice).
+  dnb_reg_slice #(
       .WIDTH(OutBits)
   ) u_out_reg (
       .clk_i      (clk_i),

@@ -438,28 +438,21 @@ module dnb_prot_tx_axi #(
   // write-data buffer's read enable in the same cycle (no second entry is needed to cut it).
   localparam int unsigned WStageBits = $bits(w_stage_t);
 
-  logic                  wf_valid_q;
   logic [WStageBits-1:0] wf_q;
 
-  assign wf_in_ready = !wf_valid_q || w_take;
-  assign wf_valid    = wf_valid_q;
-  assign wf          = w_stage_t'(wf_q);
+  assign wf = w_stage_t'(wf_q);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wf_valid_q <= 1'b0;
-    end else if (wf_in_ready) begin
-      wf_valid_q <= wb_valid && info_valid;
-    end
-  end
-
-  dnb_tech_reg_en #(
+  dnb_reg_slice #(
       .WIDTH(WStageBits)
   ) u_w_stage (
-      .clk_i(clk_i),
-      .en_i (wf_load),
-      .d_i  (WStageBits'(wf_in)),
-      .q_o  (wf_q)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wb_valid && info_valid),
+      .in_ready_o (wf_in_ready),
+      .in_data_i  (WStageBits'(wf_in)),
+      .out_valid_o(wf_valid),
+      .out_ready_i(w_take),
+      .out_data_o (wf_q)
   );
 
   // WS slots of the staged beat, part 0 first.

@@ -118,30 +118,21 @@ module dnb_prot_tx_rsp #(
   // so RREADY depends on registers alone and no skid entry is needed to cut the path.
   localparam int unsigned RBeatBits = $bits(r_beat_t);
 
-  logic                 r_valid_q;
   logic [RBeatBits-1:0] r_data_q;
-  logic                 r_load;
 
-  assign m_axi.r_ready = !r_valid_q || r_ready;
-  assign r_load        = m_axi.r_valid && m_axi.r_ready;
-  assign r_valid       = r_valid_q;
-  assign r_q           = r_beat_t'(r_data_q);
+  assign r_q = r_beat_t'(r_data_q);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else if (m_axi.r_ready) begin
-      r_valid_q <= m_axi.r_valid;
-    end
-  end
-
-  dnb_tech_reg_en #(
+  dnb_reg_slice #(
       .WIDTH(RBeatBits)
   ) u_r_in (
-      .clk_i(clk_i),
-      .en_i (r_load),
-      .d_i  (RBeatBits'(r_in)),
-      .q_o  (r_data_q)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi.r_valid),
+      .in_ready_o (m_axi.r_ready),
+      .in_data_i  (RBeatBits'(r_in)),
+      .out_valid_o(r_valid),
+      .out_ready_i(r_ready),
+      .out_data_o (r_data_q)
   );
 
   dnb_prot_tx_group #(

@@ -69,28 +69,17 @@ module dnb_prot_tx_stream #(
   // Input register: one entry. TREADY is "empty, or the group takes the beat": the group's
   // ready is from its registers only (its data FIFO's full flag and its descriptor count),
   // so TREADY depends on registers alone and no skid entry is needed to cut the path.
-  logic               s_valid_q;
-  logic               s_load;
-
-  assign s_axis.t_ready = !s_valid_q || s_ready;
-  assign s_load         = s_axis.t_valid && s_axis.t_ready;
-  assign s_valid        = s_valid_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      s_valid_q <= 1'b0;
-    end else if (s_axis.t_ready) begin
-      s_valid_q <= s_axis.t_valid;
-    end
-  end
-
-  dnb_tech_reg_en #(
+  dnb_reg_slice #(
       .WIDTH(InBits)
   ) u_in_reg (
-      .clk_i(clk_i),
-      .en_i (s_load),
-      .d_i  ({s_axis.t_dest, s_axis.t_user, s_axis.t_last, s_axis.t_keep, s_axis.t_data}),
-      .q_o  (s_q)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (s_axis.t_valid),
+      .in_ready_o (s_axis.t_ready),
+      .in_data_i  ({s_axis.t_dest, s_axis.t_user, s_axis.t_last, s_axis.t_keep, s_axis.t_data}),
+      .out_valid_o(s_valid),
+      .out_ready_i(s_ready),
+      .out_data_o (s_q)
   );
 
   assign {s_dest, s_user, s_last, s_keep, s_data} = s_q;

@@ -63,7 +63,8 @@ module dnb_async_fifo_chk #(
   end
 
   assign occupancy = wr_bin_q - rd_bin_q;
-  assign held = (PtrBits + 2)'(occupancy) + (PtrBits + 2)'(stage_count) + (PtrBits + 2)'(inflight_q);
+  assign held = (PtrBits + 2)'(occupancy) + (PtrBits + 2)'(stage_count) +
+      (PtrBits + 2)'(inflight_q);
   assign pointers_valid = wr_reset_seen && rd_reset_seen && !wr_clear && !rd_clear;
 
   a_wr_valid_held :

@@ -78,6 +78,19 @@ module dnb_common_bind;
       .unload     (unload)
   );
 
+  bind dnb_reg_slice dnb_reg_slice_chk #(
+      .WIDTH(WIDTH)
+  ) u_dnb_reg_slice_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_ready_o (in_ready_o),
+      .in_data_i  (in_data_i),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data_o)
+  );
+
   bind dnb_skid_buffer dnb_skid_buffer_chk #(
       .WIDTH(WIDTH)
   ) u_dnb_skid_buffer_chk (

@@ -68,7 +68,8 @@ module dnb_sync_fifo_chk #(
   else $error("dnb_sync_fifo: count_o %0d above DEPTH", count_o);
 
   a_count_update :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) !flush_i |=> (32'(count_o) == 32'($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+    !flush_i |=> (32'(count_o) == 32'($past(
       count_o
   )) + 32'($past(
       store
@@ -78,16 +79,19 @@ module dnb_sync_fifo_chk #(
   else $error("dnb_sync_fifo: count_o does not follow the stores and unloads");
 
   a_flush_empties :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) flush_i |=> (count_o == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+    flush_i |=> (count_o == '0))
   else $error("dnb_sync_fifo: not empty after flush_i");
 
   if (!FALL_THROUGH) begin : g_registered
     a_valid_is_nonempty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) out_valid_o == (count_o != '0))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+      out_valid_o == (count_o != '0))
     else $error("dnb_sync_fifo: out_valid_o does not match count_o");
 
     a_ready_is_not_full :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) in_ready_o == (32'(count_o) < DEPTH))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+      in_ready_o == (32'(count_o) < DEPTH))
     else $error("dnb_sync_fifo: in_ready_o does not match count_o");
   end
 

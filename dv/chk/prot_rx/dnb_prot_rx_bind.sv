@@ -57,19 +57,6 @@ module dnb_prot_rx_bind;
       .rx_count(fdi.rx_count)
   );
 
-  bind dnb_prot_rx_out_reg dnb_prot_rx_out_reg_chk #(
-      .WIDTH(WIDTH)
-  ) u_dnb_prot_rx_out_reg_chk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready_o),
-      .in_data_i  (in_data_i),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data_o)
-  );
-
   bind dnb_prot_rx_pool dnb_prot_rx_pool_chk #(
       .CFG     (CFG),
       .WS_SLOTS(WS_SLOTS)

@@ -3,11 +3,11 @@
 // Checks: the occupancy never exceeds CREDIT_SLOTS, neither on the registered count nor with
 //   the slots being written; an item is read only when all its slots are in the pool; a read
 //   never overwrites the banks' read registers while they hold an item not yet taken;
-//   out_valid_o holds with stable payload until out_ready_i. Item boundaries against a model of the class's slot stream (the slots
-//   received, in order): each item leaving the pool is the stream's next slots, a header alone
-//   or up to LEAD header slots (a first one, then WS slots only, at most WS_SLOTS of them)
-//   followed by BEAT_SLOTS data slots; cred_released_o is the count of slots the items took;
-//   the slots received and not yet released never exceed CREDIT_SLOTS.
+//   out_valid_o holds with stable payload until out_ready_i. Item boundaries against a model of the
+//   class's slot stream (the slots received, in order): each item leaving the pool is the stream's
+//   next slots, a header alone or up to LEAD header slots (a first one, then WS slots only, at most
+//   WS_SLOTS of them) followed by BEAT_SLOTS data slots; cred_released_o is the count of slots the
+//   items took; the slots received and not yet released never exceed CREDIT_SLOTS.
 // Link loss: the model drops its slots once no item is held on out_* with the link down.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_rx_pool_chk #(

@@ -15,12 +15,12 @@
 //    exchange substate s for the next substate of the training only after it has sent its
 //    own response in s and taken the partner's response for s while in s (a response taken
 //    ahead of its state and kept would let the die leave s without one).
-//  - Receive queue: a message taken for an earlier state is stale and ERR_SB_STALE must
-//    follow within STALE_WINDOW cycles (but for a request or a late duplicate response of the
-//    previous state p, above, and a restarted partner's SBINIT request). A message for a later state may be held at the head
-//    (held_msgs counts those seen held) or taken (ahead_taken: an early request remembered,
-//    a restarted partner's SBINIT request, or a message of an abandoned session dropped with
-//    ERR_SB_STALE); taking it is not an error by itself, acting on it is (checks above).
+//  - Receive queue: a message taken for an earlier state is stale and ERR_SB_STALE must follow
+//    within STALE_WINDOW cycles (but for a request or a late duplicate response of the previous
+//    state p, above, and a restarted partner's SBINIT request). A message for a later state may be
+//    held at the head (held_msgs counts those seen held) or taken (ahead_taken: an early request
+//    remembered, a restarted partner's SBINIT request, or a message of an abandoned session dropped
+//    with ERR_SB_STALE); taking it is not an error by itself, acting on it is (checks above).
 //  - PLL relock: the MB_CAL and MT_SPEEDIDLE responses are sent only with pll_lock high and
 //    at least relock_time cycles after the last change of fe.rate (the link training section
 //    asks for the wait after a rate change; an MT_SPEEDIDLE that keeps the rate has no PLL

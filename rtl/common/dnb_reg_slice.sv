@@ -1,17 +1,16 @@
-// dnb_prot_rx_out_reg: one-entry output register of an RX bridge handler's AXI channel.
+// dnb_reg_slice: one-entry register slice on a valid/ready channel.
 //
 // Function: out_valid_o and out_data_o come from flops (the data in dnb_tech_reg_en, on a
 //   gated clock in synthesis); a word is loaded when the register is empty or its word leaves
 //   in the same cycle, so in_ready_o = !out_valid_o || out_ready_i.
-// Timing: in_ready_o follows out_ready_i through one gate, so the port's ready reaches the
-//   handler's take decision in the same cycle. The handler's item comes from the class FIFO's
-//   two-word read-ahead stage, whose storage read is issued from registers only, so that path
-//   ends at the handler's and the stage's registers and never at a RAM pin; it replaces the
-//   skid register a two-entry buffer would add to cut it.
+// Timing: in_ready_o follows out_ready_i through one gate (no skid register cuts it), so a
+//   user puts it where the ready path on either side is short: the data and valid are
+//   registered, the ready is not. Users (protocol section): the RX bridge's AR, W and stream
+//   outputs, the TX bridge's R and stream inputs.
 // Latency: one cycle. Throughput: one word per cycle with out_ready_i high.
 // Handshakes: valid/ready on both sides; out_valid_o and out_data_o hold until out_ready_i.
 // Reset: synchronous; empty. The data register is not reset.
-module dnb_prot_rx_out_reg #(
+module dnb_reg_slice #(
     parameter int unsigned WIDTH = 32
 ) (
     // Clock and reset
@@ -28,7 +27,7 @@ module dnb_prot_rx_out_reg #(
 );
 
   if (WIDTH < 1) begin : g_chk_width
-    $error("dnb_prot_rx_out_reg: WIDTH must be at least 1");
+    $error("dnb_reg_slice: WIDTH must be at least 1");
   end
 
   logic valid_q;
