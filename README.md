@@ -166,9 +166,9 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.437 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
-| RF-control standard cells per unit, largest three (adapter, receive bridge, transmit bridge) | 95,121, 66,848, 57,095 (the other five units 2,582 to 29,790) | under 40,000 per unit | `make synth` |
-| RF-control whole: cells (macros among them) | 297,423 (119) | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control | +453 ps (500 MHz AXI clock, in the tracker; link clock +458 ps, in the adapter); every clock positive | positive | `make synth` |
+| RF-control cells per unit: adapter; the other seven | 66,027; 2,582 to 37,747 (receive bridge 37,747, PHY 27,476, transmit bridge 22,595) | under 40,000 per unit | `make synth` |
+| RF-control whole: cells (macros among them), clock gates | 197,061 (117), 288 | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control | +402 ps (500 MHz link clock, in the adapter; AXI clock +510 ps, in the tracker); every clock positive | positive | `make synth` |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
@@ -192,13 +192,14 @@ and do not fail `make test`.
 3. AXI to AXI latency is 27 cycles (`make perf`), within the target of 32 and above the aim
    of 26.
 4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control:
-   positive setup slack on every clock before placement (worst +453 ps, AXI clock, in the
-   tracker), but three units are over the specification's 40,000 standard cells per unit
-   (adapter 95,121, receive bridge 66,848, transmit bridge 57,095) and the whole design is
-   297,423 cells, 119 of them macros (implementation section). At Baseband-DFE the flow accepts
-   the design under its memory limit, but no whole run has completed here (two runs stopped,
-   the latest after 50 minutes at 3.8 GB, in technology mapping of the adapter): no
-   Baseband-DFE cells, area or slack, and the memory target is not measured; the mixed-pair
+   positive setup slack on every clock before placement (worst +402 ps, link clock, in the
+   adapter), but the adapter is over the specification's 40,000 standard cells per unit
+   (66,027; every other unit is under it) and the whole design is 197,061 cells, 117 of them
+   macros, against the 40,000 aim (implementation section). At Baseband-DFE the flow accepts
+   the design under its memory limit, but no whole run has completed here (the latest, on the
+   revision before the area changes, was in technology mapping of the adapter after 2 hours
+   30 minutes at 4.1 GB): no Baseband-DFE cells, area or slack, and the memory target is not
+   measured; the mixed-pair
    muxes of the logical PHY (only built at 16-bit lane words) are untimed. OpenSTA does not
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
