@@ -9,6 +9,10 @@ Each folder here is one self-checking test. Its `test.cfg` is read by `dv/bin/ru
     RUNS="wr:+mode=wr rd:+mode=rd,+n=9"  # optional: named runs of one build, each per seed
     KNOWN_ISSUE=""                    # non-empty: a known failing test, listed in README's
                                       # known issues; its result is reported but does not fail CI
+    KNOWN_RUNS="cut"                  # optional: the runs KNOWN_ISSUE covers (default: all)
+    KNOWN_FAIL="regex"                # optional: what a known failure's log must show
+    HEAVY=1                           # optional: build under a lock, one such build at a time
+    RUN_JOBS=3                        # optional: runs of the one build at a time (default 1)
 
 A file list normally starts with `-f rtl/dnb_rtl.f` (or the unit lists it needs) and
 `-f dv/common/dnb_dv.f`, then the test's own files. Tests run with assertions on, from a random
