@@ -152,10 +152,10 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Figure | Measured | Target | Make target (test) |
 |---|---|---|---|
 | AXI write beats per cycle, 4 KB writes both ways, 256-byte flits | 1.000 (4,288 beats in 4,288 cycles each way) | 0.9 | `make perf` |
-| Payload share of raw lane bandwidth, stream saturated too | 91.4% | 85% | `make perf` |
+| Payload share of raw lane bandwidth, stream saturated too | 91.9% | 85% | `make perf` |
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 (10 CRC errors in 60,643 cycles) | 0.26% (0.997 against 1.000 beats per cycle; W beats in flight 29 to 100 and 29 to 92 over the window, within its steady-state bound of 80) | at most 3% | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (16 CRC errors in 60,701 cycles) | 0.36% (0.996 against 1.000 beats per cycle; W beats in flight 58 to 101 and 30 to 101 over the window, within its steady-state bound of 80) | at most 3% | `make perf` |
 | Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3) | 14 (Baseband-DFE), unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
@@ -250,6 +250,6 @@ and do not fail `make test`.
     specification orders them).
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
-    reset); `make test` takes far longer than CI's ten-minute aim (`bash .ci/run` took over
-    an hour on 8 cores; the Baseband-DFE top-level bench alone takes about 30 minutes to
+    reset); `make test` takes far longer than CI's ten-minute aim (`bash .ci/run` took 45
+    minutes on 8 cores; the Baseband-DFE top-level bench alone takes about 25 minutes to
     build with two threads).
