@@ -164,7 +164,7 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Adapter alone: 256-byte flits per cycle while traffic waits | 1.000, 0 bubbles in 4,000 cycles | 1 | `make test` (`adapter_loopback_bbdfe`) |
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make test` (`adapter_loopback_bbdfe`) |
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
-| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.437 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
+| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
 | RF-control cells per unit: adapter; the other seven | 66,027; 2,582 to 37,747 (receive bridge 37,747, PHY 27,476, transmit bridge 22,595) | under 40,000 per unit | `make synth` |
 | RF-control whole: cells (macros among them), clock gates | 197,061 (117), 288 | under 40,000 plus macros (aim) | `make synth` |
