@@ -194,7 +194,7 @@ module dnb_rx_gearbox #(
 
     assign win = rrot[RSTAGES][WR-1:0];
 
-    // Bits of phase_q above GW are zero (phase_q < RG) and are not read (lint waiver).
+    // Bits of phase_q above GW are zero (phase_q < RG) and are not read.
     logic [GW-1:0] ph;
     logic [WR*RG-1:0][GB-1:0] win_sh;
     assign ph     = GW'(phase_q);
