@@ -110,9 +110,10 @@ u_sb_ctrl  14,197   2,173         0          3,194   0       14      1,016  -   
 
 The run took 0.9 GB at its peak; paths between clocks outside the SDC's crossing bounds: none.
 Every clock is positive and no path is below +300 ps: the worst are +402 ps (link clock, in
-the adapter: from the link state manager's state through the packer's ready, the transmit
-bridge's item select, the allocation and the slot buffer's rotation to the packer's flit
-register) and +510 ps (AXI clock, in the tracker). The PHY's row includes its transmit
+the adapter; this run's path was not traced: in a run of the adapter changes alone the
+adapter's worst path, then +303 ps, went from the link state manager's state through the
+packer's ready, the transmit bridge's item select, the allocation and the slot buffer's
+rotation to the packer's flit register) and +510 ps (AXI clock, in the tracker). The PHY's row includes its transmit
 (6,040 cells) and receive (21,409) halves. Two runs of the same design differ by a few
 hundred cells (the adapter measured 65,397 in a run on the revision before the register slice
 became a common cell, same logic).
