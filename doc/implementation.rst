@@ -212,12 +212,34 @@ the banks' words into the item's lead and data positions). The adapter's breakdo
 design in the first table was not measured (no ``DNB_KEEP_ADAPTER=1`` run on it); by its
 structure the three slot buffers and the packer's allocation are still about half of it.
 
-Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE``: the flow accepts the design under its
-default memory limit (its memory check after coarse synthesis reports 164 inferred memories,
-the largest 2,306 bits, against the 4,096-bit limit). A whole run on the revision before the
-changes above (commit 4021fa9) was still running after 2 hours 30 minutes at 4.1 GB (its
-peak so far), in the technology mapping of the adapter, when this text was written; it had
-no result. Baseband-DFE has no cell, area or slack figures.
+Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE`` on commit 4021fa9, the revision before the
+area changes above (no clock gates; the run was started before them and took 3 hours 43
+minutes of synthesis, then the timing): the flow accepts the design under its default memory
+limit (its memory check after coarse synthesis reports 164 inferred memories, the largest
+2,306 bits, against the 4,096-bit limit).
+
+=========  =========  ============  =========  =======  ======  =====  =====  =====  =====  ========
+Unit       Cells      Std cell um2  Macro um2  Flops    Macros  lclk   aclk   pclk   sbclk  crossing
+=========  =========  ============  =========  =======  ======  =====  =====  =====  =====  ========
+Whole      1,552,550  200,157       46,723     182,633  387     171    195    3,856  6,875  1,358
+u_adapter  540,482    65,771        12,100     37,440   8       171    -      -      -      -
+u_ltsm     8,478      1,168         0          1,366    0       754    -      -      -      1,358
+u_phy      475,002    66,458        0          71,302   0       258    -      -      -      1,358
+u_prot_rx  272,163    31,217        19,188     26,305   228     788    644    -      -      1,545
+u_tracker  67,080     8,641         0          9,579    0       -      195    -      -      -
+u_prot_tx  164,694    23,433        15,435     32,164   151     813    355    -      -      1,754
+u_regs     5,440      802           0          1,033    0       530    -      6,736  -      1,500
+u_sb_ctrl  19,181     2,659         0          3,432    0       1,012  -      -      6,877  1,743
+=========  =========  ============  =========  =======  ======  =====  =====  =====  =====  ========
+
+The run took 4.3 GB at its peak; paths between clocks outside the SDC's crossing bounds: none.
+Every clock is positive, but three units have paths below +300 ps before placement: the
+adapter +171 ps (link clock), the tracker +195 ps (AXI clock) and the PHY's transmit half
++258 ps (link clock); they are not traced or fixed. The PHY's row includes its receive half
+(397,644 cells, 62,223 flops: deskew storage of 138 lanes, logical PHY section) and transmit
+half (77,325). This design is not the one of the RF-control table: the area changes above
+(clock gates, storage held once, adapter structure) are not in it, and no Baseband-DFE run
+of them has been made.
 
 Against the targets
 -------------------
@@ -233,7 +255,9 @@ Against the targets
    the structure changes above (95,121 to 66,027). Getting under 40,000 needs a packer that
    builds a flit over several cycles (at RF-control the FDI takes about one slot per cycle),
    which changes the packer's latency in the adapter section; not done.
-2. Not measured: no Baseband-DFE whole run has finished (4.1 GB after 2 hours 30 minutes, in
-   the adapter's technology mapping).
-3. Met at RF-control (worst +402 ps, link clock, at 500 MHz). Not measured at Baseband-DFE.
+2. Met on the revision before the area changes (4.3 GB peak, 3 hours 43 minutes of
+   synthesis); not measured on this design.
+3. Met at RF-control (worst +402 ps, link clock, at 500 MHz). At Baseband-DFE positive on
+   the revision before the area changes (worst +171 ps, link clock, in the adapter), with
+   three units below +300 ps (listed above, not fixed); not measured on this design.
 4. Met for both configurations.

@@ -169,6 +169,7 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | RF-control cells per unit: adapter; the other seven | 66,027; 2,582 to 37,747 (receive bridge 37,747, PHY 27,476, transmit bridge 22,595) | under 40,000 per unit | `make synth` |
 | RF-control whole: cells (macros among them), clock gates | 197,061 (117), 288 | under 40,000 plus macros (aim) | `make synth` |
 | Worst setup slack before placement, slow corner, RF-control | +402 ps (500 MHz link clock, in the adapter; AXI clock +510 ps, in the tracker); every clock positive | positive | `make synth` |
+| Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
@@ -196,14 +197,15 @@ and do not fail `make test`.
    adapter), but the adapter is over the specification's 40,000 standard cells per unit
    (66,027; every other unit is under it) and the whole design is 197,061 cells, 117 of them
    macros, against the 40,000 aim (implementation section). At Baseband-DFE the flow accepts
-   the design under its memory limit, but no whole run has completed here (the latest, on the
-   revision before the area changes, was in technology mapping of the adapter after 2 hours
-   30 minutes at 4.1 GB): no Baseband-DFE cells, area or slack, and the memory target is not
-   measured; the mixed-pair
+   the design under its memory limit; its one whole run here is of the revision before the
+   area changes (1,552,550 cells, 387 macros, 4.3 GB peak, 3 hours 43 minutes of synthesis):
+   every clock positive but three units below +300 ps before placement (adapter +171 ps,
+   tracker +195 ps, PHY transmit half +258 ps; not traced or fixed), and the design as it is
+   now has not been synthesized at Baseband-DFE; the mixed-pair
    muxes of the logical PHY (only built at 16-bit lane words) are untimed. OpenSTA does not
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
-   adapter-PHY boundary, and the two are not timed together at Baseband-DFE.
+   adapter-PHY boundary.
 5. Coverage, formal and mutant targets (`coverage`, `formal`, `mutants`) are not built; the
    covergroups are sampled but not collected.
 6. Mixed pairs (different `MAX_RATE` or module count) are tested in PHY pair benches only: not
