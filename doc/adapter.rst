@@ -71,13 +71,24 @@ destination in index order fill the rest, and a message may continue in the next
 never mixes destinations (formats section): REQ and RSP slots share memory-mapped flits
 (protocol ID 0), STREAM slots travel in stream flits (protocol ID 1); the packer stamps the
 protocol ID (stack ID 0) of each DATA flit. The emission condition below holds per
-destination, and a class requests the arbiter only while its destination can send a flit, so
-every grant is used. Slot maps mark each slot's type. A DATA flit is emitted when it is full, when the
-buffered slots have waited ``CTRL.PARTIAL_FLIT_TIMEOUT`` cycles since they arrived or since the
-last DATA flit, whichever is later (0, the reset value: emit whatever is there every cycle), or
-while the LSM drains the buffers (PM entry, retrain). While a full flit's slots wait and the
-retry path is ready, no cycle goes without a flit: at Baseband-DFE one 256-byte flit per link
-clock.
+destination, and a class requests the arbiter only while its destination's emission condition
+holds, so every class grant is used. Slot maps mark each slot's type. A DATA flit of a
+destination is emitted when the destination's slots fill a flit, when its buffered slots have
+waited ``CTRL.PARTIAL_FLIT_TIMEOUT`` cycles since they arrived or since the last DATA flit of
+that destination, whichever is later (0, the reset value: emit whatever is there every
+cycle), or while the LSM drains the buffers (PM entry, retrain). Each destination keeps its
+own partial-flit age, cleared only by a DATA flit of that destination (or when it has no slot
+buffered), so traffic of the other destination never holds it back.
+
+Partial-flit bound: a slot of either destination buffered in cycle ``t`` is in a flit on
+``out`` by cycle ``t + T + A + 1``, whatever the other destination sends, where ``T`` is
+``CTRL.PARTIAL_FLIT_TIMEOUT`` and ``A`` the arbitration wait, at most one round of the
+weighted arbiter, ``A`` = sum over the other three requesters of (weight + 1) plus 3 flits,
+counting only cycles in which the retry transmitter takes a flit (``out.ready``). Asserted in
+``dnb_flit_packer_chk`` with the control values of the run.
+
+While a full flit's slots wait and the retry path is ready, no cycle goes without a flit: at
+Baseband-DFE one 256-byte flit per link clock.
 
 Credit return: in 256B format every DATA flit carries one class's cumulative released count in
 its header (rotating REQ, RSP, STREAM). A CTRL flit with all three counts is requested when a
@@ -119,8 +130,10 @@ is computed from the registered read bank for every start slot in advance; the s
 late in the cycle, only selects one. To
 keep the control path short, the allocation (slot counts, start slots, slot ownership) is
 computed for each of the three possible first classes in parallel with the arbiter, and the
-grant only selects one; the arbiter's requests do not wait for the emission condition; each
-slot buffer computes its next read pointer and occupancy for every possible take in advance.
+grant only selects one; the arbiter's requests are gated by the per-destination emission
+condition (from the registered occupancies and this cycle's FDI items, ahead of the
+arbiter); each slot buffer computes its next read pointer and occupancy for every possible
+take in advance.
 The flit is presented on ``dnb_flit_if`` from the flit register.
 
 Assertions (``dnb_flit_packer_chk``, ``dnb_slot_buffer_chk``): FDI valid/ready hold and

@@ -49,6 +49,9 @@ module dnb_flit_packer #(
   localparam int unsigned FS = flit_slots(CFG);
   localparam int unsigned BS = beat_slots(CFG);
   localparam int unsigned FLIT_BITS = 8 * flit_max_bytes(CFG);
+  // Width of slot counts and positions: that of dnb_slot_buffer's count ports (occupancy,
+  // available slots, take, place), which hold a class buffer's depth and two classes'
+  // available slots (checked below).
   localparam int unsigned CW = 6;
   localparam int unsigned NREQ = NCL + 1;  // three classes and credit return
   localparam int unsigned CRED_REQ = NCL;  // requester index of credit return
@@ -67,6 +70,9 @@ module dnb_flit_packer #(
   if (FS > 15) begin : g_chk_fs
     $error("dnb_flit_packer: at most 15 slots per flit");
   end
+  if ((3 * beat_slots(CFG) + 2 * MAX_LEAD_SLOTS >= 2 ** CW) || (2 * FS >= 2 ** CW)) begin : g_chk_cw
+    $error("dnb_flit_packer: slot counts do not fit CW bits");
+  end
 
   // ---------------------------------------------------------------------------------------
   // Class slot buffers
@@ -75,7 +81,7 @@ module dnb_flit_packer #(
   logic [NCL-1:0]                 buf_ready;
   logic [NCL-1:0][FS-1:0][SB-1:0] view;
   logic [NCL-1:0][FS-1:0]         view_hdr;
-  logic [NCL-1:0][CW-1:0]         place;  // first flit slot of each class (start, below)
+  logic [NCL-1:0][CW-1:0]         start;  // first flit slot of each class (allocation, below)
   logic [NCL-1:0][CW-1:0]         avail_raw;
   logic [NCL-1:0][CW-1:0]         avail;
   logic [NCL-1:0][CW-1:0]         take;
@@ -113,7 +119,7 @@ module dnb_flit_packer #(
         .item_lead_count_i(fdi.tx_lead_count[c]),
         .item_lead_i      (fdi.tx_lead[c][LS-1:0]),
         .ready_o          (buf_ready[c]),
-        .place_i          (place[c]),
+        .place_i          (start[c]),
         .view_o           (view[c]),
         .view_hdr_o       (view_hdr[c]),
         .avail_o          (avail_raw[c]),
@@ -125,42 +131,55 @@ module dnb_flit_packer #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Emission conditions: full flit, partial-flit timeout, drain
+  // Emission conditions: full flit, partial-flit timeout, drain; per destination
   // ---------------------------------------------------------------------------------------
-  logic               any_buffered;
-  logic               tmr_expired;
-  logic               data_go;
-  logic [7:0]         wait_q;
-  logic               load;
-  logic               load_data;
-  logic               load_ctrl;
-
   // Destinations (formats section): REQ and RSP slots go to the memory-mapped AXI destination
   // (protocol ID 0), STREAM slots to the AXI4-Stream destination (protocol ID 1); a flit never
-  // mixes them, so the emission condition is per destination.
-  logic [1:0][CW-1:0] dst_sum;
-  logic [1:0]         dst_go;
+  // mixes them, so the emission condition and the partial-flit age are per destination. A
+  // flit of one destination never clears the other's age: a lone item of one destination
+  // leaves within the timeout (plus the arbitration wait) however busy the other is.
+  localparam int unsigned NDST = 2;
+  localparam int unsigned DST_MM = 0;  // memory-mapped AXI: REQ and RSP
+  localparam int unsigned DST_STR = 1;  // AXI4-Stream: STREAM
+  localparam int unsigned AGE_BITS = $bits(partial_timeout_i);
+  localparam logic [AGE_BITS-1:0] AGE_MAX = '1;
 
-  assign any_buffered = (occ[0] != '0) || (occ[1] != '0) || (occ[2] != '0);
-  assign tmr_expired  = (partial_timeout_i == '0) ||
-                        (any_buffered && (wait_q >= partial_timeout_i - 8'd1));
-  assign dst_sum[0] = avail[CL_REQ] + avail[CL_RSP];
-  assign dst_sum[1] = avail[CL_STR];
-  for (genvar d = 0; d < 2; d++) begin : g_dst
-    assign dst_go[d] = (dst_sum[d] != '0) && ((dst_sum[d] >= fs_eff) || tmr_expired || stop_i);
-  end
-  assign data_go = |dst_go;
+  logic                          any_buffered;
+  logic                          data_go;
+  logic                          load;
+  logic                          load_data;
+  logic                          load_ctrl;
+  logic [NDST-1:0]               dst_buffered;
+  logic [NDST-1:0]               dst_expired;
+  logic [NDST-1:0]               dst_load;  // a DATA flit of the destination is loaded
+  logic [NDST-1:0][AGE_BITS-1:0] age_q;
+  logic [NDST-1:0][      CW-1:0] dst_sum;
+  logic [NDST-1:0]               dst_go;
 
-  // Cycles the buffered slots have waited since the last DATA flit.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || link_reset_i) begin
-      wait_q <= '0;
-    end else if (load_data || !any_buffered) begin
-      wait_q <= '0;
-    end else if (wait_q != 8'hFF) begin
-      wait_q <= wait_q + 8'd1;
+  assign dst_buffered[DST_MM]  = (occ[CL_REQ] != '0) || (occ[CL_RSP] != '0);
+  assign dst_buffered[DST_STR] = (occ[CL_STR] != '0);
+  assign any_buffered          = |dst_buffered;
+  assign dst_sum[DST_MM]       = avail[CL_REQ] + avail[CL_RSP];
+  assign dst_sum[DST_STR]      = avail[CL_STR];
+
+  for (genvar d = 0; d < NDST; d++) begin : g_dst
+    assign dst_expired[d] = (partial_timeout_i == '0) ||
+                            (dst_buffered[d] && (age_q[d] >= partial_timeout_i - 1'b1));
+    assign dst_go[d] = (dst_sum[d] != '0) && ((dst_sum[d] >= fs_eff) || dst_expired[d] || stop_i);
+
+    // Cycles the destination's buffered slots have waited since they arrived or since the
+    // destination's last DATA flit, whichever is later.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || link_reset_i) begin
+        age_q[d] <= '0;
+      end else if (dst_load[d] || !dst_buffered[d]) begin
+        age_q[d] <= '0;
+      end else if (age_q[d] != AGE_MAX) begin
+        age_q[d] <= age_q[d] + 1'b1;
+      end
     end
   end
+  assign data_go = |dst_go;
 
   // ---------------------------------------------------------------------------------------
   // Credit return: per class the last count sent and the age of an unsent change
@@ -222,20 +241,20 @@ module dnb_flit_packer #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || link_reset_i) begin
-      rot_q <= 2'd0;
+      rot_q <= 2'(CL_REQ);
     end else if (load_data && hdr_cred) begin
-      rot_q <= (rot_q == 2'd2) ? 2'd0 : rot_q + 2'd1;
+      rot_q <= (rot_q == 2'(CL_STR)) ? 2'(CL_REQ) : rot_q + 2'd1;
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // Arbitration among the classes and credit return
   // ---------------------------------------------------------------------------------------
-  // The requests are early (a class has slots; a credit return is due), not gated by the
-  // emission condition, so the arbiter works in parallel with the slot counting below. A
-  // grant is used (and the arbiter advanced) only when a flit of that requester goes out: a
-  // class grant needs data_go; without data_go a due credit return goes out regardless of
-  // the grant, without advancing the arbiter.
+  // A class requests only while its destination's emission condition holds (dst_go), so
+  // every class grant is used; the allocation below is computed for every possible first
+  // class in parallel with the arbiter. A grant is used (and the arbiter advanced) only when
+  // a flit of that requester goes out; without data_go a due credit return goes out
+  // regardless of the grant, without advancing the arbiter.
   logic [NREQ-1:0]      arb_req;
   logic [NREQ-1:0]      arb_grant;
   logic [     1:0]      arb_idx;
@@ -243,12 +262,10 @@ module dnb_flit_packer #(
   logic                 out_free;
   logic                 grant_data;
   logic                 grant_cred;
-  logic                 send_data;
   logic                 send_ctrl;
 
   // A class has slots when its buffer holds some or an item arrives (avail != 0, without
   // waiting for the addition).
-  // A class requests only when its destination can send a flit now, so a grant is usable.
   for (genvar c = 0; c < NCL; c++) begin : g_req
     assign arb_req[c] = ((occ[c] != '0) || item_acc[c]) && dst_go[dst_of(c)];
   end
@@ -271,14 +288,16 @@ module dnb_flit_packer #(
       .grant_idx_o(arb_idx)
   );
 
-  assign grant_data = data_go && (arb_grant[NCL-1:0] != '0);
-  assign grant_cred = data_go && arb_grant[CRED_REQ];
-  assign send_data  = grant_data;
-  assign send_ctrl  = grant_cred || (!data_go && cred_due);
-  assign out_free   = !out.valid || out.ready;
-  assign load       = out_free && !link_reset_i && (send_data || send_ctrl || idle_fill_i);
-  assign load_data  = load && send_data;
-  assign load_ctrl  = load && send_ctrl;
+  assign grant_data        = data_go && (arb_grant[NCL-1:0] != '0);
+  assign grant_cred        = data_go && arb_grant[CRED_REQ];
+  assign send_ctrl         = grant_cred || (!data_go && cred_due);
+  assign out_free          = !out.valid || out.ready;
+  assign load              = out_free && !link_reset_i && (grant_data || send_ctrl || idle_fill_i);
+  assign load_data         = load && grant_data;
+  assign load_ctrl         = load && send_ctrl;
+  // The destination of a DATA flit is that of its first class (the grant).
+  assign dst_load[DST_MM]  = load_data && (arb_idx != 2'(CL_STR));
+  assign dst_load[DST_STR] = load_data && (arb_idx == 2'(CL_STR));
 
   // ---------------------------------------------------------------------------------------
   // Slot allocation: the granted class first, then the next classes in index order
@@ -289,7 +308,6 @@ module dnb_flit_packer #(
   logic [NCL-1:0][NCL-1:0][CW-1:0] cnt_rot;  // [first class][class]: slots given
   logic [NCL-1:0][NCL-1:0][CW-1:0] start_rot;  // [first class][class]: first flit slot
   logic [NCL-1:0][ CW-1:0]         cnt;  // slots given by class c
-  logic [NCL-1:0][ CW-1:0]         start;  // first flit slot of class c
   logic [NCL-1:0][NCL-1:0][FS-1:0] mine_rot;  // [first class][class]: flit slots owned
   logic [NCL-1:0][ FS-1:0]         mine;  // flit slots owned by class c
 
@@ -346,14 +364,8 @@ module dnb_flit_packer #(
   // ---------------------------------------------------------------------------------------
   // Slot mux: each class's view, placed at its start slot by the slot buffer's rotation
   // ---------------------------------------------------------------------------------------
-  logic [ FS-1:0][       SB-1:0]         slots;
-  logic [ FS-1:0][TYPE_BITS-1:0]         types;
-  logic [NCL-1:0][       FS-1:0][SB-1:0] sh;
-  logic [NCL-1:0][       FS-1:0]         sh_hdr;
-
-  assign place  = start;
-  assign sh     = view;
-  assign sh_hdr = view_hdr;
+  logic [FS-1:0][       SB-1:0] slots;
+  logic [FS-1:0][TYPE_BITS-1:0] types;
 
   // Slot types: class c gives 2c+1 for a header slot and 2c+2 for a data slot.
   always_comb begin
@@ -362,8 +374,8 @@ module dnb_flit_packer #(
     for (int unsigned k = 0; k < FS; k++) begin
       for (int unsigned c = 0; c < NCL; c++) begin
         if (mine[c][k]) begin
-          slots[k] = slots[k] | sh[c][k];
-          types[k] = types[k] | TYPE_BITS'(2 * c + (sh_hdr[c][k] ? 1 : 2));
+          slots[k] = slots[k] | view[c][k];
+          types[k] = types[k] | TYPE_BITS'(2 * c + (view_hdr[c][k] ? 1 : 2));
         end
       end
     end
