@@ -2,14 +2,15 @@
 // retry buffer writes, go-back-N replay, replay timer, escalation, CRC generation.
 //
 // Function: each cycle at most one flit enters CRC stage 1, by priority: a CTRL flit for the
-//   replay start, nak_due or (68B) ack_due; a flit read back from the retry buffer; the
-//   packer's flit; a CTRL flit for ack_due (256B, when no DATA or CTRL flit carries the ack).
+//   replay start, nak_due, ack_due (when no new flit carries the ack) or held credits; a flit
+//   read back from the retry buffer; the packer's flit. A replayed flit carries the current
+//   ack fields but does not count as carrying the ack (the partner drops duplicates).
 //   New DATA flits get the next sequence number and are written into the retry buffer at
-//   seq mod RETRY_DEPTH; every DATA flit, new or replayed, enters the CRC generator with its
-//   sequence number. 256B DATA flits and all CTRL flits carry the current ack state and
-//   credit counts; IDLE flits carry none. A nak, the replay timer or replay_all_i starts a
-//   replay: the replay-start CTRL flit, then every buffered flit from its start to the newest.
-//   While link_active_i is low nothing enters and the timer and replay count hold. Raw: pass.
+//   seq mod RETRY_DEPTH; every DATA flit enters the CRC generator with its sequence number.
+//   256B DATA and all CTRL flits carry the current ack state and credits; IDLE flits none. A nak, the replay timer or replay_all_i starts a
+//   replay: the replay-start CTRL flit, then every buffered flit from its start to the newest;
+//   after replay_all_i DATA flits wait for partner_flit_i, which repeats the replay. While
+//   link_active_i is low nothing enters and the timer and replay count hold. Raw: pass.
 // Latency: in to out 2 cycles (field insertion and CRC stage 1, CRC stage 2 into the output
 //   register). After a nak on ack.rx_nak_* in cycle t the replay-start CTRL flit is on out in
 //   t+3 and the first replayed flit in t+4, then one per cycle.
@@ -40,6 +41,9 @@ module dnb_retry_tx #(
     input logic link_reset_i,
     input logic link_active_i = 1'b1,
     input logic replay_all_i,
+    // A flit from the partner arrived (pulse or level; defaults to 1 for a unit without a
+    // receive path): after a retrain the partner's receive path is running
+    input logic partner_flit_i = 1'b1,
     // Status: buffer empty, unacknowledged flits, event pulses
     output logic buf_empty_o,
     output logic [dnb_cfg_pkg::SEQ_BITS-1:0] used_o,
@@ -99,7 +103,12 @@ module dnb_retry_tx #(
   logic [SeqBits-1:0] rd_seq_q;  // sequence number of the flit the RAM output holds
   logic rp_retrain_q;  // the pending replay start is a retrain's
   logic rp_retrain_d;
+  logic rp_repeat_q;  // the pending replay start repeats the retrain's (not counted again)
+  logic rp_repeat_d;
   logic rd_pending_q;  // the RAM output holds a flit not yet sent
+  logic hold_q;  // after a retrain: no flit from the partner yet, DATA flits wait
+  logic hold_d;
+  logic hold_release;  // the partner's first flit after a retrain
   logic rd_pending_d;
   logic [TimerBits-1:0] timer_q;
   logic [TimerBits-1:0] timer_d;
@@ -112,7 +121,6 @@ module dnb_retry_tx #(
 
   logic crc_fmt;
   logic fmt256;
-  logic in_rst;
   logic [SeqBits-1:0] used;
   logic full_q;  // RETRY_DEPTH flits unacknowledged
   logic full_d;
@@ -131,11 +139,10 @@ module dnb_retry_tx #(
   logic new_carrier;
   logic ctrl_rp;
   logic ctrl_nak;
-  logic ctrl_ack68;
+  logic ctrl_ack;
   logic ctrl_cred;
   // Credit counts carried by the last CTRL flit sent (all three classes).
   logic [NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] cred_sent_q;
-  logic ctrl_ack256;
   logic rp_data;
   src_e src;
   logic gen_ready;
@@ -166,7 +173,6 @@ module dnb_retry_tx #(
   // ---------------------------------------------------------------------------------------
   assign crc_fmt = (fmt_i != FMT_RAW);
   assign fmt256  = Has256 && (fmt_i == FMT_256);
-  assign in_rst  = link_reset_i;
   // Sequence numbers ack_ptr+1 .. next_seq-1 are unacknowledged (at most RETRY_DEPTH of them,
   // a quarter of the sequence space, so the modulo-256 differences below are unambiguous).
   assign used    = next_seq_q - ack_ptr_q - SeqBits'(1);
@@ -202,44 +208,66 @@ module dnb_retry_tx #(
 
   // Replay requests: a nak replays from its sequence number + 1; the replay timer and
   // replay_all_i from the oldest unacknowledged flit. A request during a replay restarts it.
-  assign timer_fire   = crc_fmt && link_active_i && (replay_timeout_i != '0) && (used != '0) &&
-                        (timer_q >= replay_timeout_i);
-  assign rp_req = nak_ok || (crc_fmt && (replay_all_i || timer_fire));
+  assign timer_fire   = crc_fmt && link_active_i && !hold_q && (replay_timeout_i != '0) &&
+                        (used != '0) && (timer_q >= replay_timeout_i);
+  assign rp_req = nak_ok || (crc_fmt && (replay_all_i || timer_fire || hold_release));
   assign rp_start_seq = nak_ok ? (ack.rx_nak_seq + SeqBits'(1)) : (ack_ptr_d + SeqBits'(1));
+
+  // ---------------------------------------------------------------------------------------
+  // Hold after a retrain
+  // ---------------------------------------------------------------------------------------
+  // The two dies leave a retrain at different times, and a flit sent before the partner's
+  // receive path runs is lost there. After a retrain's replay request the replay-start CTRL
+  // flit goes out at once (the partner learns from it that this die is up), but no DATA flit,
+  // replayed or new, until a flit from the partner has arrived: its receive path runs then.
+  // That arrival repeats the retrain's replay start (no DATA flit has gone since the first,
+  // so the replayed flits still go once), so the partner receives a replay start after it
+  // came up whichever die left the retrain first. The wait ends with the partner's first flit after its own
+  // retrain exit (its replay start), or with the link reset.
+  assign hold_release = hold_q && partner_flit_i && link_active_i;
+
+  always_comb begin
+    hold_d = hold_q;
+    if (!crc_fmt || hold_release) begin
+      hold_d = 1'b0;
+    end else if (replay_all_i) begin
+      hold_d = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------
   // Source selection
   // ---------------------------------------------------------------------------------------
   // The replay-start CTRL flit precedes the replayed flits. A nak goes out in a CTRL flit at
   // once, because a partner in its error state drops DATA flits with their headers and
-  // delivers only CTRL flits. In 68B format acks travel only in CTRL flits (a packer CTRL
-  // flit carries it too). Replayed flits go before new ones. In 256B format an ack needs its
-  // own CTRL flit only when no DATA or CTRL flit is there to carry it (IDLE flits carry none).
+  // delivers only CTRL flits. An ack that is due goes into a CTRL flit of its own unless a
+  // new flit that carries it (a packer CTRL flit; in 256B format a new DATA flit) enters now;
+  // a replayed flit never counts as carrying it, because the partner drops a duplicate with
+  // its header, so during a replay the ack CTRL flit goes ahead of the next replayed flit.
+  // IDLE flits carry none. Replayed flits go before new ones.
   // A CTRL or IDLE flit is not stored, so a full buffer does not hold it: credit returns
   // never wait for acks. Nothing enters while the link is not ACTIVE.
   assign in_kind = flit_kind(in.flit[H68Bits-1:0]);
   assign in_data = (in_kind == FK_DATA);
   assign in_ctrl = (in_kind == FK_CTRL);
-  assign new_ok = link_active_i && (!crc_fmt || ((state_q == TX_NORMAL) && !(in_data && full_q)));
+  assign new_ok = link_active_i &&
+                  (!crc_fmt || ((state_q == TX_NORMAL) && !(in_data && (full_q || hold_q))));
   assign new_carrier = in.valid && new_ok && (in_ctrl || (fmt256 && in_data));
   assign ctrl_rp = crc_fmt && link_active_i && (state_q == TX_RP_START);
   assign ctrl_nak = crc_fmt && link_active_i && ack.nak_due;
-  assign ctrl_ack68 = crc_fmt && link_active_i && !fmt256 && ack.ack_due && !new_carrier;
+  assign ctrl_ack = crc_fmt && link_active_i && ack.ack_due && !new_carrier;
   // A DATA flit held by a full buffer also holds the packer's credit CTRL flits behind it: the
   // transmitter then sends its own CTRL flit whenever the counts differ from those of the last
   // CTRL flit sent, so credit return never waits for acks (no DATA flit can go anyway).
-  assign ctrl_cred  = crc_fmt && link_active_i && (state_q == TX_NORMAL) && full_q &&
+  assign ctrl_cred  = crc_fmt && link_active_i && (state_q == TX_NORMAL) && (full_q || hold_q) &&
                       in.valid && in_data && (cred_i != cred_sent_q);
-  assign rp_data = link_active_i && (state_q == TX_REPLAY) && rd_pending_q;
-  assign ctrl_ack256 = fmt256 && link_active_i && ack.ack_due && !rp_data && !new_carrier;
+  assign rp_data = link_active_i && (state_q == TX_REPLAY) && rd_pending_q && !hold_q;
 
   always_comb begin
-    if (ctrl_rp || ctrl_nak || ctrl_ack68 || ctrl_cred) begin
+    if (ctrl_rp || ctrl_nak || ctrl_ack || ctrl_cred) begin
       src = SRC_CTRL;
     end else if (rp_data) begin
       src = SRC_REPLAY;
-    end else if (ctrl_ack256) begin
-      src = SRC_CTRL;
     end else if (in.valid && new_ok) begin
       src = SRC_NEW;
     end else begin
@@ -247,17 +275,18 @@ module dnb_retry_tx #(
     end
   end
 
-  assign gen_load = (src != SRC_NONE) && gen_ready && !in_rst;
+  assign gen_load = (src != SRC_NONE) && gen_ready && !link_reset_i;
   assign new_load = gen_load && (src == SRC_NEW);
   assign rp_ctrl_load = gen_load && ctrl_rp;
   assign rd_consume = gen_load && (src == SRC_REPLAY);
-  assign in.ready = (src == SRC_NEW) && gen_ready && !in_rst;
+  assign in.ready = (src == SRC_NEW) && gen_ready && !link_reset_i;
   assign buf_we = new_load && crc_fmt && in_data;
 
-  // The ack state rides in every 256B DATA flit and in every CTRL flit. The nak is sent only
-  // in CTRL flits (ctrl_nak has the highest priority), so nak_sent names a CTRL flit.
+  // The ack state rides in every new 256B DATA flit and in every CTRL flit; a replayed flit
+  // carries the current ack fields too, but is not counted as carrying them (the partner may
+  // drop it as a duplicate). The nak is sent only in CTRL flits (ctrl_nak has the highest
+  // priority), so nak_sent names a CTRL flit.
   assign carries_ack  = gen_load && crc_fmt && ((src == SRC_CTRL) ||
-                        (fmt256 && (src == SRC_REPLAY)) ||
                         ((src == SRC_NEW) && (in_ctrl || (fmt256 && in_data))));
   assign ack.ack_sent = carries_ack && !ack.nak_due;
   assign ack.nak_sent = carries_ack && ack.nak_due;
@@ -359,8 +388,8 @@ module dnb_retry_tx #(
   assign gen_seq_en    = crc_fmt && ((src == SRC_REPLAY) || ((src == SRC_NEW) && in_data));
   assign gen_seq       = (src == SRC_REPLAY) ? rd_seq_q : next_seq_q;
 
-  assign gen_rst_n     = rst_ni && !in_rst;
-  assign gen_in.valid  = (src != SRC_NONE) && !in_rst;
+  assign gen_rst_n     = rst_ni && !link_reset_i;
+  assign gen_in.valid  = (src != SRC_NONE) && !link_reset_i;
   assign gen_in.flit   = gen_flit;
   assign gen_in.fmt    = fmt_i;
   assign gen_in.bad    = 1'b0;
@@ -389,7 +418,7 @@ module dnb_retry_tx #(
   // free or moves into stage 1 this cycle (the RAM holds its read data until the next read).
   assign rd_active = (state_q == TX_RP_START) || (state_q == TX_REPLAY);
   assign rd_more = (rd_ptr_q != next_seq_q);
-  assign rd_issue    = rd_active && link_active_i && !rp_req && rd_more && !in_rst &&
+  assign rd_issue    = rd_active && link_active_i && !rp_req && rd_more && !link_reset_i &&
                        (!rd_pending_q || rd_consume);
   assign replay_done = !rd_more && (!rd_pending_q || rd_consume);
 
@@ -428,14 +457,17 @@ module dnb_retry_tx #(
 
   assign rp_seq_d = rp_req ? rp_start_seq : rp_seq_q;
 
-  // A retrain's replay (replay_all_i) is not counted towards escalation; a nak or timer
-  // request that replaces it before its CTRL flit goes out is.
+  // A retrain's replay (replay_all_i, and its repeat at hold_release) is not counted towards
+  // escalation; a nak or timer request that replaces it before its CTRL flit goes out is.
   always_comb begin
     rp_retrain_d = rp_retrain_q;
+    rp_repeat_d  = rp_repeat_q;
     if (rp_req) begin
-      rp_retrain_d = replay_all_i && !nak_ok && !timer_fire;
+      rp_retrain_d = (replay_all_i || hold_release) && !nak_ok && !timer_fire;
+      rp_repeat_d  = hold_release && !replay_all_i && !nak_ok && !timer_fire;
     end else if (rp_ctrl_load) begin
       rp_retrain_d = 1'b0;
+      rp_repeat_d  = 1'b0;
     end
   end
 
@@ -475,12 +507,13 @@ module dnb_retry_tx #(
   // ---------------------------------------------------------------------------------------
   // Cycles without ack progress while flits are unacknowledged; restarted by progress, by
   // each replay start, by its own expiry and by a retrain's replay request; held while the
-  // link is not ACTIVE (a retrain of any length gives no expiry).
+  // link is not ACTIVE and while the hold after a retrain lasts (a retrain of any length, and
+  // a partner slower to leave it, give no expiry).
   always_comb begin
     timer_d = timer_q;
     if (!crc_fmt || (used == '0) || progress || rp_ctrl_load || timer_fire || replay_all_i) begin
       timer_d = '0;
-    end else if (link_active_i && (timer_q != '1)) begin
+    end else if (link_active_i && !hold_q && (timer_q != '1)) begin
       timer_d = timer_q + TimerBits'(1);
     end
   end
@@ -506,7 +539,7 @@ module dnb_retry_tx #(
   // Registers
   // ---------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || in_rst) begin
+    if (!rst_ni || link_reset_i) begin
       state_q <= TX_NORMAL;
     end else begin
       state_q <= state_d;
@@ -514,7 +547,7 @@ module dnb_retry_tx #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || in_rst) begin
+    if (!rst_ni || link_reset_i) begin
       next_seq_q   <= SeqReset;
       ack_ptr_q    <= AckReset;
       full_q       <= 1'b0;
@@ -522,6 +555,8 @@ module dnb_retry_tx #(
       rd_ptr_q     <= SeqReset;
       rd_pending_q <= 1'b0;
       rp_retrain_q <= 1'b0;
+      rp_repeat_q  <= 1'b0;
+      hold_q       <= 1'b0;
       timer_q      <= '0;
       rp_cnt_q     <= '0;
     end else begin
@@ -532,6 +567,8 @@ module dnb_retry_tx #(
       rd_ptr_q     <= rd_ptr_d;
       rd_pending_q <= rd_pending_d;
       rp_retrain_q <= rp_retrain_d;
+      rp_repeat_q  <= rp_repeat_d;
+      hold_q       <= hold_d;
       timer_q      <= timer_d;
       rp_cnt_q     <= rp_cnt_d;
     end
@@ -539,7 +576,7 @@ module dnb_retry_tx #(
 
   // Every CTRL flit carries the three counts of cred_i; remember those last sent.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || in_rst) begin
+    if (!rst_ni || link_reset_i) begin
       cred_sent_q <= '0;
     end else if (gen_load && crc_fmt && ((src == SRC_CTRL) || ((src == SRC_NEW) && in_ctrl))) begin
       cred_sent_q <= cred_i;
@@ -559,7 +596,8 @@ module dnb_retry_tx #(
       escalate_q <= 1'b0;
       flit_tx_q  <= 1'b0;
     end else begin
-      replay_q   <= rp_ctrl_load;
+      // The repeat of a retrain's replay start is the same replay: counted once.
+      replay_q   <= rp_ctrl_load && !rp_repeat_q;
       escalate_q <= escalate_d;
       flit_tx_q  <= out.valid && out.ready;
     end

@@ -36,12 +36,13 @@ module dnb_retry_bind;
       .link_active_i(link_active_i),
       .replay_all_i(replay_all_i),
       .gen_load(gen_load),
-      .src_new_ok  ((state_q == TX_NORMAL) && gen_ready && !in_rst &&
-                    !(ctrl_rp || ctrl_nak || ctrl_ack68 || rp_data || ctrl_ack256)),
+      .src_new_ok  ((state_q == TX_NORMAL) && gen_ready && !link_reset_i &&
+                    !(ctrl_rp || ctrl_nak || ctrl_ack || ctrl_cred || rp_data)),
       .in_ctrl_idle(!in_data),
       .timer_fire(timer_fire),
       .timer_q(timer_q),
-      .rp_cnt_q(rp_cnt_q)
+      .rp_cnt_q(rp_cnt_q),
+      .rp_load(rd_consume)
   );
 
   bind dnb_retry_rx dnb_retry_rx_chk #(

@@ -9,7 +9,11 @@
 //   replay count does not change; a retrain's replay leaves the count at 0; the partner's ack
 //   and nak sequence numbers never
 //   name a flit not yet sent; the replay start and read pointer stay inside the buffered
-//   flits; Raw format keeps the retry state idle; ack and nak never sent by the same flit.
+//   flits; Raw format keeps the retry state idle; ack and nak never sent by the same flit; a
+//   replayed flit never counts as carrying the ack. No-overwrite rule against a shadow of the
+//   buffer kept here: per entry the sequence number written, released by the partner's acks
+//   and naks inside this checker's own window; a write never hits an unreleased entry, and a
+//   replay read names an entry holding that sequence number.
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
 module dnb_retry_tx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -53,11 +57,13 @@ module dnb_retry_tx_chk #(
     input logic                in_ctrl_idle,
     input logic                timer_fire,
     input logic [        15:0] timer_q,
-    input logic [         3:0] rp_cnt_q
+    input logic [         3:0] rp_cnt_q,
+    input logic                rp_load         // a replayed flit enters stage 1
 );
 
   localparam int unsigned Depth = CFG.RETRY_DEPTH;
   localparam int unsigned HalfSeq = 1 << (SeqBits - 1);
+  localparam int unsigned IdxBits = $clog2(Depth);
 
   logic active;
   logic [SeqBits-1:0] ack_ahead;
@@ -171,5 +177,68 @@ module dnb_retry_tx_chk #(
   assert property (@(posedge clk_i) disable iff (!active)
     rd_issue |-> (next_seq_q != rd_ptr_q) && (32'(SeqBits'(next_seq_q - rd_ptr_q)) <= Depth))
   else $error("dnb_retry_tx: replay read of %0d outside the buffered flits", rd_ptr_q);
+
+  a_replay_carries_no_ack :
+  assert property (@(posedge clk_i) disable iff (!active) rp_load |-> !ack_sent)
+  else $error("dnb_retry_tx: a replayed flit was counted as carrying the ack");
+
+  // Shadow of the retry buffer -----------------------------------------------------------------
+  // Kept from the buffer writes and the partner's acks alone: sh_next counts the writes, sh_ack
+  // is the last sequence number released (an ack or nak inside sh_ack .. newest written).
+  logic [  Depth-1:0]              sh_written;
+  logic [  Depth-1:0][SeqBits-1:0] sh_seq;
+  logic [  Depth-1:0]              sh_unreleased;
+  logic [SeqBits-1:0]              sh_next;
+  logic [SeqBits-1:0]              sh_ack;
+  logic [SeqBits-1:0]              sh_newest_ofs;
+  logic [IdxBits-1:0]              wr_idx;
+  logic [IdxBits-1:0]              rd_idx;
+
+  assign sh_newest_ofs = sh_next - sh_ack - SeqBits'(1);
+  assign wr_idx        = next_seq_q[IdxBits-1:0];
+  assign rd_idx        = rd_ptr_q[IdxBits-1:0];
+
+  for (genvar i = 0; i < Depth; i++) begin : g_shadow
+    logic [SeqBits-1:0] ofs;
+    assign ofs = sh_seq[i] - sh_ack;
+    assign sh_unreleased[i] = sh_written[i] && (ofs != '0) && ((ofs - SeqBits'(1)) < sh_newest_ofs);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!active) begin
+      sh_written <= '0;
+      sh_next    <= '0;
+      sh_ack     <= '1;
+    end else begin
+      if (crc_fmt && rx_nak_valid &&
+          (SeqBits'(rx_nak_seq - sh_ack) <= SeqBits'(sh_next - sh_ack - SeqBits'(1)))) begin
+        sh_ack <= rx_nak_seq;
+      end else if (crc_fmt && rx_ack_valid &&
+          (SeqBits'(rx_ack_seq - sh_ack) <= SeqBits'(sh_next - sh_ack - SeqBits'(1)))) begin
+        sh_ack <= rx_ack_seq;
+      end
+      if (buf_we) begin
+        sh_written[wr_idx] <= 1'b1;
+        sh_seq[wr_idx]     <= sh_next;
+        sh_next            <= sh_next + SeqBits'(1);
+      end
+    end
+  end
+
+  a_shadow_seq :
+  assert property (@(posedge clk_i) disable iff (!active) buf_we |-> (next_seq_q == sh_next))
+  else $error("dnb_retry_tx: buffer write of %0d, shadow expects %0d", next_seq_q, sh_next);
+
+  a_shadow_no_overwrite :
+  assert property (@(posedge clk_i) disable iff (!active) buf_we |-> !sh_unreleased[wr_idx])
+  else
+    $error(
+        "dnb_retry_tx: write over entry %0d holding unacknowledged flit %0d", wr_idx, sh_seq[wr_idx]
+    );
+
+  a_shadow_read :
+  assert property (@(posedge clk_i) disable iff (!active)
+    rd_issue |-> sh_written[rd_idx] && (sh_seq[rd_idx] == rd_ptr_q))
+  else $error("dnb_retry_tx: replay read of %0d from an entry that does not hold it", rd_ptr_q);
 
 endmodule
