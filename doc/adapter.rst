@@ -141,15 +141,17 @@ Assertions (``dnb_flit_packer_chk``, ``dnb_slot_buffer_chk``): FDI valid/ready h
 slot owned by at most one class and the allocation within the flit's slot count; slot-map
 consistency of every emitted flit (no reserved type, no slot typed past the format's count,
 empty slots zero, CTRL and IDLE slot maps empty, a DATA flit not empty, reserved header bits
-zero); slot buffer occupancy, room and take bounds and pointer consistency.
+zero); the partial-flit bound above per destination (counted in the checker from the class
+occupancies and the flits leaving, with the run's ``CTRL.PARTIAL_FLIT_TIMEOUT`` and
+``CTRL.ARB_WEIGHT``); slot buffer occupancy, room and take bounds and pointer consistency.
 
 Retry engine
 ------------
 
 Transmit (``dnb_retry_tx``). Each cycle at most one flit enters the CRC generator's stage 1,
 chosen by priority: a CTRL flit the transmitter creates (for a replay start, for ``nak_due``,
-or in 68B format for ``ack_due``), a flit read back from the retry buffer, the packer's flit,
-and last, in 256B format, a CTRL flit for ``ack_due``.
+for ``ack_due`` when no new flit that carries the ack enters, or for credits held behind a
+full buffer), a flit read back from the retry buffer, then the packer's flit.
 
 * DATA flits get the next sequence number (``seq`` field in 256B format; implicit in 68B), are
   written into the retry buffer at index ``seq mod RETRY_DEPTH`` in the cycle they enter
@@ -170,9 +172,16 @@ and last, in 256B format, a CTRL flit for ``ack_due``.
   (``ack_kind``/``ack_seq``: ACK with the last good sequence number, or NAK while a nak is
   due); IDLE flits carry none (the receiver ignores their header). A nak always goes out in a
   CTRL flit at once, because a partner in its error state drops DATA flits with their headers
-  and delivers only CTRL flits. An ack that is due goes into a CTRL flit in 68B format (a CTRL
-  flit from the packer carries it as well), and in 256B format only when no DATA or CTRL flit
-  is there to carry it (an IDLE flit then waits one cycle).
+  and delivers only CTRL flits. An ack that is due counts as sent only with a flit the partner
+  is sure to read: a CTRL flit, or in 256B format a new DATA flit (a CTRL flit from the packer
+  carries it as well). A replayed flit carries the current ack fields but never counts as
+  carrying the ack, because the partner drops a duplicate with its header. So an ack that is
+  due goes into a CTRL flit of its own whenever no new carrier enters stage 1: in both CRC
+  formats also during a replay, ahead of the next replayed flit (one replay cycle per ack,
+  about one in ``CTRL.ACK_THRESHOLD``), and in 256B format outside a replay when no DATA or
+  CTRL flit is there (an IDLE flit then waits one cycle). Credit counts need no such rule: a
+  256B header count is marked sent by the packer only with a new DATA flit, which the partner
+  delivers exactly once (a replay refreshes the count), and CTRL flits are never duplicates.
 * Credit counts: the 256B header's ``cred_count`` of every DATA flit, new or replayed, is
   replaced by the current count of its class from ``cred_i``, and a CTRL flit from the packer
   is rebuilt with the three counts of ``cred_i``; so no flit carries a count older than one
@@ -186,7 +195,7 @@ and last, in 256B format, a CTRL flit for ``ack_due``.
   flits again. A replayed flit goes through field insertion and the CRC generator again (it
   gets the current ack state and credit count, and a new CRC). The first buffer read is
   issued while the replay-start CTRL flit waits for stage 1, so the replayed flits follow it
-  without a gap. A replay with nothing to replay (``replay_seq`` is the next new sequence
+  without a gap (an ack CTRL flit, above, may go between two of them). A replay with nothing to replay (``replay_seq`` is the next new sequence
   number) sends the CTRL flit alone, which releases a receiver waiting in its error state.
 * Replay turnaround: after a nak on ``rx_nak_valid`` in cycle ``t`` the replay-start CTRL flit
   enters stage 1 in ``t+1`` (the first buffer read is issued then too) and is on ``out`` in
@@ -211,6 +220,35 @@ and last, in 256B format, a CTRL flit for ``ack_due``.
   ack progress counts 1. Flits still in the generator's two stages when the link leaves
   ``LS_ACTIVE`` are thrown away by the TX gearbox (CRC formats; they are in the buffer and
   replayed).
+* Hold after a retrain (CRC formats): the two dies leave a retrain at different times, and a
+  flit sent before the partner's receive path runs is lost there. After the retrain's replay
+  request the replay-start CTRL flit goes out at once, but no DATA flit, replayed or new,
+  until a flit from the partner has arrived (``partner_flit_i``: the CRC checker's output
+  valid): the partner sends its own replay start as it enters ``LS_ACTIVE``, the moment its
+  receive path starts. That arrival repeats the retrain's replay start (a second
+  replay-start CTRL flit, from the oldest unacknowledged flit; no DATA flit has gone since
+  the first, so the buffered flits are still sent once, after it), which the partner
+  receives whichever die left the retrain first. The repeat belongs to the retrain's replay:
+  it is not counted again in ``CNT_REPLAY`` nor towards ``REPLAY_MAX``. During the hold ack and credit CTRL
+  flits still go out, and the replay timer neither counts nor expires. The hold ends with
+  the partner's first flit, or with the link reset (the partner's LSM leaving the link, or
+  this die's own time-outs).
+* Bound after a retrain (CRC formats, no flit corrupted): let ``t0`` be the cycle in which the
+  later of the two dies enters ``LS_ACTIVE``. Each die's hold ends when the other's first
+  replay start arrives, by ``t0 + 3 + L``, ``L`` the one-way flit latency from the
+  transmitter's input to the partner's ack extraction (2 + 9 + 2 = 13 cycles with the latency
+  budget quoted for the replay turnaround, plus the TX gearbox's gap slot before a replay
+  start). Its repeated replay (at most
+  ``RETRY_DEPTH`` flits, one per flit time ``F``: 1 cycle for 256-byte flits at
+  Baseband-DFE, the chunk time of a flit at RF-control) reaches the partner, which delivers
+  the new flits and drops the duplicates; the first duplicate makes its ack due at once, a
+  delivered flit within ``CTRL.ACK_TIMEOUT`` cycles (or ``CTRL.ACK_THRESHOLD`` flits), and
+  the ack goes out in the partner's next flit or in a CTRL flit of its own, also in the
+  middle of the partner's own replay. So every retry buffer is empty by
+  ``t0 + 2 x (3 + L) + (RETRY_DEPTH + 4) x F + CTRL.ACK_TIMEOUT`` cycles, with any
+  ``CTRL.REPLAY_TIMEOUT`` (0 included) and any ``CTRL.CREDIT_TIMEOUT``, when the dies send no
+  new DATA flit meanwhile. This bound is derived from the rules above; it is not asserted in
+  the checkers (it spans both dies).
 * Raw format: no sequence numbers, no buffer, no CRC; flits pass through.
 
 Receive (``dnb_retry_rx``), after the CRC check:
@@ -247,17 +285,18 @@ Receive (``dnb_retry_rx``), after the CRC check:
   after a retrain is its replay start when both dies return to ``LS_ACTIVE`` together.
 * Asymmetric exit from a retrain: the two LTSMs leave LINKINIT on their own sideband
   messages, so one die can be in ``LS_ACTIVE`` hundreds of cycles before the other. The
-  early die's replay start, its replayed flits and its first new flits reach a partner whose
-  RX gearbox is still flushed and are lost there (its RDI receive side has no
-  backpressure). Nothing depends on them: the late die keeps its ``e`` and ``r`` across the
+  early die's first replay-start CTRL flit reaches a partner whose RX gearbox is still
+  flushed and is lost there (its RDI receive side has no backpressure); its DATA flits wait
+  for the late die's first flit (hold after a retrain, above), and the repeated replay start
+  that this arrival causes reaches the late die. Nothing else depends on the early die's
+  flits: the late die keeps its ``e`` and ``r`` across the
   retrain, its RX gearbox takes its first chunk as the start of a flit, and its first DATA
   flit is either the one it counts on (number ``r``: delivered, or dropped as a duplicate
   when ``r`` is before ``e``) or, cut out of place or numbered otherwise, fails the CRC
   check against ``SEQ_TERM(r)`` in both CRC formats (the implicit 68B numbering included,
   up to the CRC's residual error rate) and enters the error state; the nak replays from
   ``e``, and the PDS and empty transfer slot before that replay start realign the flits. So
-  the late die delivers no flit out of order, and the flits lost in the window cost one nak
-  round trip.
+  the late die delivers no flit out of order, and no DATA flit is sent into the window.
 * Good CTRL flits go to the unpacker (credits, acks) in every state; good IDLE flits are
   delivered too and carry nothing. ``ack_due`` rises after ``CTRL.ACK_THRESHOLD`` good DATA
   flits since the last ack sent or ``CTRL.ACK_TIMEOUT`` cycles after the first of them.
@@ -267,8 +306,11 @@ Receive (``dnb_retry_rx``), after the CRC check:
 
 Assertions: ``dnb_retry_tx_chk``, ``dnb_retry_rx_chk`` and ``dnb_retry_buf_chk``, bound from
 ``dnb_retry_bind`` (``adapter_chk.f``), check the valid/ready hold rule on the transmitter's
-input and output, no buffer write over an unacknowledged entry or during a replay, no read and
-write in one cycle, occupancy within 0 .. ``RETRY_DEPTH`` with ``ready`` low for a DATA flit
+input and output, no buffer write over an unacknowledged entry (checked twice: against the
+design's count, and against a shadow of the buffer in the checker that records each entry's
+sequence number and releases it only by the partner's acks and naks inside the checker's own
+window; a replay read must name an entry holding its sequence number) or during a replay, no
+read and write in one cycle, no replayed flit counted as carrying the ack, occupancy within 0 .. ``RETRY_DEPTH`` with ``ready`` low for a DATA flit
 when full, a CTRL or IDLE flit not refused for a full buffer, acks and naks within the window,
 replay start and read pointer within the buffered flits, no replay timer count, timer replay or
 replay count change outside ``LS_ACTIVE``, the replay count zero after a retrain's replay, no
@@ -421,9 +463,25 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   ``ERR_PM_NAK`` and back to plain ACTIVE. A PM message that arrives while the LSM is in
   ``LS_RETRAIN`` belongs to a PM entry the retrain aborted and is dropped (a partner that
   started a new PM entry after its own retrain gets no answer and gives up after
-  ``TRAIN_TIMEOUT`` with ``ERR_PM_NAK``). This release has no control that disables PM, so the
-  LSM itself never sends ``LM_PM_NAK``. PM entry never starts while the retry buffer holds an
-  unacknowledged flit (asserted).
+  ``TRAIN_TIMEOUT`` with ``ERR_PM_NAK``). PM entry never starts while the retry buffer holds
+  an unacknowledged flit (asserted).
+* PM drain time-out: the drain is timed by ``CTRL.TRAIN_TIMEOUT`` (0: untimed). A drain of
+  the die's own request gives up after ``TRAIN_TIMEOUT`` cycles, a drain the partner waits
+  for (it sent ``LM_PM_REQ``) after ``TRAIN_TIMEOUT/2``, so that the answer reaches the
+  partner before its own wait of ``TRAIN_TIMEOUT`` for it ends (sideband latency below
+  ``TRAIN_TIMEOUT/4``). Giving up ends the PM entry on this die with ``ERR_PM_NAK`` (the
+  packer is no longer stopped: the FDI's ready is back), and a die that owed the partner an
+  answer sends ``LM_PM_NAK``, so the partner gives up with ``ERR_PM_NAK`` too. A die sends
+  ``LM_PM_NAK`` only then: it cannot enter PM. This release has no control bit that
+  disables PM.
+* PM requests that meet: a local ``CTRL.PM_REQ`` is taken while the entry is still draining
+  and has queued no ``LM_PM_REQ`` or ``LM_PM_ACK`` (also in the cycle after the partner's
+  ``LM_PM_REQ`` started a drain): it joins the entry, L2 wins over L1, and the die then both
+  answers the partner (``LM_PM_ACK``) and asks itself (``LM_PM_REQ`` with its level, which
+  the partner, waiting for its answer, takes as a request and answers). After that point a
+  local L2 request that meets an L1 entry is refused with ``ERR_PM_NAK`` (the entry goes on
+  to L1); a local request for the level being entered, or for L1 during an L2 entry, is
+  covered by the entry.
 * ``LS_L1``: ``link_up`` stays high; ``CTRL.PM_EXIT`` (``RDI_REQ_ACTIVE``) or the partner's
   exit (the PHY leaves ``RDI_L1``) returns through ``LS_RETRAIN`` to ``LS_ACTIVE``.
 * ``LS_L2``: ``link_up`` falls (the link is lost, outstanding requests complete with SLVERR);
@@ -486,18 +544,23 @@ Message                Acted on in                            Held in
                        ``LS_RETRAIN``, ``LS_L1`` (either code)
 =====================  =====================================  ==============================
 
-Time-out: a sideband packet dropped for a bad check byte would leave the LSM waiting. It
-therefore counts the cycles it spends in ``LS_PARAM``, in ``LS_ACTIVE`` before the partner's
-``LM_ACTIVE_RSP``, and waiting for the answer to its ``LM_PM_REQ``; when the count reaches
-``CTRL.TRAIN_TIMEOUT`` (0 disables the time-out) the first two go to ``LS_LINKERROR`` with
-``ERR_TRAIN_TIMEOUT`` (the PHY is reset and the link trains again), the last gives up PM entry
-as if refused (``ERR_PM_NAK``).
+Time-out: a sideband packet dropped for a bad check byte would leave the LSM waiting, and a
+retry buffer that cannot empty would hold the PM drain. It therefore counts the cycles it
+spends in ``LS_PARAM``, in ``LS_ACTIVE`` before the partner's ``LM_ACTIVE_RSP``, in the PM
+drain and waiting for the answer to its ``LM_PM_REQ`` (the count restarts at each change of
+link or PM step); when the count reaches ``CTRL.TRAIN_TIMEOUT`` (0 disables the time-out)
+the first two go to ``LS_LINKERROR`` with ``ERR_TRAIN_TIMEOUT`` (the PHY is reset and the
+link trains again), the last two give up PM entry as if refused (``ERR_PM_NAK``; the drain
+at half the count when the partner waits, above). The step requesting ``RDI_REQ_L1`` or
+``RDI_REQ_L2`` waits for the PHY and is not timed here.
 
 Latency: outputs are combinational from the state registers; a message at the queue head is
 handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
-messages and L1/L2 requests only with the retry buffer empty and the packer drained,
+messages and L1/L2 requests only with the retry buffer empty and the packer drained, the PM
+drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), ``LM_PM_NAK``
+only in ACTIVE,
 ``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain, a
 protocol reset leaving PARAM, ACTIVE, L1 and RETRAIN for LINKERROR with ``LM_LINKERROR``
 queued and holding RESET with ``RDI_REQ_RESET``,
@@ -522,6 +585,8 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``link_active_i`` (level, the LSM in ``LS_ACTIVE``; low freezes the retry state as described
   above; defaults to 1 for a unit without an LSM);
   ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain);
+  ``partner_flit_i`` (a flit from the partner arrived: ends the hold after a retrain;
+  defaults to 1 for a unit without a receive path);
   ``buf_empty_o``, ``used_o`` (8 bits), ``escalate_o`` (pulse), ``replay_o`` (pulse, one per
   replay), ``flit_tx_o`` (pulse per flit sent). ``buf_empty_o`` is the status the LSM waits for
   before PM entry. It contains ``dnb_crc_gen`` and ``dnb_retry_buf``. Latency ``in`` to
@@ -548,7 +613,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``s1_flit_i`` (the CRC checker's stage-1 flit register, the same flit one cycle later);
   ``dec`` (``dnb_rxdec_if.unpacker``); ``fdi`` (receive and ``cred_partner`` signals);
   ``ack`` (``dnb_ack_if.unpacker``); ``link_reset_i`` (level: partner counts to zero);
-  ``proto_err_o`` (pulse). Stage 1 registers the slot-map decode, each slot's
+  no reject decision of its own. Stage 1 registers the slot-map decode, each slot's
   move within its class (the slots of other classes before it, from parallel prefix counts)
   and the ack and credit fields (256B DATA header, or CTRL slot 0); its slots are those of
   ``s1_flit_i`` (one flit register serves the CRC checker and the unpacker). Stage 2
@@ -565,9 +630,10 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   slot map, as with a direct multiplexer of all slots per output. The retry
   receiver's decision (late in the cycle) gates only ``rx_count``, the credit and ack
   registers, never the enable of the wide slot register. Both destinations of this release
-  (protocol ID 0 and 1, stack ID 0) are delivered, each slot routed by its slot type; a flit of
-  stack ID 1 (the management stack, not enabled) or with a reserved slot type is dropped and
-  gives ``proto_err_o``. Latency 2 cycles.
+  (protocol ID 0 and 1, stack ID 0) are delivered, each slot routed by its slot type; the
+  retry receiver rejects a flit of stack ID 1 or with a reserved slot type before it is
+  delivered (``dec.reject``, counted as ``CNT_PROTO_DROP``), and the unpacker uses every
+  delivered flit, CTRL flits' acks and credits included. Latency 2 cycles.
 ``dnb_flit_packer``
   ``fdi`` (transmit and ``cred_released`` signals), ``out`` (``dnb_flit_if.src``), weights,
   timeouts, ``fmt_i``, ``idle_fill_i``, ``stop_i`` (level from the LSM: take no FDI item,

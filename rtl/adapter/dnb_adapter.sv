@@ -79,7 +79,6 @@ module dnb_adapter #(
   logic                             crc_err;
   logic                             seq_err;
   logic                             flit_rx;
-  logic                             proto_err;
   logic [              NUM_ERR-1:0] lsm_err;
 
   // ---------------------------------------------------------------------------------------
@@ -117,6 +116,7 @@ module dnb_adapter #(
       .link_reset_i    (tx_reset),
       .link_active_i   (link_active),
       .replay_all_i    (replay_all),
+      .partner_flit_i  (chk_flit.valid),
       .buf_empty_o     (retry_empty),
       .used_o          (retry_used),
       .escalate_o      (escalate),
@@ -195,8 +195,7 @@ module dnb_adapter #(
       .s1_flit_i   (chk_flit.flit),
       .dec         (dec_if),
       .fdi         (fdi_int),
-      .ack         (ack_if),
-      .proto_err_o (proto_err)
+      .ack         (ack_if)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -304,7 +303,7 @@ module dnb_adapter #(
     csr.adp_err[ERR_CRC]        = crc_err;
     csr.adp_err[ERR_SEQ]        = seq_err;
     csr.adp_err[ERR_REPLAY_ESC] = escalate;
-    csr.adp_err[ERR_PROTO]      = proto_err || rx_reject_q;
+    csr.adp_err[ERR_PROTO]      = rx_reject_q;
   end
 
   always_comb begin
@@ -314,7 +313,7 @@ module dnb_adapter #(
     csr.adp_cnt[CntIdxBits'(CNT_CRC_ERR)]    = crc_err;
     csr.adp_cnt[CntIdxBits'(CNT_REPLAY)]     = replay;
     csr.adp_cnt[CntIdxBits'(CNT_RETRAIN)]    = retrain;
-    csr.adp_cnt[CntIdxBits'(CNT_PROTO_DROP)] = proto_err || rx_reject_q;
+    csr.adp_cnt[CntIdxBits'(CNT_PROTO_DROP)] = rx_reject_q;
     csr.adp_cnt[CntIdxBits'(CNT_SEQ_ERR)]    = seq_err;
   end
 

@@ -2,16 +2,15 @@
 //
 // Function: stage 1 (aligned with CRC check stage 1, whose flit register s1_flit_i holds the
 //   slots) registers the slot-map decode (class and header flag per slot), each slot's move
-//   within its class (the slots of other classes before it, from parallel prefix counts), the
-//   stack/protocol ID and reserved slot type check, and the ack and credit fields of the 256B
-//   header (DATA flits) or of CTRL slot 0. Stage 2 (aligned with CRC stage 2 and the retry
+//   within its class (the slots of other classes before it, from parallel prefix counts), and
+//   the ack and credit fields of the 256B header (DATA flits) or of CTRL slot 0. Stage 2 (aligned with CRC stage 2 and the retry
 //   receiver's decision) registers the slots with their classes and moves, from which a
 //   log-depth network compacts each class's slots in slot order onto fdi.rx_slot and rx_hdr;
 //   it registers rx_count, the partner's credit counts (fdi.cred_partner) and the partner's
 //   ack or nak (a one-cycle pulse onto ack) only when dec.deliver is high for the flit
-//   (rx_count is zero otherwise; the slot register loads regardless). A delivered flit with a
-//   reserved slot type or stack ID 1 is dropped whole with a proto_err_o pulse; protocol IDs 0
-//   and 1 are both delivered, slots routed by type. IDLE flits carry no slots.
+//   (rx_count is zero otherwise; the slot register loads regardless). The retry receiver alone
+//   rejects flits (destination, reserved slot type); every delivered flit is used here, its
+//   slots routed by type. IDLE flits carry no slots.
 // Latency: 2 cycles: a flit presented on in in cycle T is on fdi.rx_* in cycle T+2.
 // Handshakes: in.ready is tied high (no backpressure); dec.valid/deliver are read in T+1.
 // Reset: synchronous; link_reset_i (level) also clears the partner credit counts to zero, as
@@ -20,23 +19,21 @@ module dnb_flit_unpacker #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
+    input logic                                                          clk_i,
+    input logic                                                          rst_ni,
     // Link reset: partner credit counts to zero
-    input  logic                                                          link_reset_i,
+    input logic                                                          link_reset_i,
     // Flits from the RX gearbox (the flit the CRC checker also sees), and the same flit one
     // cycle later from the CRC checker's stage-1 register, which is its stage-1 slot register
     // too (loaded with in.flit whenever in.valid)
-           dnb_flit_if.dst                                                in,
-    input  logic                 [8*dnb_cfg_pkg::flit_max_bytes(CFG)-1:0] s1_flit_i,
+          dnb_flit_if.dst                                                in,
+    input logic                 [8*dnb_cfg_pkg::flit_max_bytes(CFG)-1:0] s1_flit_i,
     // Retry receiver decision for the flit in stage 1
-           dnb_rxdec_if.unpacker                                          dec,
+          dnb_rxdec_if.unpacker                                          dec,
     // FDI: receive slots and partner credit counts
-           dnb_fdi_if.adapter_rx                                          fdi,
+          dnb_fdi_if.adapter_rx                                          fdi,
     // Partner acks and naks to the retry transmitter
-           dnb_ack_if.unpacker                                            ack,
-    // Protocol error event (reserved slot type, stack or protocol ID)
-    output logic                                                          proto_err_o
+          dnb_ack_if.unpacker                                            ack
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -67,14 +64,12 @@ module dnb_flit_unpacker #(
   logic       [          FS-1:0][IW-1:0] idx;  // position of the slot within its class
   logic       [          FS-1:0][IW-1:0] move;  // places the slot moves to the front
   logic       [         NCL-1:0][IW-1:0] cnt;
-  logic                                  rsvd_type;
-  logic                                  id_err;
   h256_t                                 h256;
   h68_t                                  h68;
   ctrl_slot_t                            cslot;
   logic                                  ack_v;
   logic                                  nak_v;
-  logic       [             7:0]         ack_s;
+  logic       [    SEQ_BITS-1:0]         ack_s;
   logic       [         NCL-1:0]         cred_v;
   logic       [         NCL-1:0][CB-1:0] cred_n;
 
@@ -82,41 +77,37 @@ module dnb_flit_unpacker #(
   assign fmt256 = HAS256 && (in.fmt == FMT_256);
   assign h256   = in.flit[H256_BITS-1:0];
   assign h68    = in.flit[H68_BITS-1:0];
-  // kind, stack_id and proto_id sit at the same bits in both headers (formats section).
+  // kind sits at the same bits in both headers (formats section).
   assign kind   = h68.kind;
-  // Protocol ID 0 (memory-mapped AXI) and 1 (AXI4-Stream) are both enabled and slots are
-  // routed by type; stack ID 1 (management stack, reserved) is not enabled here.
-  assign id_err = h68.stack_id;
 
   always_comb begin
     smap  = lay256 ? (FS * TYPE_BITS)'(h256.slot_map) : (FS * TYPE_BITS)'(h68.slot_map);
     cslot = lay256 ? ctrl_slot_t'(in.flit[H256_BITS+:SB]) : ctrl_slot_t'(in.flit[H68_BITS+:SB]);
   end
 
-  // Fields decoded elsewhere (kind and IDs from the flit bits, seq and replay start by the
-  // retry receiver) or reserved.
+  // Fields decoded elsewhere (kind from the flit bits; seq, replay start, stack and protocol
+  // IDs by the retry receiver, whose decision alone rejects a flit) or reserved.
   logic unused_fields;
   assign unused_fields = ^{h256.rsvd, h256.seq, h256.proto_id, h256.stack_id, h256.kind,
-                           h68.proto_id, cslot.rsvd_hi, cslot.replay_seq, cslot.rsvd_lo,
-                           cslot.replay_start};
+                           h68.proto_id, h68.stack_id, cslot.rsvd_hi, cslot.replay_seq,
+                           cslot.rsvd_lo, cslot.replay_start};
 
-  // Slot types: 2c+1 header, 2c+2 data of class c; 0 empty; 7 reserved. A slot's position
+  // Slot types: 2c+1 header, 2c+2 data of class c; 0 empty; 7 reserved (a flit with one is
+  // rejected by the retry receiver and never delivered; its slots count as empty here). A
+  // slot's position
   // within its class is the count of same-class slots before it: one small population count
   // per slot and class in parallel, not a chain through all slots.
   logic [NCL-1:0][FS-1:0] match;
 
   always_comb begin
-    cls       = '0;
-    hdr       = '0;
-    match     = '0;
-    rsvd_type = 1'b0;
+    cls   = '0;
+    hdr   = '0;
+    match = '0;
     for (int unsigned k = 0; k < FS; k++) begin
       logic [TYPE_BITS-1:0] t;
       t      = smap[TYPE_BITS*k+:TYPE_BITS];
       cls[k] = CL_NONE;
-      if (t == ST_RSVD) begin
-        rsvd_type = 1'b1;
-      end else if (t != ST_EMPTY) begin
+      if ((t != ST_RSVD) && (t != ST_EMPTY)) begin
         cls[k]           = 2'((t - 3'd1) >> 1);
         hdr[k]           = t[0];
         match[cls[k]][k] = 1'b1;
@@ -178,20 +169,19 @@ module dnb_flit_unpacker #(
   // ---------------------------------------------------------------------------------------
   // Stage 1 registers
   // ---------------------------------------------------------------------------------------
-  logic                   s1_valid_q;
-  logic                   s1_lay256_q;
-  logic [ FS-1:0][SB-1:0] s1_slot;
-  logic [    1:0]         s1_kind_q;
-  logic                   s1_err_q;
-  logic [ FS-1:0][   1:0] s1_cls_q;
-  logic [ FS-1:0]         s1_hdr_q;
-  logic [ FS-1:0][IW-1:0] s1_move_q;
-  logic [NCL-1:0][IW-1:0] s1_cnt_q;
-  logic                   s1_ack_q;
-  logic                   s1_nak_q;
-  logic [    7:0]         s1_seq_q;
-  logic [NCL-1:0]         s1_cred_v_q;
-  logic [NCL-1:0][CB-1:0] s1_cred_n_q;
+  logic                        s1_valid_q;
+  logic                        s1_lay256_q;
+  logic [      FS-1:0][SB-1:0] s1_slot;
+  logic [         1:0]         s1_kind_q;
+  logic [      FS-1:0][   1:0] s1_cls_q;
+  logic [      FS-1:0]         s1_hdr_q;
+  logic [      FS-1:0][IW-1:0] s1_move_q;
+  logic [     NCL-1:0][IW-1:0] s1_cnt_q;
+  logic                        s1_ack_q;
+  logic                        s1_nak_q;
+  logic [SEQ_BITS-1:0]         s1_seq_q;
+  logic [     NCL-1:0]         s1_cred_v_q;
+  logic [     NCL-1:0][CB-1:0] s1_cred_n_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -203,7 +193,7 @@ module dnb_flit_unpacker #(
 
   // Stage-1 datapath register with a load enable (a gated clock in synthesis); its fields
   // are qualified by s1_valid_q.
-  localparam int unsigned S1Bits = 1 + 2 + 1 + FS * 2 + FS + FS * IW + NCL * IW + 1 + 1 + 8 +
+  localparam int unsigned S1Bits = 1 + 2 + FS * 2 + FS + FS * IW + NCL * IW + 1 + 1 + SEQ_BITS +
       NCL + NCL * CB;
 
   dnb_tech_reg_en #(
@@ -211,24 +201,10 @@ module dnb_flit_unpacker #(
   ) u_s1_reg (
       .clk_i(clk_i),
       .en_i(in.valid),
-      .d_i({
-        lay256,
-        kind,
-        (kind != FK_IDLE) && (id_err || rsvd_type),
-        cls,
-        hdr,
-        move,
-        cnt,
-        ack_v,
-        nak_v,
-        ack_s,
-        cred_v,
-        cred_n
-      }),
+      .d_i({lay256, kind, cls, hdr, move, cnt, ack_v, nak_v, ack_s, cred_v, cred_n}),
       .q_o({
         s1_lay256_q,
         s1_kind_q,
-        s1_err_q,
         s1_cls_q,
         s1_hdr_q,
         s1_move_q,
@@ -262,22 +238,21 @@ module dnb_flit_unpacker #(
   // ---------------------------------------------------------------------------------------
   // Stage 2: gated by the retry receiver's decision
   // ---------------------------------------------------------------------------------------
-  logic                           take;  // the flit is delivered and well formed
-  logic                           take_data;
-  logic [NCL-1:0][FS-1:0][SB-1:0] cmp_slot;
-  logic [NCL-1:0][FS-1:0]         cmp_hdr;
-  logic [NCL-1:0][IW-1:0]         rx_count_q;
-  logic [ FS-1:0][SB-1:0]         s2_slot_q;
-  logic [ FS-1:0][   1:0]         s2_cls_q;
-  logic [ FS-1:0]                 s2_hdr_q;
-  logic [ FS-1:0][IW-1:0]         s2_move_q;
-  logic [NCL-1:0][CB-1:0]         cred_q;
-  logic                           ack_q;
-  logic                           nak_q;
-  logic [    7:0]                 seq_q;
-  logic                           err_q;
+  logic                                take;  // the flit is delivered
+  logic                                take_data;
+  logic [     NCL-1:0][FS-1:0][SB-1:0] cmp_slot;
+  logic [     NCL-1:0][FS-1:0]         cmp_hdr;
+  logic [     NCL-1:0][IW-1:0]         rx_count_q;
+  logic [      FS-1:0][SB-1:0]         s2_slot_q;
+  logic [      FS-1:0][   1:0]         s2_cls_q;
+  logic [      FS-1:0]                 s2_hdr_q;
+  logic [      FS-1:0][IW-1:0]         s2_move_q;
+  logic [     NCL-1:0][CB-1:0]         cred_q;
+  logic                                ack_q;
+  logic                                nak_q;
+  logic [SEQ_BITS-1:0]                 seq_q;
 
-  assign take      = s1_valid_q && dec.valid && dec.deliver && !s1_err_q;
+  assign take      = s1_valid_q && dec.valid && dec.deliver;
   assign take_data = take && (s1_kind_q == FK_DATA);
 
   // The stage-2 register holds the flit's slots with their classes and moves, and the
@@ -353,12 +328,10 @@ module dnb_flit_unpacker #(
       rx_count_q <= '0;
       ack_q      <= 1'b0;
       nak_q      <= 1'b0;
-      err_q      <= 1'b0;
     end else begin
       rx_count_q <= take_data ? s1_cnt_q : '0;
       ack_q      <= take && s1_ack_q;
       nak_q      <= take && s1_nak_q;
-      err_q      <= s1_valid_q && dec.valid && dec.deliver && s1_err_q;
     end
   end
 
@@ -387,6 +360,5 @@ module dnb_flit_unpacker #(
   assign ack.rx_nak_valid = nak_q;
   assign ack.rx_ack_seq   = seq_q;
   assign ack.rx_nak_seq   = seq_q;
-  assign proto_err_o      = err_q;
 
 endmodule

@@ -102,9 +102,10 @@ module dnb_lsm #(
     TXM_ACTIVE_RSP = 3'd3,
     TXM_PM_REQ     = 3'd4,
     TXM_PM_ACK     = 3'd5,
-    TXM_LINKERROR  = 3'd6
+    TXM_PM_NAK     = 3'd6,
+    TXM_LINKERROR  = 3'd7
   } txm_e;
-  localparam int unsigned NTXM = 7;
+  localparam int unsigned NTXM = 8;
 
   lsm_state_e state_q;
   lsm_state_e state_d;
@@ -309,17 +310,22 @@ module dnb_lsm #(
   // ---------------------------------------------------------------------------------------
   // Exchange time-out: a sideband packet that was lost (bad check byte) would otherwise leave
   // the LSM waiting for good in the parameter exchange, for the partner's LM_ACTIVE_RSP or for
-  // the answer to its LM_PM_REQ.
+  // the answer to its LM_PM_REQ; a retry buffer that cannot empty would hold the PM drain (and
+  // the FDI's ready) for ever. The count restarts with every link or PM state change.
   // ---------------------------------------------------------------------------------------
   logic               waiting;
+  logic               train_wait;  // the parameter exchange or the partner's LM_ACTIVE_RSP
   logic [TmrBits-1:0] wait_tmr_q;
   logic               wait_expired;
+  logic [TmrBits-1:0] drain_limit;
+  logic               drain_expired;
+  logic               pm_owed_q;  // the partner asked; LM_PM_ACK is owed once drained
 
-  assign waiting = (state_q == LS_PARAM) || ((state_q == LS_ACTIVE) && !partner_up_q) ||
-                   (pm_q == PM_WAIT);
+  assign train_wait = (state_q == LS_PARAM) || ((state_q == LS_ACTIVE) && !partner_up_q);
+  assign waiting    = train_wait || (pm_q == PM_WAIT) || (pm_q == PM_DRAIN);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || !waiting || (state_d != state_q)) begin
+    if (!rst_ni || !waiting || (state_d != state_q) || (pm_d != pm_q)) begin
       wait_tmr_q <= '0;
     end else if (wait_tmr_q != '1) begin
       wait_tmr_q <= wait_tmr_q + TmrBits'(1);
@@ -327,6 +333,11 @@ module dnb_lsm #(
   end
 
   assign wait_expired = (timeout_i != '0) && (wait_tmr_q >= timeout_i);
+  // A drain the partner waits for (it sent LM_PM_REQ) gives up after half the time-out, so
+  // that its LM_PM_NAK reaches the partner before the partner's own wait for the answer ends.
+  assign drain_limit = pm_owed_q ? (timeout_i >> 1) : timeout_i;
+  assign drain_expired = (timeout_i != '0) && (pm_q == PM_DRAIN) && !drained &&
+                         (wait_tmr_q >= drain_limit);
 
   // ---------------------------------------------------------------------------------------
   // Next state: link states
@@ -399,8 +410,17 @@ module dnb_lsm #(
   // Next state: PM entry handshake
   // ---------------------------------------------------------------------------------------
   logic pm_own_q;  // the local side asked for PM entry
-  logic pm_owed_q;  // the partner asked; LM_PM_ACK is owed once drained
   logic pm_l2_q;  // PM entry is to L2 (either side asked for L2)
+  logic pm_take_req;  // a local PM request joins the entry (none yet, or still draining)
+  logic pm_refuse;  // a local L2 request that meets an L1 entry past its drain
+
+  // A local request is taken while no LM_PM_REQ or LM_PM_ACK has been queued for this entry,
+  // so it can still change the level: L2 wins over L1. Later, an L2 request meeting an L1
+  // entry is refused (ERR_PM_NAK); an L1 request meeting any entry is covered by it.
+  assign pm_take_req = (state_q == LS_ACTIVE) && (pm_req_i != 2'd0) &&
+                       ((pm_q == PM_NONE) || ((pm_q == PM_DRAIN) && !drained));
+  assign pm_refuse   = (state_q == LS_ACTIVE) && (pm_req_i == 2'd2) && !pm_take_req &&
+                       (pm_q != PM_NONE) && !pm_l2_q;
 
   always_comb begin
     pm_d = pm_q;
@@ -413,6 +433,7 @@ module dnb_lsm #(
         end
         PM_DRAIN: begin
           if (drained) pm_d = pm_own_q ? PM_WAIT : PM_ENTER;
+          else if (drain_expired) pm_d = PM_NONE;
         end
         PM_WAIT: begin
           if (act_pm_ans) pm_d = rx_pm_ack ? PM_ENTER : PM_NONE;
@@ -430,8 +451,8 @@ module dnb_lsm #(
       pm_owed_q <= 1'b0;
       pm_l2_q   <= 1'b0;
     end else begin
-      if ((pm_q == PM_NONE) && (pm_req_i != 2'd0)) pm_own_q <= 1'b1;
-      if ((pm_q == PM_NONE) && (pm_req_i == 2'd2)) pm_l2_q <= 1'b1;
+      if (pm_take_req) pm_own_q <= 1'b1;
+      if (pm_take_req && (pm_req_i == 2'd2)) pm_l2_q <= 1'b1;
       if (act_pm_req && sb_rx.msg.info[0]) pm_l2_q <= 1'b1;
       if (act_pm_req && (pm_q != PM_WAIT)) pm_owed_q <= 1'b1;
       if ((pm_q == PM_DRAIN) && drained) pm_owed_q <= 1'b0;
@@ -493,6 +514,8 @@ module dnb_lsm #(
     pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drained && pm_own_q;
     pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drained && pm_owed_q) ||
                                ((pm_q == PM_WAIT) && act_pm_req);
+    // A die whose drain timed out cannot enter: it refuses the partner's request.
+    pend_set[TXM_PM_NAK] = drain_expired && pm_owed_q;
     pend_set[TXM_LINKERROR] = mismatch || prot_down;
   end
 
@@ -522,7 +545,8 @@ module dnb_lsm #(
 
   // Leaving the link drops every pending message but LM_LINKERROR; a Raw retrain drops all
   // of them, and leaving ACTIVE drops the messages of an aborted PM entry.
-  localparam logic [NTXM-1:0] PmMsgs = (NTXM'(1) << TXM_PM_REQ) | (NTXM'(1) << TXM_PM_ACK);
+  localparam logic [NTXM-1:0] PmMsgs = (NTXM'(1) << TXM_PM_REQ) | (NTXM'(1) << TXM_PM_ACK) |
+                                      (NTXM'(1) << TXM_PM_NAK);
   logic raw_loss_d;
 
   assign raw_loss_d = (state_q == LS_ACTIVE) && (state_d == LS_RETRAIN) && (fmt_q == FMT_RAW);
@@ -566,6 +590,8 @@ module dnb_lsm #(
     end else if (pend_load[TXM_PM_ACK]) begin
       tx_msg_d.opcode  = LM_PM_ACK;
       tx_msg_d.info[0] = pm_l2_q;
+    end else if (pend_load[TXM_PM_NAK]) begin
+      tx_msg_d.opcode = LM_PM_NAK;
     end else begin
       tx_msg_d.opcode    = LM_LINKERROR;
       tx_msg_d.info[3:0] = lerr_code_q;
@@ -639,9 +665,12 @@ module dnb_lsm #(
     err_o = '0;
     err_o[ERR_LINK_DOWN] = link_up_o && ((state_d == LS_LINKERROR) || raw_loss_d);
     err_o[ERR_PARAM_MISMATCH] = mismatch;
+    // PM entry given up: refused by the partner, no answer in time, the own drain timed out,
+    // or a local L2 request refused.
     err_o[ERR_PM_NAK]         = (act_pm_ans && rx_pm_nak) ||
-                                ((pm_q == PM_WAIT) && !act_pm_ans && wait_expired);
-    err_o[ERR_TRAIN_TIMEOUT] = wait_expired && (pm_q != PM_WAIT);
+                                ((pm_q == PM_WAIT) && !act_pm_ans && wait_expired) ||
+                                ((pm_d == PM_NONE) && drain_expired) || pm_refuse;
+    err_o[ERR_TRAIN_TIMEOUT] = wait_expired && train_wait;
   end
 
 endmodule

@@ -32,23 +32,26 @@ module dnb_adapter_bind;
   bind dnb_flit_packer dnb_flit_packer_chk #(
       .CFG(CFG)
   ) u_dnb_flit_packer_chk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .link_reset_i(link_reset_i),
-      .stop_i      (stop_i),
-      .lay256      (lay256),
-      .fs_eff      (fs_eff),
-      .tx_valid    (fdi.tx_valid),
-      .tx_ready    (fdi.tx_ready),
-      .tx_hdr      (fdi.tx_hdr),
-      .tx_data     (fdi.tx_data),
-      .out_valid   (out.valid),
-      .out_ready   (out.ready),
-      .out_flit    (out.flit),
-      .arb_grant   (arb_grant),
-      .load_data   (load_data),
-      .cnt         (cnt),
-      .mine        (mine)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .link_reset_i     (link_reset_i),
+      .stop_i           (stop_i),
+      .lay256           (lay256),
+      .fs_eff           (fs_eff),
+      .tx_valid         (fdi.tx_valid),
+      .tx_ready         (fdi.tx_ready),
+      .tx_hdr           (fdi.tx_hdr),
+      .tx_data          (fdi.tx_data),
+      .out_valid        (out.valid),
+      .out_ready        (out.ready),
+      .out_flit         (out.flit),
+      .arb_grant        (arb_grant),
+      .load_data        (load_data),
+      .cnt              (cnt),
+      .mine             (mine),
+      .partial_timeout_i(partial_timeout_i),
+      .arb_weight_i     (arb_weight_i),
+      .occ              (occ)
   );
 
   bind dnb_flit_unpacker dnb_flit_unpacker_chk #(
@@ -117,6 +120,8 @@ module dnb_adapter_bind;
       .retry_empty_i (retry_empty_i),
       .tx_idle_i     (tx_idle_i),
       .pm_msg_set    (pend_set[TXM_PM_REQ] || pend_set[TXM_PM_ACK]),
+      .pm_nak_set    (pend_set[TXM_PM_NAK]),
+      .timeout_i     (timeout_i),
       .state_req     (rdi.state_req),
       .link_up_o     (link_up_o),
       .stop_o        (stop_o),

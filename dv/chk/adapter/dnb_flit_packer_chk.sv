@@ -7,7 +7,10 @@
 //   of every emitted flit (no reserved type, no slot typed past the format's slot count, an
 //   empty slot is all zero, CTRL and IDLE flits have an empty slot map, a DATA flit has at
 //   least one slot, no PDS kind, reserved header bits and bytes past a 68-byte flit zero,
-//   stack ID 0, protocol ID 1 exactly on DATA flits of stream slots, no mixed destinations).
+//   stack ID 0, protocol ID 1 exactly on DATA flits of stream slots, no mixed destinations);
+//   bounded partial-flit wait: per destination, slots buffered for more than
+//   partial_timeout_i + one arbiter round + 2 cycles in which the output can move, without a
+//   DATA flit of that destination leaving, are an error (adapter section, partial-flit bound).
 // Latency and handshakes: none; input-only module.
 module dnb_flit_packer_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -37,7 +40,11 @@ module dnb_flit_packer_chk #(
     input logic [       NCL:0]               arb_grant,
     input logic                              load_data,
     input logic [     NCL-1:0][      CW-1:0] cnt,
-    input logic [     NCL-1:0][      FS-1:0] mine
+    input logic [     NCL-1:0][      FS-1:0] mine,
+    // Partial-flit bound: control values and class buffer occupancies
+    input logic [         7:0]               partial_timeout_i,
+    input logic [        15:0]               arb_weight_i,
+    input logic [     NCL-1:0][      CW-1:0] occ
 );
   import dnb_pkg::*;
 
@@ -147,5 +154,58 @@ module dnb_flit_packer_chk #(
   a_slot_map :
   assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i) out_valid |-> map_ok)
   else $error("dnb_flit_packer: emitted flit's slot map inconsistent: %h", out_flit[95:0]);
+
+  // ---------------------------------------------------------------------------------------
+  // Bounded partial-flit wait, per destination
+  // ---------------------------------------------------------------------------------------
+  // Counted: cycles in which the flit register can move (empty or taken) while the
+  // destination has slots buffered and no DATA flit of it leaves. The arbiter round is the
+  // budgets of all four requesters (weight + 1 each) and one more grant per requester.
+  localparam int unsigned NumDst = 2;
+  localparam int unsigned DstStr = 1;  // AXI4-Stream (protocol ID 1); 0: memory-mapped
+  localparam int unsigned KindLsb = 0;
+  localparam int unsigned ProtoIdBit = 3;
+
+  int unsigned wait_bound;
+  logic [NumDst-1:0] dst_buf;
+  logic [NumDst-1:0] dst_out;
+  logic out_moves;
+  logic out_data;
+
+  always_comb begin
+    wait_bound = 32'(partial_timeout_i) + 2 + (NCL + 1);
+    for (int unsigned r = 0; r <= NCL; r++) begin
+      wait_bound = wait_bound + 32'(arb_weight_i[4*r+:4]) + 1;
+    end
+  end
+
+  assign dst_buf[0]      = (occ[CL_REQ] != '0) || (occ[CL_RSP] != '0);
+  assign dst_buf[DstStr] = (occ[CL_STR] != '0);
+  assign out_moves       = !out_valid || out_ready;
+  assign out_data        = out_valid && out_ready && (out_flit[KindLsb+:2] == FK_DATA);
+  assign dst_out[0]      = out_data && !out_flit[ProtoIdBit];
+  assign dst_out[DstStr] = out_data && out_flit[ProtoIdBit];
+
+  for (genvar d = 0; d < NumDst; d++) begin : g_wait
+    int unsigned waited;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || link_reset_i || !dst_buf[d] || dst_out[d]) begin
+        waited <= 0;
+      end else if (out_moves) begin
+        waited <= waited + 1;
+      end
+    end
+
+    a_partial_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || link_reset_i) waited <= wait_bound)
+    else
+      $error(
+          "dnb_flit_packer: destination %0d slots waited %0d cycles (bound %0d)",
+          d,
+          waited,
+          wait_bound
+      );
+  end
 
 endmodule

@@ -9,7 +9,8 @@
 //   RESET with RDI_REQ_RESET, and link_up is low from its second cycle; the partner's
 //   pools are in range and do not change while link_up is high; the packer is stopped outside
 //   ACTIVE; nothing is transmitted before the partner's receive path runs; the sideband
-//   transmit queue holds valid and message until ready.
+//   transmit queue holds valid and message until ready; the PM drain lasts at most
+//   timeout_i + 1 cycles (timeout_i non-zero), and LM_PM_NAK is queued only in ACTIVE.
 // Latency and handshakes: none; input-only module.
 module dnb_lsm_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -25,6 +26,8 @@ module dnb_lsm_chk #(
     input logic retry_empty_i,
     input logic tx_idle_i,
     input logic pm_msg_set,
+    input logic pm_nak_set,
+    input logic [23:0] timeout_i,
     input dnb_pkg::rdi_req_e state_req,
     // Link outputs
     input logic link_up_o,
@@ -122,5 +125,26 @@ module dnb_lsm_chk #(
       sb_tx_msg
   ))
   else $error("dnb_lsm: sideband message changed before ready");
+
+  // The PM drain is bounded: counted here from the PM state alone.
+  localparam logic [1:0] PmDrain = 2'd1;
+  int unsigned drain_cycles;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (pm_q != PmDrain)) begin
+      drain_cycles <= 0;
+    end else begin
+      drain_cycles <= drain_cycles + 1;
+    end
+  end
+
+  a_pm_drain_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (timeout_i != '0) && (pm_q == PmDrain) |-> (drain_cycles <= 32'(timeout_i)))
+  else $error("dnb_lsm: PM drain lasted %0d cycles, time-out %0d", drain_cycles + 1, timeout_i);
+
+  a_pm_nak_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pm_nak_set |-> (state_q == LS_ACTIVE))
+  else $error("dnb_lsm: LM_PM_NAK queued outside ACTIVE");
 
 endmodule
