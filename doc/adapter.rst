@@ -195,8 +195,9 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   flits again. A replayed flit goes through field insertion and the CRC generator again (it
   gets the current ack state and credit count, and a new CRC). The first buffer read is
   issued while the replay-start CTRL flit waits for stage 1, so the replayed flits follow it
-  without a gap (an ack CTRL flit, above, may go between two of them). A replay with nothing to replay (``replay_seq`` is the next new sequence
-  number) sends the CTRL flit alone, which releases a receiver waiting in its error state.
+  without a gap (an ack CTRL flit, above, may go between two of them). A replay with nothing
+  to replay (``replay_seq`` is the next new sequence number) sends the CTRL flit alone, which
+  releases a receiver waiting in its error state.
 * Replay turnaround: after a nak on ``rx_nak_valid`` in cycle ``t`` the replay-start CTRL flit
   enters stage 1 in ``t+1`` (the first buffer read is issued then too) and is on ``out`` in
   ``t+3``; the first replayed flit is on ``out`` in ``t+4``, then one flit per cycle. With the
@@ -229,18 +230,19 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   replay-start CTRL flit, from the oldest unacknowledged flit; no DATA flit has gone since
   the first, so the buffered flits are still sent once, after it), which the partner
   receives whichever die left the retrain first. The repeat belongs to the retrain's replay:
-  it is not counted again in ``CNT_REPLAY`` nor towards ``REPLAY_MAX``. During the hold ack and credit CTRL
-  flits still go out, and the replay timer neither counts nor expires. The hold ends with
-  the partner's first flit, or with the link reset (the partner's LSM leaving the link, or
-  this die's own time-outs).
+  it is not counted again in ``CNT_REPLAY`` nor towards ``REPLAY_MAX``. During the hold ack
+  and credit CTRL flits still go out, and the replay timer neither counts nor expires. The
+  hold ends with the partner's first flit or with the link reset; it adds no wait beyond the
+  partner's own retrain exit (a partner that never returns to ``LS_ACTIVE`` leaves the link
+  to be reset, as without the hold).
 * Bound after a retrain (CRC formats, no flit corrupted): let ``t0`` be the cycle in which the
   later of the two dies enters ``LS_ACTIVE``. Each die's hold ends when the other's first
   replay start arrives, by ``t0 + 3 + L``, ``L`` the one-way flit latency from the
   transmitter's input to the partner's ack extraction (2 + 9 + 2 = 13 cycles with the latency
   budget quoted for the replay turnaround, plus the TX gearbox's gap slot before a replay
-  start). Its repeated replay (at most
-  ``RETRY_DEPTH`` flits, one per flit time ``F``: 1 cycle for 256-byte flits at
-  Baseband-DFE, the chunk time of a flit at RF-control) reaches the partner, which delivers
+  start). Its repeated replay (at most ``RETRY_DEPTH`` flits, one per flit time ``F``: 1
+  cycle for 256-byte flits at Baseband-DFE, the chunk time of a flit at RF-control) reaches
+  the partner, which delivers
   the new flits and drops the duplicates; the first duplicate makes its ack due at once, a
   delivered flit within ``CTRL.ACK_TIMEOUT`` cycles (or ``CTRL.ACK_THRESHOLD`` flits), and
   the ack goes out in the partner's next flit or in a CTRL flit of its own, also in the
@@ -476,7 +478,8 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   disables PM.
 * PM requests that meet: a local ``CTRL.PM_REQ`` is taken while the entry is still draining
   and has queued no ``LM_PM_REQ`` or ``LM_PM_ACK`` (also in the cycle after the partner's
-  ``LM_PM_REQ`` started a drain): it joins the entry, L2 wins over L1, and the die then both
+  ``LM_PM_REQ`` started a drain; a request in the cycle the drain completes holds the
+  completion for one cycle): it joins the entry, L2 wins over L1, and the die then both
   answers the partner (``LM_PM_ACK``) and asks itself (``LM_PM_REQ`` with its level, which
   the partner, waiting for its answer, takes as a request and answers). After that point a
   local L2 request that meets an L1 entry is refused with ``ERR_PM_NAK`` (the entry goes on

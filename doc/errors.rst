@@ -75,8 +75,11 @@ agent. Some are raised only by a fault no channel or sideband error makes:
   (only a partner that sends one), a message the RX bridge cannot decode (likewise), or a
   stream beat with a TKEEP pattern the TX bridge does not carry (the local SoC's stream port,
   the one of these a test can drive at the top);
-* ``ERR_PM_NAK``: this release never sends ``LM_PM_NAK``; the code comes from the LSM's own
-  time-out, when the answer to its ``LM_PM_REQ`` was lost (a sideband packet dropped).
+* ``ERR_PM_NAK``: a PM entry given up: the partner answered ``LM_PM_NAK`` (its drain timed
+  out), the answer to the die's ``LM_PM_REQ`` did not come in time (a sideband packet
+  dropped), the die's own PM drain timed out (a retry buffer that could not empty), or a
+  local L2 request met an L1 entry already past its drain (adapter section, link state
+  manager).
 
 A flit that fails CRC is never delivered, whatever it carried (data, an ack or credits);
 sequence numbers, acks and credit counts are designed so that dropping it loses nothing

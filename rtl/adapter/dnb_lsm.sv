@@ -7,8 +7,8 @@
 //   running, link_up high); it transmits no flit until the partner's LM_ACTIVE_RSP. In ACTIVE
 //   escalation, retrain_req_i or the PHY's RDI_RETRAIN lead to RETRAIN, also during a PM entry
 //   (aborted); in Raw format such a retrain drops link_up and returns through PARAM. PM entry
-//   stops the packer, waits for an empty retry buffer and a drained packer, exchanges
-//   LM_PM_REQ/ACK and requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2 and LINKERROR drop
+//   stops the packer, waits (timed; LM_PM_NAK) for an empty retry buffer and a drained packer,
+//   exchanges LM_PM_REQ/ACK, requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2, LINKERROR drop
 //   link_up and return to RESET with the PHY. A protocol reset (prot_reset_i) takes PARAM,
 //   ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR (code ERR_LINK_DOWN) and holds the
 //   PHY in reset from RESET until it ends. A message is acted on only in a state that expects
@@ -307,6 +307,11 @@ module dnb_lsm #(
 
   assign drained = (drain_q == DW'(DRAIN_CYCLES)) && retry_empty_i && tx_idle_i;
 
+  // A local PM request in the cycle the drain completes holds the completion for one cycle,
+  // so that the request joins the entry before any PM message is queued (below).
+  logic drain_done;
+  assign drain_done = drained && (pm_req_i == 2'd0);
+
   // ---------------------------------------------------------------------------------------
   // Exchange time-out: a sideband packet that was lost (bad check byte) would otherwise leave
   // the LSM waiting for good in the parameter exchange, for the partner's LM_ACTIVE_RSP or for
@@ -414,13 +419,14 @@ module dnb_lsm #(
   logic pm_take_req;  // a local PM request joins the entry (none yet, or still draining)
   logic pm_refuse;  // a local L2 request that meets an L1 entry past its drain
 
-  // A local request is taken while no LM_PM_REQ or LM_PM_ACK has been queued for this entry,
-  // so it can still change the level: L2 wins over L1. Later, an L2 request meeting an L1
-  // entry is refused (ERR_PM_NAK); an L1 request meeting any entry is covered by it.
+  // A local request is taken while no LM_PM_REQ or LM_PM_ACK has been queued for this entry
+  // (no entry yet, or still draining), so it can still change the level: L2 wins over L1.
+  // Later, an L2 request meeting an L1 entry is refused (ERR_PM_NAK); an L1 request meeting
+  // any entry is covered by it.
   assign pm_take_req = (state_q == LS_ACTIVE) && (pm_req_i != 2'd0) &&
-                       ((pm_q == PM_NONE) || ((pm_q == PM_DRAIN) && !drained));
-  assign pm_refuse   = (state_q == LS_ACTIVE) && (pm_req_i == 2'd2) && !pm_take_req &&
-                       (pm_q != PM_NONE) && !pm_l2_q;
+                       ((pm_q == PM_NONE) || (pm_q == PM_DRAIN));
+  assign pm_refuse   = (state_q == LS_ACTIVE) && (pm_req_i == 2'd2) &&
+                       ((pm_q == PM_WAIT) || (pm_q == PM_ENTER)) && !pm_l2_q;
 
   always_comb begin
     pm_d = pm_q;
@@ -432,7 +438,7 @@ module dnb_lsm #(
           if ((pm_req_i != 2'd0) || act_pm_req) pm_d = PM_DRAIN;
         end
         PM_DRAIN: begin
-          if (drained) pm_d = pm_own_q ? PM_WAIT : PM_ENTER;
+          if (drain_done) pm_d = pm_own_q ? PM_WAIT : PM_ENTER;
           else if (drain_expired) pm_d = PM_NONE;
         end
         PM_WAIT: begin
@@ -455,7 +461,7 @@ module dnb_lsm #(
       if (pm_take_req && (pm_req_i == 2'd2)) pm_l2_q <= 1'b1;
       if (act_pm_req && sb_rx.msg.info[0]) pm_l2_q <= 1'b1;
       if (act_pm_req && (pm_q != PM_WAIT)) pm_owed_q <= 1'b1;
-      if ((pm_q == PM_DRAIN) && drained) pm_owed_q <= 1'b0;
+      if ((pm_q == PM_DRAIN) && drain_done) pm_owed_q <= 1'b0;
     end
   end
 
@@ -511,8 +517,8 @@ module dnb_lsm #(
     pend_set[TXM_PARAM_RSP] = act_param && rx_param_req && !mismatch;
     pend_set[TXM_ACTIVE_REQ] = (state_q == LS_PARAM) && params_done && !act_req_q;
     pend_set[TXM_ACTIVE_RSP] = act_active_req;
-    pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drained && pm_own_q;
-    pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drained && pm_owed_q) ||
+    pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drain_done && pm_own_q;
+    pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drain_done && pm_owed_q) ||
                                ((pm_q == PM_WAIT) && act_pm_req);
     // A die whose drain timed out cannot enter: it refuses the partner's request.
     pend_set[TXM_PM_NAK] = drain_expired && pm_owed_q;

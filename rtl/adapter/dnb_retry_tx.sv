@@ -230,7 +230,8 @@ module dnb_retry_tx #(
     hold_d = hold_q;
     if (!crc_fmt || hold_release) begin
       hold_d = 1'b0;
-    end else if (replay_all_i) begin
+    end else if (replay_all_i && !partner_flit_i) begin
+      // Tied high (no receive path), partner_flit_i never lets the hold begin.
       hold_d = 1'b1;
     end
   end
