@@ -557,14 +557,18 @@ link trains again), the last two give up PM entry as if refused (``ERR_PM_NAK``;
 at half the count when the partner waits, above). The step requesting ``RDI_REQ_L1`` or
 ``RDI_REQ_L2`` waits for the PHY and is not timed here.
 
-Latency: outputs are combinational from the state registers; a message at the queue head is
+Latency: outputs are decodes of the state registers; ``link_up``, the transmit path's reset
+and ``stop`` are flops loaded with the decode of the next state, so they equal the decode of
+the state registers in every cycle (asserted) and reach the packer, the FDI's ready and the
+reset fan-out from a flop, with no added cycle; a message at the queue head is
 handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
 messages and L1/L2 requests only with the retry buffer empty and the packer drained, the PM
 drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), ``LM_PM_NAK``
 only in ACTIVE,
-``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain, a
+``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain, the
+registered ``stop`` and transmit reset equal to their decode of the state registers, a
 protocol reset leaving PARAM, ACTIVE, L1 and RETRAIN for LINKERROR with ``LM_LINKERROR``
 queued and holding RESET with ``RDI_REQ_RESET``,
 a retrain request never ignored (a retrain condition in ACTIVE always leaves ACTIVE), a Raw

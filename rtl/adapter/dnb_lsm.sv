@@ -13,8 +13,8 @@
 //   ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR (code ERR_LINK_DOWN) and holds the
 //   PHY in reset from RESET until it ends. A message is acted on only in a state that expects
 //   it; an early one is held at the queue head, a stale one dropped.
-// Latency: outputs are combinational from the state registers; a received message is handled
-//   and popped in the cycle it is at the queue head (unless held).
+// Latency: outputs decode the state registers (link_up, tx_reset, stop from flops loaded with
+//   the next state's decode); a message at the queue head is handled and popped at once.
 // Handshakes: sb_tx is valid/ready from a holding register (message stable until ready);
 //   sb_rx is popped with ready; rdi.state_req is a level held until state_sts answers.
 // Reset: synchronous, to LS_RESET.
@@ -282,12 +282,24 @@ module dnb_lsm #(
   assign partner_pool_o[CL_STR] = pool_q.str;
 
   // The partner's LM_ACTIVE_RSP may arrive before or after our own (both are possible with
-  // the two sideband directions independent); it is kept until the link is reset.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || (state_q inside {LS_RESET, LS_L2, LS_LINKERROR}) || raw_loss_q) begin
-      partner_up_q <= 1'b0;
+  // the two sideband directions independent); it is kept until the link is reset. The next
+  // value is a signal of its own: the registered link outputs below decode it.
+  logic partner_up_d;
+
+  always_comb begin
+    partner_up_d = partner_up_q;
+    if ((state_q inside {LS_RESET, LS_L2, LS_LINKERROR}) || raw_loss_q) begin
+      partner_up_d = 1'b0;
     end else if (act_active_rsp) begin
-      partner_up_q <= 1'b1;
+      partner_up_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      partner_up_q <= 1'b0;
+    end else begin
+      partner_up_q <= partner_up_d;
     end
   end
 
@@ -657,13 +669,38 @@ module dnb_lsm #(
   end
 
   assign state_o = state_q;
-  assign fmt_o = fmt_q;
-  assign link_up_o    = (state_q inside {LS_ACTIVE, LS_L1}) ||
-                        ((state_q == LS_RETRAIN) && !raw_loss_q);
-  assign link_reset_o = !link_up_o;
-  assign tx_reset_o = !link_up_o || !partner_up_q;
+  assign fmt_o   = fmt_q;
+  // link_up, the transmit reset and stop are registered: each flop takes the decode of the
+  // next state, so it equals the decode of the state registers in every cycle (asserted in
+  // the checker) with no added cycle, and the packer, the FDI's ready and the reset fan-out
+  // start from a flop instead of a compare of several state registers.
+  logic raw_loss_nx;
+  logic link_up_nx;
+  logic link_up_q;
+  logic tx_reset_q;
+  logic stop_q;
+
+  assign raw_loss_nx = (state_q != LS_RETRAIN) ? raw_loss_d : raw_loss_q;
+  assign link_up_nx  = (state_d inside {LS_ACTIVE, LS_L1}) ||
+                       ((state_d == LS_RETRAIN) && !raw_loss_nx);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_up_q  <= 1'b0;
+      tx_reset_q <= 1'b1;
+      stop_q     <= 1'b1;
+    end else begin
+      link_up_q  <= link_up_nx;
+      tx_reset_q <= !link_up_nx || !partner_up_d;
+      stop_q     <= (state_d != LS_ACTIVE) || (pm_d != PM_NONE) || !partner_up_d;
+    end
+  end
+
+  assign link_up_o = link_up_q;
+  assign link_reset_o = !link_up_q;
+  assign tx_reset_o = tx_reset_q;
   assign flush_o = (state_q != LS_ACTIVE);
-  assign stop_o = (state_q != LS_ACTIVE) || (pm_q != PM_NONE) || !partner_up_q;
+  assign stop_o = stop_q;
   assign replay_all_o = (state_q == LS_RETRAIN) && (state_d == LS_ACTIVE) && (fmt_q != FMT_RAW);
   assign retrain_o = (state_q != LS_RETRAIN) && (state_d == LS_RETRAIN);
 

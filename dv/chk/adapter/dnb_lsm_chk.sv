@@ -8,9 +8,10 @@
 //   reset takes PARAM, ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR queued, holds
 //   RESET with RDI_REQ_RESET, and link_up is low from its second cycle; the partner's
 //   pools are in range and do not change while link_up is high; the packer is stopped outside
-//   ACTIVE; nothing is transmitted before the partner's receive path runs; the sideband
-//   transmit queue holds valid and message until ready; the PM drain lasts at most
-//   timeout_i + 1 cycles (timeout_i non-zero), and LM_PM_NAK is queued only in ACTIVE.
+//   ACTIVE; registered stop and transmit reset equal their decode of the state registers;
+//   nothing is transmitted before the partner's receive path runs; the sideband transmit
+//   queue holds valid and message until ready; the PM drain lasts at most timeout_i + 1
+//   cycles (timeout_i non-zero); LM_PM_NAK is queued only in ACTIVE.
 // Latency and handshakes: none; input-only module.
 module dnb_lsm_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -114,6 +115,17 @@ module dnb_lsm_chk #(
   a_stop_outside_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != LS_ACTIVE) |-> stop_o)
   else $error("dnb_lsm: packer not stopped outside ACTIVE");
+
+  // The registered outputs equal the decode of the state registers (no added cycle).
+  a_stop_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_o == ((state_q != LS_ACTIVE) || (pm_q != 2'd0) || !partner_up_q))
+  else $error("dnb_lsm: stop differs from the decode of the state registers");
+
+  a_tx_reset_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_reset_o == (!link_up_o || !partner_up_q))
+  else $error("dnb_lsm: transmit reset differs from the decode of the state registers");
 
   a_tx_after_partner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !partner_up_q |-> tx_reset_o)
