@@ -232,9 +232,10 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   receives whichever die left the retrain first. The repeat belongs to the retrain's replay:
   it is not counted again in ``CNT_REPLAY`` nor towards ``REPLAY_MAX``. During the hold ack
   and credit CTRL flits still go out, and the replay timer neither counts nor expires. The
-  hold ends with the partner's first flit or with the link reset; it adds no wait beyond the
-  partner's own retrain exit (a partner that never returns to ``LS_ACTIVE`` leaves the link
-  to be reset, as without the hold).
+  hold ends with the partner's first flit or with the link reset, and at the latest after
+  4,095 cycles in ``LS_ACTIVE`` (far above the hundreds of cycles by which the two exits
+  differ), as if that flit had come: DATA flits then sent may be lost, as without the hold,
+  and the partner's nak or the replay timer recovers them.
 * Bound after a retrain (CRC formats, no flit corrupted): let ``t0`` be the cycle in which the
   later of the two dies enters ``LS_ACTIVE``. Each die's hold ends when the other's first
   replay start arrives, by ``t0 + 3 + L``, ``L`` the one-way flit latency from the
@@ -312,8 +313,8 @@ input and output, no buffer write over an unacknowledged entry (checked twice: a
 design's count, and against a shadow of the buffer in the checker that records each entry's
 sequence number and releases it only by the partner's acks and naks inside the checker's own
 window; a replay read must name an entry holding its sequence number) or during a replay, no
-read and write in one cycle, no replayed flit counted as carrying the ack, occupancy within 0 .. ``RETRY_DEPTH`` with ``ready`` low for a DATA flit
-when full, a CTRL or IDLE flit not refused for a full buffer, acks and naks within the window,
+read and write in one cycle, no replayed flit counted as carrying the ack, occupancy within
+0 .. ``RETRY_DEPTH`` with ``ready`` low for a DATA flit when full, a CTRL or IDLE flit not refused for a full buffer, acks and naks within the window,
 replay start and read pointer within the buffered flits, no replay timer count, timer replay or
 replay count change outside ``LS_ACTIVE``, the replay count zero after a retrain's replay, no
 bad or rejected flit delivered, no DATA flit delivered in the error state, the last good

@@ -3,9 +3,10 @@
 // Function: stage 1 (aligned with CRC check stage 1, whose flit register s1_flit_i holds the
 //   slots) registers the slot-map decode (class and header flag per slot), each slot's move
 //   within its class (the slots of other classes before it, from parallel prefix counts), and
-//   the ack and credit fields of the 256B header (DATA flits) or of CTRL slot 0. Stage 2 (aligned with CRC stage 2 and the retry
-//   receiver's decision) registers the slots with their classes and moves, from which a
-//   log-depth network compacts each class's slots in slot order onto fdi.rx_slot and rx_hdr;
+//   the ack and credit fields of the 256B header (DATA flits) or of CTRL slot 0. Stage 2
+//   (aligned with CRC stage 2 and the retry receiver's decision) registers the slots with
+//   their classes and moves, from which a log-depth network compacts each class's slots in
+//   slot order onto fdi.rx_slot and rx_hdr;
 //   it registers rx_count, the partner's credit counts (fdi.cred_partner) and the partner's
 //   ack or nak (a one-cycle pulse onto ack) only when dec.deliver is high for the flit
 //   (rx_count is zero otherwise; the slot register loads regardless). The retry receiver alone

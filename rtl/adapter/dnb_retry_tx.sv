@@ -7,13 +7,13 @@
 //   ack fields but does not count as carrying the ack (the partner drops duplicates).
 //   New DATA flits get the next sequence number and are written into the retry buffer at
 //   seq mod RETRY_DEPTH; every DATA flit enters the CRC generator with its sequence number.
-//   256B DATA and all CTRL flits carry the current ack state and credits; IDLE flits none. A nak, the replay timer or replay_all_i starts a
-//   replay: the replay-start CTRL flit, then every buffered flit from its start to the newest;
-//   after replay_all_i DATA flits wait for partner_flit_i, which repeats the replay. While
-//   link_active_i is low nothing enters and the timer and replay count hold. Raw: pass.
-// Latency: in to out 2 cycles (field insertion and CRC stage 1, CRC stage 2 into the output
-//   register). After a nak on ack.rx_nak_* in cycle t the replay-start CTRL flit is on out in
-//   t+3 and the first replayed flit in t+4, then one per cycle.
+//   256B DATA and all CTRL flits carry the current ack state and credits; IDLE flits none. A
+//   nak, the replay timer or replay_all_i starts a replay: the replay-start CTRL flit, then
+//   every buffered flit from its start to the newest; after replay_all_i DATA flits wait for
+//   partner_flit_i (bounded), which repeats the replay start. While link_active_i is low
+//   nothing enters and the timer and replay count hold. Raw: flits pass.
+// Latency: in to out 2 cycles (fields and CRC stage 1, then CRC stage 2). After a nak on
+//   ack.rx_nak_* in cycle t: replay-start CTRL flit on out in t+3, replayed flits from t+4.
 // Handshakes: valid/ready on in and out; in.ready may depend on in.valid and the flit kind: a
 //   full buffer holds a DATA flit, never a CTRL or IDLE flit. ack_sent/nak_sent pulse as a flit
 //   carrying the ack/nak enters stage 1; replay_o, escalate_o, flit_tx_o are registered pulses.
@@ -65,6 +65,9 @@ module dnb_retry_tx #(
   localparam int unsigned RpCntBits = $bits(replay_max_i);
   localparam logic [SeqBits-1:0] SeqReset = '0;  // first DATA flit after a link reset
   localparam logic [SeqBits-1:0] AckReset = '1;  // nothing acknowledged yet
+  // Longest hold after a retrain: far above the hundreds of cycles by which the two dies'
+  // exits from a retrain differ; a hold that reaches it ends as if the partner's flit came.
+  localparam int unsigned HoldBits = 12;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -108,7 +111,8 @@ module dnb_retry_tx #(
   logic rd_pending_q;  // the RAM output holds a flit not yet sent
   logic hold_q;  // after a retrain: no flit from the partner yet, DATA flits wait
   logic hold_d;
-  logic hold_release;  // the partner's first flit after a retrain
+  logic hold_release;  // the partner's first flit after a retrain, or the hold's limit
+  logic [HoldBits-1:0] hold_tmr_q;  // cycles of the hold in ACTIVE
   logic rd_pending_d;
   logic [TimerBits-1:0] timer_q;
   logic [TimerBits-1:0] timer_d;
@@ -222,9 +226,20 @@ module dnb_retry_tx #(
   // replayed or new, until a flit from the partner has arrived: its receive path runs then.
   // That arrival repeats the retrain's replay start (no DATA flit has gone since the first,
   // so the replayed flits still go once), so the partner receives a replay start after it
-  // came up whichever die left the retrain first. The wait ends with the partner's first flit after its own
-  // retrain exit (its replay start), or with the link reset.
-  assign hold_release = hold_q && partner_flit_i && link_active_i;
+  // came up whichever die left the retrain first. The wait ends with the partner's first
+  // flit after its own retrain exit (its replay start) or with the link reset, and is
+  // bounded: after 2^HoldBits - 1 cycles in ACTIVE it ends as if that flit had come (flits
+  // then sent may be lost, as without the hold, and the partner's nak or the replay timer
+  // recovers them).
+  assign hold_release = hold_q && link_active_i && (partner_flit_i || (hold_tmr_q == '1));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || link_reset_i || !hold_q) begin
+      hold_tmr_q <= '0;
+    end else if (link_active_i && (hold_tmr_q != '1)) begin
+      hold_tmr_q <= hold_tmr_q + 1'b1;
+    end
+  end
 
   always_comb begin
     hold_d = hold_q;
