@@ -84,8 +84,9 @@ Partial-flit bound: a slot of either destination buffered in cycle ``t`` is in a
 ``out`` by cycle ``t + T + A + 1``, whatever the other destination sends, where ``T`` is
 ``CTRL.PARTIAL_FLIT_TIMEOUT`` and ``A`` the arbitration wait, at most one round of the
 weighted arbiter, ``A`` = sum over the other three requesters of (weight + 1) plus 3 flits,
-counting only cycles in which the retry transmitter takes a flit (``out.ready``). Asserted in
-``dnb_flit_packer_chk`` with the control values of the run.
+counting only cycles in which the flit register can move (empty, or ``out.ready``).
+``dnb_flit_packer_chk`` asserts the looser bound ``T`` + sum over all four requesters of
+(weight + 1) + 6 such cycles, with the control values of the run.
 
 While a full flit's slots wait and the retry path is ready, no cycle goes without a flit: at
 Baseband-DFE one 256-byte flit per link clock.
