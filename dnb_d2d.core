@@ -34,6 +34,7 @@ filesets:
       - rtl/tech/dnb_tech_pkg.sv
       - rtl/tech/dnb_tech_ram_1p_macro.sv
       - rtl/tech/dnb_tech_ram_2p_macro.sv
+      - rtl/tech/dnb_tech_ram_hold.sv
       - rtl/tech/dnb_tech_sync.sv
       - rtl/tech/dnb_tech_clkgate.sv
       - rtl/tech/dnb_tech_reg_en.sv

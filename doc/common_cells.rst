@@ -29,8 +29,9 @@ Technology wrappers (``rtl/tech``)
   Ports: ``clk_i``; ``req_i`` (access enable); ``we_i`` (write when ``req_i``); ``addr_i``
   (``$clog2(DEPTH)`` bits); ``wdata_i`` (``WIDTH``); ``rdata_o`` (``WIDTH``).
   Behaviour: a read (``req_i`` and not ``we_i``) returns the word on ``rdata_o`` one cycle
-  later and ``rdata_o`` holds until the next read. A write stores ``wdata_i``; ``rdata_o`` after
-  a write is undefined (the macros give no write-through). No reset.
+  later and ``rdata_o`` holds while there is no access (RAM read data, below). A write stores
+  ``wdata_i``; ``rdata_o`` after a write is undefined (the macros give no write-through). No
+  reset. Parameter ``READ_HOLD`` as for the two-port RAMs.
   Synthesis: ASAP7 ``fakeram7_<words>x<bits>`` one-port macros (macro ports ``addr_in``,
   ``we_in``, ``wd_in``, ``ce_in``, ``rd_out``, ``clk``) tiled in width and depth, or a flop
   array, by the storage rule below. Simulation uses the behavioural array. The choice is made
@@ -53,6 +54,26 @@ Technology wrappers (``rtl/tech``)
   Ports: ``clk_i``; ``we_i``, ``waddr_i``, ``wdata_i``; ``re_i``, ``raddr_i``, ``rdata_o``.
   Behaviour: read data one cycle after ``re_i``; a read and a write of the same address in the
   same cycle return the old word. It is ``dnb_tech_ram_2p_2clk`` with both ports on ``clk_i``.
+
+RAM read data
+  Every RAM wrapper promises that ``rdata_o`` holds the word of the last read until the next
+  read (the one-port RAM: until the next access), and the design relies on it: the asynchronous
+  FIFO's read register, the protocol TX bridge's RAM FIFO and the RX bridge's receive pool keep a
+  word on the RAM's read data for several cycles with the read enable low. This is a
+  requirement on the macros: a macro's read port must hold its data while it is not read (as a
+  compiled SRAM or register file usually does; the platform documents no behaviour, and the
+  platform's register-file model drives X on ``rdata_out`` when ``ren_in`` is low). For a macro
+  library without the hold, the wrappers' parameter ``READ_HOLD`` (default
+  ``dnb_tech_pkg::RAM_READ_HOLD``, off; the define ``DNB_RAM_READ_HOLD`` turns it on for every
+  wrapper) adds ``dnb_tech_ram_hold`` behind the macros: a register of ``WIDTH`` bits loaded in
+  the cycle after each read, and a multiplexer that gives the macro's output in that cycle and
+  the register otherwise. No cycle of latency is added; the multiplexer is on the read path
+  after the macro's clock-to-output. In synthesis the register is built only in front of
+  macros (flops hold their data); in simulation the behavioural array stands in for a macro and
+  gets it. With the define ``DNB_MACRO_X_UNREAD`` the simulation arrays (and the macro models
+  of ``dv/models/tech``) drive X on the read data after a cycle without a read, as the
+  platform's register-file model does; ``top_xram_rf`` runs the top level so, with
+  ``READ_HOLD`` on.
 
 Storage rule (``dnb_tech_pkg``)
   The physical flow refuses a plain memory over 4,096 bits, and a flop array costs about 0.8 um2

@@ -144,6 +144,20 @@ Implementation figures
 The macros each configuration instantiates, its cell counts and its slack before placement
 are in the implementation section, as ``make synth`` measured them.
 
+RAM macros
+----------
+
+The design requires of every RAM macro behind the RAM wrappers that its read port holds the
+data of the last read while it is not read (a one-port macro: while it has no access); the
+asynchronous FIFOs, the protocol TX bridge's RAM FIFO and the RX bridge's receive pool read a
+word once and use it over several cycles (common cells section, RAM read data). The platform
+documents no such behaviour, and its register-file model drives X on the read data when the
+read enable is low. For a macro library that does not hold, define ``DNB_RAM_READ_HOLD`` for
+synthesis and simulation: every wrapper then puts a hold register and a multiplexer behind its
+macros (one register of the RAM's width per RAM, no added latency, the multiplexer on the read
+path after the macro). ``top_xram_rf`` runs the top level at RF-control with RAM models that
+drive X after a cycle without a read and the hold registers on.
+
 Timing constraints
 ------------------
 

@@ -25,6 +25,15 @@ package dnb_tech_pkg;
   // gate (an ICG cell and its enable path) is worth about eight enable multiplexers.
   localparam int unsigned CLOCK_GATE_MIN_BITS = 8;
 
+  // Read-data hold register in the RAM wrappers (dnb_tech_ram_hold), for a macro library whose
+  // read ports do not hold their data between reads (common cells section, RAM read data).
+  // Off by default: the ASAP7 macros are required to hold it. DNB_RAM_READ_HOLD turns it on.
+`ifdef DNB_RAM_READ_HOLD
+  localparam bit RAM_READ_HOLD = 1'b1;
+`else
+  localparam bit RAM_READ_HOLD = 1'b0;
+`endif
+
   // Placement halo around each macro (the flow's MACRO_PLACE_HALO), in 0.001 um.
   localparam int unsigned MACRO_HALO = 2000;
 

@@ -2,9 +2,12 @@
 //
 // Function: WIDTH x DEPTH words, one access per cycle: a read (req_i, !we_i) or a write
 //   (req_i, we_i). No reset; the contents and rdata_o are undefined until written or read.
-// Latency: read data on rdata_o one cycle after the read; rdata_o then holds until the next
-//   read. After a write rdata_o is undefined (the macros have no write-through); the
-//   simulation model drives X there so that a design relying on it shows up in simulation.
+// Latency: read data on rdata_o one cycle after the read; rdata_o then holds while there is
+//   no access (the macros must hold it; READ_HOLD adds a hold register in front of macros that
+//   do not, and then rdata_o holds until the next read). After a write rdata_o is undefined
+//   (the macros have no write-through); the simulation model drives X there so that a design
+//   relying on it shows up in simulation, and with DNB_MACRO_X_UNREAD defined also after a
+//   cycle without an access, as a macro without the hold may.
 // Handshakes: none; the caller keeps addr_i below DEPTH (asserted in the checker).
 // Implementation: in simulation a flop array. In synthesis, a grid of ASAP7 fakeram7 one-port
 //   macros where dnb_tech_pkg::use_macros says so (always above 4096 bits), else a flop array.
@@ -14,6 +17,8 @@
 module dnb_tech_ram_1p #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
+    // Hold register on the read data, for macros whose read data is not held (default off).
+    parameter bit READ_HOLD = dnb_tech_pkg::RAM_READ_HOLD,
     localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     // Clock
@@ -36,9 +41,15 @@ module dnb_tech_ram_1p #(
 `ifdef SYNTHESIS
   // Macros above the flow's plain-memory limit, or where they take less area (dnb_tech_pkg).
   localparam bit UseMacros = dnb_tech_pkg::use_macros(1'b0, WIDTH, DEPTH);
+  // Flops hold their read data: the hold register is for macros only.
+  localparam bit AddHold = READ_HOLD && UseMacros;
 `else
   localparam bit UseMacros = 1'b0;
+  // The simulation array stands in for a macro.
+  localparam bit AddHold = READ_HOLD;
 `endif
+
+  logic [WIDTH-1:0] ram_rdata;
 
   if (UseMacros) begin : g_macro
     localparam int unsigned MacroSel = dnb_tech_pkg::best_macro(1'b0, WIDTH, DEPTH);
@@ -60,10 +71,10 @@ module dnb_tech_ram_1p #(
       logic [PadBits-1:0] rdata_pad_unused;
 
       assign wdata_padded = {{PadBits{1'b0}}, wdata_i};
-      assign {rdata_pad_unused, rdata_o} = row_rdata[rd_row_q];
+      assign {rdata_pad_unused, ram_rdata} = row_rdata[rd_row_q];
     end else begin : g_nopad
       assign wdata_padded = wdata_i;
-      assign rdata_o      = row_rdata[rd_row_q];
+      assign ram_rdata = row_rdata[rd_row_q];
     end
 
     if (AddrBits >= MacroAddrBits) begin : g_addr_slice
@@ -78,7 +89,7 @@ module dnb_tech_ram_1p #(
       assign row_sel = 1'b0;
     end
 
-    // The row of the last read steers rdata_o until the next read, like the macros' outputs.
+    // The row of the last read steers ram_rdata until the next read, like the macros' outputs.
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
         rd_row_q <= row_sel;
@@ -122,6 +133,19 @@ module dnb_tech_ram_1p #(
     localparam bit XAfterWrite = 1'b1;
 `endif
 
+`ifdef DNB_MACRO_X_UNREAD
+    // Simulation of a macro that drives X on its read data after a cycle without a read.
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        rdata_q <= mem_q[addr_i];
+      end else begin
+        rdata_q <= 'x;
+      end
+    end
+
+    logic unused_x_after_write;
+    assign unused_x_after_write = XAfterWrite;
+`else
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
         rdata_q <= mem_q[addr_i];
@@ -129,8 +153,22 @@ module dnb_tech_ram_1p #(
         rdata_q <= 'x;
       end
     end
+`endif
 
-    assign rdata_o = rdata_q;
+    assign ram_rdata = rdata_q;
+  end
+
+  if (AddHold) begin : g_hold
+    dnb_tech_ram_hold #(
+        .WIDTH(WIDTH)
+    ) u_hold (
+        .clk_i      (clk_i),
+        .re_i       (req_i && !we_i),
+        .ram_rdata_i(ram_rdata),
+        .rdata_o    (rdata_o)
+    );
+  end else begin : g_no_hold
+    assign rdata_o = ram_rdata;
   end
 
 endmodule

@@ -3,7 +3,8 @@
 //
 // Function: WIDTH x DEPTH words; one write (we_i) and one read (re_i) per cycle, at any two
 //   addresses. No reset; contents and rdata_o are undefined until written or read.
-// Latency: read data on rdata_o one cycle after re_i; rdata_o holds until the next read. A
+// Latency: read data on rdata_o one cycle after re_i; rdata_o holds until the next read (on
+//   macros without the hold, with READ_HOLD, as dnb_tech_ram_2p_2clk). A
 //   read and a write of the same address in the same cycle return the old word.
 // Handshakes: none; the caller keeps both addresses below DEPTH (asserted in the checker).
 // Implementation: dnb_tech_ram_2p_2clk with both ports on clk_i (a flop array in simulation;
@@ -11,6 +12,8 @@
 module dnb_tech_ram_2p #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
+    // Hold register on the read data, for macros whose read data is not held (default off).
+    parameter bit READ_HOLD = dnb_tech_pkg::RAM_READ_HOLD,
     localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     // Clock
@@ -33,8 +36,9 @@ module dnb_tech_ram_2p #(
   end
 
   dnb_tech_ram_2p_2clk #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH    (WIDTH),
+      .DEPTH    (DEPTH),
+      .READ_HOLD(READ_HOLD)
   ) u_ram (
       .wr_clk_i(clk_i),
       .we_i    (we_i),

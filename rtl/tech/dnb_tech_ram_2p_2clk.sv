@@ -2,23 +2,27 @@
 // clock or two unrelated clocks), technology wrapper.
 //
 // Function: WIDTH x DEPTH words; one write (we_i, on wr_clk_i) and one registered read (re_i,
-//   on rd_clk_i) per cycle of each clock. No reset; contents and rdata_o are undefined until
-//   written or read.
+//   on rd_clk_i) per cycle of each clock. No reset; contents and rdata_o undefined until used.
 // Latency: read data on rdata_o one rd_clk_i cycle after re_i; rdata_o holds until the next
-//   read. With one clock on both ports, a read and a write of one address in one cycle return
-//   the old word. With two clocks the caller never reads a word in the write clock cycle that
-//   writes it (a crossing FIFO reads a word only after its write pointer has crossed).
+//   read (the macros must hold their read data; READ_HOLD adds a hold register in front of
+//   macros that do not, common cells section, RAM read data). With one clock on both ports, a
+//   read and a write of one address in one cycle return the old word. With two clocks the
+//   caller never reads a word in the write clock cycle that writes it (a crossing FIFO reads a
+//   word only after its write pointer has crossed).
 // Handshakes: none; the caller keeps both addresses below DEPTH (asserted in the checker).
-// Implementation: in simulation a flop array. In synthesis, the ASAP7 fakeregfile macros (one
-//   write and one read port on separate clocks, registered read) where dnb_tech_pkg::use_macros
-//   says so, else a flop array with a registered read. The macro size follows
-//   dnb_tech_pkg::best_macro; the grid is COLS wide and ROWS deep, the upper address bits
+// Implementation: in simulation a flop array standing in for a macro (with DNB_MACRO_X_UNREAD
+//   it drives X after a cycle without a read, as such a macro may). In synthesis, the ASAP7
+//   fakeregfile macros (write and registered read port on separate clocks) where
+//   dnb_tech_pkg::use_macros says so, else a flop array with a registered read. The macro size
+//   follows dnb_tech_pkg::best_macro; a grid COLS wide and ROWS deep, the upper address bits
 //   select the row written and the row read, and the row of a read is registered on rd_clk_i
-//   to steer its data one cycle later. Address and enable go from the ports to the macro pins
-//   through the row decode only.
+//   to steer its data one cycle later. Address and enable reach the macro pins through the row
+//   decode only.
 module dnb_tech_ram_2p_2clk #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64,
+    // Hold register on the read data, for macros whose read data is not held (default off).
+    parameter bit READ_HOLD = dnb_tech_pkg::RAM_READ_HOLD,
     localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     // Write port (wr_clk_i domain)
@@ -42,9 +46,15 @@ module dnb_tech_ram_2p_2clk #(
 
 `ifdef SYNTHESIS
   localparam bit UseMacros = dnb_tech_pkg::use_macros(1'b1, WIDTH, DEPTH);
+  // Flops hold their read data: the hold register is for macros only.
+  localparam bit AddHold = READ_HOLD && UseMacros;
 `else
   localparam bit UseMacros = 1'b0;
+  // The simulation array stands in for a macro.
+  localparam bit AddHold = READ_HOLD;
 `endif
+
+  logic [WIDTH-1:0] ram_rdata;
 
   if (UseMacros) begin : g_macro
     localparam int unsigned MacroSel = dnb_tech_pkg::best_macro(1'b1, WIDTH, DEPTH);
@@ -68,10 +78,10 @@ module dnb_tech_ram_2p_2clk #(
       logic [PadBits-1:0] rdata_pad_unused;
 
       assign wdata_padded = {{PadBits{1'b0}}, wdata_i};
-      assign {rdata_pad_unused, rdata_o} = row_rdata[rd_row_q];
+      assign {rdata_pad_unused, ram_rdata} = row_rdata[rd_row_q];
     end else begin : g_nopad
       assign wdata_padded = wdata_i;
-      assign rdata_o      = row_rdata[rd_row_q];
+      assign ram_rdata = row_rdata[rd_row_q];
     end
 
     if (AddrBits >= MacroAddrBits) begin : g_addr_slice
@@ -90,7 +100,7 @@ module dnb_tech_ram_2p_2clk #(
       assign rd_row_sel = 1'b0;
     end
 
-    // The row of the last read steers rdata_o until the next read.
+    // The row of the last read steers ram_rdata until the next read.
     always_ff @(posedge rd_clk_i) begin
       if (re_i) begin
         rd_row_q <= rd_row_sel;
@@ -133,13 +143,37 @@ module dnb_tech_ram_2p_2clk #(
     // Non-blocking update: with one clock, a read of the word being written returns the old
     // word. With two clocks this register takes mem_q from the write clock: the caller's
     // protocol keeps the word stable for the path (bounded in the SDC).
+`ifdef DNB_MACRO_X_UNREAD
+    // Simulation of a macro that drives X on its read data after a cycle without a read.
+    always_ff @(posedge rd_clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end else begin
+        rdata_q <= 'x;
+      end
+    end
+`else
     always_ff @(posedge rd_clk_i) begin
       if (re_i) begin
         rdata_q <= mem_q[raddr_i];
       end
     end
+`endif
 
-    assign rdata_o = rdata_q;
+    assign ram_rdata = rdata_q;
+  end
+
+  if (AddHold) begin : g_hold
+    dnb_tech_ram_hold #(
+        .WIDTH(WIDTH)
+    ) u_hold (
+        .clk_i      (rd_clk_i),
+        .re_i       (re_i),
+        .ram_rdata_i(ram_rdata),
+        .rdata_o    (rdata_o)
+    );
+  end else begin : g_no_hold
+    assign rdata_o = ram_rdata;
   end
 
 endmodule

@@ -5,6 +5,7 @@
 //   (we_in low) loads the word at addr_in into rd_out. No write mask and no reset.
 // Latency: read data on rd_out one cycle after the read. rd_out holds while ce_in is low (the
 //   usual behaviour of a compiled SRAM; the platform gives no behaviour) and is X after a write.
+//   With DNB_MACRO_X_UNREAD defined it is X after every cycle without a read instead.
 // Handshakes: none.
 module fakeram7_256x32 (
     // Clock
@@ -25,6 +26,16 @@ module fakeram7_256x32 (
     end
   end
 
+`ifdef DNB_MACRO_X_UNREAD
+  // A macro without the hold: X on the read data after a cycle without a read.
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+`else
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
@@ -34,5 +45,6 @@ module fakeram7_256x32 (
       end
     end
   end
+`endif
 
 endmodule

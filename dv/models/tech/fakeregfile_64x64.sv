@@ -5,7 +5,8 @@
 // Function: one write port (wclk, wen_in, waddr_in, wdata_in, per-bit wmask_in: a 1 writes the
 //   bit) and one read port (rclk, ren_in, raddr_in, rdata_out). No reset.
 // Latency: read data on rdata_out one rclk cycle after ren_in; rdata_out holds while ren_in is
-//   low. With one clock on both ports, a read of the word being written returns the old word.
+//   low (with DNB_MACRO_X_UNREAD defined it is X then, as in the platform's model). With one
+//   clock on both ports, a read of the word being written returns the old word.
 // Handshakes: none.
 module fakeregfile_64x64 (
     // Write port
@@ -29,10 +30,21 @@ module fakeregfile_64x64 (
     end
   end
 
+`ifdef DNB_MACRO_X_UNREAD
+  // The platform's own model: X on the read data after a cycle without a read.
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
+`else
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end
   end
+`endif
 
 endmodule
