@@ -44,6 +44,7 @@ filesets:
       - rtl/common/dnb_reset_sync.sv
       - rtl/common/dnb_pulse_sync.sv
       - rtl/common/dnb_handshake_sync.sv
+      - rtl/common/dnb_req_rsp_sync.sv
       - rtl/common/dnb_async_fifo.sv
       - rtl/common/dnb_sync_fifo.sv
       - rtl/common/dnb_skid_buffer.sv

@@ -151,7 +151,49 @@ Generic cells (``rtl/common``)
   Four-phase request/acknowledge: the source holds the data in a register while the request
   crosses; the destination captures the data only after seeing the synchronized request, so the
   data bus needs no synchronizer. One transfer in flight; used for registers and rare events,
-  not for throughput paths.
+  not for throughput paths. Both resets are applied together (from one source); a reset of
+  one side alone may lose or repeat the transfer in flight, so a crossing whose sides are
+  reset separately uses ``dnb_req_rsp_sync``.
+
+``dnb_req_rsp_sync`` -- request and response crossing, safe against a reset of one side
+  Parameters: ``REQ_WIDTH``, ``RSP_WIDTH``, ``STAGES`` (>= 2).
+  Ports: requester ``src_clk_i``, ``src_rst_ni``, ``src_valid_i``, ``src_ready_o``,
+  ``src_req_i``, ``src_rsp_valid_o``, ``src_rsp_ready_i``, ``src_rsp_o``, ``src_rsp_abort_o``;
+  completer ``dst_clk_i``, ``dst_rst_ni``, ``dst_valid_o``, ``dst_ready_i``, ``dst_req_o``,
+  ``dst_rsp_valid_i``, ``dst_rsp_i``.
+  One four-phase round trip per access: the requester holds the request in a register and
+  raises the request flag; the completer copies the request when it sees the flag, presents it,
+  holds the completer's response (one per request, in a later cycle) and raises the
+  acknowledge; the requester copies the held response when it sees the acknowledge and drops
+  the flag once the response is taken; the completer drops the acknowledge. Each data register
+  is stable for at least ``STAGES`` cycles of the copying side before the copy, so no data bit
+  is synchronized. Latency: ``dst_valid_o`` ``STAGES`` + 1 to ``STAGES`` + 2 completer cycles
+  after the requester's transfer; ``src_rsp_valid_o`` ``STAGES`` + 1 to ``STAGES`` + 2 requester
+  cycles after the completer's response. Five flags cross, each through ``dnb_tech_sync``:
+  request and announce to the completer, acknowledge, abort and mirror back.
+
+  Resets of one side alone (either side may be reset while the other runs):
+
+  * Completer reset: the completer's request chain is not reset, so in the first cycle after
+    the reset it sees whether the request flag is up. An access whose flag is up then (in
+    flight across the reset, or raised during it) is answered with the abort flag instead of
+    being performed: ``src_rsp_abort_o`` with ``src_rsp_valid_o``, ``src_rsp_o`` meaningless.
+    An access the completer had already performed is answered with its response if the
+    acknowledge reached the requester first (the held response is never touched by a reset),
+    else with the abort. So an access across a completer reset is performed at most once and
+    always answered. An access that the requester starts within a few cycles after a completer
+    reset can meet the abort of the previous access's flag, which the completer found up, and
+    then ends with the abort without being performed.
+  * Requester reset: the requester's announce flag is set by its reset and crosses; the
+    completer mirrors it once it is idle (it first finishes the access it is performing, and
+    drops its acknowledge when the request flag, dropped by the reset, falls); the requester
+    clears the announce when it sees the mirror, and is ready again only when the mirror has
+    fallen. No answer to an access from before the reset reaches the requester after it; the
+    access in flight is performed at most once.
+
+  The checker asserts the handshakes, one open access per side, and that every answer follows
+  exactly one performed access (an abort: at most one, and only after a completer reset during
+  the access or just before it). The registers' APB crossing uses it.
 
 ``dnb_async_fifo`` -- gray-pointer asynchronous FIFO
   Parameters: ``WIDTH``; ``DEPTH`` (power of two, >= 4); ``SYNC_STAGES`` (>= 2).

@@ -12,7 +12,20 @@ configurations against the IP-XACT descriptions (offsets, reset values, access t
 ``PSLVERR`` on every unmapped offset) and ``top_regs_rf`` does the same at the top on both dies.
 
 APB4 port, 32-bit registers at 4-byte offsets, ``pclk`` domain; each access crosses to the link
-clock register file through ``dnb_handshake_sync`` and ``PREADY`` is low until it completes.
+clock register file and back through ``dnb_req_rsp_sync`` (common cells section) and ``PREADY``
+is low until it completes: 3 to 4 APB cycles plus 4 to 5 link cycles after the setup phase.
+
+Resets of one domain (integration section, resets): an APB access in flight across a reset of
+the link domain alone ends with ``PSLVERR`` (read data zero) and is performed at most once; it
+never waits for ever. So does an access started during the link reset or within a few cycles
+after it. An access that the register file performed before the reset and whose answer had
+already crossed ends normally. A reset of the APB domain abandons the access in flight (it is
+performed at most once) and leaves no answer behind for the next access. The interrupt
+crosses as a level (``irq_o``, from a link-clock register through ``dnb_tech_sync``): a link
+reset clears ``INT_STATUS`` and ``irq_o`` falls 2 to 3 APB cycles later; after an APB reset
+``irq_o`` follows the level again 2 to 3 APB cycles after the release. No other status crosses
+between the two domains.
+
 Offsets outside the map give ``PSLVERR`` (reads return zero), and so does a write with a
 ``PSTRB`` other than all ones. ``PPROT`` is ignored: every register is open to every access
 type, and protection is left to the interconnect. Access types: RO read only, RW

@@ -3,6 +3,7 @@
 rtl/common/dnb_reset_sync.sv
 rtl/common/dnb_pulse_sync.sv
 rtl/common/dnb_handshake_sync.sv
+rtl/common/dnb_req_rsp_sync.sv
 rtl/common/dnb_async_fifo.sv
 // Level 0: cells without submodules.
 rtl/common/dnb_sync_fifo.sv

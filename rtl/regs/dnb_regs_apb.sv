@@ -1,8 +1,11 @@
 // dnb_regs_apb: APB4 completer in the APB clock domain; carries each access to the link clock
-// register file through dnb_handshake_sync and its response back through a second one.
-// Latency: PREADY rises in the access phase once the response has crossed back (about 2 APB
-// plus 3 link cycles at 100/500 MHz). Writes need PSTRB all ones; a partial write is refused
-// with PSLVERR and changes nothing. One access in flight, as APB allows.
+// register file and its response back through one dnb_req_rsp_sync.
+// Latency: PREADY rises in the access phase once the response has crossed back (3 to 4 APB
+// plus 4 to 5 link cycles after the setup phase). Writes need PSTRB all ones; a partial write
+// is refused with PSLVERR and changes nothing. One access in flight, as APB allows.
+// Resets: an access in flight across a link-domain reset ends with PSLVERR (read data zero)
+// and is performed at most once; an APB-domain reset leaves no answer of an earlier access
+// behind for the next one (dnb_req_rsp_sync, registers section).
 module dnb_regs_apb (
     // APB side.
     input  logic                   pclk_i,
@@ -29,6 +32,7 @@ module dnb_regs_apb (
   logic     rsp_valid;
   logic     rsp_ready;
   reg_rsp_t rsp;
+  logic     rsp_abort;
   logic     strb_bad;
 
   assign strb_bad = apb.pwrite && (apb.pstrb != 4'hF);
@@ -52,67 +56,38 @@ module dnb_regs_apb (
 
   assign rsp_ready   = apb.psel && apb.penable && pending_q;
   assign apb.pready  = (rsp_valid && rsp_ready) || (apb.psel && apb.penable && strb_bad);
-  assign apb.prdata  = rsp_valid ? rsp.rdata : 32'd0;
-  assign apb.pslverr = (rsp_valid && rsp.err) || strb_bad;
+  assign apb.prdata  = (rsp_valid && !rsp_abort) ? rsp.rdata : 32'd0;
+  assign apb.pslverr = (rsp_valid && (rsp.err || rsp_abort)) || strb_bad;
 
-  // Crossings ---------------------------------------------------------------------------------
-  logic                    l_req_valid;
-  logic     [REQ_BITS-1:0] l_req_bits;
-  logic                    l_rsp_pending_q;
-  reg_rsp_t                l_rsp_q;
-  logic                    l_rsp_ready;
-  logic     [RSP_BITS-1:0] rsp_bits;
+  // Crossing ----------------------------------------------------------------------------------
+  logic [REQ_BITS-1:0] l_req_bits;
+  logic [RSP_BITS-1:0] rsp_bits;
 
-  dnb_handshake_sync #(
-      .WIDTH(REQ_BITS)
-  ) u_req_sync (
-      .src_clk_i  (pclk_i),
-      .src_rst_ni (prst_ni),
-      .src_valid_i(req_valid),
-      .src_ready_o(req_ready),
-      .src_data_i (req),
-      .dst_clk_i  (lclk_i),
-      .dst_rst_ni (lrst_ni),
-      .dst_valid_o(l_req_valid),
-      .dst_ready_i(1'b1),
-      .dst_data_o (l_req_bits)
+  // The register file takes an access in the cycle it is offered (port A is always ready)
+  // and answers it one cycle later.
+  dnb_req_rsp_sync #(
+      .REQ_WIDTH(REQ_BITS),
+      .RSP_WIDTH(RSP_BITS)
+  ) u_sync (
+      .src_clk_i      (pclk_i),
+      .src_rst_ni     (prst_ni),
+      .src_valid_i    (req_valid),
+      .src_ready_o    (req_ready),
+      .src_req_i      (req),
+      .src_rsp_valid_o(rsp_valid),
+      .src_rsp_ready_i(rsp_ready),
+      .src_rsp_o      (rsp_bits),
+      .src_rsp_abort_o(rsp_abort),
+      .dst_clk_i      (lclk_i),
+      .dst_rst_ni     (lrst_ni),
+      .dst_valid_o    (l_valid_o),
+      .dst_ready_i    (1'b1),
+      .dst_req_o      (l_req_bits),
+      .dst_rsp_valid_i(l_rsp_valid_i),
+      .dst_rsp_i      (l_rsp_i)
   );
 
-  assign l_valid_o = l_req_valid;
-  assign l_req_o   = reg_req_t'(l_req_bits);
-
-  // The register file answers one cycle after the access; hold the answer until it crosses.
-  always_ff @(posedge lclk_i) begin
-    if (!lrst_ni) begin
-      l_rsp_pending_q <= 1'b0;
-    end else if (l_rsp_valid_i) begin
-      l_rsp_pending_q <= 1'b1;
-    end else if (l_rsp_ready) begin
-      l_rsp_pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge lclk_i) begin
-    if (l_rsp_valid_i) begin
-      l_rsp_q <= l_rsp_i;
-    end
-  end
-
-  dnb_handshake_sync #(
-      .WIDTH(RSP_BITS)
-  ) u_rsp_sync (
-      .src_clk_i  (lclk_i),
-      .src_rst_ni (lrst_ni),
-      .src_valid_i(l_rsp_pending_q),
-      .src_ready_o(l_rsp_ready),
-      .src_data_i (l_rsp_q),
-      .dst_clk_i  (pclk_i),
-      .dst_rst_ni (prst_ni),
-      .dst_valid_o(rsp_valid),
-      .dst_ready_i(rsp_ready),
-      .dst_data_o (rsp_bits)
-  );
-
-  assign rsp = reg_rsp_t'(rsp_bits);
+  assign l_req_o = reg_req_t'(l_req_bits);
+  assign rsp     = reg_rsp_t'(rsp_bits);
 
 endmodule

@@ -2,6 +2,7 @@
 dv/chk/common/dnb_reset_sync_chk.sv
 dv/chk/common/dnb_pulse_sync_chk.sv
 dv/chk/common/dnb_handshake_sync_chk.sv
+dv/chk/common/dnb_req_rsp_sync_chk.sv
 dv/chk/common/dnb_async_fifo_chk.sv
 dv/chk/common/dnb_sync_fifo_chk.sv
 dv/chk/common/dnb_skid_buffer_chk.sv

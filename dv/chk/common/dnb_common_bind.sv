@@ -22,6 +22,28 @@ module dnb_common_bind;
       .dst_pulse_o(dst_pulse_o)
   );
 
+  bind dnb_req_rsp_sync dnb_req_rsp_sync_chk #(
+      .REQ_WIDTH(REQ_WIDTH),
+      .RSP_WIDTH(RSP_WIDTH),
+      .STAGES   (STAGES)
+  ) u_dnb_req_rsp_sync_chk (
+      .src_clk_i      (src_clk_i),
+      .src_rst_ni     (src_rst_ni),
+      .src_valid_i    (src_valid_i),
+      .src_ready_o    (src_ready_o),
+      .src_req_i      (src_req_i),
+      .src_rsp_valid_o(src_rsp_valid_o),
+      .src_rsp_ready_i(src_rsp_ready_i),
+      .src_rsp_o      (src_rsp_o),
+      .src_rsp_abort_o(src_rsp_abort_o),
+      .dst_clk_i      (dst_clk_i),
+      .dst_rst_ni     (dst_rst_ni),
+      .dst_valid_o    (dst_valid_o),
+      .dst_ready_i    (dst_ready_i),
+      .dst_req_o      (dst_req_o),
+      .dst_rsp_valid_i(dst_rsp_valid_i)
+  );
+
   bind dnb_handshake_sync dnb_handshake_sync_chk #(
       .WIDTH(WIDTH)
   ) u_dnb_handshake_sync_chk (

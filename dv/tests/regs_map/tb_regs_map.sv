@@ -8,7 +8,11 @@
 // RR_STATUS.CMD_ERR); with the sideband queue not taking the request, the remote access
 // times out after SB_TMO cycles (DONE, ERR, INT_STATUS.SB_TIMEOUT) while BUSY stays high until
 // the queue takes it. The units' side of the csr interface is held at
-// zero except for the injected events. Clocks: link 500 MHz, APB 97 MHz (unrelated).
+// zero except for the injected events. Then, per block, resets of one domain under accesses:
+// a link-domain reset at a random point of an ID read or a CMD.RETRAIN write ends the access
+// with the right answer or PSLVERR (read data zero), the write pulses RETRAIN at most once,
+// and no access hangs; an APB-domain reset in the middle of an access leaves no stale answer
+// for the next one. Clocks: link 500 MHz, APB 97 MHz (unrelated).
 module tb_regs_map;
   import dnb_reg_pkg::*;
 
@@ -33,9 +37,16 @@ module tb_regs_map;
     localparam dnb_cfg_pkg::dnb_cfg_t CFG = (c == 0) ? dnb_cfg_pkg::DNB_CFG_BBDFE :
         dnb_cfg_pkg::DNB_CFG_RFCTL;
     dnb_apb_if #(.ADDR_BITS(12)) apb ();
+    // Domain resets of one block alone (set by the test), on top of the common reset.
+    logic lrst_alone_n;
+    logic prst_alone_n;
+    logic lrst_n;
+    logic prst_n;
+    assign lrst_n = rst_n && lrst_alone_n;
+    assign prst_n = rst_n && prst_alone_n;
     dnb_apb_vif vif (
         .clk_i (pclk),
-        .rst_ni(rst_n)
+        .rst_ni(prst_n)
     );
     dnb_csr_if #(.CFG(CFG)) csr ();
     dnb_sb_msg_if sb_tx ();
@@ -83,11 +94,11 @@ module tb_regs_map;
         .CFG(CFG)
     ) u_regs (
         .pclk_i   (pclk),
-        .prst_ni  (rst_n),
+        .prst_ni  (prst_n),
         .apb      (apb),
         .irq_o    (irq),
         .lclk_i   (lclk),
-        .lrst_ni  (rst_n),
+        .lrst_ni  (lrst_n),
         .csr      (csr),
         .sb_tx    (sb_tx),
         .sb_rx    (sb_rx),
@@ -102,8 +113,8 @@ module tb_regs_map;
       pm_l1_cycles   = 0;
     end
     always @(posedge lclk) begin
-      if (rst_n && csr.ctrl.retrain_req) retrain_cycles <= retrain_cycles + 1;
-      if (rst_n && csr.ctrl.pm_req == 2'd1) pm_l1_cycles <= pm_l1_cycles + 1;
+      if (lrst_n && csr.ctrl.retrain_req) retrain_cycles <= retrain_cycles + 1;
+      if (lrst_n && csr.ctrl.pm_req == 2'd1) pm_l1_cycles <= pm_l1_cycles + 1;
     end
   end
 
@@ -124,6 +135,24 @@ module tb_regs_map;
     g_blk[1].err_evt <= '0;
   endtask
 
+  task automatic set_lrst(int unsigned c, logic v);
+    if (c == 0) g_blk[0].lrst_alone_n = v;
+    else g_blk[1].lrst_alone_n = v;
+  endtask
+
+  task automatic set_prst(int unsigned c, logic v);
+    if (c == 0) g_blk[0].prst_alone_n = v;
+    else g_blk[1].prst_alone_n = v;
+  endtask
+
+  // A link-domain reset of block c, after delay link cycles, for len link cycles.
+  task automatic pulse_lrst(int unsigned c, int unsigned delay, int unsigned len);
+    repeat (delay) @(posedge lclk);
+    set_lrst(c, 1'b0);
+    repeat (len) @(posedge lclk);
+    set_lrst(c, 1'b1);
+  endtask
+
   initial begin
     dnb_dv_pkg::dnb_dv_report rpt;
     dnb_apb_master apb[2];
@@ -137,6 +166,10 @@ module tb_regs_map;
     g_blk[1].err_evt = '0;
     g_blk[0].sb_ready = 1'b1;
     g_blk[1].sb_ready = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      set_lrst(c, 1'b1);
+      set_prst(c, 1'b1);
+    end
     rpt = new("regs_map");
     if (!$value$plusargs("ipxact_bb=%s", path[0])) path[0] = "rtl/regs/dnb_regs_bbdfe.xml";
     if (!$value$plusargs("ipxact_rf=%s", path[1])) path[1] = "rtl/regs/dnb_regs_rfctl.xml";
@@ -198,6 +231,80 @@ module tb_regs_map;
       apb[c].read(map[c].by_name("RR_STATUS").offset, v);
       rpt.check(v[3] && v[0], $sformatf("%s: RR_STATUS 0x%0h after a refused RR_CMD", cfg_name[c], v
                 ));
+    end
+    // Domain resets under accesses (the crossing's checker counts the accesses performed).
+    for (int c = 0; c < 2; c++) begin
+      int unsigned n_ok;
+      int unsigned n_err;
+      bit [11:0] id_addr;
+      bit [11:0] cmd_addr;
+      n_ok = 0;
+      n_err = 0;
+      id_addr = map[c].by_name("ID").offset;
+      cmd_addr = map[c].by_name("CMD").offset;
+      for (int i = 0; i < 60; i++) begin
+        bit [31:0] v;
+        bit err;
+        bit wr;
+        int unsigned old_cnt;
+        int unsigned dly;
+        int unsigned len;
+        wr = (i % 2) == 1;
+        dly = $urandom_range(0, 40);
+        len = $urandom_range(8, 16);
+        old_cnt = (c == 0) ? g_blk[0].retrain_cycles : g_blk[1].retrain_cycles;
+        fork
+          apb[c].access(wr, wr ? cmd_addr : id_addr, 32'h1, 4'hF, v, err);
+          pulse_lrst(c, dly, len);
+        join
+        repeat (4) @(posedge pclk);
+        if (err) n_err++;
+        else n_ok++;
+        if (wr) begin
+          int unsigned pulses;
+          pulses = ((c == 0) ? g_blk[0].retrain_cycles : g_blk[1].retrain_cycles) - old_cnt;
+          rpt.check(
+              pulses <= 1, $sformatf(
+              "%s: CMD write across a link reset pulsed RETRAIN %0d cycles", cfg_name[c], pulses));
+          rpt.check(
+              err || pulses == 1, $sformatf(
+              "%s: CMD write answered OKAY across a link reset, %0d pulses", cfg_name[c], pulses));
+        end else begin
+          rpt.check((!err && v == 32'h444E_4231) || (err && v == 32'd0), $sformatf(
+                    "%s: ID read across a link reset: 0x%08h, PSLVERR %0b", cfg_name[c], v, err));
+        end
+      end
+      rpt.info(
+          $sformatf(
+          "%s: 60 accesses across link resets: %0d answered, %0d PSLVERR", cfg_name[c], n_ok, n_err
+          ));
+      rpt.check(n_err > 0 && n_ok > 0, $sformatf(
+                "%s: link resets never (or always) met an access in flight", cfg_name[c]));
+      // APB-domain reset in the middle of an access: the access is abandoned with the APB
+      // side; the next access gets its own answer.
+      for (int i = 0; i < 20; i++) begin
+        bit [31:0] v;
+        bit err;
+        fork
+          begin
+            bit [31:0] unused_v;
+            bit unused_err;
+            apb[c].access(1'b0, id_addr, 32'h0, 4'h0, unused_v, unused_err);
+          end
+          begin
+            repeat ($urandom_range(1, 4)) @(posedge pclk);
+          end
+        join_any
+        disable fork;
+        set_prst(c, 1'b0);
+        apb[c].idle();
+        repeat (6) @(posedge pclk);
+        set_prst(c, 1'b1);
+        repeat (2) @(posedge pclk);
+        apb[c].access(1'b0, map[c].by_name("ARB").offset, 32'h0, 4'h0, v, err);
+        rpt.check(!err && v == 32'h0000_0333, $sformatf(
+                  "%s: ARB read after an APB reset: 0x%08h, PSLVERR %0b", cfg_name[c], v, err));
+      end
     end
     rpt.summary();
     done = 1'b1;
