@@ -39,9 +39,12 @@ lint-sw:
 	@echo "gcc syntax check: sw/dnb_drv.c"
 	@gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only sw/dnb_drv.c
 
-# Register map: rtl/regs/dnb_regs.rdl is the source; PeakRDL generates the C header and one
-# IP-XACT description per configuration (CAP0, CAP1 and CTRL.RATE_CAP reset values differ).
-# The header carries Baseband-DFE's reset values of those fields. make regs rewrites the
+# Register map: rtl/regs/dnb_regs.rdl is the source; PeakRDL generates the C header, one
+# IP-XACT description per configuration (CAP0, CAP1 and CTRL.RATE_CAP reset values differ) and
+# the RTL's constant package rtl/regs/dnb_regs_map_pkg.sv (offsets, field positions and reset
+# values, through the project's exporter rtl/regs/peakrdl_sv_fields.py, which
+# rtl/regs/peakrdl.toml loads). The header and the package carry Baseband-DFE's reset values of
+# those fields. make regs rewrites the
 # committed files; lint-regs regenerates them in the build folder and fails on a difference.
 RDL := rtl/regs/dnb_regs.rdl
 RDL_BBDFE := -P CFG_NUM_MODULES=2 -P CFG_LANES=64 -P CFG_SPARES=4 -P CFG_MAX_RATE=2 \
@@ -56,6 +59,8 @@ define gen_regs
 	peakrdl c-header $(RDL) $(RDL_BBDFE) -o $(1)/dnb_regs.h
 	peakrdl ip-xact $(RDL) $(RDL_BBDFE) $(IPXACT_FLAGS) -o $(2)/dnb_regs_bbdfe.xml
 	peakrdl ip-xact $(RDL) $(RDL_RFCTL) $(IPXACT_FLAGS) -o $(2)/dnb_regs_rfctl.xml
+	PYTHONDONTWRITEBYTECODE=1 peakrdl --peakrdl-cfg rtl/regs/peakrdl.toml sv-fields $(RDL) \
+	  $(RDL_BBDFE) --package dnb_regs_map_pkg -o $(2)/dnb_regs_map_pkg.sv
 endef
 
 regs:
@@ -68,6 +73,7 @@ lint-regs:
 	@diff -q $(BUILD)/regs/dnb_regs.h sw/dnb_regs.h
 	@diff -q $(BUILD)/regs/dnb_regs_bbdfe.xml rtl/regs/dnb_regs_bbdfe.xml
 	@diff -q $(BUILD)/regs/dnb_regs_rfctl.xml rtl/regs/dnb_regs_rfctl.xml
+	@diff -q $(BUILD)/regs/dnb_regs_map_pkg.sv rtl/regs/dnb_regs_map_pkg.sv
 
 test:
 	@dv/bin/run_tests.sh

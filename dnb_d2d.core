@@ -100,6 +100,7 @@ filesets:
       - rtl/prot_rx/dnb_prot_rx_req.sv
       - rtl/prot_rx/dnb_prot_rx_stream.sv
       - rtl/prot_rx/dnb_prot_rx.sv
+      - rtl/regs/dnb_regs_map_pkg.sv
       - rtl/regs/dnb_regs_pkg.sv
       - rtl/regs/dnb_regs_file.sv
       - rtl/regs/dnb_regs_apb.sv

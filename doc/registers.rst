@@ -5,9 +5,13 @@ The register map has one source, the SystemRDL file ``rtl/regs/dnb_regs.rdl``; t
 gives the same offsets, fields, access types and reset values. PeakRDL generates the C header
 ``sw/dnb_regs.h`` (every field: position, mask, width, reset) and one IP-XACT description per
 configuration (``rtl/regs/dnb_regs_bbdfe.xml``, ``rtl/regs/dnb_regs_rfctl.xml``; ``CAP0``,
-``CAP1`` and ``CTRL.RATE_CAP`` reset values differ) with ``make regs``; ``make lint``
-regenerates them and fails when the committed files differ. The register file
-(``rtl/regs/dnb_regs_file.sv``) is written by hand; the test ``regs_map`` checks it for both
+``CAP1`` and ``CTRL.RATE_CAP`` reset values differ) with ``make regs``, and the RTL's constant
+package ``rtl/regs/dnb_regs_map_pkg.sv`` (each register's offset, each field's position, width
+and reset value) through the project's PeakRDL exporter ``rtl/regs/peakrdl_sv_fields.py``;
+``make lint`` regenerates them and fails when the committed files differ. The register file
+(``rtl/regs/dnb_regs_file.sv``) is written by hand and names every offset and field by the
+package's constants (the reset values that the configuration sets, ``CAP0``, ``CAP1`` and
+``CTRL.RATE_CAP``, it takes from the configuration); the test ``regs_map`` checks it for both
 configurations against the IP-XACT descriptions (offsets, reset values, access types,
 ``PSLVERR`` on every unmapped offset) and ``top_regs_rf`` does the same at the top on both dies.
 
@@ -52,7 +56,8 @@ Offset      Register            Access  Fields (reset value)
 ``0x02C``   ``RELOCK``          RW      [23:0] RELOCK_TIME (1000)
 ``0x030``   ``PATTERN``         RW      [15:0] PATTERN_WORDS (256), [23:16] PATTERN_ERR_MAX (0)
 ``0x034``   ``SB_TMO``          RW      [15:0] SB_TIMEOUT (4096): remote access timeout,
-                                        counted from the start (send and wait)
+                                        counted from the start (send and wait); the access
+                                        ends once the cycles waited reach it or exceed it
 ``0x038``   ``EQ``              RW      [3:0] TX_EQ_PRESET (0), [7:4] RX_EQ_PRESET (0)
 ``0x040``   ``STATUS``          RO      [4:0] LTSM state, [7:5] LSM state, [9:8] rate, [10] half
                                         width, [12:11] format, [13] link up, [17:14] reversed
@@ -80,7 +85,8 @@ Offset      Register            Access  Fields (reset value)
                                         done (0); set by hardware
 ``0x064``   ``INT_ENABLE``      RW      as ``INT_STATUS`` (0)
 ``0x068``   ``ERR_FIRST``       RO      [3:0] code, [8:4] LTSM state, [11:9] LSM state, [31:16]
-                                        cycle stamp; [15] valid. Cleared by ``ERR_CLR``
+                                        cycle stamp; [15] valid. Cleared by ``ERR_CLR``; an
+                                        error in the cycle of the clear is captured
 ``0x06C``   ``ERR_CLR``         W1P     [0] clear ``ERR_FIRST``
 ``0x080``   ``CNT_FLIT_TX``     RO      flits sent (32-bit, wraps), one per ``cnt_e``:
 ``0x084``   ``CNT_FLIT_RX``     RO      flits received good
@@ -90,7 +96,8 @@ Offset      Register            Access  Fields (reset value)
 ``0x094``   ``CNT_SB_ERR``      RO      bad sideband packets
 ``0x098``   ``CNT_PROTO_DROP``  RO      flits dropped for stack, protocol or slot type
 ``0x09C``   ``CNT_SEQ_ERR``     RO      sequence errors
-``0x0A0``   ``CNT_CLR``         W1P     [0] clear all counters
+``0x0A0``   ``CNT_CLR``         W1P     [0] clear all counters; an event in the cycle of the
+                                        clear is counted (the counter reads 1)
 ``0x0C0``   ``RR_ADDR``         RW      [15:0] remote register offset (0)
 ``0x0C4``   ``RR_WDATA``        RW      [31:0] remote write data (0)
 ``0x0C8``   ``RR_CMD``          W1P     [0] start remote read, [1] start remote write; while
@@ -122,18 +129,22 @@ then the group), never a chain over every lane; ``LANE_ERR`` shows a new ``LANE_
 cycles after its write. Reset clears the counters; there is no software clear.
 
 The remote register agent serves the partner's ``RR_RD_REQ``/``RR_WR_REQ`` on the same register
-file (the same offsets; ``RR_*`` registers themselves and ``CMD`` are not remotely writable and
-answer with the error bit).
+file (the same offsets; ``RR_*`` registers themselves, ``RR_STATUS`` and ``RR_RDATA`` included,
+and ``CMD`` are not remotely writable and answer with the error bit). A remote offset outside
+the map answers with the error bit, as locally: an offset with any bit set above bit 11 (the
+map's 12 offset bits; ``RR_ADDR`` has 16) is not cut to 12 bits but refused without an access.
+The partner's ``RR_STATUS.ERR`` then shows it.
 
 The driver ``sw/dnb_drv.c`` uses the generated header's names (offsets through the
-``dnb_regs_t`` layout, fields through the ``_bm``/``_bp`` macros). ``rtl/regs/dnb_regs_pkg.sv``
-keeps the offsets the RTL decodes; the ``regs_map`` test, not the package, ties them to the
-source.
+``dnb_regs_t`` layout, fields through the ``_bm``/``_bp`` macros); the RTL uses the generated
+``dnb_regs_map_pkg``, so software and RTL take offsets and fields from the one source.
 
 Remote register access, as the driver performs it: wait until ``RR_STATUS.BUSY`` is low;
 write ``RR_ADDR`` (and ``RR_WDATA``); write ``RR_CMD``; fail if ``RR_STATUS.CMD_ERR`` is set;
 poll until ``BUSY`` is low and ``DONE`` set; fail if ``ERR`` is set; read ``RR_RDATA``. The
 timeout ``SB_TMO`` covers the send and the wait: ``SB_TMO`` link cycles after the start the
-access ends with ``DONE`` and ``ERR`` and ``ERR_SB_TIMEOUT``. A request that the sideband queue
-had not taken by then stays offered (a queue handshake is never withdrawn) and ``BUSY`` stays
-high until the queue takes it; its completion is dropped, as any completion with an old tag.
+access ends with ``DONE`` and ``ERR`` and ``ERR_SB_TIMEOUT`` (the compare is at or past the
+limit, so lowering ``SB_TMO`` below the cycles already waited ends the access at once). A
+request that the sideband queue had not taken by then stays offered (a queue handshake is never
+withdrawn) and ``BUSY`` stays high until the queue takes it; its completion is dropped, as any
+completion with an old tag.

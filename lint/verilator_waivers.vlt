@@ -5,6 +5,7 @@
 /* The packages define every named constant of the specification; each unit uses only some. */
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 lint_off -rule UNUSEDPARAM -file "*rtl/regs/dnb_regs_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/regs/dnb_regs_map_pkg.sv"
 /* The flop-array limit of the RAM macro package is read only when SYNTHESIS is defined (the
    synthesis view), which a simulation lint does not define. */
 lint_off -rule UNUSEDPARAM -file "*rtl/tech/dnb_tech_pkg.sv"

@@ -6,7 +6,9 @@
 // busy starts nothing and is answered with an error (PSLVERR) and RR_STATUS.CMD_ERR, which the
 // next accepted RR_CMD clears. Counters count the units' event pulses,
 // INT_STATUS collects error events and link up/down, ERR_FIRST holds the first error since
-// ERR_CLR. irq_o is a level, registered: any enabled INT_STATUS bit, one cycle later.
+// ERR_CLR (an error in the cycle of the clear is the first one after it; a counter event in the
+// cycle of CNT_CLR is counted from zero). irq_o is a level, registered: any enabled INT_STATUS
+// bit, one cycle later.
 module dnb_regs_file #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
@@ -42,12 +44,29 @@ module dnb_regs_file #(
 );
   import dnb_pkg::*;
   import dnb_regs_pkg::*;
+  import dnb_regs_map_pkg::*;
 
   localparam int unsigned M = CFG.NUM_MODULES;
   localparam int unsigned PL = dnb_cfg_pkg::phy_lanes(CFG);
   localparam int unsigned FAIL_WORDS = (PL + 31) / 32;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  // RATE_CAP resets to the configuration's highest rate.
+  localparam logic [31:0] CtrlReset = CTRL_RESET_BASE | fput(
+      CTRL_RATE_CAP_LSB, CTRL_RATE_CAP_WIDTH, 32'(CFG.MAX_RATE)
+  );
+
+  // INT_STATUS keeps one bit per error code at the code's value; the counters sit at
+  // consecutive words in cnt_e order.
+  if (INT_STATUS_CRC_LSB != int'(ERR_CRC) || INT_STATUS_PHY_LINK_LSB != int'(ERR_PHY_LINK) ||
+      INT_STATUS_SB_TIMEOUT_LSB != int'(ERR_SB_TIMEOUT)) begin : g_chk_int_bits
+    $error("dnb_regs_file: INT_STATUS bits differ from the error codes");
+  end
+  if (CNT_SEQ_ERR_OFFSET != CNT_FLIT_TX_OFFSET + 12'(4 * (NUM_CNT - 1))) begin : g_chk_cnt
+    $error("dnb_regs_file: counter registers are not NUM_CNT consecutive words");
+  end
+
 
   // Access selection ------------------------------------------------------------------------
   logic     acc_valid;
@@ -67,77 +86,86 @@ module dnb_regs_file #(
     return en && (acc_addr == a);
   endfunction
 
-  // Control registers -------------------------------------------------------------------------
+  // Control registers: each holds the register's image, writable bits only -------------------
   logic [31:0] ctrl_q;
-  logic [15:0] arb_q;
-  logic [15:0] flit_tmr_q;
+  logic [31:0] arb_q;
+  logic [31:0] flit_tmr_q;
   logic [31:0] ack_tmr_q;
-  logic [19:0] replay_q;
-  logic [23:0] train_tmo_q;
-  logic [23:0] relock_q;
-  logic [23:0] pattern_q;
-  logic [15:0] sb_tmo_q;
-  logic [7:0] eq_q;
-  logic [3:0] lane_fail_sel_q;
-  logic [7:0] lane_sel_q;
+  logic [31:0] replay_q;
+  logic [31:0] train_tmo_q;
+  logic [31:0] relock_q;
+  logic [31:0] pattern_q;
+  logic [31:0] sb_tmo_q;
+  logic [31:0] eq_q;
+  logic [31:0] lane_fail_sel_q;
+  logic [31:0] lane_sel_q;
   logic [31:0] int_enable_q;
-  logic [15:0] rr_addr_q;
+  logic [31:0] rr_addr_q;
   logic [31:0] rr_wdata_q;
 
   logic remote_denied;
   assign remote_denied = acc_remote && acc_req.write &&
-      (acc_req.addr == R_CMD || acc_req.addr == R_RR_CMD || acc_req.addr == R_RR_ADDR ||
-       acc_req.addr == R_RR_WDATA);
+      (acc_req.addr == CMD_OFFSET || acc_req.addr == RR_CMD_OFFSET ||
+       acc_req.addr == RR_ADDR_OFFSET || acc_req.addr == RR_WDATA_OFFSET ||
+       acc_req.addr == RR_STATUS_OFFSET || acc_req.addr == RR_RDATA_OFFSET);
 
   logic wr_ok;
   assign wr_ok = wr_en && !remote_denied;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ctrl_q          <= {24'd0, 3'b111, 1'b0, CFG.MAX_RATE[1:0], 1'b0, 1'b1};
+      ctrl_q          <= CtrlReset;
       arb_q           <= ARB_RESET;
-      flit_tmr_q      <= {ACK_THRESHOLD_RESET, 8'd0};
-      ack_tmr_q       <= {CREDIT_TIMEOUT_RESET, ACK_TIMEOUT_RESET};
-      replay_q        <= {REPLAY_MAX_RESET, REPLAY_TIMEOUT_RESET};
-      train_tmo_q     <= TRAIN_TIMEOUT_RESET;
+      flit_tmr_q      <= FLIT_TMR_RESET;
+      ack_tmr_q       <= ACK_TMR_RESET;
+      replay_q        <= REPLAY_RESET;
+      train_tmo_q     <= TRAIN_TMO_RESET;
       relock_q        <= RELOCK_RESET;
-      pattern_q       <= {8'd0, PATTERN_WORDS_RESET};
-      sb_tmo_q        <= SB_TIMEOUT_RESET;
-      eq_q            <= 8'd0;
-      lane_fail_sel_q <= 4'd0;
-      lane_sel_q      <= 8'd0;
+      pattern_q       <= PATTERN_RESET;
+      sb_tmo_q        <= SB_TMO_RESET;
+      eq_q            <= 32'd0;
+      lane_fail_sel_q <= 32'd0;
+      lane_sel_q      <= 32'd0;
       int_enable_q    <= 32'd0;
-      rr_addr_q       <= 16'd0;
+      rr_addr_q       <= 32'd0;
       rr_wdata_q      <= 32'd0;
     end else begin
-      if (wr_at(R_CTRL, wr_ok, acc_req.addr)) ctrl_q <= {24'd0, acc_req.wdata[7:0]};
-      if (wr_at(R_ARB, wr_ok, acc_req.addr)) arb_q <= acc_req.wdata[15:0];
-      if (wr_at(R_FLIT_TMR, wr_ok, acc_req.addr)) flit_tmr_q <= acc_req.wdata[15:0];
-      if (wr_at(R_ACK_TMR, wr_ok, acc_req.addr)) ack_tmr_q <= acc_req.wdata;
-      if (wr_at(R_REPLAY, wr_ok, acc_req.addr)) replay_q <= acc_req.wdata[19:0];
-      if (wr_at(R_TRAIN_TMO, wr_ok, acc_req.addr)) train_tmo_q <= acc_req.wdata[23:0];
-      if (wr_at(R_RELOCK, wr_ok, acc_req.addr)) relock_q <= acc_req.wdata[23:0];
-      if (wr_at(R_PATTERN, wr_ok, acc_req.addr)) pattern_q <= acc_req.wdata[23:0];
-      if (wr_at(R_SB_TMO, wr_ok, acc_req.addr)) sb_tmo_q <= acc_req.wdata[15:0];
-      if (wr_at(R_EQ, wr_ok, acc_req.addr)) eq_q <= acc_req.wdata[7:0];
-      if (wr_at(R_LANE_FAIL_SEL, wr_ok, acc_req.addr)) lane_fail_sel_q <= acc_req.wdata[3:0];
-      if (wr_at(R_LANE_SEL, wr_ok, acc_req.addr)) lane_sel_q <= acc_req.wdata[7:0];
-      if (wr_at(R_INT_ENABLE, wr_ok, acc_req.addr)) int_enable_q <= acc_req.wdata & INT_MASK;
-      if (wr_at(R_RR_ADDR, wr_ok, acc_req.addr)) rr_addr_q <= acc_req.wdata[15:0];
-      if (wr_at(R_RR_WDATA, wr_ok, acc_req.addr)) rr_wdata_q <= acc_req.wdata;
+      if (wr_at(CTRL_OFFSET, wr_ok, acc_req.addr)) ctrl_q <= acc_req.wdata & CTRL_WMASK;
+      if (wr_at(ARB_OFFSET, wr_ok, acc_req.addr)) arb_q <= acc_req.wdata & ARB_WMASK;
+      if (wr_at(FLIT_TMR_OFFSET, wr_ok, acc_req.addr)) flit_tmr_q <= acc_req.wdata & FLIT_TMR_WMASK;
+      if (wr_at(ACK_TMR_OFFSET, wr_ok, acc_req.addr)) ack_tmr_q <= acc_req.wdata & ACK_TMR_WMASK;
+      if (wr_at(REPLAY_OFFSET, wr_ok, acc_req.addr)) replay_q <= acc_req.wdata & REPLAY_WMASK;
+      if (wr_at(TRAIN_TMO_OFFSET, wr_ok, acc_req.addr)) begin
+        train_tmo_q <= acc_req.wdata & TRAIN_TMO_WMASK;
+      end
+      if (wr_at(RELOCK_OFFSET, wr_ok, acc_req.addr)) relock_q <= acc_req.wdata & RELOCK_WMASK;
+      if (wr_at(PATTERN_OFFSET, wr_ok, acc_req.addr)) pattern_q <= acc_req.wdata & PATTERN_WMASK;
+      if (wr_at(SB_TMO_OFFSET, wr_ok, acc_req.addr)) sb_tmo_q <= acc_req.wdata & SB_TMO_WMASK;
+      if (wr_at(EQ_OFFSET, wr_ok, acc_req.addr)) eq_q <= acc_req.wdata & EQ_WMASK;
+      if (wr_at(LANE_FAIL_SEL_OFFSET, wr_ok, acc_req.addr)) begin
+        lane_fail_sel_q <= acc_req.wdata & LANE_FAIL_SEL_WMASK;
+      end
+      if (wr_at(LANE_SEL_OFFSET, wr_ok, acc_req.addr)) lane_sel_q <= acc_req.wdata & LANE_SEL_WMASK;
+      if (wr_at(INT_ENABLE_OFFSET, wr_ok, acc_req.addr)) int_enable_q <= acc_req.wdata & INT_MASK;
+      if (wr_at(RR_ADDR_OFFSET, wr_ok, acc_req.addr)) rr_addr_q <= acc_req.wdata & RR_ADDR_WMASK;
+      if (wr_at(RR_WDATA_OFFSET, wr_ok, acc_req.addr)) rr_wdata_q <= acc_req.wdata & RR_WDATA_WMASK;
     end
   end
 
   // Command pulses ---------------------------------------------------------------------------
-  logic [3:0] cmd_pulse;
-  logic [1:0] rr_cmd_pulse;
-  assign cmd_pulse = wr_at(R_CMD, wr_ok, acc_req.addr) ? acc_req.wdata[3:0] : 4'd0;
-  assign rr_cmd_pulse = wr_at(R_RR_CMD, wr_ok, acc_req.addr) ? acc_req.wdata[1:0] : 2'd0;
+  logic [31:0] cmd_pulse;
+  logic [ 1:0] rr_cmd_pulse;  // {write, read}
+  logic        rr_cmd_wr;
+  assign cmd_pulse = wr_at(CMD_OFFSET, wr_ok, acc_req.addr) ? (acc_req.wdata & CMD_WMASK) : 32'd0;
+  assign rr_cmd_wr = wr_at(RR_CMD_OFFSET, wr_ok, acc_req.addr);
+  assign rr_cmd_pulse = {
+    rr_cmd_wr && acc_req.wdata[RR_CMD_WRITE_LSB], rr_cmd_wr && acc_req.wdata[RR_CMD_READ_LSB]
+  };
 
-  logic [3:0] cmd_q;
+  logic [31:0] cmd_q;
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cmd_q <= 4'd0;
+      cmd_q <= 32'd0;
     end else begin
       cmd_q <= cmd_pulse;
     end
@@ -158,35 +186,43 @@ module dnb_regs_file #(
     end
   end
   assign rr_write_o = rr_cmd_pulse[1];
-  assign rr_addr_o  = rr_addr_q;
-  assign rr_wdata_o = rr_wdata_q;
+  assign rr_addr_o  = rr_addr_q[RR_ADDR_ADDR_LSB+:RR_ADDR_ADDR_WIDTH];
+  assign rr_wdata_o = rr_wdata_q[RR_WDATA_DATA_LSB+:RR_WDATA_DATA_WIDTH];
 
   // Control fields to the units ---------------------------------------------------------------
   always_comb begin
     csr.ctrl = '0;
-    csr.ctrl.link_en = ctrl_q[0];
-    csr.ctrl.idle_fill = ctrl_q[1];
-    csr.ctrl.rate_cap = ctrl_q[3:2];
-    csr.ctrl.half_width_cap = ctrl_q[4];
-    csr.ctrl.fmt_mask = ctrl_q[7:5];
-    csr.ctrl.retrain_req = cmd_q[0];
-    csr.ctrl.pm_req = cmd_q[1] ? 2'd1 : (cmd_q[2] ? 2'd2 : 2'd0);
-    csr.ctrl.pm_exit = cmd_q[3];
-    csr.ctrl.arb_weight = arb_q;
-    csr.ctrl.partial_flit_timeout = flit_tmr_q[7:0];
-    csr.ctrl.ack_threshold = flit_tmr_q[15:8];
-    csr.ctrl.ack_timeout = ack_tmr_q[15:0];
-    csr.ctrl.credit_timeout = ack_tmr_q[31:16];
-    csr.ctrl.replay_timeout = replay_q[15:0];
-    csr.ctrl.replay_max = replay_q[19:16];
-    csr.ctrl.train_timeout = train_tmo_q;
-    csr.ctrl.relock_time = relock_q;
-    csr.ctrl.pattern_words = pattern_q[15:0];
-    csr.ctrl.pattern_err_max = pattern_q[23:16];
-    csr.ctrl.sb_timeout = sb_tmo_q;
-    csr.ctrl.tx_eq_preset = eq_q[3:0];
-    csr.ctrl.rx_eq_preset = eq_q[7:4];
-    csr.ctrl.lane_sel = lane_sel_q;
+    csr.ctrl.link_en = ctrl_q[CTRL_LINK_EN_LSB];
+    csr.ctrl.idle_fill = ctrl_q[CTRL_IDLE_FILL_LSB];
+    csr.ctrl.rate_cap = ctrl_q[CTRL_RATE_CAP_LSB+:CTRL_RATE_CAP_WIDTH];
+    csr.ctrl.half_width_cap = ctrl_q[CTRL_HALF_WIDTH_CAP_LSB];
+    csr.ctrl.fmt_mask = ctrl_q[CTRL_FMT_MASK_LSB+:CTRL_FMT_MASK_WIDTH];
+    csr.ctrl.retrain_req = cmd_q[CMD_RETRAIN_LSB];
+    csr.ctrl.pm_req = cmd_q[CMD_PM_L1_LSB] ? 2'd1 : (cmd_q[CMD_PM_L2_LSB] ? 2'd2 : 2'd0);
+    csr.ctrl.pm_exit = cmd_q[CMD_PM_EXIT_LSB];
+    csr.ctrl.arb_weight = {
+      arb_q[ARB_CREDIT_LSB+:ARB_CREDIT_WIDTH],
+      arb_q[ARB_STREAM_LSB+:ARB_STREAM_WIDTH],
+      arb_q[ARB_RSP_LSB+:ARB_RSP_WIDTH],
+      arb_q[ARB_REQ_LSB+:ARB_REQ_WIDTH]
+    };
+    csr.ctrl.partial_flit_timeout =
+        flit_tmr_q[FLIT_TMR_PARTIAL_FLIT_TIMEOUT_LSB+:FLIT_TMR_PARTIAL_FLIT_TIMEOUT_WIDTH];
+    csr.ctrl.ack_threshold = flit_tmr_q[FLIT_TMR_ACK_THRESHOLD_LSB+:FLIT_TMR_ACK_THRESHOLD_WIDTH];
+    csr.ctrl.ack_timeout = ack_tmr_q[ACK_TMR_ACK_TIMEOUT_LSB+:ACK_TMR_ACK_TIMEOUT_WIDTH];
+    csr.ctrl.credit_timeout = ack_tmr_q[ACK_TMR_CREDIT_TIMEOUT_LSB+:ACK_TMR_CREDIT_TIMEOUT_WIDTH];
+    csr.ctrl.replay_timeout = replay_q[REPLAY_REPLAY_TIMEOUT_LSB+:REPLAY_REPLAY_TIMEOUT_WIDTH];
+    csr.ctrl.replay_max = replay_q[REPLAY_REPLAY_MAX_LSB+:REPLAY_REPLAY_MAX_WIDTH];
+    csr.ctrl.train_timeout =
+        train_tmo_q[TRAIN_TMO_TRAIN_TIMEOUT_LSB+:TRAIN_TMO_TRAIN_TIMEOUT_WIDTH];
+    csr.ctrl.relock_time = relock_q[RELOCK_RELOCK_TIME_LSB+:RELOCK_RELOCK_TIME_WIDTH];
+    csr.ctrl.pattern_words = pattern_q[PATTERN_PATTERN_WORDS_LSB+:PATTERN_PATTERN_WORDS_WIDTH];
+    csr.ctrl.pattern_err_max =
+        pattern_q[PATTERN_PATTERN_ERR_MAX_LSB+:PATTERN_PATTERN_ERR_MAX_WIDTH];
+    csr.ctrl.sb_timeout = sb_tmo_q[SB_TMO_SB_TIMEOUT_LSB+:SB_TMO_SB_TIMEOUT_WIDTH];
+    csr.ctrl.tx_eq_preset = eq_q[EQ_TX_EQ_PRESET_LSB+:EQ_TX_EQ_PRESET_WIDTH];
+    csr.ctrl.rx_eq_preset = eq_q[EQ_RX_EQ_PRESET_LSB+:EQ_RX_EQ_PRESET_WIDTH];
+    csr.ctrl.lane_sel = lane_sel_q[LANE_SEL_LANE_LSB+:LANE_SEL_LANE_WIDTH];
   end
 
   // Events, counters, interrupts and first error ---------------------------------------------
@@ -220,7 +256,7 @@ module dnb_regs_file #(
 
   logic [31:0] int_status_q;
   logic [31:0] int_clear;
-  assign int_clear = wr_at(R_INT_STATUS, wr_ok, acc_req.addr) ? acc_req.wdata : 32'd0;
+  assign int_clear = wr_at(INT_STATUS_OFFSET, wr_ok, acc_req.addr) ? acc_req.wdata : 32'd0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -256,8 +292,21 @@ module dnb_regs_file #(
 
   logic [15:0] stamp_q;
   logic [31:0] err_first_q;
+  logic [31:0] err_first_word;
   logic        err_clr;
-  assign err_clr = wr_at(R_ERR_CLR, wr_ok, acc_req.addr) && acc_req.wdata[0];
+
+  assign err_first_word = fput(
+      ERR_FIRST_STAMP_LSB, ERR_FIRST_STAMP_WIDTH, 32'(stamp_q)
+  ) | fput(
+      ERR_FIRST_VALID_LSB, ERR_FIRST_VALID_WIDTH, 32'd1
+  ) | fput(
+      ERR_FIRST_LSM_STATE_LSB, ERR_FIRST_LSM_STATE_WIDTH, 32'(csr.lsm_state)
+  ) | fput(
+      ERR_FIRST_LTSM_STATE_LSB, ERR_FIRST_LTSM_STATE_WIDTH, 32'(csr.ltsm_state)
+  ) | fput(
+      ERR_FIRST_CODE_LSB, ERR_FIRST_CODE_WIDTH, 32'(first_code)
+  );
+  assign err_clr = wr_at(ERR_CLR_OFFSET, wr_ok, acc_req.addr) && acc_req.wdata[ERR_CLR_CLEAR_LSB];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -265,22 +314,26 @@ module dnb_regs_file #(
       err_first_q <= 32'd0;
     end else begin
       stamp_q <= stamp_q + 16'd1;
-      if (err_clr) begin
+      // An error in the cycle of the clear is the first error after it.
+      if ((err_clr || !err_first_q[ERR_FIRST_VALID_LSB]) && (first_code != 4'd0)) begin
+        err_first_q <= err_first_word;
+      end else if (err_clr) begin
         err_first_q <= 32'd0;
-      end else if (!err_first_q[15] && (first_code != 4'd0)) begin
-        err_first_q <= {stamp_q, 1'b1, 3'd0, csr.lsm_state, csr.ltsm_state, first_code};
       end
     end
   end
 
   logic [NUM_CNT-1:0][31:0] cnt_q;
   logic cnt_clr;
-  assign cnt_clr = wr_at(R_CNT_CLR, wr_ok, acc_req.addr) && acc_req.wdata[0];
+  assign cnt_clr = wr_at(CNT_CLR_OFFSET, wr_ok, acc_req.addr) && acc_req.wdata[CNT_CLR_CLEAR_LSB];
 
+  // An event in the cycle of the clear is counted from zero.
   for (genvar c = 0; c < NUM_CNT; c++) begin : g_cnt
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || cnt_clr) begin
+      if (!rst_ni) begin
         cnt_q[c] <= 32'd0;
+      end else if (cnt_clr) begin
+        cnt_q[c] <= {31'd0, cnt_evt[c]};
       end else if (cnt_evt[c]) begin
         cnt_q[c] <= cnt_q[c] + 32'd1;
       end
@@ -310,50 +363,92 @@ module dnb_regs_file #(
   logic [31:0] cap0;
   logic [31:0] cap1;
   logic [31:0] status;
+  logic [31:0] outstanding;
+  logic [31:0] rr_status;
   logic [31:0] lane_fail_word;
   logic [ 2:0] fmt_cap;
 
   assign fmt_cap = dnb_cfg_pkg::fmt256_supported(CFG) ? 3'b111 : 3'b011;
-  assign cap0 = {
-    8'd0,
-    5'(CFG.LANE_WORD_BITS),
-    fmt_cap,
-    2'(CFG.MAX_RATE),
-    4'(CFG.SPARES),
-    7'(CFG.LANES),
-    3'(CFG.NUM_MODULES)
-  };
-  assign cap1 = {
-    4'($clog2(CFG.DESKEW_DEPTH)), 12'(CFG.CREDIT_SLOTS), 8'(CFG.OUTSTANDING), 8'(CFG.RETRY_DEPTH)
-  };
-  assign status = {
-    6'd0,
-    csr.adp_retry_used,
-    4'(csr.ltsm_reversed),
-    link_up_i,
-    csr.adp_fmt,
-    csr.ltsm_half_width,
-    csr.ltsm_rate,
-    csr.lsm_state,
-    csr.ltsm_state
-  };
+  assign cap0 = fput(
+      CAP0_MODULES_LSB, CAP0_MODULES_WIDTH, 32'(CFG.NUM_MODULES)
+  ) | fput(
+      CAP0_LANES_LSB, CAP0_LANES_WIDTH, 32'(CFG.LANES)
+  ) | fput(
+      CAP0_SPARES_LSB, CAP0_SPARES_WIDTH, 32'(CFG.SPARES)
+  ) | fput(
+      CAP0_MAX_RATE_LSB, CAP0_MAX_RATE_WIDTH, 32'(CFG.MAX_RATE)
+  ) | fput(
+      CAP0_FORMATS_LSB, CAP0_FORMATS_WIDTH, 32'(fmt_cap)
+  ) | fput(
+      CAP0_LANE_WORD_BITS_LSB, CAP0_LANE_WORD_BITS_WIDTH, 32'(CFG.LANE_WORD_BITS)
+  );
+  assign cap1 = fput(
+      CAP1_RETRY_DEPTH_LSB, CAP1_RETRY_DEPTH_WIDTH, 32'(CFG.RETRY_DEPTH)
+  ) | fput(
+      CAP1_OUTSTANDING_LSB, CAP1_OUTSTANDING_WIDTH, 32'(CFG.OUTSTANDING)
+  ) | fput(
+      CAP1_CREDIT_SLOTS_LSB, CAP1_CREDIT_SLOTS_WIDTH, 32'(CFG.CREDIT_SLOTS)
+  ) | fput(
+      CAP1_DESKEW_LOG2_LSB, CAP1_DESKEW_LOG2_WIDTH, 32'($clog2(CFG.DESKEW_DEPTH))
+  );
+  assign status = fput(
+      STATUS_LTSM_STATE_LSB, STATUS_LTSM_STATE_WIDTH, 32'(csr.ltsm_state)
+  ) | fput(
+      STATUS_LSM_STATE_LSB, STATUS_LSM_STATE_WIDTH, 32'(csr.lsm_state)
+  ) | fput(
+      STATUS_RATE_LSB, STATUS_RATE_WIDTH, 32'(csr.ltsm_rate)
+  ) | fput(
+      STATUS_HALF_WIDTH_LSB, STATUS_HALF_WIDTH_WIDTH, 32'(csr.ltsm_half_width)
+  ) | fput(
+      STATUS_FORMAT_LSB, STATUS_FORMAT_WIDTH, 32'(csr.adp_fmt)
+  ) | fput(
+      STATUS_LINK_UP_LSB, STATUS_LINK_UP_WIDTH, 32'(link_up_i)
+  ) | fput(
+      STATUS_REVERSED_LSB, STATUS_REVERSED_WIDTH, 32'(csr.ltsm_reversed)
+  ) | fput(
+      STATUS_RETRY_USED_LSB, STATUS_RETRY_USED_WIDTH, 32'(csr.adp_retry_used)
+  );
+  assign outstanding = fput(
+      OUTSTANDING_WRITES_LSB, OUTSTANDING_WRITES_WIDTH, 32'(csr.prot_wr_outstanding)
+  ) | fput(
+      OUTSTANDING_READS_LSB, OUTSTANDING_READS_WIDTH, 32'(csr.prot_rd_outstanding)
+  );
+  assign rr_status = fput(
+      RR_STATUS_BUSY_LSB, RR_STATUS_BUSY_WIDTH, 32'(rr_busy_i)
+  ) | fput(
+      RR_STATUS_DONE_LSB, RR_STATUS_DONE_WIDTH, 32'(rr_done_q)
+  ) | fput(
+      RR_STATUS_ERR_LSB, RR_STATUS_ERR_WIDTH, 32'(rr_err_q)
+  ) | fput(
+      RR_STATUS_CMD_ERR_LSB, RR_STATUS_CMD_ERR_WIDTH, 32'(rr_cmd_err_q)
+  );
 
-  // Failed-lane mask word: module LANE_FAIL_SEL[3:2], 32-bit word LANE_FAIL_SEL[1:0].
+  // Failed-lane mask word: module LANE_FAIL_SEL.MODULE, 32-bit word LANE_FAIL_SEL.WORD.
   logic [M-1:0][FAIL_WORDS*32-1:0] fail_padded;
+  logic [LANE_FAIL_SEL_MODULE_WIDTH-1:0] fail_module;
+  logic [LANE_FAIL_SEL_WORD_WIDTH-1:0] fail_word;
   for (genvar m = 0; m < M; m++) begin : g_fail
     assign fail_padded[m] = (FAIL_WORDS * 32)'(csr.ltsm_lane_fail[m]);
   end
+  assign fail_module = lane_fail_sel_q[LANE_FAIL_SEL_MODULE_LSB+:LANE_FAIL_SEL_MODULE_WIDTH];
+  assign fail_word   = lane_fail_sel_q[LANE_FAIL_SEL_WORD_LSB+:LANE_FAIL_SEL_WORD_WIDTH];
 
   always_comb begin
     lane_fail_word = 32'd0;
     for (int m = 0; m < M; m++) begin
       for (int w = 0; w < FAIL_WORDS; w++) begin
-        if (lane_fail_sel_q[3:2] == 2'(m) && lane_fail_sel_q[1:0] == 2'(w)) begin
+        if (fail_module == LANE_FAIL_SEL_MODULE_WIDTH'(m) &&
+            fail_word == LANE_FAIL_SEL_WORD_WIDTH'(w)) begin
           lane_fail_word = fail_padded[m][32*w+:32];
         end
       end
     end
   end
+
+  // Byte offset within the counter block (the counters are words from CNT_FLIT_TX).
+  localparam int unsigned CntRelBits = $clog2(NUM_CNT) + 2;
+  logic [CntRelBits-1:0] cnt_rel;
+  assign cnt_rel = CntRelBits'(acc_req.addr - CNT_FLIT_TX_OFFSET);
 
   logic [31:0] rdata;
   logic        rerr;
@@ -361,40 +456,41 @@ module dnb_regs_file #(
     rdata = 32'd0;
     rerr  = 1'b0;
     unique case (acc_req.addr)
-      R_ID: rdata = ID_VALUE;
-      R_CAP0: rdata = cap0;
-      R_CAP1: rdata = cap1;
-      R_CTRL: rdata = ctrl_q;
-      R_CMD: rdata = 32'd0;
-      R_ARB: rdata = {16'd0, arb_q};
-      R_FLIT_TMR: rdata = {16'd0, flit_tmr_q};
-      R_ACK_TMR: rdata = ack_tmr_q;
-      R_REPLAY: rdata = {12'd0, replay_q};
-      R_TRAIN_TMO: rdata = {8'd0, train_tmo_q};
-      R_RELOCK: rdata = {8'd0, relock_q};
-      R_PATTERN: rdata = {8'd0, pattern_q};
-      R_SB_TMO: rdata = {16'd0, sb_tmo_q};
-      R_EQ: rdata = {24'd0, eq_q};
-      R_STATUS: rdata = status;
-      R_OUTSTANDING: rdata = {16'd0, csr.prot_rd_outstanding, csr.prot_wr_outstanding};
-      R_LANE_FAIL: rdata = lane_fail_word;
-      R_LANE_FAIL_SEL: rdata = {28'd0, lane_fail_sel_q};
-      R_LANE_SEL: rdata = {24'd0, lane_sel_q};
-      R_LANE_ERR: rdata = {16'd0, csr.phy_lane_err};
-      R_INT_STATUS: rdata = int_status_q;
-      R_INT_ENABLE: rdata = int_enable_q;
-      R_ERR_FIRST: rdata = err_first_q;
-      R_ERR_CLR: rdata = 32'd0;
-      R_CNT_CLR: rdata = 32'd0;
-      R_RR_ADDR: rdata = {16'd0, rr_addr_q};
-      R_RR_WDATA: rdata = rr_wdata_q;
-      R_RR_CMD: rdata = 32'd0;
-      R_RR_STATUS: rdata = {28'd0, rr_cmd_err_q, rr_err_q, rr_done_q, rr_busy_i};
-      R_RR_RDATA: rdata = rr_rdata_q;
+      ID_OFFSET: rdata = ID_VALUE_RESET;
+      CAP0_OFFSET: rdata = cap0;
+      CAP1_OFFSET: rdata = cap1;
+      CTRL_OFFSET: rdata = ctrl_q;
+      CMD_OFFSET: rdata = 32'd0;
+      ARB_OFFSET: rdata = arb_q;
+      FLIT_TMR_OFFSET: rdata = flit_tmr_q;
+      ACK_TMR_OFFSET: rdata = ack_tmr_q;
+      REPLAY_OFFSET: rdata = replay_q;
+      TRAIN_TMO_OFFSET: rdata = train_tmo_q;
+      RELOCK_OFFSET: rdata = relock_q;
+      PATTERN_OFFSET: rdata = pattern_q;
+      SB_TMO_OFFSET: rdata = sb_tmo_q;
+      EQ_OFFSET: rdata = eq_q;
+      STATUS_OFFSET: rdata = status;
+      OUTSTANDING_OFFSET: rdata = outstanding;
+      LANE_FAIL_OFFSET: rdata = lane_fail_word;
+      LANE_FAIL_SEL_OFFSET: rdata = lane_fail_sel_q;
+      LANE_SEL_OFFSET: rdata = lane_sel_q;
+      LANE_ERR_OFFSET:
+      rdata = fput(LANE_ERR_COUNT_LSB, LANE_ERR_COUNT_WIDTH, 32'(csr.phy_lane_err));
+      INT_STATUS_OFFSET: rdata = int_status_q;
+      INT_ENABLE_OFFSET: rdata = int_enable_q;
+      ERR_FIRST_OFFSET: rdata = err_first_q;
+      ERR_CLR_OFFSET: rdata = 32'd0;
+      CNT_CLR_OFFSET: rdata = 32'd0;
+      RR_ADDR_OFFSET: rdata = rr_addr_q;
+      RR_WDATA_OFFSET: rdata = rr_wdata_q;
+      RR_CMD_OFFSET: rdata = 32'd0;
+      RR_STATUS_OFFSET: rdata = rr_status;
+      RR_RDATA_OFFSET: rdata = fput(RR_RDATA_DATA_LSB, RR_RDATA_DATA_WIDTH, rr_rdata_q);
       default: begin
-        if (acc_req.addr >= R_CNT_BASE && acc_req.addr < R_CNT_BASE + 12'(4 * NUM_CNT) &&
-            acc_req.addr[1:0] == 2'b00) begin
-          rdata = cnt_q[acc_req.addr[4:2]];
+        if (acc_req.addr >= CNT_FLIT_TX_OFFSET && acc_req.addr <= CNT_SEQ_ERR_OFFSET &&
+            cnt_rel[1:0] == 2'b00) begin
+          rdata = cnt_q[cnt_rel[$clog2(NUM_CNT)+1:2]];
         end else begin
           rerr = 1'b1;
         end

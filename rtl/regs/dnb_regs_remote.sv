@@ -3,11 +3,14 @@
 // RR_RD_REQ or RR_WR_REQ with a new tag; the matching completion (same tag) ends the access
 // with rr_done_o (pulse), rr_err_o and rr_rdata_o. One timer covers the send and the wait: the
 // access ends with an error and an ERR_SB_TIMEOUT event sb_timeout_i cycles after the start
-// if the completion has not come. A request that the queue had not taken by then stays offered
-// (valid holds until ready) and busy stays high until the queue takes it; its completion, like
-// any completion with another tag, is dropped.
+// if the completion has not come (at once, if SB_TMO is lowered below the cycles already
+// waited). A request that the queue had not taken by then stays offered (valid holds until
+// ready) and busy stays high until the queue takes it; its completion, like any completion
+// with another tag, is dropped.
 // Partner side: each RR_RD_REQ/RR_WR_REQ is performed on the register file's port B and
-// answered with RR_RD_CPL/RR_WR_CPL carrying the request's tag; one at a time, in order.
+// answered with RR_RD_CPL/RR_WR_CPL carrying the request's tag; one at a time, in order. An
+// offset past the register map's REG_ADDR_BITS (any set bit above them in the message's info
+// word) is not performed and is answered with the error bit.
 // Completions to the partner have priority over local requests on the transmit queue.
 module dnb_regs_remote (
     input  logic                                          clk_i,
@@ -75,12 +78,16 @@ module dnb_regs_remote (
   logic                                         rx_is_req;
   logic                                         rx_is_cpl;
 
+  logic                                         srv_addr_bad;
+  assign srv_addr_bad = (sb_rx.msg.info[31:REG_ADDR_BITS] != '0);
+
   assign rx_is_req = sb_rx.valid && (sb_rx.msg.opcode == RR_RD_REQ ||
                                      sb_rx.msg.opcode == RR_WR_REQ);
   assign rx_is_cpl = sb_rx.valid && (sb_rx.msg.opcode == RR_RD_CPL ||
                                      sb_rx.msg.opcode == RR_WR_CPL);
   assign cpl_match = rx_is_cpl && (loc_q == LOC_WAIT) && (sb_rx.msg.tag == tag_q);
-  assign timeout = (loc_q == LOC_SEND || loc_q == LOC_WAIT) && (timer_q == sb_timeout_i);
+  // At or past the limit: lowering SB_TMO during an access ends it at once.
+  assign timeout = (loc_q == LOC_SEND || loc_q == LOC_WAIT) && (timer_q >= sb_timeout_i);
 
   // Completions are consumed at once; a request waits until the server is idle.
   assign sb_rx.ready = rx_is_cpl || !rx_is_req || (srv_q == SRV_IDLE);
@@ -162,7 +169,8 @@ module dnb_regs_remote (
   always_comb begin
     srv_d = srv_q;
     unique case (srv_q)
-      SRV_IDLE: if (rx_is_req) srv_d = SRV_ACCESS;
+      // An offset outside the map is answered with the error bit, the file is not accessed.
+      SRV_IDLE: if (rx_is_req) srv_d = srv_addr_bad ? SRV_SEND : SRV_ACCESS;
       SRV_ACCESS: if (b_ready_i) srv_d = SRV_WAIT;
       SRV_WAIT: if (b_rsp_valid_i) srv_d = SRV_SEND;
       SRV_SEND: if (sb_tx.ready && !loc_hold_q) srv_d = SRV_IDLE;
@@ -185,6 +193,7 @@ module dnb_regs_remote (
       srv_addr_q <= sb_rx.msg.info[REG_ADDR_BITS-1:0];
       srv_wdata_q <= sb_rx.msg.data[31:0];
     end
+    if (srv_q == SRV_IDLE && rx_is_req && srv_addr_bad) srv_rsp_q <= '{rdata: 32'd0, err: 1'b1};
     if (srv_q == SRV_WAIT && b_rsp_valid_i) srv_rsp_q <= b_rsp_i;
   end
 

@@ -73,8 +73,8 @@ FuseSoC core's file list against `rtl/dnb_rtl.f`, and a lint through FuseSoC), `
 (Yosys with read_slang on the synthesis view: no latch, loop, driver conflict, undriven or
 multiply driven net), `make test` (every folder of `dv/tests`, ending with "N passed, N
 failed"; a run listed as a known issue must fail as its `test.cfg` says, and passes nothing
-else), `make regs` (regenerate the C header and IP-XACT files from the SystemRDL source with
-PeakRDL).
+else), `make regs` (regenerate the C header, the IP-XACT files and the RTL's constant package
+from the SystemRDL source with PeakRDL).
 
 Run the main scenario and print the measured figures against the targets:
 
