@@ -21,9 +21,10 @@ is low until it completes: 3 to 4 APB cycles plus 4 to 5 link cycles after the s
 
 Resets of one domain (integration section, resets): an APB access in flight across a reset of
 the link domain alone ends with ``PSLVERR`` (read data zero) and is performed at most once; it
-never waits for ever. So does an access started during the link reset or within a few cycles
-after it. An access that the register file performed before the reset and whose answer had
-already crossed ends normally. A reset of the APB domain abandons the access in flight (it is
+never waits for ever. An access that the register file performed before the reset and whose
+acknowledge had already crossed ends normally. An access started during the link reset, or
+within a few cycles after it, ends either with ``PSLVERR`` without being performed or performed
+and answered normally. A reset of the APB domain abandons the access in flight (it is
 performed at most once) and leaves no answer behind for the next access. The interrupt
 crosses as a level (``irq_o``, from a link-clock register through ``dnb_tech_sync``): a link
 reset clears ``INT_STATUS`` and ``irq_o`` falls 2 to 3 APB cycles later; after an APB reset
