@@ -134,8 +134,9 @@ traffic, for at least 8 cycles of the slower of ``aclk`` and ``lclk``:
   get no response, so an SoC that resets the link domain alone resets its AXI fabric with it, or
   lets its requests complete first. An APB access in flight across the link reset ends with
   ``PSLVERR`` (or with its answer, if that had already crossed) and is performed at most once
-  (registers section; one started during the reset may also be performed and answered); software that sees ``PSLVERR`` after a link
-  reset reads ``ID`` and the registers it set again, which are back to their reset values.
+  (registers section; one started during the reset may also be performed and answered);
+  software that sees ``PSLVERR`` after a link reset reads ``ID`` and the registers it set
+  again, which are back to their reset values.
 * The APB and sideband domains are reset only together with the link domain.
 
 ``prot_domain_reset`` runs the AXI-domain case under traffic on the protocol layer with a
