@@ -160,7 +160,9 @@ read enable is low. For a macro library that does not hold, define ``DNB_RAM_REA
 synthesis and simulation: every wrapper then puts a hold register and a multiplexer behind its
 macros (one register of the RAM's width per RAM, no added latency, the multiplexer on the read
 path after the macro). ``top_xram_rf`` runs the top level at RF-control with RAM models that
-drive X after a cycle without a read and the hold registers on.
+drive X after a cycle without a read and the hold registers on. The same mixed run without
+the hold registers fails (run once as a check, not kept as a test: the TX bridge's write-data
+RAM FIFO changed its output word before it was taken, 8.2 us into the run).
 
 Timing constraints
 ------------------
