@@ -12,7 +12,10 @@
 // a link-domain reset at a random point of an ID read or a CMD.RETRAIN write ends the access
 // with the right answer or PSLVERR (read data zero), the write pulses RETRAIN at most once,
 // and no access hangs; an APB-domain reset in the middle of an access leaves no stale answer
-// for the next one. Clocks: link 500 MHz, APB 97 MHz (unrelated).
+// for the next one. Lowering SB_TMO below the cycles a remote access has waited ends it at
+// once. The partner's register accesses (injected on the sideband receive queue) to an offset
+// past the map (bit 12 or 16 set) and remote writes to RR_STATUS and RR_RDATA are answered
+// with the error bit. Clocks: link 500 MHz, APB 97 MHz (unrelated).
 module tb_regs_map;
   import dnb_reg_pkg::*;
 
@@ -87,8 +90,11 @@ module tb_regs_map;
     assign csr.prot_err = '0;
     logic sb_ready;  // the sideband queue takes messages (set by the test)
     assign sb_tx.ready = sb_ready;
-    assign sb_rx.valid = 1'b0;
-    assign sb_rx.msg   = '0;
+    // The partner's register-access requests (set by the test), and the completions sent.
+    logic rx_valid;
+    dnb_pkg::sb_msg_t rx_msg;
+    assign sb_rx.valid = rx_valid;
+    assign sb_rx.msg   = rx_msg;
 
     dnb_regs #(
         .CFG(CFG)
@@ -153,6 +159,47 @@ module tb_regs_map;
     set_lrst(c, 1'b1);
   endtask
 
+  // A partner request on block c's receive queue; returns the completion's error bit.
+  task automatic remote_req(int unsigned c, bit wr, bit [31:0] info, output bit err,
+                            output bit got);
+    dnb_pkg::sb_msg_t m;
+    m = '0;
+    m.mclass = dnb_pkg::SBC_REG;
+    m.opcode = wr ? dnb_pkg::RR_WR_REQ : dnb_pkg::RR_RD_REQ;
+    m.tag = 5'd9;
+    m.info = info;
+    m.has_data = wr;
+    m.data = 64'h1234;
+    got = 1'b0;
+    err = 1'b0;
+    @(posedge lclk);
+    if (c == 0) begin
+      g_blk[0].rx_msg   <= m;
+      g_blk[0].rx_valid <= 1'b1;
+      do @(posedge lclk); while (!g_blk[0].sb_rx.ready);
+      g_blk[0].rx_valid <= 1'b0;
+      for (int i = 0; i < 50 && !got; i++) begin
+        @(posedge lclk);
+        if (g_blk[0].sb_tx.valid && g_blk[0].sb_tx.msg.tag == 5'd9) begin
+          got = 1'b1;
+          err = g_blk[0].sb_tx.msg.info[0];
+        end
+      end
+    end else begin
+      g_blk[1].rx_msg   <= m;
+      g_blk[1].rx_valid <= 1'b1;
+      do @(posedge lclk); while (!g_blk[1].sb_rx.ready);
+      g_blk[1].rx_valid <= 1'b0;
+      for (int i = 0; i < 50 && !got; i++) begin
+        @(posedge lclk);
+        if (g_blk[1].sb_tx.valid && g_blk[1].sb_tx.msg.tag == 5'd9) begin
+          got = 1'b1;
+          err = g_blk[1].sb_tx.msg.info[0];
+        end
+      end
+    end
+  endtask
+
   initial begin
     dnb_dv_pkg::dnb_dv_report rpt;
     dnb_apb_master apb[2];
@@ -170,6 +217,10 @@ module tb_regs_map;
       set_lrst(c, 1'b1);
       set_prst(c, 1'b1);
     end
+    g_blk[0].rx_valid = 1'b0;
+    g_blk[1].rx_valid = 1'b0;
+    g_blk[0].rx_msg = '0;
+    g_blk[1].rx_msg = '0;
     rpt = new("regs_map");
     if (!$value$plusargs("ipxact_bb=%s", path[0])) path[0] = "rtl/regs/dnb_regs_bbdfe.xml";
     if (!$value$plusargs("ipxact_rf=%s", path[1])) path[1] = "rtl/regs/dnb_regs_rfctl.xml";
@@ -305,6 +356,48 @@ module tb_regs_map;
         rpt.check(!err && v == 32'h0000_0333, $sformatf(
                   "%s: ARB read after an APB reset: 0x%08h, PSLVERR %0b", cfg_name[c], v, err));
       end
+    end
+    // Remote-access time-out lowered during an access, and the partner's refused accesses.
+    for (int c = 0; c < 2; c++) begin
+      bit [31:0] v;
+      bit err;
+      bit got;
+      int unsigned polls;
+      apb[c].write(map[c].by_name("SB_TMO").offset, 32'd3000);
+      apb[c].write(map[c].by_name("RR_ADDR").offset, 32'h0);
+      apb[c].write(map[c].by_name("RR_CMD").offset, 32'h1);
+      repeat (40) @(posedge pclk);
+      apb[c].read(map[c].by_name("RR_STATUS").offset, v);
+      rpt.check(v[0] && !v[1], $sformatf("%s: RR_STATUS 0x%0h while waiting", cfg_name[c], v));
+      apb[c].write(map[c].by_name("SB_TMO").offset, 32'd50);
+      polls = 0;
+      do begin
+        apb[c].read(map[c].by_name("RR_STATUS").offset, v);
+        polls++;
+      end while (v[0] && polls < 20);
+      rpt.check(!v[0] && v[1] && v[2], $sformatf(
+                "%s: lowered SB_TMO did not end the access: RR_STATUS 0x%0h, %0d polls",
+                cfg_name[c],
+                v,
+                polls
+                ));
+      remote_req(c, 1'b0, 32'h0000_1000, err, got);
+      rpt.check(got && err, $sformatf(
+                "%s: remote read of offset 0x1000: completion %0b, error %0b", cfg_name[c], got, err
+                ));
+      remote_req(c, 1'b0, 32'h0001_0000, err, got);
+      rpt.check(
+          got && err, $sformatf(
+          "%s: remote read of offset 0x10000: completion %0b, error %0b", cfg_name[c], got, err));
+      remote_req(c, 1'b0, 32'h0000_0000, err, got);
+      rpt.check(got && !err, $sformatf(
+                "%s: remote read of ID: completion %0b, error %0b", cfg_name[c], got, err));
+      remote_req(c, 1'b1, 32'(map[c].by_name("RR_STATUS").offset), err, got);
+      rpt.check(got && err, $sformatf(
+                "%s: remote write of RR_STATUS: completion %0b, error %0b", cfg_name[c], got, err));
+      remote_req(c, 1'b1, 32'(map[c].by_name("RR_RDATA").offset), err, got);
+      rpt.check(got && err, $sformatf(
+                "%s: remote write of RR_RDATA: completion %0b, error %0b", cfg_name[c], got, err));
     end
     rpt.summary();
     done = 1'b1;
