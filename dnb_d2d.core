@@ -34,6 +34,7 @@ filesets:
       - rtl/tech/dnb_tech_pkg.sv
       - rtl/tech/dnb_tech_ram_1p_macro.sv
       - rtl/tech/dnb_tech_ram_2p_macro.sv
+      - rtl/tech/dnb_tech_ram_hold.sv
       - rtl/tech/dnb_tech_sync.sv
       - rtl/tech/dnb_tech_clkgate.sv
       - rtl/tech/dnb_tech_reg_en.sv
@@ -43,6 +44,7 @@ filesets:
       - rtl/common/dnb_reset_sync.sv
       - rtl/common/dnb_pulse_sync.sv
       - rtl/common/dnb_handshake_sync.sv
+      - rtl/common/dnb_req_rsp_sync.sv
       - rtl/common/dnb_async_fifo.sv
       - rtl/common/dnb_sync_fifo.sv
       - rtl/common/dnb_skid_buffer.sv
@@ -98,6 +100,7 @@ filesets:
       - rtl/prot_rx/dnb_prot_rx_req.sv
       - rtl/prot_rx/dnb_prot_rx_stream.sv
       - rtl/prot_rx/dnb_prot_rx.sv
+      - rtl/regs/dnb_regs_map_pkg.sv
       - rtl/regs/dnb_regs_pkg.sv
       - rtl/regs/dnb_regs_file.sv
       - rtl/regs/dnb_regs_apb.sv

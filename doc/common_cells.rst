@@ -29,8 +29,9 @@ Technology wrappers (``rtl/tech``)
   Ports: ``clk_i``; ``req_i`` (access enable); ``we_i`` (write when ``req_i``); ``addr_i``
   (``$clog2(DEPTH)`` bits); ``wdata_i`` (``WIDTH``); ``rdata_o`` (``WIDTH``).
   Behaviour: a read (``req_i`` and not ``we_i``) returns the word on ``rdata_o`` one cycle
-  later and ``rdata_o`` holds until the next read. A write stores ``wdata_i``; ``rdata_o`` after
-  a write is undefined (the macros give no write-through). No reset.
+  later and ``rdata_o`` holds while there is no access (RAM read data, below). A write stores
+  ``wdata_i``; ``rdata_o`` after a write is undefined (the macros give no write-through). No
+  reset. Parameter ``READ_HOLD`` as for the two-port RAMs.
   Synthesis: ASAP7 ``fakeram7_<words>x<bits>`` one-port macros (macro ports ``addr_in``,
   ``we_in``, ``wd_in``, ``ce_in``, ``rd_out``, ``clk``) tiled in width and depth, or a flop
   array, by the storage rule below. Simulation uses the behavioural array. The choice is made
@@ -53,6 +54,26 @@ Technology wrappers (``rtl/tech``)
   Ports: ``clk_i``; ``we_i``, ``waddr_i``, ``wdata_i``; ``re_i``, ``raddr_i``, ``rdata_o``.
   Behaviour: read data one cycle after ``re_i``; a read and a write of the same address in the
   same cycle return the old word. It is ``dnb_tech_ram_2p_2clk`` with both ports on ``clk_i``.
+
+RAM read data
+  Every RAM wrapper promises that ``rdata_o`` holds the word of the last read until the next
+  read (the one-port RAM: until the next access), and the design relies on it: the asynchronous
+  FIFO's read register, the protocol TX bridge's RAM FIFO and the RX bridge's receive pool keep a
+  word on the RAM's read data for several cycles with the read enable low. This is a
+  requirement on the macros: a macro's read port must hold its data while it is not read (as a
+  compiled SRAM or register file usually does; the platform documents no behaviour, and the
+  platform's register-file model drives X on ``rdata_out`` when ``ren_in`` is low). For a macro
+  library without the hold, the wrappers' parameter ``READ_HOLD`` (default
+  ``dnb_tech_pkg::RAM_READ_HOLD``, off; the define ``DNB_RAM_READ_HOLD`` turns it on for every
+  wrapper) adds ``dnb_tech_ram_hold`` behind the macros: a register of ``WIDTH`` bits loaded in
+  the cycle after each read, and a multiplexer that gives the macro's output in that cycle and
+  the register otherwise. No cycle of latency is added; the multiplexer is on the read path
+  after the macro's clock-to-output. In synthesis the register is built only in front of
+  macros (flops hold their data); in simulation the behavioural array stands in for a macro and
+  gets it. With the define ``DNB_MACRO_X_UNREAD`` the simulation arrays (and the macro models
+  of ``dv/models/tech``) drive X on the read data after a cycle without a read, as the
+  platform's register-file model does; ``top_xram_rf`` runs the top level so, with
+  ``READ_HOLD`` on.
 
 Storage rule (``dnb_tech_pkg``)
   The physical flow refuses a plain memory over 4,096 bits, and a flop array costs about 0.8 um2
@@ -130,7 +151,49 @@ Generic cells (``rtl/common``)
   Four-phase request/acknowledge: the source holds the data in a register while the request
   crosses; the destination captures the data only after seeing the synchronized request, so the
   data bus needs no synchronizer. One transfer in flight; used for registers and rare events,
-  not for throughput paths.
+  not for throughput paths. Both resets are applied together (from one source); a reset of
+  one side alone may lose or repeat the transfer in flight, so a crossing whose sides are
+  reset separately uses ``dnb_req_rsp_sync``.
+
+``dnb_req_rsp_sync`` -- request and response crossing, safe against a reset of one side
+  Parameters: ``REQ_WIDTH``, ``RSP_WIDTH``, ``STAGES`` (>= 2).
+  Ports: requester ``src_clk_i``, ``src_rst_ni``, ``src_valid_i``, ``src_ready_o``,
+  ``src_req_i``, ``src_rsp_valid_o``, ``src_rsp_ready_i``, ``src_rsp_o``, ``src_rsp_abort_o``;
+  completer ``dst_clk_i``, ``dst_rst_ni``, ``dst_valid_o``, ``dst_ready_i``, ``dst_req_o``,
+  ``dst_rsp_valid_i``, ``dst_rsp_i``.
+  One four-phase round trip per access: the requester holds the request in a register and
+  raises the request flag; the completer copies the request when it sees the flag, presents it,
+  holds the completer's response (one per request, in a later cycle) and raises the
+  acknowledge; the requester copies the held response when it sees the acknowledge and drops
+  the flag once the response is taken; the completer drops the acknowledge. Each data register
+  is stable for at least ``STAGES`` cycles of the copying side before the copy, so no data bit
+  is synchronized. Latency: ``dst_valid_o`` ``STAGES`` + 1 to ``STAGES`` + 2 completer cycles
+  after the requester's transfer; ``src_rsp_valid_o`` ``STAGES`` + 1 to ``STAGES`` + 2 requester
+  cycles after the completer's response. Five flags cross, each through ``dnb_tech_sync``:
+  request and announce to the completer, acknowledge, abort and mirror back.
+
+  Resets of one side alone (either side may be reset while the other runs):
+
+  * Completer reset: the completer's request chain is not reset, so in the first cycle after
+    the reset it sees whether the request flag is up. An access whose flag is up then (in
+    flight across the reset, or raised during it) is answered with the abort flag instead of
+    being performed: ``src_rsp_abort_o`` with ``src_rsp_valid_o``, ``src_rsp_o`` meaningless.
+    An access the completer had already performed is answered with its response if the
+    acknowledge reached the requester first (the held response is never touched by a reset),
+    else with the abort. So an access across a completer reset is performed at most once and
+    always answered. An access that the requester starts within a few cycles after a completer
+    reset can meet the abort of the previous access's flag, which the completer found up, and
+    then ends with the abort without being performed.
+  * Requester reset: the requester's announce flag is set by its reset and crosses; the
+    completer mirrors it once it is idle (it first finishes the access it is performing, and
+    drops its acknowledge when the request flag, dropped by the reset, falls); the requester
+    clears the announce when it sees the mirror, and is ready again only when the mirror has
+    fallen. No answer to an access from before the reset reaches the requester after it; the
+    access in flight is performed at most once.
+
+  The checker asserts the handshakes, one open access per side, and that every answer follows
+  exactly one performed access (an abort: at most one, and only after a completer reset during
+  the access or just before it). The registers' APB crossing uses it.
 
 ``dnb_async_fifo`` -- gray-pointer asynchronous FIFO
   Parameters: ``WIDTH``; ``DEPTH`` (power of two, >= 4); ``SYNC_STAGES`` (>= 2).

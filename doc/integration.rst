@@ -132,7 +132,11 @@ traffic, for at least 8 cycles of the slower of ``aclk`` and ``lclk``:
   the protocol layer resets on both clocks as above. The partner sees a die reset (above). The
   bridges' AXI ports are reset too: requests outstanding on the subordinate port at that moment
   get no response, so an SoC that resets the link domain alone resets its AXI fabric with it, or
-  lets its requests complete first.
+  lets its requests complete first. An APB access in flight across the link reset ends with
+  ``PSLVERR`` (or with its answer, if that had already crossed) and is performed at most once
+  (registers section; one started during the reset may also be performed and answered);
+  software that sees ``PSLVERR`` after a link reset reads ``ID`` and the registers it set
+  again, which are back to their reset values.
 * The APB and sideband domains are reset only together with the link domain.
 
 ``prot_domain_reset`` runs the AXI-domain case under traffic on the protocol layer with a
@@ -143,6 +147,22 @@ Implementation figures
 
 The macros each configuration instantiates, its cell counts and its slack before placement
 are in the implementation section, as ``make synth`` measured them.
+
+RAM macros
+----------
+
+The design requires of every RAM macro behind the RAM wrappers that its read port holds the
+data of the last read while it is not read (a one-port macro: while it has no access); the
+asynchronous FIFOs, the protocol TX bridge's RAM FIFO and the RX bridge's receive pool read a
+word once and use it over several cycles (common cells section, RAM read data). The platform
+documents no such behaviour, and its register-file model drives X on the read data when the
+read enable is low. For a macro library that does not hold, define ``DNB_RAM_READ_HOLD`` for
+synthesis and simulation: every wrapper then puts a hold register and a multiplexer behind its
+macros (one register of the RAM's width per RAM, no added latency, the multiplexer on the read
+path after the macro). ``top_xram_rf`` runs the top level at RF-control with RAM models that
+drive X after a cycle without a read and the hold registers on. The same mixed run without
+the hold registers fails (run once as a check, not kept as a test: the TX bridge's write-data
+RAM FIFO changed its output word before it was taken, 8.2 us into the run).
 
 Timing constraints
 ------------------
