@@ -8,7 +8,7 @@ VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test elab perf \
-  core clean
+  core clean formal
 
 all: lint test elab
 
@@ -103,6 +103,11 @@ elab:
 
 perf:
 	@RUNS_ONLY=perf dv/bin/run_tests.sh top_e2e_bb
+
+# formal: the SymbiYosys proofs of dv/formal, one line per proof and "N proved, N not proved";
+# an undecided, failed or timed-out proof fails the target.
+formal:
+	@BUILD_DIR=$(abspath $(BUILD))/formal dv/formal/run.sh
 
 clean:
 	rm -rf $(BUILD)

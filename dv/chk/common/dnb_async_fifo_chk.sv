@@ -6,7 +6,9 @@
 //   pointers of both domains (simulation can see both at once) and, on the read side, the
 //   words in the read-ahead stage (the skid register and the storage's read register);
 //   storage occupancy never above DEPTH; the stage never holds more than two words, and the
-//   skid register never more than one.
+//   skid register never more than one; data order on a tracked word (the next word written
+//   while none is tracked is read exactly at its write index; both indexes restart when
+//   either side is cleared; proved with both clocks free in dv/formal, dnb_async_fifo_fv).
 // Latency and handshakes: none; input-only module. The pointer checks are off while either
 //   side is cleared by a reset, when the pointers are being zeroed at different times, and all
 //   checks start once each side has been reset.
@@ -106,5 +108,52 @@ module dnb_async_fifo_chk #(
   a_empty_in_reset :
   assert property (@(posedge rd_clk_i) !rd_rst_ni |-> !rd_valid_o)
   else $error("dnb_async_fifo: rd_valid_o high in read-side reset");
+
+  // Tracked word: taken in the write domain, checked in the read domain (simulation sees
+  // both); a request toggle marks a word tracked and an acknowledge toggle marks it read.
+  int unsigned             wr_cnt_q;
+  int unsigned             rd_cnt_q;
+  int unsigned             trk_idx_q;
+  logic        [WIDTH-1:0] trk_data_q;
+  logic                    trk_req_q;
+  logic                    trk_ack_q;
+  logic                    trk_check;
+
+  initial begin
+    trk_req_q = 1'b0;
+    trk_ack_q = 1'b0;
+  end
+
+  always @(posedge wr_clk_i) begin
+    if (wr_clear) begin
+      wr_cnt_q <= 0;
+    end else if (wr_valid_i && wr_ready_o) begin
+      wr_cnt_q <= wr_cnt_q + 1;
+      if (trk_req_q == trk_ack_q) begin
+        trk_idx_q  <= wr_cnt_q;
+        trk_data_q <= wr_data_i;
+        trk_req_q  <= !trk_req_q;
+      end
+    end
+  end
+
+  assign trk_check = pointers_valid && (trk_req_q != trk_ack_q) && rd_valid_o && rd_ready_i &&
+      (rd_cnt_q == trk_idx_q);
+
+  always @(posedge rd_clk_i) begin
+    if (rd_clear || wr_clear) begin
+      rd_cnt_q  <= 0;
+      trk_ack_q <= trk_req_q;
+    end else if (rd_valid_o && rd_ready_i) begin
+      rd_cnt_q <= rd_cnt_q + 1;
+      if (trk_check) begin
+        trk_ack_q <= trk_req_q;
+      end
+    end
+  end
+
+  a_tracked_order :
+  assert property (@(posedge rd_clk_i) trk_check |-> (rd_data_o == trk_data_q))
+  else $error("dnb_async_fifo: tracked word %0d read out of order", trk_idx_q);
 
 endmodule

@@ -106,7 +106,8 @@ module dnb_common_bind;
   );
 
   bind dnb_wrr_arbiter dnb_wrr_arbiter_chk #(
-      .N(N)
+      .N          (N),
+      .WEIGHT_BITS(WEIGHT_BITS)
   ) u_dnb_wrr_arbiter_chk (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -4,6 +4,9 @@
 //   with stable data until ready (the register); a word taken on the input is the next output
 //   word, in the next cycle; in_ready_o is high exactly while the register is empty or its word
 //   leaves.
+//   Reference queue of 1 word(s) fed by the handshakes: no word delivered that was not
+//   taken (no duplication), never more than 1 held, a held word offered, words in order
+//   (proved in dv/formal, dnb_reg_slice_fv).
 // Latency and handshakes: none; input-only module.
 module dnb_reg_slice_chk #(
     parameter int unsigned WIDTH = 32
@@ -44,5 +47,53 @@ module dnb_reg_slice_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_ready_o == (!out_valid_o || out_ready_i))
   else $error("dnb_reg_slice: in_ready_o does not follow the register's state");
+
+  localparam int unsigned Capacity = 1;
+
+  logic                    ref_in_fire;
+  logic                    ref_out_fire;
+  int unsigned             ref_n_q;
+  logic        [WIDTH-1:0] ref_q        [Capacity];
+
+  assign ref_in_fire  = in_valid_i && in_ready_o;
+  assign ref_out_fire = out_valid_o && out_ready_i;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ref_n_q <= 0;
+    end else begin
+      int unsigned n;
+      n = ref_n_q;
+      if (ref_out_fire && (n != 0)) begin
+        for (int unsigned k = 0; k + 1 < Capacity; k++) begin
+          ref_q[k] <= ref_q[k+1];
+        end
+        n = n - 1;
+      end
+      if (ref_in_fire && (n < Capacity)) begin
+        ref_q[n] <= in_data_i;
+        n = n + 1;
+      end
+      ref_n_q <= n;
+    end
+  end
+
+  a_ref_no_dup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_out_fire |-> (ref_n_q != 0))
+  else $error("dnb_reg_slice: word delivered that was not taken");
+
+  a_ref_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_out_fire && (ref_n_q != 0) |-> (out_data_o == ref_q[0]))
+  else $error("dnb_reg_slice: word delivered out of order or changed");
+
+  a_ref_capacity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_in_fire && !ref_out_fire |-> (ref_n_q < Capacity))
+  else $error("dnb_reg_slice: word taken while 1 are held");
+
+  a_ref_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ref_n_q != 0) |-> out_valid_o)
+  else $error("dnb_reg_slice: a word is held but out_valid_o is low");
 
 endmodule

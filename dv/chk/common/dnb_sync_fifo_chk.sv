@@ -4,7 +4,9 @@
 //   with stable data until ready unless flushed (the cell); no store when full unless a word
 //   leaves in the same cycle, no unload when empty; count_o within [0, DEPTH] and updated by
 //   exactly the stores and unloads; flush empties; with FALL_THROUGH=0, out_valid_o and
-//   in_ready_o follow the count.
+//   in_ready_o follow the count; a held word is offered (count_o not zero: out_valid_o); data
+//   order on a tracked word (the next word taken while none is tracked: it leaves exactly
+//   when the words ahead of it have; proved in dv/formal, dnb_sync_fifo_fv).
 // Latency and handshakes: none; input-only module.
 module dnb_sync_fifo_chk #(
     parameter  int unsigned WIDTH        = 32,
@@ -82,6 +84,39 @@ module dnb_sync_fifo_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     flush_i |=> (count_o == '0))
   else $error("dnb_sync_fifo: not empty after flush_i");
+
+  // Tracked word: its data and the number of words ahead of it.
+  logic                 in_fire;
+  logic                 out_fire;
+  logic                 trk_q;
+  logic [CountBits-1:0] trk_ahead_q;
+  logic [    WIDTH-1:0] trk_data_q;
+
+  assign in_fire  = in_valid_i && in_ready_o;
+  assign out_fire = out_valid_o && out_ready_i;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      trk_q <= 1'b0;
+    end else if (!trk_q && in_fire && !(FALL_THROUGH && out_fire && (count_o == '0))) begin
+      trk_q       <= 1'b1;
+      trk_data_q  <= in_data_i;
+      trk_ahead_q <= count_o - CountBits'(out_fire);
+    end else if (trk_q && out_fire) begin
+      trk_q       <= (trk_ahead_q != '0);
+      trk_ahead_q <= trk_ahead_q - 1'b1;
+    end
+  end
+
+  a_tracked_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || flush_i)
+    trk_q && out_fire && (trk_ahead_q == '0) |-> (out_data_o == trk_data_q))
+  else $error("dnb_sync_fifo: tracked word out of order");
+
+  a_held_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+    (count_o != '0) |-> out_valid_o)
+  else $error("dnb_sync_fifo: a word is held but out_valid_o is low");
 
   if (!FALL_THROUGH) begin : g_registered
     a_valid_is_nonempty :
