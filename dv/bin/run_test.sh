@@ -6,10 +6,12 @@
 # in the environment runs only that run; a RUNS_ONLY that selects nothing is a failure.
 # Known issues: KNOWN_ISSUE="reason" marks the runs listed in KNOWN_RUNS (all runs when empty)
 # as expected to fail, and KNOWN_FAIL="regex" is what their log must show (grep -E; default
-# "TEST FAILED"). Such a run is XFAIL only when it failed, did not time out, and its log
-# matches KNOWN_FAIL; any other failure (a crash, a timeout, another message) is FAIL,
-# and a listed run that passes is XPASS, also a failure (the known issue is stale). A build
-# error is always FAIL.
+# "TEST FAILED"). Such a run is XFAIL only when it failed, did not time out, its log matches
+# KNOWN_FAIL, and the known message is its only error: every %Error, ERROR or TEST FAILED
+# line matches KNOWN_FAIL, apart from the bench's bare "TEST FAILED" verdict (an error of
+# another kind, a "further errors not printed" line, a crash or a timeout make it FAIL). A
+# listed run that passes is XPASS, also a failure (the known issue is stale). A build error is
+# always FAIL.
 # Build threads: VERILATOR_JOBS (default 2). HEAVY=1 in test.cfg builds under a lock in the
 # build folder, so only one such build runs at a time. RUN_JOBS=n in test.cfg runs n of the
 # folder's runs at a time (default 1).
@@ -63,7 +65,7 @@ fi
 # Runs: RUN_JOBS in test.cfg (default 1) runs of the one build at a time; each writes its
 # verdict lines to its own file, printed in list order once all have ended.
 run_one() {
-  local tag="$1" known="$2" seed="$3" log="$4" run_args="$5" rc passed
+  local tag="$1" known="$2" seed="$3" log="$4" run_args="$5" rc passed other
   # shellcheck disable=SC2086
   timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +seed="$seed" $ARGS $run_args >"$log" 2>&1
@@ -73,16 +75,25 @@ run_one() {
     ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
     passed=1
   fi
+  # Error lines that the known issue does not explain.
+  other="$(grep -e "%Error" -e "ERROR" -e "TEST FAILED" "$log" | grep -v -x "TEST FAILED" |
+    grep -v -E -e "$KNOWN_FAIL" | head -n 5)"
   if [ "$known" -eq 0 ] && [ $passed -eq 1 ]; then
     echo "PASS $tag seed=$seed"
   elif [ "$known" -eq 1 ] && [ $passed -eq 1 ]; then
     echo "XPASS $tag seed=$seed (listed as known issue, passed: update test.cfg)"
     echo "BADRUN"
-  elif [ "$known" -eq 1 ] && [ $rc -ne 124 ] && grep -q -E -e "$KNOWN_FAIL" "$log"; then
+  elif [ "$known" -eq 1 ] && [ $rc -ne 124 ] && grep -q -E -e "$KNOWN_FAIL" "$log" &&
+    [ -z "$other" ]; then
     echo "XFAIL $tag seed=$seed rc=$rc (known issue: $KNOWN_ISSUE)"
   else
     echo "FAIL $tag seed=$seed rc=$rc (see $log)"
-    [ "$known" -eq 0 ] || echo "  known issue listed, but the log lacks: $KNOWN_FAIL"
+    if [ "$known" -eq 1 ] && [ -n "$other" ]; then
+      echo "  known issue listed, but the log has other errors:"
+      printf '  %s\n' "$other"
+    elif [ "$known" -eq 1 ]; then
+      echo "  known issue listed, but the log lacks: $KNOWN_FAIL"
+    fi
     grep -m 5 -e "TEST FAILED" -e "%Error" -e "ERROR" "$log"
     echo "BADRUN"
   fi

@@ -100,7 +100,7 @@ module tb_prot_loopback #(
   // SH header per at most 8 beats of one ID or TDEST, and the other direction's B or AR
   // sharing the flits). A measured figure above its bound (by more than one unit over the
   // window) is a measurement error and fails the test. Each figure is printed as a MEASURED
-  // line with its bound and the target.
+  // line with its bound and the target; a figure below its target fails the test.
   localparam int unsigned WIN_LO = 30;
   localparam int unsigned WIN_HI = 80;
   localparam int unsigned WIN_SKIP = 8;
@@ -322,6 +322,7 @@ module tb_prot_loopback #(
       $display("MEASURED prot_loopback%s %s %0.3f (die 0 %0.3f, die 1 %0.3f) bound %0.3f (%s)%s%s",
                RFCTL ? "_rfctl" : "", name, worst, rate[0], rate[1], bnd, why,
                $sformatf(" target %0.2f %s", target, worst >= target ? "met" : "MISSED"), extra);
+      rpt.check(worst >= target, $sformatf("%s %0.3f below the target %0.2f", name, worst, target));
     end else begin
       rpt.error($sformatf("%s not measured: the run already has errors", name));
     end
