@@ -8,7 +8,7 @@ VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test elab perf \
-  core clean formal
+  core clean formal mutants
 
 all: lint test elab
 
@@ -108,6 +108,12 @@ perf:
 # an undecided, failed or timed-out proof fails the target.
 formal:
 	@BUILD_DIR=$(abspath $(BUILD))/formal dv/formal/run.sh
+
+# mutants: each row of dv/mutants/mutants.tsv (a deliberate one-line test bug) applied to a
+# copy of the tree and run against its test; one line per row and the count line. Fails on an
+# unlisted survivor, a row that does not build or is undecided, or fewer than 30 rows present.
+mutants:
+	@BUILD_DIR=$(abspath $(BUILD))/mutants dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -204,6 +204,54 @@ Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make p
 steady-state windows
 =================================================  ========================================
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` (one ``.sby`` file per cell, each
+with a harness ``dnb_<cell>_fv``), prints one line per proof and ``N proved, N not proved``,
+and fails on any proof that is not PASS (a failed, undecided or timed-out proof, 240 s each).
+The cells are proved at small parameters; each harness drives the cell from free inputs,
+assumes reset in the first cycle and only what the cell's users promise, and states its
+properties as immediate assertions (the form Yosys proves). Unbounded: ``abc pdr``, or
+k-induction (``smtbmc`` with Yices) with lemmas that are proved as well.
+
+=================================  ============================================  =============
+Cell (parameters)                  Proved                                        Engine
+=================================  ============================================  =============
+``dnb_wrr_arbiter`` (3, 2-bit      grant one-hot or zero, only to a requester,   abc pdr
+weights)                           given when one requests, index names it; a
+                                   requester that keeps requesting is granted
+                                   within (N-1)·2^WEIGHT_BITS + N-2 grants of
+                                   others
+``dnb_sync_fifo`` (3 bits, depth   no overflow, no underflow or duplication, no  abc pdr
+3, registered and fall-through)    word lost or kept back, data order on a
+                                   tracked word, output held until ready,
+                                   ``count_o`` equal to the handshakes' count,
+                                   flush at any time
+``dnb_async_fifo`` (1 bit, depth   both clocks free (sby multiclock): words      k-induction
+4, 2 stages)                       held never above DEPTH + 2 nor below zero,
+                                   tracked word read at its write index, read
+                                   output held until ready; one reset at
+                                   power-up (not a reset under traffic)
+``dnb_credit_counter`` (pool 5)    never negative, never above the pool, equal   abc pdr
+                                   to the pool minus the credits out (shadow),
+                                   full flag at the pool; clear at any time
+``dnb_skid_buffer``,               no loss or duplication, capacity 2 / 1, data  abc pdr
+``dnb_reg_slice`` (3 bits)         order, valid and data held until ready
+``dnb_retry_tx`` (RF-control,      no buffer entry written while it holds an     k-induction
+8-flit buffer, Raw and 68B)        unacknowledged flit (independent shadow of
+                                   the entries, seen at the RAM's write port);
+                                   the entry is the next sequence number modulo
+                                   the depth; a write exactly for a new DATA
+                                   flit taken in a CRC format
+=================================  ============================================  =============
+
+Each property is also concurrent SVA in the cell's bound checker (``dv/chk/common``), so it is
+checked in every simulation that uses the cell; the retry buffer's rule is written as SVA in
+its harness only (``a_no_overwrite``), not in the adapter's checkers, and is not run in
+simulation. Not proved: the RAM-backed storage of ``dnb_sync_fifo`` (used above 4,096 bits),
+a reset under traffic of ``dnb_async_fifo``, and the 256B format of the retry transmitter.
+
 Cover points
 ------------
 

@@ -8,8 +8,9 @@
 # as expected to fail, and KNOWN_FAIL="regex" is what their log must show (grep -E; default
 # "TEST FAILED"). Such a run is XFAIL only when it failed, did not time out, its log matches
 # KNOWN_FAIL, and the known message is its only error: every %Error, ERROR or TEST FAILED
-# line matches KNOWN_FAIL, apart from the bench's bare "TEST FAILED" verdict (an error of
-# another kind, a "further errors not printed" line, a crash or a timeout make it FAIL). A
+# line matches KNOWN_FAIL, apart from the bench's bare "TEST FAILED" verdict and the
+# simulator's "Verilog $stop" after a failed assertion (an error of another kind, a "further
+# errors not printed" line, a crash or a timeout make it FAIL). A
 # listed run that passes is XPASS, also a failure (the known issue is stale). A build error is
 # always FAIL.
 # Build threads: VERILATOR_JOBS (default 2). HEAVY=1 in test.cfg builds under a lock in the
@@ -77,7 +78,7 @@ run_one() {
   fi
   # Error lines that the known issue does not explain.
   other="$(grep -e "%Error" -e "ERROR" -e "TEST FAILED" "$log" | grep -v -x "TEST FAILED" |
-    grep -v -E -e "$KNOWN_FAIL" | head -n 5)"
+    grep -v -E -e "^%Error: [^ ]+: Verilog \\\$stop$" -e "$KNOWN_FAIL" | head -n 5)"
   if [ "$known" -eq 0 ] && [ $passed -eq 1 ]; then
     echo "PASS $tag seed=$seed"
   elif [ "$known" -eq 1 ] && [ $passed -eq 1 ]; then

@@ -13,7 +13,9 @@ otherwise datapath. Draw: the control and the datapath lines are each shuffled b
 Fault: the operators applicable to the line, in the order of OPERATORS; row i takes the
 (i mod n)-th of its n; the first match in the line is replaced. Test: by file (TESTS).
 With --add N: rows are appended, drawn the same way from lines not yet in the table, until N
-rows are present (a row leaves the table only when its line is gone or it does not build).
+drawn rows are present. A row leaves the table only when its line is gone or it does not
+build; it is then kept as a comment "#left<TAB>reason<TAB>row" and its line is never drawn
+again.
 """
 import os
 import re
@@ -137,10 +139,14 @@ def main():
             raise SystemExit("draw: the table exists; only --add N may add rows to it")
         rows = [l.rstrip("\n").split("\t") for l in open(table) if l.strip()
                 and not l.startswith("#")]
+        # Rows that left the table stay as "#left<TAB>reason<TAB>row": never drawn again.
+        left = [l.rstrip("\n").split("\t")[2:] for l in open(table) if l.startswith("#left\t")]
+    else:
+        left = []
     cands = candidates(root)
     ctrl = shuffled([c for c in cands if CONTROL.search(code_part(c[1]))], root)
     data = shuffled([c for c in cands if not CONTROL.search(code_part(c[1]))], root)
-    taken = {(r[1], r[2]) for r in rows}
+    taken = {(r[1], r[2]) for r in rows + left}
     order = []
     for i in range(max(len(ctrl), len(data))):
         for cls, lst in (("control", ctrl), ("datapath", data)):
@@ -148,7 +154,7 @@ def main():
                 order.append((cls, lst[i]))
     want = 2 * HALF if add is None else add
     live = len([r for r in rows if not r[4].startswith("named fault")])
-    next_id = 1 + max([int(r[0][1:]) for r in rows] + [0])
+    next_id = 1 + max([int(r[0][1:]) for r in rows + left] + [0])
     new = []
     for cls, (path, text) in order:
         if live + len(new) >= want:

@@ -13,8 +13,8 @@
 #   reason), a known issue. UNDECIDED: the baseline failed, or no verdict.
 # Exit status 1 when a row is SURVIVED, NO BUILD or UNDECIDED and not listed, when a listed
 # known survivor is killed (the list is stale), or when fewer than 30 rows are present.
-# Parallel: MUTANT_JOBS rows at a time (default nproc / 2), VERILATOR_JOBS build threads each
-# (default 2). Copies and logs: $BUILD_DIR (default build/mutants). MUTANT_ROWS="m01 m07"
+# Parallel: the baselines first, then the rows, MUTANT_JOBS at a time (default nproc / 2),
+# VERILATOR_JOBS build threads each (default 2). Copies and logs: $BUILD_DIR (default build/mutants). MUTANT_ROWS="m01 m07"
 # runs only those rows.
 set -u
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -25,7 +25,13 @@ export MUTANT_JOBS="${MUTANT_JOBS:-$(($(nproc) / 2))}"
 export VERILATOR_JOBS="${VERILATOR_JOBS:-2}"
 export MUTANT_TIMEOUT="${MUTANT_TIMEOUT:-1500}"
 export TMPDIR=/tmp
-for tool in rsync python3 verilator timeout; do
+# Compiler cache: a row's build differs from its baseline's in the mutated module only, so
+# the test bench's C++ (most of a build) comes from the cache. Paths below the output folder
+# are hashed relative to it, so every copy hits the same entries.
+export OBJCACHE=ccache
+export CCACHE_DIR="$MUTANT_OUT/ccache"
+export CCACHE_BASEDIR="$MUTANT_OUT"
+for tool in rsync python3 verilator timeout ccache; do
   command -v "$tool" >/dev/null 2>&1 || { echo "mutants: required tool '$tool' is missing"; exit 1; }
 done
 exec python3 - "$here" <<'PY'
@@ -106,8 +112,10 @@ bases = sorted({(r[6], r[7] if len(r) > 7 else "") for r in sel})
 work = [("base", f"base_{t}_{l or 'all'}", t, l) for t, l in bases]
 work += [("row", r[0], r[6], r[7] if len(r) > 7 else "", r[1], r[2], r[3]) for r in sel]
 print(f"mutants: {len(sel)} rows, {len(bases)} baselines, {jobs} at a time", flush=True)
-with ThreadPoolExecutor(jobs) as ex:
-    verdicts = dict(ex.map(job, work))
+verdicts = {}
+for phase in ("base", "row"):
+    with ThreadPoolExecutor(jobs) as ex:
+        verdicts.update(ex.map(job, [w for w in work if w[0] == phase]))
 
 counts = dict.fromkeys(["killed", "survived", "no build", "waived", "gone", "undecided"], 0)
 bad = 0
