@@ -25,7 +25,11 @@ for sby in "$here"/*.sby; do
     for t in $tasks; do proofs+=("$name:$t"); done
   fi
 done
-[ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs found"; echo "0 proved, 1 not proved"; exit 1; }
+if [ ${#proofs[@]} -eq 0 ]; then
+  echo "formal: no proofs found"
+  echo "0 proved, 1 not proved"
+  exit 1
+fi
 run_one() {
   local p="$1" name task dir log status
   name="${p%%:*}"

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # make mutants: apply each row of dv/mutants/mutants.tsv (a deliberate test bug) to its own copy
 # of the tree, build and run the row's test there, and print one line per row and a count line
-# "N killed, N survived, N no build, N waived, N gone, N undecided".
+# "N killed, N survived, N equivalent, N no build, N waived, N gone, N undecided".
 # KILLED: the row's test fails on the mutated copy (an assertion, a scoreboard or the bench's
 #   cycle watchdog: a FAIL verdict of dv/bin/run_test.sh that is not a time-out) while the
 #   same test passes on the unmutated tree (its baseline, run here as well).
@@ -9,13 +9,19 @@
 # SURVIVED: the test passes. SURVIVED/TIMEOUT: the wall-clock limit (MUTANT_TIMEOUT seconds,
 #   default 1500) or the run's own time-out ended it (not a kill).
 # GONE: the old line is not in the tree exactly once (the row leaves; draw.py --add refills).
+# EQUIVALENT: a survivor listed in equiv.tsv that eqy proves equivalent (equiv.sh).
 # WAIVED: listed in waivers.tsv (id, reason). KNOWN: a survivor listed in known.tsv (id,
 #   reason), a known issue. UNDECIDED: the baseline failed, or no verdict.
+# A row that survives its own test is also run against the tests listed for it in extra.tsv
+#   (id, test, label, reason: a test added for the survivor, or one that exercises the line
+#   where the table's test does not); KILLED then names that test.
+# MUTANT_REUSE=1 takes a job's verdict from its log of an earlier run in the same folder
+#   instead of running it again (to finish an interrupted run).
 # Exit status 1 when a row is SURVIVED, NO BUILD or UNDECIDED and not listed, when a listed
 # known survivor is killed (the list is stale), or when fewer than 30 rows are present.
 # Parallel: the baselines first, then the rows, MUTANT_JOBS at a time (default nproc / 2),
-# VERILATOR_JOBS build threads each (default 2). Copies and logs: $BUILD_DIR (default build/mutants). MUTANT_ROWS="m01 m07"
-# runs only those rows.
+# VERILATOR_JOBS build threads each (default 2). Copies and logs: $BUILD_DIR (default
+# build/mutants). MUTANT_ROWS="m01 m07" runs only those rows.
 set -u
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
@@ -32,7 +38,8 @@ export OBJCACHE=ccache
 export CCACHE_DIR="$MUTANT_OUT/ccache"
 export CCACHE_BASEDIR="$MUTANT_OUT"
 for tool in rsync python3 verilator timeout ccache; do
-  command -v "$tool" >/dev/null 2>&1 || { echo "mutants: required tool '$tool' is missing"; exit 1; }
+  command -v "$tool" >/dev/null 2>&1 ||
+    { echo "mutants: required tool '$tool' is missing"; exit 1; }
 done
 exec python3 - "$here" <<'PY'
 import os, re, shutil, subprocess, sys
@@ -58,6 +65,11 @@ if not rows:
     sys.exit("mutants: the table has no rows")
 waived = {r[0]: r[1] for r in table("waivers.tsv")}
 known = {r[0]: r[1] for r in table("known.tsv")}
+extra = {}
+for r in table("extra.tsv"):
+    extra.setdefault(r[0], []).append((r[1], r[2]))
+equiv = {r[0]: r[4] if len(r) > 4 else "" for r in table("equiv.tsv")}
+reuse = os.environ.get("MUTANT_REUSE") == "1"
 if len(waived) > 2:
     sys.exit("mutants: more than two waivers")
 os.makedirs(out, exist_ok=True)
@@ -70,17 +82,10 @@ def copy_tree(dest):
                     dest + "/"], check=True)
 
 
-def run_test(dest, test, label, log):
-    env = dict(os.environ, RUNS_ONLY=label, RUN_ID=str(os.getpid()))
-    with open(log, "w") as f:
-        try:
-            rc = subprocess.run(["dv/bin/run_test.sh", test, dest + "/build/tests"], cwd=dest,
-                                env=env, stdout=f, stderr=subprocess.STDOUT,
-                                timeout=limit).returncode
-        except subprocess.TimeoutExpired:
-            return "TIMEOUT"
-    text = open(log).read()
+def classify(text, rc):
     fails = [l for l in text.split("\n") if l.startswith(("FAIL", "XPASS"))]
+    if "MUTANT TIMEOUT" in text:
+        return "TIMEOUT"
     if "build error" in text:
         return "NOBUILD"
     if rc == 0:
@@ -90,9 +95,36 @@ def run_test(dest, test, label, log):
     return "FAIL" if fails else "ERROR"
 
 
+def run_test(dest, test, label, log):
+    env = dict(os.environ, RUNS_ONLY=label, RUN_ID=str(os.getpid()))
+    with open(log, "w") as f:
+        try:
+            rc = subprocess.run(["dv/bin/run_test.sh", test, dest + "/build/tests"], cwd=dest,
+                                env=env, stdout=f, stderr=subprocess.STDOUT,
+                                timeout=limit).returncode
+        except subprocess.TimeoutExpired:
+            f.write("MUTANT TIMEOUT\n")
+            return "TIMEOUT"
+    return classify(open(log).read(), rc)
+
+
+def old_verdict(log):
+    # A finished log of an earlier run: its verdict lines decide, as run_test.sh's exit did.
+    if not os.path.exists(log):
+        return None
+    text = open(log).read()
+    lines = [l for l in text.split("\n") if l.startswith(("PASS", "FAIL", "XFAIL", "XPASS"))]
+    if not lines and "MUTANT TIMEOUT" not in text and "build error" not in text:
+        return None
+    bad = any(l.startswith(("FAIL", "XPASS")) for l in lines)
+    return classify(text, 1 if bad else 0)
+
+
 def job(j):
     kind, ident, test, label = j[:4]
     dest = os.path.join(out, ident)
+    if reuse and old_verdict(dest + ".log"):
+        return ident, old_verdict(dest + ".log")
     copy_tree(dest)
     if kind == "row":
         path, old, new = j[4:7]
@@ -107,6 +139,10 @@ def job(j):
     return ident, v
 
 
+def base_id(test, label):
+    return f"base_{test}_{label or 'all'}"
+
+
 sel = [r for r in rows if not only or r[0] in only]
 bases = sorted({(r[6], r[7] if len(r) > 7 else "") for r in sel})
 work = [("base", f"base_{t}_{l or 'all'}", t, l) for t, l in bases]
@@ -116,8 +152,24 @@ verdicts = {}
 for phase in ("base", "row"):
     with ThreadPoolExecutor(jobs) as ex:
         verdicts.update(ex.map(job, [w for w in work if w[0] == phase]))
+# Survivors of their own test: the tests of extra.tsv, with their baselines.
+later = [(r, t, l) for r in sel if verdicts.get(r[0]) in ("PASS", "TIMEOUT")
+         for t, l in extra.get(r[0], [])]
+xbases = sorted({(t, l) for _, t, l in later} - set(bases))
+with ThreadPoolExecutor(jobs) as ex:
+    verdicts.update(ex.map(job, [("base", base_id(t, l), t, l) for t, l in xbases]))
+with ThreadPoolExecutor(jobs) as ex:
+    verdicts.update(ex.map(job, [("row", f"{r[0]}_x_{t}_{l or 'all'}", t, l, r[1], r[2], r[3])
+                                 for r, t, l in later]))
 
-counts = dict.fromkeys(["killed", "survived", "no build", "waived", "gone", "undecided"], 0)
+# Survivors listed in equiv.tsv: an eqy equivalence proof (equiv.sh) decides.
+proved = set()
+for r in sel:
+    if r[0] in equiv and verdicts.get(r[0]) in ("PASS", "TIMEOUT"):
+        if subprocess.run([os.path.join(here, "equiv.sh"), r[0], out]).returncode == 0:
+            proved.add(r[0])
+counts = dict.fromkeys(["killed", "survived", "equivalent", "no build", "waived", "gone",
+                        "undecided"], 0)
 bad = 0
 for r in sel:
     ident, path, op, test = r[0], r[1], r[4], r[6]
@@ -131,10 +183,17 @@ for r in sel:
         verdict, key = "NO BUILD", "no build"
     elif base != "PASS":
         verdict, key = f"UNDECIDED (baseline {base})", "undecided"
-    elif v == "FAIL":
+    elif v == "FAIL" or any(verdicts.get(f"{ident}_x_{t}_{l or 'all'}") == "FAIL" and
+                            verdicts.get(base_id(t, l)) == "PASS" for t, l in extra.get(ident, [])):
         verdict, key = "KILLED", "killed"
+        if v != "FAIL":
+            killers = [t + (f"/{l}" if l else "") for t, l in extra.get(ident, [])
+                       if verdicts.get(f"{ident}_x_{t}_{l or 'all'}") == "FAIL"]
+            note = f" (survived {where}; killed by {', '.join(killers)})"
         if ident in known:
-            note, bad = " (listed in known.tsv: stale)", bad + 1
+            note, bad = note + " (listed in known.tsv: stale)", bad + 1
+    elif ident in proved:
+        verdict, key, note = "EQUIVALENT", "equivalent", f" (eqy: {equiv[ident]})"
     elif ident in waived:
         verdict, key, note = "WAIVED", "waived", f" ({waived[ident]})"
     elif v in ("PASS", "TIMEOUT"):
