@@ -215,42 +215,120 @@ assumes reset in the first cycle and only what the cell's users promise, and sta
 properties as immediate assertions (the form Yosys proves). Unbounded: ``abc pdr``, or
 k-induction (``smtbmc`` with Yices) with lemmas that are proved as well.
 
-=================================  ============================================  =============
-Cell (parameters)                  Proved                                        Engine
-=================================  ============================================  =============
-``dnb_wrr_arbiter`` (3, 2-bit      grant one-hot or zero, only to a requester,   abc pdr
-weights)                           given when one requests, index names it; a
-                                   requester that keeps requesting is granted
-                                   within (N-1)·2^WEIGHT_BITS + N-2 grants of
-                                   others
-``dnb_sync_fifo`` (3 bits, depth   no overflow, no underflow or duplication, no  abc pdr
-3, registered and fall-through)    word lost or kept back, data order on a
-                                   tracked word, output held until ready,
-                                   ``count_o`` equal to the handshakes' count,
-                                   flush at any time
-``dnb_async_fifo`` (1 bit, depth   both clocks free (sby multiclock): words      k-induction
-4, 2 stages)                       held never above DEPTH + 2 nor below zero,
-                                   tracked word read at its write index, read
-                                   output held until ready; one reset at
-                                   power-up (not a reset under traffic)
-``dnb_credit_counter`` (pool 5)    never negative, never above the pool, equal   abc pdr
-                                   to the pool minus the credits out (shadow),
-                                   full flag at the pool; clear at any time
-``dnb_skid_buffer``,               no loss or duplication, capacity 2 / 1, data  abc pdr
-``dnb_reg_slice`` (3 bits)         order, valid and data held until ready
-``dnb_retry_tx`` (RF-control,      no buffer entry written while it holds an     k-induction
-8-flit buffer, Raw and 68B)        unacknowledged flit (independent shadow of
-                                   the entries, seen at the RAM's write port);
-                                   the entry is the next sequence number modulo
-                                   the depth; a write exactly for a new DATA
-                                   flit taken in a CRC format
-=================================  ============================================  =============
+========================  =====================================================  ===========
+Cell                      Proved (parameters)                                    Engine
+========================  =====================================================  ===========
+``dnb_wrr_arbiter``       (N 3, 2-bit weights) grant one-hot or zero, only to a  abc pdr
+                          requester, given when one requests, index names it;
+                          a requester that keeps requesting is granted within
+                          (N-1)·2^WEIGHT_BITS + N-2 grants of others
+``dnb_sync_fifo``         (3 bits, depth 3, registered and fall-through) no      abc pdr
+                          overflow, no underflow or duplication, no word lost
+                          or kept back, data order on a tracked word, output
+                          held until ready, ``count_o`` equal to the
+                          handshakes' count, flush at any time
+``dnb_async_fifo``        (1 bit, depth 4, 2 stages; both clocks free, sby       k-induction
+                          multiclock) words held never above DEPTH + 2 nor
+                          below zero, tracked word read at its write index,
+                          read output held until ready; one reset at power-up
+                          (not a reset under traffic)
+``dnb_credit_counter``    (pool 5) never negative, never above the pool, equal   abc pdr
+                          to the pool minus the credits out (shadow), full
+                          flag at the pool; clear at any time
+``dnb_skid_buffer``       (3 bits) no loss or duplication, at most 2 held, data  abc pdr
+                          order, valid and data held until ready
+``dnb_reg_slice``         (3 bits) the same, at most 1 held                      abc pdr
+``dnb_retry_tx``          (RF-control with an 8-flit buffer, Raw and 68B) no     k-induction
+                          buffer entry written while it holds an
+                          unacknowledged flit (independent shadow of the
+                          entries, seen at the RAM's write port); the entry is
+                          the next sequence number modulo the depth; a write
+                          exactly for a new DATA flit taken in a CRC format
+========================  =====================================================  ===========
 
 Each property is also concurrent SVA in the cell's bound checker (``dv/chk/common``), so it is
 checked in every simulation that uses the cell; the retry buffer's rule is written as SVA in
 its harness only (``a_no_overwrite``), not in the adapter's checkers, and is not run in
 simulation. Not proved: the RAM-backed storage of ``dnb_sync_fifo`` (used above 4,096 bits),
 a reset under traffic of ``dnb_async_fifo``, and the 256B format of the retry transmitter.
+
+Planted faults (mutants)
+------------------------
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs: one-line faults planted in a
+copy of the tree to show that the tests catch them; none is a switch of the product.
+``dv/mutants/draw.py`` drew them once with ``shuf`` and a fixed seed (in the table's header)
+over the units' RTL (one-line statements only), 15 in control logic and 15 in the datapath
+by the script's stated rule, each with a fault from a fixed list of operators; the table was
+committed before any run, and a row leaves it only when it does not build or its line is gone
+(it then stays as a ``#left`` comment and ``draw.py --add`` adds a row; no row has left so far).
+A 31st row is the named fault "``aw_pend_q`` never cleared" in the TX bridge. Each row names
+the test (and run) of the smallest configuration that instantiates its file.
+
+``make mutants`` (``dv/mutants/run.sh``) runs each row's test on the unmutated tree (the
+baseline) and on the mutated copy: KILLED only when the test fails there (an assertion, a
+scoreboard or the bench's cycle watchdog) and passes on the baseline; a build error is NO
+BUILD and a wall-clock time-out SURVIVED/TIMEOUT, neither a kill. A row that survives its own
+test is run against the tests listed for it in ``extra.tsv`` (where the table's test does not
+exercise the line), and then, if listed in ``equiv.tsv``, goes to an eqy equivalence proof
+(``equiv.sh``). Survivors not killed, proved or waived (at most two, ``waivers.tsv``) are
+known issues in ``known.tsv`` and do not fail the target; any other survivor does.
+
+Result of ``make mutants`` on this tree (the first 31 rows; their tests' baselines pass):
+
+=====  ====================================  ==============================  =======================
+Row    File (class)                          Fault                           Result
+=====  ====================================  ==============================  =======================
+m01    ltsm/dnb_ltsm_rate.sv (ctrl)          invert condition                killed
+m02    phy/dnb_phy_deskew.sv (data)          1'b0 -> 1'b1                    survived, known issue
+m03    regs/dnb_regs_file.sv (ctrl)          && -> ||                        killed
+m04    adapter/dnb_lsm.sv (data)             invert condition                killed
+m05    prot_rx/dnb_prot_rx_req.sv (ctrl)     drop && term                    killed
+m06    phy/dnb_phy_rx_pack.sv (data)         && -> ||                        killed (phy_mixed_rate)
+m07    common/dnb_skid_buffer.sv (ctrl)      || -> &&                        killed
+m08    adapter/dnb_retry_rx.sv (data)        == -> !=                        killed
+m09    sideband/dnb_sb_rx_engine.sv (ctrl)   && -> ||                        killed
+m10    adapter/dnb_lsm.sv (data)             1'b1 -> 1'b0                    killed
+m11    adapter/dnb_lsm.sv (ctrl)             invert condition                killed
+m12    phy/dnb_phy_rx_pack.sv (data)         && -> ||                        killed (phy_mixed_rate)
+m13    common/dnb_sync_fifo.sv (ctrl)        + -> -                          killed
+m14    adapter/dnb_lsm.sv (data)             invert condition                survived, known issue
+m15    ltsm/dnb_ltsm_clk.sv (ctrl)           drop && term                    survived, known issue
+m16    phy/dnb_phy_rx_pack.sv (data)         drop && term                    survived, known issue
+m17    prot_rx/dnb_prot_rx_req.sv (ctrl)     || -> &&                        killed
+m18    adapter/dnb_flit_packer.sv (data)     invert condition                killed
+m19    ltsm/dnb_ltsm_out.sv (ctrl)           invert condition                killed
+m20    adapter/dnb_flit_packer.sv (data)     < -> <=                         survived, known issue
+m21    adapter/dnb_lsm.sv (ctrl)             drop && term                    killed
+m22    adapter/dnb_retry_tx.sv (data)        1'b0 -> 1'b1                    survived, known issue
+m23    sideband/dnb_sb_rx_engine.sv (ctrl)   1'b0 -> 1'b1                    killed
+m24    adapter/dnb_lsm.sv (data)             1'b0 -> 1'b1                    survived, known issue
+m25    adapter/dnb_lsm.sv (ctrl)             && -> ||                        killed
+m26    phy/dnb_phy_rx_pack.sv (data)         invert condition                killed (phy_mixed_rate)
+m27    prot_tx/dnb_prot_ram_fifo.sv (ctrl)   drop && term                    equivalent (eqy)
+m28    adapter/dnb_lsm.sv (data)             1'b1 -> 1'b0                    killed
+m29    adapter/dnb_lsm.sv (ctrl)             invert condition                killed
+m30    adapter/dnb_crc_check.sv (data)       invert condition                killed
+m31    prot_tx/dnb_prot_tx_axi.sv (ctrl)     named: aw_pend_q never cleared  survived, known issue
+=====  ====================================  ==============================  =======================
+
+Counts (``make mutants``, the same run): 22 killed (19 by their own test, 3 by
+``phy_mixed_rate/train`` of ``extra.tsv``), 8 survived, 1 equivalent, 0 no build, 0 waived,
+0 gone. Half of the drawn rows are control (15) and half datapath (15).
+
+The survivors are known issues, each with its reason in ``known.tsv``: m02 (deskew deadline
+one word early after a marker in the first word), m14 (adapter link up without the partner's
+``LM_ACTIVE_RSP``: no bench delays it), m15 (LTSM clock repair armed before the PLL relock
+ends: the bench's PLL model keeps the lock high), m16 (RX pack: a leading sync byte held as a
+half word), m20 (a fifth 68B slot written into the CRC field: probably equivalent, not
+proved), m22 (one FLIT_TX count too many after reset), m24 (PM acknowledge owed outside PM:
+no RF-control bench enters PM) and m31, the named TX bridge slowdown: 4 KB writes carry
+one AW per 32 or 128 beats, so the bridges still reach their throughput targets (now errors
+below them) and no throughput check uses short bursts (it survives ``prot_loopback`` at
+Baseband-DFE as well). m27 is proved equivalent by eqy (``equiv.sh``). For several rows
+(narrow-mode packing, PM, the counters) the table's test instantiates the file but does not
+drive the line.
+
 
 Cover points
 ------------
