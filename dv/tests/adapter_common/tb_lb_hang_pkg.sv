@@ -1,0 +1,11 @@
+// Test bench package of the adapter hang tests: the loopback environment of tb_lb_pkg with the
+// power-state RDI model, the lone-item and CTRL-rewrite probes, and the hang scenarios.
+package tb_lb_hang_pkg;
+  import tb_crc_pkg::*;
+  import tb_lb_pkg::*;
+
+  `include "tb_lb_pm_ltsm_model.svh"
+  `include "tb_lb_hang_env.svh"
+  `include "tb_lb_hang_test.svh"
+
+endpackage
