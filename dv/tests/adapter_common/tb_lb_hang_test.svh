@@ -240,9 +240,9 @@ class tb_lb_hang_test extends tb_lb_test;
     // Die 0 (the die whose PHY leaves the retrain first) sends a long burst that die 1
     // receives in full and never acknowledges: after the retrain all die 0 replays are
     // duplicates for die 1, and it has nothing new to send. Fewer flits than RETRY_DEPTH.
-    pct = (depth >= 64) ? 100 : 30;
+    pct = (depth >= 64) ? 100 : 20;
     set_traffic(0, pct, pct, pct, 20);
-    cycles(((depth >= 64) ? 40 : 10) * fc);
+    cycles(((depth >= 64) ? 40 : 5) * fc);
     env.drv[0].enabled = 1'b0;
     wait_idle("retrain_acks burst");
     // Die 1's last flits (which would acknowledge die 0's) are still in the channel when the
@@ -304,7 +304,7 @@ class tb_lb_hang_test extends tb_lb_test;
     $display("MEASURED adapter_hang %s_retry_empty_after_retrain_cycles %0d%s %s", name, n,
              n >= limit ? "+" : "",
              $sformatf(
-                 "(held %0d/%0d duplicates; bound %0d = 2 x (3 + %0d) + (%0d + 4) x %0d + %0d; %s)",
+                 "(held %0d/%0d flits; bound %0d = 2 x (3 + %0d) + (%0d + 4) x %0d + %0d; %s)",
                  used[0], used[1], bound, lat, depth, fc, ato,
                  "REPLAY_TIMEOUT 0, CREDIT_TIMEOUT 4000, CTRL flits erased until the retrain"));
     if (n > bound) begin
