@@ -153,6 +153,12 @@ Remote register access while training and under    ``top_regs_rf/remote`` (reads
 traffic; refused writes; RR_CMD while busy;        description's reset values and the
 timeouts of send and wait                          partner's own reads), ``regs_map`` (send
                                                    timeout)
+Register edge cases: a remote offset past the      ``regs_edges``
+map and remote writes to RR_STATUS and RR_RDATA
+answer with the error bit; SB_TMO lowered below
+the cycles waited ends the access; an error in
+the cycle of ERR_CLR is captured, an event in
+the cycle of CNT_CLR counted
 Sequence numbers in the CRC: deleted, repeated,    ``adapter_retry_seq``, ``adapter_retry``
 reordered and corrupted flits in both CRC
 formats recover with no loss or duplication
@@ -170,6 +176,23 @@ rejected before it is acknowledged
 Parameter exchange: different trained rates or a   ``adapter_param_mismatch``
 pool out of range fail with ERR_PARAM_MISMATCH
 A retrain during PM entry aborts the entry         ``adapter_pm_retrain``
+Bounds against hangs (adapter section), both       ``adapter_hang_bbdfe``,
+configurations: a lone REQ or RSP item beside a    ``adapter_hang_rfctl`` (``starve_req``,
+saturated stream leaves the packer within the      ``starve_rsp``)
+partial-flit bound
+After a retrain with only duplicates held and      ``adapter_hang_bbdfe/retrain_acks``,
+their acks lost, both retry buffers empty within   ``adapter_hang_rfctl/retrain_acks``
+the bound after a retrain (256B and 68B)
+A PM drain whose acks never come gives up with     ``adapter_hang_*/pm_drain``,
+ERR_PM_NAK within TRAIN_TIMEOUT, and within half   ``adapter_hang_*/pm_drain_partner``
+of it with LM_PM_NAK when the partner waits
+L1 and L2 asked in one cycle, in adjacent cycles   ``adapter_hang_*/pm_l1l2_same``,
+and one cycle after the partner's LM_PM_REQ: L2    ``adapter_hang_*/pm_l1l2_next``,
+wins on both dies, nothing lost, full bring-up     ``adapter_hang_*/pm_l2_after_req``,
+after PM exit; L2 asked after the die's own        ``adapter_hang_*/pm_l2_after_ack``
+LM_PM_ACK: refused with ERR_PM_NAK, both in L1
+A CTRL flit with stack ID 1 or a reserved slot     ``adapter_hang_bbdfe/ctrl_stack``,
+type keeps its acks and credits (256B)             ``adapter_hang_bbdfe/ctrl_rsvd``
 Hard lane faults (whole lane stuck, dead spare,    ``phy_pair_rfctl_hard``,
 dead lane in the idle half), forwarded clock       ``phy_pair_bbdfe_hard``,
 lost or repaired onto the track lane, failed       ``phy_pair_rfctl_repair``,

@@ -25,9 +25,11 @@
 //                PM drain time-out); no L1 request, no LM_PM_REQ from die 0;
 //  pm_l1l2       (+pm_mode) die 0 asks for L1 and die 1 for L2: in the same cycle (0), die 1
 //                a cycle later (1), or die 1 one cycle after it took die 0's LM_PM_REQ (2):
-//                L2 wins (link state manager: PM entry), both dies request RDI_REQ_L2 and
-//                none RDI_REQ_L1, both reach LS_L2, nothing accepted is lost; then PM exit on
-//                both, a full bring-up and traffic;
+//                L2 wins (link state manager: PM requests that meet), both dies request
+//                RDI_REQ_L2 and none RDI_REQ_L1, both reach LS_L2, nothing accepted is lost;
+//                then PM exit on both, a full bring-up and traffic; or die 1 after its
+//                LM_PM_ACK left (3): its L2 request is refused with ERR_PM_NAK, both reach
+//                LS_L1, then PM exit through a retrain with link_up kept, and traffic;
 //  ctrl_mod      (+ctrl_mod=1 stack ID 1, 2 reserved slot type; 256-byte flits) every CTRL
 //                flit of die 1 is rewritten so (good CRC) while die 1 frees die 0's traffic:
 //                the credits and acks they carry must reach die 0 (adapter section, receive
@@ -487,13 +489,15 @@ class tb_lb_hang_test extends tb_lb_test;
 
   // ---------------------------------------------------------------------------------------
   task automatic ph_pm_l1l2();
-    int unsigned n;
-    int unsigned t;
-    int unsigned lost0 [2];
-    int unsigned nak0  [2];
-    int unsigned up0   [2];
-    bit          taken;
-    string       what;
+    int unsigned         n;
+    int unsigned         t;
+    int unsigned         lost0 [2];
+    int unsigned         nak0  [2];
+    int unsigned         up0   [2];
+    int unsigned         ack0;
+    bit                  taken;
+    string               what;
+    dnb_pkg::lsm_state_e lvl;
     what = $sformatf("pm_l1l2 mode %0d", pm_mode);
     for (int d = 0; d < 2; d++) begin
       env.sbl[d].pm_ok = 1'b1;
@@ -503,6 +507,7 @@ class tb_lb_hang_test extends tb_lb_test;
       up0[d]   = env.n_link_up[d];
     end
     henv.pltsm.clear_pm();
+    ack0 = env.sbl[1].n_op[dnb_pkg::LM_PM_ACK];
     env.allow_drop = 1'b1;
     cycles(200);
     pulse_pm(0, 2'd1);
@@ -529,30 +534,59 @@ class tb_lb_hang_test extends tb_lb_test;
       cycles(1);
       restore_ctrl();
       t++;
+    end else if (pm_mode == 3) begin
+      // Die 1 has answered die 0's L1 request (its LM_PM_ACK left): too late to join.
+      while (env.sbl[1].n_op[dnb_pkg::LM_PM_ACK] == ack0 && t < 2000) begin
+        cycles(1);
+        t++;
+      end
+      rpt.check(env.sbl[1].n_op[dnb_pkg::LM_PM_ACK] != ack0, $sformatf(
+                "%s: die 1 never answered LM_PM_ACK", what));
+      pulse_pm(1, 2'd2);
+      cycles(1);
+      restore_ctrl();
+      t++;
     end
     for (int d = 0; d < 2; d++) env.drv[d].enabled = 1'b0;
-    while (!(env.vif[0].lsm_state == dnb_pkg::LS_L2 && env.vif[1].lsm_state == dnb_pkg::LS_L2) &&
-           t < 6000) begin
+    // Mode 3: the L2 request is refused (ERR_PM_NAK on die 1) and both enter L1; else L2 wins.
+    lvl = (pm_mode == 3) ? dnb_pkg::LS_L1 : dnb_pkg::LS_L2;
+    while (!(env.vif[0].lsm_state == lvl && env.vif[1].lsm_state == lvl) && t < 6000) begin
       cycles(1);
       t++;
     end
     for (int d = 0; d < 2; d++) begin
-      rpt.check(env.vif[d].lsm_state == dnb_pkg::LS_L2, $sformatf(
-                "%s: die %0d in %s %0d cycles after the requests, expected LS_L2",
+      rpt.check(env.vif[d].lsm_state == lvl, $sformatf(
+                "%s: die %0d in %s %0d cycles after the requests, expected %s",
                 what,
                 d,
                 env.vif[d].lsm_state.name(),
-                t
+                t,
+                lvl.name()
                 ));
-      rpt.check(henv.pltsm.n_l1_req[d] == 0 && henv.pltsm.n_l2_req[d] != 0, $sformatf(
-                "%s: die %0d requested L1 %0d times and L2 %0d times on the RDI",
+      if (pm_mode == 3) begin
+        rpt.check(henv.pltsm.n_l2_req[d] == 0 && henv.pltsm.n_l1_req[d] != 0, $sformatf(
+                  "%s: die %0d requested L1 %0d times and L2 %0d times on the RDI",
+                  what,
+                  d,
+                  henv.pltsm.n_l1_req[d],
+                  henv.pltsm.n_l2_req[d]
+                  ));
+      end else begin
+        rpt.check(henv.pltsm.n_l1_req[d] == 0 && henv.pltsm.n_l2_req[d] != 0, $sformatf(
+                  "%s: die %0d requested L1 %0d times and L2 %0d times on the RDI",
+                  what,
+                  d,
+                  henv.pltsm.n_l1_req[d],
+                  henv.pltsm.n_l2_req[d]
+                  ));
+      end
+      rpt.check(env.n_err[d][dnb_pkg::ERR_PM_NAK] == nak0[d] + ((pm_mode == 3 && d == 1) ? 1 : 0),
+                $sformatf(
+                "%s: die %0d logged ERR_PM_NAK %0d times",
                 what,
                 d,
-                henv.pltsm.n_l1_req[d],
-                henv.pltsm.n_l2_req[d]
+                env.n_err[d][dnb_pkg::ERR_PM_NAK] - nak0[d]
                 ));
-      rpt.check(env.n_err[d][dnb_pkg::ERR_PM_NAK] == nak0[d], $sformatf(
-                "%s: die %0d logged ERR_PM_NAK", what, d));
       rpt.check(env.sb[d].n_link_lost == lost0[d], $sformatf(
                 "%s: %0d slots from die %0d lost at L2 entry (PM entry drains first)",
                 what,
@@ -560,11 +594,35 @@ class tb_lb_hang_test extends tb_lb_test;
                 d
                 ));
     end
-    $display("MEASURED adapter_hang %s_l1_l2_to_both_l2_cycles %0d%s %s", name, t,
-             t >= 6000 ? "+" : "",
+    $display("MEASURED adapter_hang %s_l1_l2_to_both_%s_cycles %0d%s %s", name,
+             (pm_mode == 3) ? "l1" : "l2", t, t >= 6000 ? "+" : "",
              $sformatf("(mode %0d; die 0 L1, die 1 L2; states %s/%s; RDI L1 requests %0d/%0d)",
                        pm_mode, env.vif[0].lsm_state.name(), env.vif[1].lsm_state.name(),
                        henv.pltsm.n_l1_req[0], henv.pltsm.n_l1_req[1]));
+    if (pm_mode == 3) begin
+      // PM exit from L1 (die 0's CTRL.PM_EXIT): back through LS_RETRAIN, link_up kept.
+      pulse_pm_exit(0);
+      cycles(1);
+      restore_ctrl();
+      n = 0;
+      while (!(env.vif[0].lsm_state == dnb_pkg::LS_ACTIVE &&
+               env.vif[1].lsm_state == dnb_pkg::LS_ACTIVE) && n < 4000) begin
+        cycles(1);
+        n++;
+      end
+      rpt.check(n < 4000 && env.n_link_up[0] == up0[0] && env.n_link_up[1] == up0[1], $sformatf(
+                "%s: %0d cycles after PM exit in %s/%s, link_up raised %0d/%0d times",
+                what,
+                n,
+                env.vif[0].lsm_state.name(),
+                env.vif[1].lsm_state.name(),
+                env.n_link_up[0] - up0[0],
+                env.n_link_up[1] - up0[1]
+                ));
+      env.allow_drop = 1'b0;
+      traffic_and_drain(what);
+      return;
+    end
     // PM exit from L2: a full bring-up.
     for (int d = 0; d < 2; d++) pulse_pm_exit(d);
     cycles(1);
