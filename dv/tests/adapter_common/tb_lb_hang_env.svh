@@ -7,13 +7,17 @@
 //    to the cycle its header slot is in a DATA flit the retry transmitter takes from the
 //    packer (tb_lb_probe_if; lone_pack_wait), counting the flits taken from cycle
 //    t + lone_timeout + 1 on before it (lone_takes);
-//  CTRL flit rewrite (ctrl_mod, 256-byte flits, where one RDI chunk is one flit at byte 0):
-//    every CTRL flit die ctrl_die sends gets stack ID 1 (ctrl_mod = 1) or a reserved slot type
-//    in its last slot-map entry (ctrl_mod = 2), with a good CRC from the reference model
-//    (tb_crc_model), on its way to the partner; counted in n_ctrl_mod.
+//  CTRL flit rewrite (ctrl_mod): every CTRL flit die ctrl_die sends gets stack ID 1
+//    (ctrl_mod = 1) or a reserved slot type in its last slot-map entry (ctrl_mod = 2), with a
+//    good CRC from the reference model (tb_crc_model), on its way to the partner; counted in
+//    n_ctrl_mod. 256-byte flits fill a 2,048-bit chunk at byte 0; 68-byte flits are followed
+//    through the chunks with the framing rules of the formats section (flits back to back on
+//    4-byte granules, a PDS granule ends the chunk's flits, a flush restarts at a chunk), and
+//    a CTRL flit is rewritten in the chunks still queued in the channel once its last byte
+//    is queued (the channel's delay is longer than a flit's chunks).
 class tb_lb_hang_env extends tb_lb_env;
   tb_lb_pm_ltsm_model           pltsm;
-  virtual tb_lb_probe_if        pvif           [2];
+  virtual tb_lb_probe_if        pvif           [ 2];
   // Lone-item probe.
   bit                           lone_arm;
   bit                           lone_seen;
@@ -31,6 +35,14 @@ class tb_lb_hang_env extends tb_lb_env;
   int unsigned                  ctrl_mod;
   int unsigned                  ctrl_die;
   int unsigned                  n_ctrl_mod;
+  // 68-byte framing of ch[ctrl_die]: flit in progress, its kind and bytes, and where each
+  // byte sits (the chunk's release cycle, which names its queue entry, and its byte there).
+  bit                           f_in_flit;
+  logic                  [ 1:0] f_kind;
+  int unsigned                  f_done;
+  logic                  [ 7:0] f_byte         [68];
+  int unsigned                  f_rel          [68];
+  int unsigned                  f_pos          [68];
 
   function new(string name, virtual tb_lb_side_if v0, virtual tb_lb_side_if v1,
                int unsigned beat_slots, int unsigned pool0, int unsigned pool1, int unsigned fslots,
@@ -46,6 +58,7 @@ class tb_lb_hang_env extends tb_lb_env;
     ctrl_mod = 0;
     ctrl_die = 1;
     n_ctrl_mod = 0;
+    f_in_flit = 1'b0;
   endfunction
 
   function void set_probes(virtual tb_lb_probe_if p0, virtual tb_lb_probe_if p1);
@@ -125,6 +138,10 @@ class tb_lb_hang_env extends tb_lb_env;
     dnb_pkg::h256_t      h;
     int unsigned         d;
     d = ctrl_die;
+    if (ch[d].flit_bytes == 68) begin
+      ctrl_rewrite68(q0);
+      return;
+    end
     if (ctrl_mod == 0 || ch[d].q.size() <= q0 || ch[d].chunk_bits != 2048) return;
     if (ch[d].flit_bytes != 256) return;
     f = ch[d].q[$].data;
@@ -135,6 +152,79 @@ class tb_lb_hang_env extends tb_lb_env;
     f[95:0] = h;
     ch[d].q[$].data = tb_crc_model::fill(f, dnb_pkg::FMT_256);
     n_ctrl_mod++;
+  endfunction
+
+  // Rewrites the complete 68-byte CTRL flit in f_byte where its bytes are queued.
+  function void ctrl_finish68();
+    tb_crc_model::flit_t f;
+    dnb_pkg::h68_t       h;
+    int                  qi;
+    int unsigned         d;
+    d = ctrl_die;
+    f = '0;
+    for (int b = 0; b < 68; b++) f[8*b+:8] = f_byte[b];
+    h = dnb_pkg::h68_t'(f[15:0]);
+    if (ctrl_mod == 1) h.stack_id = 1'b1;
+    else h.slot_map[11:9] = dnb_pkg::ST_RSVD;
+    f[15:0] = h;
+    f = tb_crc_model::fill(f, dnb_pkg::FMT_68);
+    for (int b = 0; b < 68; b++) begin
+      if (!(b < 2 || b >= int'(dnb_pkg::CRC68_BYTE))) continue;
+      qi = -1;
+      foreach (ch[d].q[i]) if (ch[d].q[i].release_cyc == f_rel[b]) qi = i;
+      if (qi < 0) begin
+        rpt.error($sformatf("ctrl_mod: byte %0d of a CTRL flit left the channel before its end", b
+                  ));
+        return;
+      end
+      ch[d].q[qi].data[8*f_pos[b]+:8] = f[8*b+:8];
+    end
+    n_ctrl_mod++;
+  endfunction
+
+  // 68-byte framing of the chunk ch[ctrl_die] took in this cycle.
+  function void ctrl_rewrite68(int unsigned q0);
+    int unsigned d;
+    int unsigned cb;
+    int unsigned pos;
+    int unsigned n;
+    int unsigned rel;
+    logic [2047:0] c;
+    d = ctrl_die;
+    if (ch[d].q.size() <= q0) begin
+      // No chunk: the TX gearbox's flush outside LS_ACTIVE restarts the framing.
+      if (ch[d].tx_vif.lsm_state != dnb_pkg::LS_ACTIVE) f_in_flit = 1'b0;
+      return;
+    end
+    if (ctrl_mod == 0) begin
+      f_in_flit = 1'b0;
+      return;
+    end
+    cb  = ch[d].chunk_bits / 8;
+    c   = ch[d].q[$].data;
+    rel = ch[d].q[$].release_cyc;
+    pos = 0;
+    while (pos < cb) begin
+      if (!f_in_flit) begin
+        f_kind = c[8*pos+:2];
+        if (f_kind == dnb_pkg::FK_PDS) break;
+        f_in_flit = 1'b1;
+        f_done = 0;
+      end
+      n = 68 - f_done;
+      if (n > cb - pos) n = cb - pos;
+      for (int unsigned b = 0; b < n; b++) begin
+        f_byte[f_done+b] = c[8*(pos+b)+:8];
+        f_rel[f_done+b]  = rel;
+        f_pos[f_done+b]  = pos + b;
+      end
+      f_done += n;
+      pos += n;
+      if (f_done == 68) begin
+        f_in_flit = 1'b0;
+        if (f_kind == dnb_pkg::FK_CTRL) ctrl_finish68();
+      end
+    end
   endfunction
 
   // One clock cycle, as tb_lb_env::step() with the power-state model and the probes.

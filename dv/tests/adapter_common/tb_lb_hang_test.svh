@@ -30,7 +30,7 @@
 //                then PM exit on both, a full bring-up and traffic; or die 1 after its
 //                LM_PM_ACK left (3): its L2 request is refused with ERR_PM_NAK, both reach
 //                LS_L1, then PM exit through a retrain with link_up kept, and traffic;
-//  ctrl_mod      (+ctrl_mod=1 stack ID 1, 2 reserved slot type; 256-byte flits) every CTRL
+//  ctrl_mod      (+ctrl_mod=1 stack ID 1, 2 reserved slot type; CRC formats) every CTRL
 //                flit of die 1 is rewritten so (good CRC) while die 1 frees die 0's traffic:
 //                the credits and acks they carry must reach die 0 (adapter section, receive
 //                contract: the destination rule covers DATA flits only, and the unpacker
@@ -659,7 +659,7 @@ class tb_lb_hang_test extends tb_lb_test;
     int unsigned p0;
     int unsigned e0;
     bit          ok;
-    rpt.check(exp_fmt == dnb_pkg::FMT_256, $sformatf("%s: ctrl_mod needs 256-byte flits", name));
+    rpt.check(exp_fmt != dnb_pkg::FMT_RAW, $sformatf("%s: ctrl_mod needs a CRC format", name));
     p0 = cnt(0, dnb_pkg::CNT_PROTO_DROP);
     e0 = env.n_err[0][dnb_pkg::ERR_PROTO];
     m0 = henv.n_ctrl_mod;
