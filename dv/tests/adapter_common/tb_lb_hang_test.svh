@@ -30,6 +30,9 @@
 //                then PM exit on both, a full bring-up and traffic; or die 1 after its
 //                LM_PM_ACK left (3): its L2 request is refused with ERR_PM_NAK, both reach
 //                LS_L1, then PM exit through a retrain with link_up kept, and traffic;
+//  pm_sweep      die 0 asks for L1, die 1 for L2 at each offset after it took die 0's
+//                LM_PM_REQ: each time joined (both in LS_L2) or refused (ERR_PM_NAK on die 1,
+//                both in LS_L1), never lost or hung; both outcomes over the sweep;
 //  ctrl_mod      (+ctrl_mod=1 stack ID 1, 2 reserved slot type; CRC formats) every CTRL
 //                flit of die 1 is rewritten so (good CRC) while die 1 frees die 0's traffic:
 //                the credits and acks they carry must reach die 0 (adapter section, receive
@@ -653,6 +656,181 @@ class tb_lb_hang_test extends tb_lb_test;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Die 0 asks for L1 on an idle link; die 1 asks for L2 k cycles after it took die 0's
+  // LM_PM_REQ, for k = 0, 1, 2 ... Each time the outcome must be one of the two the link
+  // state manager defines (PM requests that meet): joined (both in LS_L2, no ERR_PM_NAK, no
+  // RDI L1 request) or refused (die 1 logs ERR_PM_NAK once, both in LS_L1, no RDI L2
+  // request); then PM exit and traffic. The sweep ends at the first offset at which die 1 is
+  // already in LS_L1 when its request is seen (no entry left to meet; at most SWEEP_MAX).
+  // Both outcomes must occur over the sweep.
+  localparam int unsigned SWEEP_MAX = 40;
+
+  // Die 0 in L1 or L2 entry; returns when both dies are in one of LS_L1 and LS_L2.
+  task automatic wait_pm_end(output bit joined, output bit refused);
+    int unsigned t;
+    t = 0;
+    joined = 1'b0;
+    refused = 1'b0;
+    while (!joined && !refused && t < 6000) begin
+      cycles(1);
+      t++;
+      joined  = env.vif[0].lsm_state == dnb_pkg::LS_L2 && env.vif[1].lsm_state == dnb_pkg::LS_L2;
+      refused = env.vif[0].lsm_state == dnb_pkg::LS_L1 && env.vif[1].lsm_state == dnb_pkg::LS_L1;
+    end
+  endtask
+
+  // PM exit from L2 (both dies: a full bring-up) or L1 (die 0: a retrain, link_up kept).
+  task automatic pm_exit_all(bit from_l2, string what);
+    int unsigned n;
+    int unsigned up0[2];
+    for (int d = 0; d < 2; d++) up0[d] = env.n_link_up[d];
+    if (from_l2) for (int d = 0; d < 2; d++) pulse_pm_exit(d);
+    else pulse_pm_exit(0);
+    cycles(1);
+    restore_ctrl();
+    n = 0;
+    while (!(env.vif[0].link_up === 1'b1 && env.vif[1].link_up === 1'b1 &&
+             env.vif[0].lsm_state == dnb_pkg::LS_ACTIVE &&
+             env.vif[1].lsm_state == dnb_pkg::LS_ACTIVE) && n < 10000) begin
+      cycles(1);
+      n++;
+    end
+    rpt.check(
+        n < 10000 && env.n_link_up[0] == up0[0] + (from_l2 ? 1 : 0) &&
+                  env.n_link_up[1] == up0[1] + (from_l2 ? 1 : 0),
+        $sformatf(
+        "%s: %0d cycles after PM exit in %s/%s, link_up raised %0d/%0d times",
+        what,
+        n,
+        env.vif[0].lsm_state.name(),
+        env.vif[1].lsm_state.name(),
+        env.n_link_up[0] - up0[0],
+        env.n_link_up[1] - up0[1]
+        ));
+    if (from_l2) n_link_up_exp++;
+    cycles(4);
+  endtask
+
+  task automatic ph_pm_sweep();
+    int unsigned t;
+    int unsigned nak0      [2];
+    int unsigned n_join;
+    int unsigned n_refuse;
+    int unsigned last_join;
+    bit          taken;
+    bit          joined;
+    bit          refused;
+    bit          ended;
+    string       what;
+    for (int d = 0; d < 2; d++) env.sbl[d].pm_ok = 1'b1;
+    n_join = 0;
+    n_refuse = 0;
+    last_join = 0;
+    ended = 1'b0;
+    for (int unsigned k = 0; k < SWEEP_MAX && !ended; k++) begin
+      what = $sformatf("pm_sweep offset %0d", k);
+      for (int d = 0; d < 2; d++) begin
+        set_traffic(d, 30, 30, 30, 30);
+        nak0[d] = env.n_err[d][dnb_pkg::ERR_PM_NAK];
+      end
+      henv.pltsm.clear_pm();
+      env.allow_drop = 1'b1;
+      cycles(200);
+      // Idle and acknowledged before the request, so that die 1's drain is short and the
+      // offsets cross the cycle its LM_PM_ACK is queued.
+      for (int d = 0; d < 2; d++) env.drv[d].enabled = 1'b0;
+      wait_idle(what);
+      cycles(100);
+      pulse_pm(0, 2'd1);
+      cycles(1);
+      restore_ctrl();
+      taken = 1'b0;
+      t = 0;
+      while (!taken && t < 2000) begin
+        cycles(1);
+        t++;
+        taken = env.vif[1].sb_rx_valid && env.vif[1].sb_rx_ready &&
+            env.vif[1].sb_rx_msg.opcode == dnb_pkg::LM_PM_REQ;
+      end
+      rpt.check(taken, $sformatf("%s: die 1 never took an LM_PM_REQ", what));
+      // Die 1 took it in the cycle that just ended; its request is seen k + 1 cycles later.
+      cycles(k);
+      pulse_pm(1, 2'd2);
+      cycles(1);
+      restore_ctrl();
+      // Die 1's state in the cycle its request was seen.
+      if (env.vif[1].lsm_state != dnb_pkg::LS_ACTIVE) begin
+        rpt.info($sformatf(
+                 "%s: die 1 already in %s; the sweep ends", what, env.vif[1].lsm_state.name()));
+        ended = 1'b1;
+      end
+      wait_pm_end(joined, refused);
+      cycles(20);
+      if (ended) begin
+        rpt.check(refused, $sformatf(
+                  "%s: dies in %s/%s, expected both in LS_L1",
+                  what,
+                  env.vif[0].lsm_state.name(),
+                  env.vif[1].lsm_state.name()
+                  ));
+      end else if (joined) begin
+        rpt.check(
+            henv.pltsm.n_l1_req[0] == 0 && henv.pltsm.n_l1_req[1] == 0 &&
+                      env.n_err[0][dnb_pkg::ERR_PM_NAK] == nak0[0] &&
+                      env.n_err[1][dnb_pkg::ERR_PM_NAK] == nak0[1],
+            $sformatf(
+            "%s: both in LS_L2 with RDI L1 requests %0d/%0d, ERR_PM_NAK %0d/%0d",
+            what,
+            henv.pltsm.n_l1_req[0],
+            henv.pltsm.n_l1_req[1],
+            env.n_err[0][dnb_pkg::ERR_PM_NAK] - nak0[0],
+            env.n_err[1][dnb_pkg::ERR_PM_NAK] - nak0[1]
+            ));
+        n_join++;
+        last_join = k;
+      end else if (refused) begin
+        rpt.check(
+            henv.pltsm.n_l2_req[0] == 0 && henv.pltsm.n_l2_req[1] == 0 &&
+                      env.n_err[0][dnb_pkg::ERR_PM_NAK] == nak0[0] &&
+                      env.n_err[1][dnb_pkg::ERR_PM_NAK] == nak0[1] + 1,
+            $sformatf(
+            "%s: both in LS_L1 with RDI L2 requests %0d/%0d, ERR_PM_NAK %0d/%0d %s",
+            what,
+            henv.pltsm.n_l2_req[0],
+            henv.pltsm.n_l2_req[1],
+            env.n_err[0][dnb_pkg::ERR_PM_NAK] - nak0[0],
+            env.n_err[1][dnb_pkg::ERR_PM_NAK] - nak0[1],
+            "(die 1's L2 request lost?)"
+            ));
+        n_refuse++;
+      end
+      if (!joined && !refused) begin
+        rpt.error($sformatf(
+                  "%s: die 0 in %s, die 1 in %s after the requests",
+                  what,
+                  env.vif[0].lsm_state.name(),
+                  env.vif[1].lsm_state.name()
+                  ));
+        stuck = 1'b1;
+        return;
+      end
+      pm_exit_all(joined, what);
+      env.allow_drop = 1'b0;
+      drain(what);
+    end
+    rpt.check(n_join > 0 && n_refuse > 0, $sformatf(
+              "%s: over %0d offsets %0d joined and %0d refused (want both outcomes)",
+              name,
+              n_join + n_refuse,
+              n_join,
+              n_refuse
+              ));
+    $display("MEASURED adapter_hang %s_pm_sweep_joined %0d %s", name, n_join,
+             $sformatf("(of %0d offsets before die 1 was in LS_L1; last joined at %0d; %0d %s)",
+                       n_join + n_refuse, last_join, n_refuse, "refused with ERR_PM_NAK"));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   task automatic ph_ctrl_mod();
     int unsigned n;
     int unsigned m0;
@@ -723,6 +901,7 @@ class tb_lb_hang_test extends tb_lb_test;
       "retrain_acks": ph_retrain_acks();
       "pm_drain":     ph_pm_drain();
       "pm_l1l2":      ph_pm_l1l2();
+      "pm_sweep":     ph_pm_sweep();
       "ctrl_mod":     ph_ctrl_mod();
       default:        rpt.error($sformatf("%s: unknown +hang=%s", name, hang));
     endcase
