@@ -189,8 +189,9 @@ of it with LM_PM_NAK when the partner waits
 L1 and L2 asked in one cycle, in adjacent cycles   ``adapter_hang_*/pm_l1l2_same``,
 and one cycle after the partner's LM_PM_REQ: L2    ``adapter_hang_*/pm_l1l2_next``,
 wins on both dies, nothing lost, full bring-up     ``adapter_hang_*/pm_l2_after_req``,
-after PM exit; L2 asked after the die's own        ``adapter_hang_*/pm_l2_after_ack``
-LM_PM_ACK: refused with ERR_PM_NAK, both in L1
+after PM exit; L2 asked after the die's own        ``adapter_hang_*/pm_l2_after_ack``,
+LM_PM_ACK: refused with ERR_PM_NAK, both in L1;    ``adapter_hang_*/pm_sweep``
+at every offset up to L1 one of the two
 A CTRL flit with stack ID 1 or a reserved slot     ``adapter_hang_*/ctrl_stack``,
 type keeps its acks and credits (256B and 68B)     ``adapter_hang_*/ctrl_rsvd``
 Hard lane faults (whole lane stuck, dead spare,    ``phy_pair_rfctl_hard``,
