@@ -827,7 +827,7 @@ class tb_lb_hang_test extends tb_lb_test;
               ));
     $display("MEASURED adapter_hang %s_pm_sweep_joined %0d %s", name, n_join,
              $sformatf("(of %0d offsets before die 1 was in LS_L1; last joined at %0d; %0d %s)",
-                       n_join + n_refuse, last_join, n_refuse, "refused with ERR_PM_NAK"));
+                       n_join + n_refuse, last_join, n_refuse, "ended in LS_L1 (refusal checked)"));
   endtask
 
   // ---------------------------------------------------------------------------------------
