@@ -7,14 +7,14 @@
 //   running, link_up high); it transmits no flit until the partner's LM_ACTIVE_RSP. In ACTIVE
 //   escalation, retrain_req_i or the PHY's RDI_RETRAIN lead to RETRAIN, also during a PM entry
 //   (aborted); in Raw format such a retrain drops link_up and returns through PARAM. PM entry
-//   stops the packer, waits for an empty retry buffer and a drained packer, exchanges
-//   LM_PM_REQ/ACK and requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2 and LINKERROR drop
+//   stops the packer, waits (timed; LM_PM_NAK) for an empty retry buffer and a drained packer,
+//   exchanges LM_PM_REQ/ACK, requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2, LINKERROR drop
 //   link_up and return to RESET with the PHY. A protocol reset (prot_reset_i) takes PARAM,
 //   ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR (code ERR_LINK_DOWN) and holds the
 //   PHY in reset from RESET until it ends. A message is acted on only in a state that expects
 //   it; an early one is held at the queue head, a stale one dropped.
-// Latency: outputs are combinational from the state registers; a received message is handled
-//   and popped in the cycle it is at the queue head (unless held).
+// Latency: outputs decode the state registers (link_up, tx_reset, stop from flops loaded with
+//   the next state's decode); a message at the queue head is handled and popped at once.
 // Handshakes: sb_tx is valid/ready from a holding register (message stable until ready);
 //   sb_rx is popped with ready; rdi.state_req is a level held until state_sts answers.
 // Reset: synchronous, to LS_RESET.
@@ -102,9 +102,10 @@ module dnb_lsm #(
     TXM_ACTIVE_RSP = 3'd3,
     TXM_PM_REQ     = 3'd4,
     TXM_PM_ACK     = 3'd5,
-    TXM_LINKERROR  = 3'd6
+    TXM_PM_NAK     = 3'd6,
+    TXM_LINKERROR  = 3'd7
   } txm_e;
-  localparam int unsigned NTXM = 7;
+  localparam int unsigned NTXM = 8;
 
   lsm_state_e state_q;
   lsm_state_e state_d;
@@ -281,12 +282,24 @@ module dnb_lsm #(
   assign partner_pool_o[CL_STR] = pool_q.str;
 
   // The partner's LM_ACTIVE_RSP may arrive before or after our own (both are possible with
-  // the two sideband directions independent); it is kept until the link is reset.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || (state_q inside {LS_RESET, LS_L2, LS_LINKERROR}) || raw_loss_q) begin
-      partner_up_q <= 1'b0;
+  // the two sideband directions independent); it is kept until the link is reset. The next
+  // value is a signal of its own: the registered link outputs below decode it.
+  logic partner_up_d;
+
+  always_comb begin
+    partner_up_d = partner_up_q;
+    if ((state_q inside {LS_RESET, LS_L2, LS_LINKERROR}) || raw_loss_q) begin
+      partner_up_d = 1'b0;
     end else if (act_active_rsp) begin
-      partner_up_q <= 1'b1;
+      partner_up_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      partner_up_q <= 1'b0;
+    end else begin
+      partner_up_q <= partner_up_d;
     end
   end
 
@@ -306,20 +319,30 @@ module dnb_lsm #(
 
   assign drained = (drain_q == DW'(DRAIN_CYCLES)) && retry_empty_i && tx_idle_i;
 
+  // A local PM request in the cycle the drain completes holds the completion for one cycle,
+  // so that the request joins the entry before any PM message is queued (below).
+  logic drain_done;
+  assign drain_done = drained && (pm_req_i == 2'd0);
+
   // ---------------------------------------------------------------------------------------
   // Exchange time-out: a sideband packet that was lost (bad check byte) would otherwise leave
   // the LSM waiting for good in the parameter exchange, for the partner's LM_ACTIVE_RSP or for
-  // the answer to its LM_PM_REQ.
+  // the answer to its LM_PM_REQ; a retry buffer that cannot empty would hold the PM drain (and
+  // the FDI's ready) for ever. The count restarts with every link or PM state change.
   // ---------------------------------------------------------------------------------------
   logic               waiting;
+  logic               train_wait;  // the parameter exchange or the partner's LM_ACTIVE_RSP
   logic [TmrBits-1:0] wait_tmr_q;
   logic               wait_expired;
+  logic [TmrBits-1:0] drain_limit;
+  logic               drain_expired;
+  logic               pm_owed_q;  // the partner asked; LM_PM_ACK is owed once drained
 
-  assign waiting = (state_q == LS_PARAM) || ((state_q == LS_ACTIVE) && !partner_up_q) ||
-                   (pm_q == PM_WAIT);
+  assign train_wait = (state_q == LS_PARAM) || ((state_q == LS_ACTIVE) && !partner_up_q);
+  assign waiting    = train_wait || (pm_q == PM_WAIT) || (pm_q == PM_DRAIN);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || !waiting || (state_d != state_q)) begin
+    if (!rst_ni || !waiting || (state_d != state_q) || (pm_d != pm_q)) begin
       wait_tmr_q <= '0;
     end else if (wait_tmr_q != '1) begin
       wait_tmr_q <= wait_tmr_q + TmrBits'(1);
@@ -327,6 +350,11 @@ module dnb_lsm #(
   end
 
   assign wait_expired = (timeout_i != '0) && (wait_tmr_q >= timeout_i);
+  // A drain the partner waits for (it sent LM_PM_REQ) gives up after half the time-out, so
+  // that its LM_PM_NAK reaches the partner before the partner's own wait for the answer ends.
+  assign drain_limit = pm_owed_q ? (timeout_i >> 1) : timeout_i;
+  assign drain_expired = (timeout_i != '0) && (pm_q == PM_DRAIN) && !drained &&
+                         (wait_tmr_q >= drain_limit);
 
   // ---------------------------------------------------------------------------------------
   // Next state: link states
@@ -399,8 +427,18 @@ module dnb_lsm #(
   // Next state: PM entry handshake
   // ---------------------------------------------------------------------------------------
   logic pm_own_q;  // the local side asked for PM entry
-  logic pm_owed_q;  // the partner asked; LM_PM_ACK is owed once drained
   logic pm_l2_q;  // PM entry is to L2 (either side asked for L2)
+  logic pm_take_req;  // a local PM request joins the entry (none yet, or still draining)
+  logic pm_refuse;  // a local L2 request that meets an L1 entry past its drain
+
+  // A local request is taken while no LM_PM_REQ or LM_PM_ACK has been queued for this entry
+  // (no entry yet, or still draining), so it can still change the level: L2 wins over L1.
+  // Later, an L2 request meeting an L1 entry is refused (ERR_PM_NAK); an L1 request meeting
+  // any entry is covered by it.
+  assign pm_take_req = (state_q == LS_ACTIVE) && (pm_req_i != 2'd0) &&
+                       ((pm_q == PM_NONE) || (pm_q == PM_DRAIN));
+  assign pm_refuse   = (state_q == LS_ACTIVE) && (pm_req_i == 2'd2) &&
+                       ((pm_q == PM_WAIT) || (pm_q == PM_ENTER)) && !pm_l2_q;
 
   always_comb begin
     pm_d = pm_q;
@@ -412,7 +450,8 @@ module dnb_lsm #(
           if ((pm_req_i != 2'd0) || act_pm_req) pm_d = PM_DRAIN;
         end
         PM_DRAIN: begin
-          if (drained) pm_d = pm_own_q ? PM_WAIT : PM_ENTER;
+          if (drain_done) pm_d = pm_own_q ? PM_WAIT : PM_ENTER;
+          else if (drain_expired) pm_d = PM_NONE;
         end
         PM_WAIT: begin
           if (act_pm_ans) pm_d = rx_pm_ack ? PM_ENTER : PM_NONE;
@@ -430,11 +469,11 @@ module dnb_lsm #(
       pm_owed_q <= 1'b0;
       pm_l2_q   <= 1'b0;
     end else begin
-      if ((pm_q == PM_NONE) && (pm_req_i != 2'd0)) pm_own_q <= 1'b1;
-      if ((pm_q == PM_NONE) && (pm_req_i == 2'd2)) pm_l2_q <= 1'b1;
+      if (pm_take_req) pm_own_q <= 1'b1;
+      if (pm_take_req && (pm_req_i == 2'd2)) pm_l2_q <= 1'b1;
       if (act_pm_req && sb_rx.msg.info[0]) pm_l2_q <= 1'b1;
       if (act_pm_req && (pm_q != PM_WAIT)) pm_owed_q <= 1'b1;
-      if ((pm_q == PM_DRAIN) && drained) pm_owed_q <= 1'b0;
+      if ((pm_q == PM_DRAIN) && drain_done) pm_owed_q <= 1'b0;
     end
   end
 
@@ -490,9 +529,11 @@ module dnb_lsm #(
     pend_set[TXM_PARAM_RSP] = act_param && rx_param_req && !mismatch;
     pend_set[TXM_ACTIVE_REQ] = (state_q == LS_PARAM) && params_done && !act_req_q;
     pend_set[TXM_ACTIVE_RSP] = act_active_req;
-    pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drained && pm_own_q;
-    pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drained && pm_owed_q) ||
+    pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drain_done && pm_own_q;
+    pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drain_done && pm_owed_q) ||
                                ((pm_q == PM_WAIT) && act_pm_req);
+    // A die whose drain timed out cannot enter: it refuses the partner's request.
+    pend_set[TXM_PM_NAK] = drain_expired && pm_owed_q;
     pend_set[TXM_LINKERROR] = mismatch || prot_down;
   end
 
@@ -522,7 +563,8 @@ module dnb_lsm #(
 
   // Leaving the link drops every pending message but LM_LINKERROR; a Raw retrain drops all
   // of them, and leaving ACTIVE drops the messages of an aborted PM entry.
-  localparam logic [NTXM-1:0] PmMsgs = (NTXM'(1) << TXM_PM_REQ) | (NTXM'(1) << TXM_PM_ACK);
+  localparam logic [NTXM-1:0] PmMsgs = (NTXM'(1) << TXM_PM_REQ) | (NTXM'(1) << TXM_PM_ACK) |
+                                      (NTXM'(1) << TXM_PM_NAK);
   logic raw_loss_d;
 
   assign raw_loss_d = (state_q == LS_ACTIVE) && (state_d == LS_RETRAIN) && (fmt_q == FMT_RAW);
@@ -566,6 +608,8 @@ module dnb_lsm #(
     end else if (pend_load[TXM_PM_ACK]) begin
       tx_msg_d.opcode  = LM_PM_ACK;
       tx_msg_d.info[0] = pm_l2_q;
+    end else if (pend_load[TXM_PM_NAK]) begin
+      tx_msg_d.opcode = LM_PM_NAK;
     end else begin
       tx_msg_d.opcode    = LM_LINKERROR;
       tx_msg_d.info[3:0] = lerr_code_q;
@@ -625,13 +669,38 @@ module dnb_lsm #(
   end
 
   assign state_o = state_q;
-  assign fmt_o = fmt_q;
-  assign link_up_o    = (state_q inside {LS_ACTIVE, LS_L1}) ||
-                        ((state_q == LS_RETRAIN) && !raw_loss_q);
-  assign link_reset_o = !link_up_o;
-  assign tx_reset_o = !link_up_o || !partner_up_q;
+  assign fmt_o   = fmt_q;
+  // link_up, the transmit reset and stop are registered: each flop takes the decode of the
+  // next state, so it equals the decode of the state registers in every cycle (asserted in
+  // the checker) with no added cycle, and the packer, the FDI's ready and the reset fan-out
+  // start from a flop instead of a compare of several state registers.
+  logic raw_loss_nx;
+  logic link_up_nx;
+  logic link_up_q;
+  logic tx_reset_q;
+  logic stop_q;
+
+  assign raw_loss_nx = (state_q != LS_RETRAIN) ? raw_loss_d : raw_loss_q;
+  assign link_up_nx  = (state_d inside {LS_ACTIVE, LS_L1}) ||
+                       ((state_d == LS_RETRAIN) && !raw_loss_nx);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_up_q  <= 1'b0;
+      tx_reset_q <= 1'b1;
+      stop_q     <= 1'b1;
+    end else begin
+      link_up_q  <= link_up_nx;
+      tx_reset_q <= !link_up_nx || !partner_up_d;
+      stop_q     <= (state_d != LS_ACTIVE) || (pm_d != PM_NONE) || !partner_up_d;
+    end
+  end
+
+  assign link_up_o = link_up_q;
+  assign link_reset_o = !link_up_q;
+  assign tx_reset_o = tx_reset_q;
   assign flush_o = (state_q != LS_ACTIVE);
-  assign stop_o = (state_q != LS_ACTIVE) || (pm_q != PM_NONE) || !partner_up_q;
+  assign stop_o = stop_q;
   assign replay_all_o = (state_q == LS_RETRAIN) && (state_d == LS_ACTIVE) && (fmt_q != FMT_RAW);
   assign retrain_o = (state_q != LS_RETRAIN) && (state_d == LS_RETRAIN);
 
@@ -639,9 +708,12 @@ module dnb_lsm #(
     err_o = '0;
     err_o[ERR_LINK_DOWN] = link_up_o && ((state_d == LS_LINKERROR) || raw_loss_d);
     err_o[ERR_PARAM_MISMATCH] = mismatch;
+    // PM entry given up: refused by the partner, no answer in time, the own drain timed out,
+    // or a local L2 request refused.
     err_o[ERR_PM_NAK]         = (act_pm_ans && rx_pm_nak) ||
-                                ((pm_q == PM_WAIT) && !act_pm_ans && wait_expired);
-    err_o[ERR_TRAIN_TIMEOUT] = wait_expired && (pm_q != PM_WAIT);
+                                ((pm_q == PM_WAIT) && !act_pm_ans && wait_expired) ||
+                                ((pm_d == PM_NONE) && drain_expired) || pm_refuse;
+    err_o[ERR_TRAIN_TIMEOUT] = wait_expired && train_wait;
   end
 
 endmodule
