@@ -1,6 +1,8 @@
 // dnb_apb_master: APB4 requester (part of dnb_reg_pkg). One access at a time: the setup phase,
 // then the access phase held until PREADY (the AMBA APB protocol, sections on write and read
-// transfers). A PSLVERR on an access the caller expects to succeed is an error of the report.
+// transfers). Accesses from several threads of a test are serialized by a lock, so a request
+// never changes before PREADY. A PSLVERR on an access the caller expects to succeed is an
+// error of the report.
 class dnb_apb_master;
   typedef virtual dnb_apb_vif vif_t;
 
@@ -8,12 +10,14 @@ class dnb_apb_master;
   dnb_dv_pkg::dnb_dv_report rpt;
   string                    name;
   int unsigned              max_wait;  // PREADY wait bound in pclk cycles (watchdog)
+  semaphore                 lock;  // one access on the bus at a time
 
   function new(vif_t v, dnb_dv_pkg::dnb_dv_report r, string n);
     vif = v;
     rpt = r;
     name = n;
     max_wait = 2000;
+    lock = new(1);
   endfunction
 
   function void idle();
@@ -30,6 +34,7 @@ class dnb_apb_master;
   task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
                output bit [31:0] rdata, output bit slverr);
     int unsigned waited;
+    lock.get(1);
     @(posedge vif.clk_i);
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
@@ -50,6 +55,7 @@ class dnb_apb_master;
     rdata  = vif.prdata;
     slverr = vif.pslverr;
     idle();
+    lock.put(1);
   endtask
 
   task write(bit [11:0] addr, bit [31:0] data);
