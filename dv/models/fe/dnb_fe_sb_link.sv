@@ -8,6 +8,10 @@
 // A packet is never cut: a stall, drop or corrupt decision is taken at a packet's first word.
 // With cfg.record every packet sent is logged in cfg.sent; a packet in cfg.inject is delivered
 // at the next gap between delivered packets, ahead of the held ones, then one idle cycle.
+// With cfg.match the drop, corrupt, repeat and hold counts hit only packets of one class and
+// opcode (word 0); cfg.repeat_packets delivers a packet's words a second time at the next gap
+// (as an injected packet, counted in cfg.packets_repeated); cfg.hold_packets stalls the link
+// for cfg.hold_cycles cycles at such a packet's first word (cfg.packets_held).
 // Latency: cfg.delay sideband cycles (at least 1: the output is registered). No handshake.
 // Counters readable by the test: packets_sent, packets_delivered, packets_dropped,
 // packets_corrupted.
@@ -43,6 +47,12 @@ module dnb_fe_sb_link (
   dnb_fe_pkg::dnb_fe_sb_packet_t inj;  // the packet being injected
   int unsigned inj_pos;  // words of inj delivered; inj_on while injecting
   bit inj_on;
+  bit inj_rep;  // the packet being injected is a repeated copy
+  dnb_fe_pkg::dnb_fe_sb_packet_t rep;  // the packet being delivered, to be repeated
+  bit rep_on;
+  dnb_fe_pkg::dnb_fe_sb_packet_t rep_q[$];  // repeated copies waiting for a gap
+  int unsigned hold_left;  // cycles left of a hold (cfg.hold_packets)
+  longint unsigned held_t;  // first-word cycle of the packet that started the last hold
 
   function void set_cfg(dnb_fe_pkg::dnb_fe_sb_cfg c);
     cfg = c;
@@ -102,7 +112,12 @@ module dnb_fe_sb_link (
       packets_dropped = 0;
       packets_corrupted = 0;
       inj_on = 1'b0;
+      inj_rep = 1'b0;
       inj_pos = 0;
+      rep_on = 1'b0;
+      rep_q.delete();
+      hold_left = 0;
+      held_t = '1;
       drop_t.delete();
       rx_word_o  <= '0;
       rx_valid_o <= 1'b0;
@@ -117,8 +132,11 @@ module dnb_fe_sb_link (
       record_word(tx_valid_i, tx_word_i);
       in_busy = tx_valid_i;
       q.push_back(e);
-      if (!inj_on && !out_busy && !cfg.stall && cfg.inject.size() > 0) begin
-        inj = cfg.inject.pop_front();
+      if (hold_left > 0) hold_left--;
+      if (!inj_on && !out_busy && !cfg.stall && hold_left == 0
+          && (cfg.inject.size() > 0 || rep_q.size() > 0)) begin
+        inj_rep = rep_q.size() > 0;
+        inj = inj_rep ? rep_q.pop_front() : cfg.inject.pop_front();
         inj_on = 1'b1;
         inj_pos = 0;
       end
@@ -131,7 +149,8 @@ module dnb_fe_sb_link (
         end else begin
           rx_valid_o <= 1'b0;
           inj_on = 1'b0;
-          cfg.packets_injected++;
+          if (inj_rep) cfg.packets_repeated++;
+          else cfg.packets_injected++;
         end
         sent = 1'b1;
       end
@@ -139,6 +158,10 @@ module dnb_fe_sb_link (
         if (!q[0].valid) begin
           // An idle cycle: kept when on schedule, removed when behind it (after a stall).
           if (out_busy || q[0].t + 64'(d) == cyc + 1) begin
+            if (out_busy && rep_on) begin
+              rep_q.push_back(rep);
+              rep_on = 1'b0;
+            end
             void'(q.pop_front());
             rx_valid_o <= 1'b0;
             out_busy = 1'b0;
@@ -147,28 +170,50 @@ module dnb_fe_sb_link (
           end else begin
             void'(q.pop_front());
           end
-        end else if (!out_busy && cfg.stall) begin
+        end else if (!out_busy && (cfg.stall || hold_left > 0)) begin
+          rx_valid_o <= 1'b0;
+          sent = 1'b1;
+        end else if (!out_busy && q[0].t != held_t && cfg.hold_packets > 0 && cfg.hits(
+                q[0].word
+            )) begin
+          // First word of a packet to hold: the link stalls from here.
+          cfg.hold_packets--;
+          cfg.packets_held++;
+          held_t = q[0].t;
+          hold_left = cfg.hold_cycles;
           rx_valid_o <= 1'b0;
           sent = 1'b1;
         end else begin
           e = q.pop_front();
           if (!out_busy) begin
-            // First word of a packet: the drop and corrupt decisions.
-            if (cfg.drop_packets > 0) begin
+            // First word of a packet: the drop, corrupt and repeat decisions.
+            automatic bit hit = cfg.hits(e.word);
+            if (cfg.drop_packets > 0 && hit) begin
               cfg.drop_packets--;
               dropping = 1'b1;
               packets_dropped++;
               mark_dropped(e.t);
             end else begin
-              if (cfg.corrupt_packets > 0) begin
+              if (cfg.corrupt_packets > 0 && hit) begin
                 cfg.corrupt_packets--;
                 e.word[cfg.corrupt_bit%32] = ~e.word[cfg.corrupt_bit%32];
                 packets_corrupted++;
+              end
+              if (cfg.repeat_packets > 0 && hit) begin
+                cfg.repeat_packets--;
+                rep_on = 1'b1;
+                rep.n_words = 0;
+                rep.dropped = 1'b0;
+                rep.t = e.t;
               end
               packets_delivered++;
             end
           end
           out_busy = 1'b1;
+          if (rep_on && !dropping && rep.n_words < 4) begin
+            rep.words[rep.n_words] = e.word;
+            rep.n_words++;
+          end
           rx_word_o  <= e.word;
           rx_valid_o <= !dropping;
           sent = 1'b1;

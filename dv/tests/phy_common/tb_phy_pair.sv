@@ -1,9 +1,9 @@
 // PHY pair tests in the configuration CONFIG (a shipped one, "BBDFE" or "RFCTL", or a variant
 // of tb_phy_cfg_pkg): two dies of dnb_phy, dnb_ltsm and dnb_sb_ctrl back to back through the
 // front-end device models. The scenario is chosen with +test=NAME (basic, mixed, early,
-// retrain, lanefail, recover, hardlane, crossed, vldfail, clkloss, sbfault, restart, latency;
-// classes tb_pair_test_* of dv/tests/phy_common, whose headers say what each checks). Prints
-// TEST PASSED only if every check passed.
+// retrain, lanefail, recover, hardlane, crossed, vldfail, clkloss, sbfault, restart, latency,
+// sbsweep, sbrestart, sbqueue, sbrate; classes tb_pair_test_* of dv/tests/phy_common, whose
+// headers say what each checks). Prints TEST PASSED only if every check passed.
 module tb_phy_pair #(
     parameter string CONFIG = "BBDFE"
 );
@@ -86,6 +86,26 @@ module tb_phy_pair #(
       end
       "latency": begin
         tb_phy_pair_pkg::tb_pair_test_latency #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "sbsweep": begin
+        tb_phy_pair_pkg::tb_pair_test_sbsweep #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "sbrestart": begin
+        tb_phy_pair_pkg::tb_pair_test_sbrestart #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "sbqueue": begin
+        tb_phy_pair_pkg::tb_pair_test_sbqueue #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "sbrate": begin
+        tb_phy_pair_pkg::tb_pair_test_sbrate #(CFG) tt;
         tt = new(u_bench.env);
         t  = tt;
       end
