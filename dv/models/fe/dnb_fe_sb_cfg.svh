@@ -20,8 +20,8 @@
 //  - repeat_packets: each of the next N (matching) packets is delivered twice: the copy (its
 //    words as delivered) follows at the next gap, as an injected packet does.
 //  - hold_packets, hold_cycles: at the first word of each of the next N (matching) packets
-//    the link stalls for hold_cycles cycles (that packet and all sent after it wait, in
-//    order, as with stall), then goes on.
+//    the link stalls for hold_cycles sideband clock cycles (that packet and all sent after it
+//    wait, in order, as with stall), then goes on.
 //  - packets_repeated, packets_held: the packets repeated and held so far.
 class dnb_fe_sb_cfg;
   localparam int unsigned DELAY_MAX = 1024;

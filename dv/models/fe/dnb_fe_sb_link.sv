@@ -11,7 +11,7 @@
 // With cfg.match the drop, corrupt, repeat and hold counts hit only packets of one class and
 // opcode (word 0); cfg.repeat_packets delivers a packet's words a second time at the next gap
 // (as an injected packet, counted in cfg.packets_repeated); cfg.hold_packets stalls the link
-// for cfg.hold_cycles cycles at such a packet's first word (cfg.packets_held).
+// for cfg.hold_cycles sideband cycles at such a packet's first word (cfg.packets_held).
 // Latency: cfg.delay sideband cycles (at least 1: the output is registered). No handshake.
 // Counters readable by the test: packets_sent, packets_delivered, packets_dropped,
 // packets_corrupted.

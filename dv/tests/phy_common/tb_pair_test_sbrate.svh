@@ -2,18 +2,18 @@
 // of the run, while die B is in its first MT_DATATRAIN, every data and spare lane of A to B
 // gets bit errors (probability 0.05 per bit), so B's compare fails on more lanes than a spare
 // or half width can replace, and MT_LINKSPEED steps the rate down one (link training section);
-// the fault ends when B leaves MT_DATATRAIN, so the link trains at the lower rate. In the point,
-// the MT_LINKSPEED response of the die that is not late is held on its sideband direction for
-// +rt_hold cycles (default 1,000, below the resend period): the other die has both responses
-// and enters MT_SPEEDIDLE at the lower rate first, while the late die (+rt_late A or B, default
-// B) stays in MT_LINKSPEED at the old rate until the held response arrives. The forwarded
-// clocks are healthy throughout, so neither die may take a clock repair (fe.rx_clk_trk stays
-// zero from reset to the end: a clock repair is kept until RESET, link training section).
-// Checked: the late die entered the second MT_SPEEDIDLE more than relock_time cycles after the
-// other (the scenario), both dies in ACTIVE at the lower rate and full width within
-// rt_hold + RECOVERY_BOUND cycles of the fault-free training with the same rate step, no
-// TRAINERROR, no substate timeout, no clock repair, then traffic. Prints
-// 'MEASURED phy_pair sbrate late_cycles <n>' and the extra cycles.
+// the fault ends when B leaves MT_DATATRAIN, so the link trains at the lower rate. In the
+// point, the MT_LINKSPEED response of the die that is not late is held on its sideband
+// direction for +rt_hold link cycles (default 1,000, below the resend period): the other die
+// has both responses and enters MT_SPEEDIDLE at the lower rate first, while the late die
+// (+rt_late A or B, default B) stays in MT_LINKSPEED at the old rate until the held response
+// arrives. The forwarded clocks are healthy throughout, so neither die may take a clock repair
+// (fe.rx_clk_trk stays zero from reset to the end: a clock repair is kept until RESET, link
+// training section). Checked: the late die entered the second MT_SPEEDIDLE more than
+// relock_time cycles after the other (the scenario), both dies in ACTIVE at the lower rate and
+// full width within rt_hold + RECOVERY_BOUND cycles of the fault-free training with the same
+// rate step, no TRAINERROR, no substate timeout, no clock repair, then traffic. Prints
+// 'MEASURED phy_pair sbrate late_<die> late_cycles <n>' and the extra cycles.
 class tb_pair_test_sbrate #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_points #(CFG);
@@ -101,7 +101,7 @@ class tb_pair_test_sbrate #(
     env.sbl[1-l].match_class = spec::SBC_TRAIN;
     env.sbl[1-l].match_opcode = spec::opcode(spec::ST_MT_LINKSPEED, 1'b1);
     env.sbl[1-l].hold_packets = 1;
-    env.sbl[1-l].hold_cycles = hold;
+    env.sbl[1-l].hold_cycles = (hold + SB_RATIO - 1) / SB_RATIO;
     reset_pair();
     after_reset();
     wait_both_active(t_base + 4 * bound, c, ok);

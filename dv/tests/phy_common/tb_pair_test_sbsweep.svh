@@ -1,11 +1,12 @@
-// Scenario "sbsweep": one lost or corrupted training message per point, swept over the
-// substates of one run. For each substate named in +sw_states (names separated by '.',
-// default every substate SBINIT .. LINKINIT but MT_REPAIR), each fault in +sw_faults ('drop',
-// 'corrupt' or 'drop.corrupt', default both), each message type (request, response; +sw_types
-// 'req', 'rsp' or 'req.rsp', default both) and each sending die (+sw_dies 'A', 'B' or 'A.B',
-// default both), one point trains from reset with the first packet of that opcode sent by
-// that die dropped on the sideband, or with one bit of its word 0 flipped (a check error at
-// the receiver); with MB_REPAIRMB, whose response is one packet per link module, the first.
+// Scenario "sbsweep": one lost, corrupted or repeated training message per point, swept over
+// the substates of one run. For each substate named in +sw_states (names joined by '.';
+// default every substate SBINIT .. LINKINIT but MT_REPAIR), each fault of +sw_faults ('drop',
+// 'corrupt', 'repeat', joined by '.'; default 'drop.corrupt'), each message type of +sw_types
+// ('req', 'rsp'; default both) and each sending die of +sw_dies ('A', 'B'; default both), one
+// point trains from reset with the first packet of that opcode sent by that die dropped on the
+// sideband, or with one bit of its word 0 flipped (a check error at the receiver), or
+// delivered twice (a duplicate, which the link training section calls harmless); with
+// MB_REPAIRMB, whose response is one packet per link module, the first of them.
 // +sw_repair=1 adds a pattern fault in the first MT_DATATRAIN (one lane of A to B gets bit
 // errors), so that the training goes through MT_LINKSPEED, MT_REPAIR and a second MBTRAIN
 // loop; MT_REPAIR is then a valid substate to hit. Each point checks (tb_pair_test_points)
@@ -63,22 +64,9 @@ class tb_pair_test_sbsweep #(
     join_none
   endtask
 
-  task point(int unsigned st, bit rsp, bit drop, int die);
-    string pname = $sformatf(
-        "%s_%s_%s_%s",
-        spec::st_name(
-            st
-        ),
-        spec::sel(
-            rsp, "rsp", "req"
-        ),
-        spec::sel(
-            drop, "drop", "corrupt"
-        ),
-        spec::die_name(
-            die
-        )
-    );
+  task point(int unsigned st, bit rsp, string fault, int die);
+    string kind = spec::sel(rsp, "rsp", "req");
+    string pname = {spec::st_name(st), "_", kind, "_", fault, "_", spec::die_name(die)};
     int unsigned c;
     bit ok;
     int unsigned err0 = dnb_dv_pkg::dnb_dv_report::total_errors;
@@ -87,14 +75,16 @@ class tb_pair_test_sbsweep #(
     env.sbl[die].match = 1'b1;
     env.sbl[die].match_class = spec::SBC_TRAIN;
     env.sbl[die].match_opcode = spec::opcode(st, rsp);
-    if (drop) begin
+    if (fault == "drop") begin
       env.sbl[die].drop_packets = 1;
+    end else if (fault == "repeat") begin
+      env.sbl[die].repeat_packets = 1;
     end else begin
       env.sbl[die].corrupt_bit = pick_range(31, 0);
       env.sbl[die].corrupt_packets = 1;
     end
     env.rpt.info($sformatf(
-                 "point %s: opcode %h of die %s %s",
+                 "point %s: opcode %h of die %s, %s",
                  pname,
                  spec::opcode(
                      st, rsp
@@ -102,17 +92,17 @@ class tb_pair_test_sbsweep #(
                  spec::die_name(
                      die
                  ),
-                 spec::sel(
-                     drop, "dropped", "corrupted"
-                 )
+                 fault
                  ));
     reset_pair();
     after_reset();
     // The limit lets a slow recovery be measured; past it the point has hung.
     wait_both_active(t_base + 4 * RECOVERY_BOUND, c, ok);
     extra = (c > t_base) ? c - t_base : 0;
-    env.rpt.check(env.sbl[die].drop_packets == 0 && env.sbl[die].corrupt_packets == 0, $sformatf(
-                  "%s: the packet was never sent (point not reached)", pname));
+    env.rpt.check(
+        env.sbl[die].drop_packets == 0 && env.sbl[die].corrupt_packets == 0
+                  && env.sbl[die].repeat_packets == 0,
+        $sformatf("%s: the packet was never sent (point not reached)", pname));
     if (ok) begin
       $display("MEASURED phy_pair sbsweep %s extra_cycles %0d bound %0d", pname, extra,
                RECOVERY_BOUND);
@@ -164,11 +154,10 @@ class tb_pair_test_sbsweep #(
       foreach (faults[f]) begin
         foreach (types[t]) begin
           foreach (dies[d]) begin
-            env.rpt.check(
-                faults[f] inside {"drop", "corrupt"} && types[t] inside {"req", "rsp"}
-                          && dies[d] inside {"A", "B"},
-                $sformatf("bad point %s %s %s", faults[f], types[t], dies[d]));
-            point(st, types[t] == "rsp", faults[f] == "drop", (dies[d] == "A") ? 0 : 1);
+            bit good = faults[f] inside {"drop", "corrupt", "repeat"}
+                && types[t] inside {"req", "rsp"} && dies[d] inside {"A", "B"};
+            env.rpt.check(good, {"bad point ", faults[f], " ", types[t], " ", dies[d]});
+            if (good) point(st, types[t] == "rsp", faults[f], (dies[d] == "A") ? 0 : 1);
           end
         end
       end
