@@ -176,6 +176,24 @@ lost or repaired onto the track lane, failed       ``phy_pair_rfctl_repair``,
 valid lane, lost and corrupted training            ``phy_pair_4x16``
 messages, partner restart, RDI latency on a
 repaired link; 4 x 16 lanes
+Lost, corrupted or repeated training message:      ``phy_pair_rfctl_sbsweep``,
+each request and response of either die once,      ``phy_pair_bbdfe_sbsweep`` (fewer
+in each substate SBINIT .. LINKINIT and            points); ``MEASURED`` extra cycles
+MT_REPAIR; ACTIVE with no TRAINERROR within the
+resend period plus one exchange of the
+fault-free training
+Partner restart in each state SBINIT .. ACTIVE     ``phy_pair_rfctl_sbrestart``,
+(either die restarts): both back in ACTIVE         ``phy_pair_bbdfe_sbsweep/restart``
+within one training plus the resend period and
+an exchange
+Training receive queue overflowed by a burst of    ``phy_pair_rfctl_sbqueue``
+held requests: each drop counted (ERR_SB_PACKET,
+CNT_SB_ERR), queue handshake kept, training
+completes
+Rate step with the partner entering                ``phy_pair_rfctl_sbrate``
+MT_SPEEDIDLE late (its MT_LINKSPEED response
+held): no clock repair on healthy forwarded
+clocks
 Dies of different MAX_RATE or module count train   ``phy_mixed_rate``, ``phy_mixed_modules``
 to the lower rate on the modules both have, with
 byte-stream data checks; such a pair that cannot

@@ -17,6 +17,9 @@
 class tb_pair_test_sbrate #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_points #(CFG);
+  // Link clock cycles per sideband clock cycle (the bench's 500 MHz and 100 MHz clocks): the
+  // sideband link model counts its hold in sideband cycles.
+  localparam int unsigned SB_RATIO = 5;
   longint unsigned         cyc;
   logic            [M-1:0] trk_seen     [2];
   longint unsigned         speedidle_cyc[2] [$];
