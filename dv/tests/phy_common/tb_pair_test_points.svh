@@ -12,11 +12,9 @@ virtual class tb_pair_test_points #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_base #(CFG);
   typedef tb_pair_sb_spec spec;
-  // Extra cycles a lost or corrupted training message may cost: the specification's resend
-  // period plus one exchange (link training section, lost and corrupted messages: "at most
-  // about 1,024 cycles plus a round trip"; sideband section: an exchange takes about 150 link
-  // cycles with the test bench's sideband delay).
-  localparam int unsigned RECOVERY_BOUND = spec::RESEND_CYCLES + spec::EXCHANGE_CYCLES;
+  // Extra cycles a lost or corrupted training message may cost: the resend period plus one
+  // exchange, about 1,200 link cycles (link training section, lost and corrupted messages).
+  localparam int unsigned RECOVERY_BOUND = spec::LOSS_CYCLES;
   localparam int unsigned POINT_CHUNKS = 100;
 
   bit          started;

@@ -8,7 +8,8 @@
 // (link training section: an SBINIT request in any state but RESET, TRAINERROR, SBINIT and L2
 // sends the LTSM to RESET, and it answers the remembered request in SBINIT; a repeated SBINIT
 // request in SBINIT sends the response again). Checked per point: both dies in ACTIVE within
-// one fault-free training plus RECOVERY_BOUND cycles of the restarting die's release, no
+// one fault-free training plus spec::RESTART_CYCLES of the restarting die's release (link
+// training section: at most one resend period and two SBINIT exchanges more than a training), no
 // TRAINERROR, no substate timeout, then traffic. Stale messages of the abandoned session, bad
 // packets (a packet cut by the reset) and ERR_PHY_LINK (the restarting die's rate drops, and
 // with it the other die's forwarded-clock lock) are allowed. Prints
@@ -27,7 +28,7 @@ class tb_pair_test_sbrestart #(
   task point(int unsigned st, int r);
     string pname = $sformatf("%s_restart_%s", spec::st_name(st), spec::die_name(r));
     int unsigned c;
-    int unsigned bound = t_base + RECOVERY_BOUND;
+    int unsigned bound = t_base + spec::RESTART_CYCLES;
     bit ok;
     int unsigned err0 = dnb_dv_pkg::dnb_dv_report::total_errors;
     int o = 1 - r;
@@ -70,7 +71,7 @@ class tb_pair_test_sbrestart #(
                       c,
                       bound,
                       t_base,
-                      RECOVERY_BOUND
+                      spec::RESTART_CYCLES
                       ));
       end
     end
