@@ -57,10 +57,13 @@ Substate            Local work before sending the response            Exit (both
                                                                       TRAINERROR; the masks of
                                                                       both directions are applied
 ``MT_SPEEDIDLE``    set ``fe.rate``; wait ``relock_time`` and         MT_DESKEW
-                    ``pll_lock`` (PLL relock after a rate change),
-                    and every module's ``rx_clk_lock`` with the
-                    clock repair of MB_REPAIRCLK (a forwarded clock
-                    lost in ACTIVE is repaired in the retrain)
+                    ``pll_lock`` (PLL relock after a rate change)
+                    before the request goes; then, from the
+                    partner's request (its PLL, which drives the
+                    forwarded clock, has relocked), every module's
+                    ``rx_clk_lock`` with the clock repair of
+                    MB_REPAIRCLK (a forwarded clock lost in ACTIVE
+                    is repaired in the retrain)
 ``MT_DESKEW``       TX sends ``PAT_DESKEW`` once the partner's        MT_DATATRAIN if both sides
                     request arrived; RX ``deskew_start``, waits for   aligned, else TRAINERROR
                     ``deskew_done`` (data lanes that miss the
@@ -109,7 +112,11 @@ Clock repair: the track lane carries ``PAT_TRACK`` whenever the mainband is on, 
 pattern the front end can lock to. ``fe.rx_clk_trk[m]`` (a flat output of the top,
 ``fe_rx_clk_trk_o``) asks the receiving front end to take module ``m``'s forwarded clock from
 its track lane; the LTSM sets it for a module whose ``rx_clk_lock`` stays low ``relock_time``
-cycles in MB_REPAIRCLK or MT_SPEEDIDLE, and clears it in RESET. The front end's lock status
+cycles in MB_REPAIRCLK or MT_SPEEDIDLE, and clears it in RESET. In MT_SPEEDIDLE that wait starts
+only when this die's own relock is done and the partner's MT_SPEEDIDLE request has arrived: the
+partner sends that request only once its PLL has relocked at the new rate, so a partner that
+enters MT_SPEEDIDLE late never makes a healthy forwarded clock look lost (the repair would stay
+until RESET). The front end's lock status
 for the track clock comes back on the same ``rx_clk_lock[m]``.
 
 Lane masks: each direction of the link has its own failed-lane mask, found by the receiving
@@ -174,27 +181,46 @@ Case                   Action
 ``s`` = ``c``          acted on (request: remembered until the response can be sent, and a
                        repeated request after the response went sends the response again;
                        response: remembered as the partner's result) and popped
+SBINIT request in any  the partner restarted its training: popped and remembered as an early
+other state but        SBINIT request, and the LTSM goes to RESET (and from there to SBINIT
+RESET, TRAINERROR,     when ``LINK_EN`` is set, where it answers the remembered request).
+SBINIT and L2          Checked before the repeat below, with one exception: the first SBINIT
+                       request in MB_PARAM before the partner's MB_PARAM request is a repeat
+                       (the partner may still be in SBINIT: it missed this die's response, or
+                       resent its request just before that response reached it); a second one
+                       there is a restart. A restarted partner answered that way has the
+                       response but not the request, and in SBINIT the request is repeated
+                       also while the partner's request is missing, so the second one comes
 Request of the         the partner missed this die's response there (it is at most one state
 previous state ``p``   behind): popped, and the response(s) of ``p`` are sent again (``p`` is
                        the exchange state this die left by its normal exit; not in RESET or
                        TRAINERROR)
-SBINIT request in any  the partner restarted its training: popped and remembered as an early
-other state but        SBINIT request, and the LTSM goes to RESET (and from there to SBINIT
-RESET, TRAINERROR,     when ``LINK_EN`` is set, where it answers the remembered request)
-SBINIT and L2
-Request of a later     held at the head, not popped, until the local LTSM reaches ``s``: the
-state the partner may  partner is ahead (its state machine left ``c`` first). Within SBINIT ..
-be in                  LINKINIT these are the requests of ``c+1`` .. LINKINIT, MT_SPEEDIDLE
-                       in MT_LINKSPEED and MT_REPAIR, and in LINKINIT also RETRAIN, L1 and L2
-                       (the partner may be in ACTIVE already)
+Request of a later     the partner is ahead (its state machine left ``c`` first). While this
+state the partner may  die has the partner's request and response(s) of ``c`` it leaves ``c``
+be in                  without the queue, and the request is held at the head until the local
+                       LTSM reaches ``s``. While one of them is still missing (lost, or the
+                       partner restarted and sends it anew), the request is popped and
+                       remembered (the early-request entry below), because the partner's
+                       repeat of the missing message queues behind it. Within SBINIT .. LINKINIT
+                       these are the requests of ``c+1`` .. LINKINIT, MT_SPEEDIDLE in
+                       MT_LINKSPEED and MT_REPAIR, and in LINKINIT also RETRAIN, L1 and L2
+                       (the partner may be in ACTIVE already); MT_SPEEDIDLE in RETRAIN;
+                       MT_SPEEDIDLE and RETRAIN in L1 (the exit requests below)
 ``TRAINERROR``         acted on in every state but RESET and TRAINERROR: go to TRAINERROR
-Exit requests of a     held, and they end the state at once: RETRAIN request in ACTIVE (to
-resting state          RETRAIN); MT_SPEEDIDLE request in RETRAIN; MT_SPEEDIDLE or RETRAIN
-                       request in L1 after its exchange; SBINIT message in L2 (to RESET)
-Early requests         popped and remembered, acted on (response sent) on the next entry to
-                       that state: SBINIT request in RESET or TRAINERROR, L1 or L2 request in
-                       ACTIVE. The next entry to any state other than RESET ends the memory;
-                       a TRAINERROR message in RESET or TRAINERROR cancels it
+Exit requests of a     held (or remembered, as the row above says), and they end the state at
+resting state          once: RETRAIN request in ACTIVE (to RETRAIN); MT_SPEEDIDLE request in
+                       RETRAIN; MT_SPEEDIDLE or RETRAIN request in L1 after its exchange;
+                       SBINIT message in L2 (to RESET)
+Early requests         popped and remembered in one entry with their info field, acted on
+                       (response sent) on the next entry to that state: SBINIT request in
+                       RESET or TRAINERROR, L1 or L2 request in ACTIVE, and the requests of a
+                       later state above. The next entry to any state other than RESET ends
+                       the memory, except that ACTIVE keeps a RETRAIN, L1 or L2 request
+                       remembered in LINKINIT (a remembered RETRAIN request ends ACTIVE, and
+                       in L1 after its exchange a remembered RETRAIN or MT_SPEEDIDLE request
+                       ends L1, as a held one does); a TRAINERROR message in RESET or
+                       TRAINERROR cancels it. The remembered request is taken in the entry
+                       cycle, while the queue head waits one cycle
 Response of the        a late duplicate of the response this die took there (the partner
 previous state ``p``   answered a repeated request again): popped and dropped silently, no
                        error (not in RESET or TRAINERROR)
@@ -207,13 +233,21 @@ Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes ev
 =====================  ======================================================================
 
 Lost and corrupted messages: the sideband drops a bad packet (``ERR_SB_PACKET``). The LTSM sends
-its request again every 1,024 link cycles (several sideband round trips) while the partner's
-response is missing, and answers every repeated request with its response again (for the
-current state, or for the previous one as above). So a lost or corrupted request or response
-costs at most about 1,024 cycles plus a round trip, far below the substate timeout, instead of a
-TRAINERROR; duplicates are harmless because a request is idempotent in its state and a
-response of another state is dropped. A lost TRAINERROR message is not repeated: the partner
-then reaches TRAINERROR through its own timeout.
+its request again every 1,024 link cycles (the resend period, several sideband round trips)
+while the partner's response is missing (in SBINIT also while the partner's request is missing), and answers every repeated request with its response
+again (for the current state, or for the previous one as above). No queue head can keep such a
+repeat away: a request of a later state is held only once this die has the partner's request
+and response, and popped and remembered while one of them is missing. So one lost or corrupted request or
+response of any substate costs at most the resend period plus one exchange of that state
+(request and response, about 150 link cycles with the test bench's sideband delay) before the
+exchange completes, instead of a TRAINERROR; duplicates are harmless because a request is
+idempotent in its state and a response of another state is dropped. The one exception is the
+SBINIT response: the partner (still in SBINIT) resends its request, which this die, already
+in MB_PARAM, answers as a repeat; should that answer be lost too, the next SBINIT request is a
+restart, which costs one more resend period and an SBINIT exchange. A partner that restarts
+while this die trains costs at most one resend period and two SBINIT exchanges more than a
+training. These bounds are derived from the design; no make target measures them yet. A lost TRAINERROR message is not repeated: the
+partner then reaches TRAINERROR through its own timeout.
 
 The training order is the encoding order from SBINIT to LINKINIT, with MT_SPEEDIDLE to
 MT_REPAIR forming a loop: within MBTRAIN a message for MT_SPEEDIDLE is "after" the current
@@ -231,8 +265,11 @@ restarted its training) sends the response again.
 
 Because a die leaves a substate only after it has received the partner's response, and the
 partner sends that response only in the same substate, a partner is at most one substate
-ahead: at most the request of the next substate waits at the head of the queue, well inside
-its depth of 4. The same argument, with in-order delivery on the sideband, bounds a repeated
+ahead: at most the request of the next substate waits at the head of the queue (or in the
+one-entry memory), and the queue, of depth 4, does not fill. A held head never blocks a message
+this die still needs: it is held only when the partner's request and response of the current
+state are there, and the partner sends nothing for the current state after them but repeats
+that this die does not need. The same argument, with in-order delivery on the sideband, bounds a repeated
 request: it reaches this die while this die is in its state or in the next one.
 
 Rate step: when MT_LINKSPEED steps the rate down, the failed-lane masks and the width go back
@@ -273,8 +310,10 @@ File                    Function
 ======================  =====================================================================
 
 Assertions (``dnb_ltsm_chk``, bound by ``dnb_ltsm_bind``): legal state and one state group at
-a time, transmit queue handshake, every receive head classified exactly once, no message
-acted on in a state that does not accept it, the fixed exits of RESET and TRAINERROR and the
+a time, transmit queue handshake, every receive head classified exactly once, a head held
+only in ACTIVE and L2, in the cycle a remembered request is taken, or once the partner's
+request and response of the state are there, no message acted on in a state that does not
+accept it, the fixed exits of RESET and TRAINERROR and the
 entry of ACTIVE, one-cycle PHY pulses, and the invariant of the next paragraph;
 ``dnb_ltsm_lanes_chk``: the failed-lane masks change only on a clear, the MB_REPAIRMB
 application (to its findings, also applied at a rate step down) or the MT_REPAIR application

@@ -4,12 +4,12 @@
 // Function: every state from SBINIT to LINKINIT, RETRAIN, L1 and L2 is an exchange substate
 //   (dnb_ltsm_xchg: request, response once the partner's request and the local work are
 //   there, exit ExitDelay cycles after both responses). Received messages are classified by
-//   dnb_ltsm_msg: for the current state acted on, for a later state held at the queue head,
-//   for an earlier state dropped (ERR_SB_STALE). dnb_ltsm_rate keeps rate, width, reversal and
-//   the PLL relock wait; dnb_ltsm_lanes the failed-lane masks and width decisions;
+//   dnb_ltsm_msg: for the current state acted on; for a later state held, or remembered while
+//   a response is missing; for an earlier state dropped (ERR_SB_STALE) or answered again.
+//   dnb_ltsm_rate keeps rate, width, reversal and the PLL relock wait; dnb_ltsm_lanes the lanes;
 //   dnb_ltsm_timer the substate timeout (CTRL.TRAIN_TIMEOUT, also the TRAINERROR dwell);
-//   dnb_ltsm_out the PHY setup and RDI state. This module holds the state register, the
-//   next-state logic, the context flags and the events.
+//   dnb_ltsm_out the PHY setup and RDI state. This module: state register, next-state logic,
+//   context flags, events.
 // Latency: PHY, front-end, RDI and status outputs are registered, one cycle after the state.
 //   Training messages leave through a one-entry register one or more cycles after the
 //   condition that sends them.
@@ -83,6 +83,16 @@ module dnb_ltsm #(
   logic                        head_hold;
   logic                        trig_retrain;
   logic                        trig_speedidle;
+  logic                        trig_retrain_head;
+  logic                        trig_speedidle_head;
+  logic                        msg_wait;
+  logic                        sbinit_rep_ok;
+  logic                        pend_take;
+  logic        [         31:0] pend_info;
+  logic                        pend_valid;
+  ltsm_state_e                 pend_state;
+  logic                        req_evt;  // partner's request of this state: head or remembered
+  logic        [         31:0] req_info;
   logic                        trig_sbinit;
   logic                        repeat_evt;
   logic                        restart_evt;
@@ -196,6 +206,9 @@ module dnb_ltsm #(
       .state_i         (state_q),
       .prev_state_i    (prev_state),
       .prev_valid_i    (prev_valid),
+      .stall_i         (pend_take),
+      .msg_wait_i      (msg_wait),
+      .sbinit_rep_ok_i (sbinit_rep_ok),
       .act_o           (act),
       .act_rsp_o       (act_rsp),
       .act_info_o      (act_info),
@@ -208,14 +221,25 @@ module dnb_ltsm #(
       .early_req_o     (early_req_evt),
       .te_idle_o       (te_idle_evt),
       .hold_o          (head_hold),
-      .trig_retrain_o  (trig_retrain),
-      .trig_speedidle_o(trig_speedidle),
+      .trig_retrain_o  (trig_retrain_head),
+      .trig_speedidle_o(trig_speedidle_head),
       .trig_sbinit_o   (trig_sbinit),
       .head_state_o    (head_state)
   );
 
   assign act_req_evt = act && !act_rsp;
   assign act_rsp_evt = act && act_rsp;
+  // The remembered request is taken in the entry cycle, while the head waits (stall), so the
+  // two never come in one cycle.
+  assign req_evt = act_req_evt || pend_take;
+  assign req_info = pend_take ? pend_info : act_info;
+  // A remembered RETRAIN request ends ACTIVE (or L1 after its exchange) like a held one; a
+  // remembered MT_SPEEDIDLE request ends L1.
+  assign trig_retrain = trig_retrain_head
+                        || (pend_valid && (pend_state == LT_RETRAIN)
+                            && (state_q inside {LT_ACTIVE, LT_L1}));
+  assign trig_speedidle = trig_speedidle_head
+                          || (pend_valid && (pend_state == LT_MT_SPEEDIDLE) && (state_q == LT_L1));
   // Typed views of the exchanged info fields (formats section, sideband message set).
   lt_info_mask_t    act_mask_info;
   lt_info_version_t part_rsp_version;
@@ -289,6 +313,12 @@ module dnb_ltsm #(
       .prev_state_o        (prev_state),
       .prev_valid_o        (prev_valid),
       .rep_active_o        (rep_active),
+      .pend_take_o         (pend_take),
+      .pend_info_o         (pend_info),
+      .pend_valid_o        (pend_valid),
+      .pend_state_o        (pend_state),
+      .msg_wait_o          (msg_wait),
+      .sbinit_rep_ok_o     (sbinit_rep_ok),
       .local_ok_o          (local_ok),
       .exit_ok_o           (exit_ok),
       .part_req_o          (part_req),
@@ -479,8 +509,8 @@ module dnb_ltsm #(
       .state_d_i       (state_d),
       .entry_i         (entry_q),
       .state_chg_i     (state_chg),
-      .act_req_i       (act_req_evt),
-      .act_info_i      (act_info),
+      .act_req_i       (req_evt),
+      .act_info_i      (req_info),
       .part_req_half_i (part_req_flag.flag),
       .part_rsp_rev_i  (part_rsp_modules.per_module[M-1:0]),
       .local_half_i    (local_half),
@@ -581,7 +611,7 @@ module dnb_ltsm #(
       .state_i       (state_q),
       .entry_i       (entry_q),
       .state_chg_i   (state_chg),
-      .act_req_i     (act_req_evt),
+      .act_req_i     (req_evt),
       .part_req_i    (part_req),
       .exit_ok_i     (exit_ok),
       .retrain_flag_i(retrain_flag_q),
@@ -667,6 +697,7 @@ module dnb_ltsm #(
       .state_i      (state_q),
       .state_chg_i  (state_chg),
       .relock_done_i(relock_done),
+      .part_req_i   (part_req),
       .relock_time_i(csr.ctrl.relock_time),
       .clk_lock_i   (clk_lock_act),
       .clk_done_o   (clk_done),

@@ -1,7 +1,10 @@
 // dnb_ltsm_clk: forwarded-clock lock wait and clock repair of the LTSM, link clock.
 //
-// Function: in MB_REPAIRCLK, and in MT_SPEEDIDLE once the PLL relock wait is over, it waits for
-//   every module's rx_clk_lock (synchronized). If some module is not locked CTRL.RELOCK_TIME
+// Function: in MB_REPAIRCLK, and in MT_SPEEDIDLE once the PLL relock wait is over and the
+//   partner's request has arrived (the partner sends it once its own PLL, which drives the
+//   forwarded clock, has relocked at the new rate), it waits for every module's rx_clk_lock
+//   (synchronized). A partner that enters MT_SPEEDIDLE late thus never starts the wait early
+//   and leaves no clock repair on healthy clocks. If some module is not locked CTRL.RELOCK_TIME
 //   cycles into the wait, it sets rx_clk_trk_o for the modules not locked (clock repair: the
 //   front end takes their forwarded clock from the track lane; kept until RESET) and waits
 //   RELOCK_TIME again. clk_done_o: every clock locked, or the second wait over (the response
@@ -10,39 +13,44 @@
 //   is set in the cycle after the first wait expires.
 // Handshakes: none.
 module dnb_ltsm_clk #(
-    parameter int unsigned M = 1
+    parameter  int unsigned M         = 1,
+    // Width of the wait timer: the CTRL.RELOCK_TIME field (registers section)
+    localparam int unsigned TimerBits = 24
 ) (
     // Link clock and reset
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // LTSM state and change; PLL relock wait over
-    input  dnb_pkg::ltsm_state_e         state_i,
-    input  logic                         state_chg_i,
-    input  logic                         relock_done_i,
+    input  dnb_pkg::ltsm_state_e                 state_i,
+    input  logic                                 state_chg_i,
+    input  logic                                 relock_done_i,
+    // Partner's request of the current state arrived
+    input  logic                                 part_req_i,
     // Wait length (CTRL.RELOCK_TIME) and the synchronized lock status
-    input  logic                 [ 23:0] relock_time_i,
-    input  logic                 [M-1:0] clk_lock_i,
+    input  logic                 [TimerBits-1:0] relock_time_i,
+    input  logic                 [        M-1:0] clk_lock_i,
     // Wait over; clock repair per module (to the front end)
-    output logic                         clk_done_o,
-    output logic                 [M-1:0] rx_clk_trk_o
+    output logic                                 clk_done_o,
+    output logic                 [        M-1:0] rx_clk_trk_o
 );
   import dnb_pkg::*;
 
-  logic         active;
-  logic         all_locked;
-  logic         repair;
-  logic         tried_q;
-  logic         expired;
-  logic [M-1:0] trk_q;
-  logic [ 23:0] count_unused;
+  logic                 active;
+  logic                 all_locked;
+  logic                 repair;
+  logic                 tried_q;
+  logic                 expired;
+  logic [        M-1:0] trk_q;
+  logic [TimerBits-1:0] count_unused;
 
-  assign active = (state_i == LT_MB_REPAIRCLK) || ((state_i == LT_MT_SPEEDIDLE) && relock_done_i);
+  assign active = (state_i == LT_MB_REPAIRCLK)
+                  || ((state_i == LT_MT_SPEEDIDLE) && relock_done_i && part_req_i);
   assign all_locked = &clk_lock_i;
   assign repair = active && !all_locked && expired && !tried_q;
 
   // The wait restarts on every state change, while the wait is not running, and at the repair.
   dnb_ltsm_timer #(
-      .WIDTH(24)
+      .WIDTH(TimerBits)
   ) u_wait_timer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

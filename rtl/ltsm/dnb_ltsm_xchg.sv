@@ -9,9 +9,12 @@
 //   the local work is done (one per module, with that module's lane mask, in MB_REPAIRMB and
 //   MT_DATATRAIN), and again for every repeated request; the responses of the previous state
 //   again on repeat_i (the partner missed them); in TRAINERROR the TRAINERROR message once.
-//   exit_ok_o rises ExitDelay cycles after both sides' responses. An early request is
-//   remembered and taken as the partner's request at the next entry to a state other than
-//   RESET if that is its state.
+//   exit_ok_o rises ExitDelay cycles after both sides' responses. An early request (one entry,
+//   with its info field) is remembered and taken as the partner's request at the next entry
+//   to a state other than RESET if that is its state (pend_take_o); ACTIVE keeps a remembered
+//   RETRAIN, L1 or L2 request (pend_valid_o, pend_state_o: they end ACTIVE or L1). In
+//   MT_SPEEDIDLE the request waits for the PLL relock at the new rate, so its arrival tells
+//   the partner that the forwarded clock runs at that rate.
 // Latency: messages leave through a one-entry register one or more cycles after the
 //   condition that sends them; exit_ok_o ExitDelay cycles after the exchange completes.
 // Handshakes: sb_tx is valid/ready; a loaded message stays until taken, across state changes.
@@ -68,6 +71,16 @@ module dnb_ltsm_xchg #(
     output dnb_pkg::ltsm_state_e          prev_state_o,
     output logic                          prev_valid_o,
     output logic                          rep_active_o,
+    // Remembered early request: taken now (with its info), held and its substate
+    output logic                          pend_take_o,
+    output logic                 [  31:0] pend_info_o,
+    output logic                          pend_valid_o,
+    output dnb_pkg::ltsm_state_e          pend_state_o,
+    // The partner's request or response of the current exchange state is still missing
+    output logic                          msg_wait_o,
+    // MB_PARAM with neither the partner's request nor a repeat yet: an SBINIT request is a
+    // repeat, not a restart
+    output logic                          sbinit_rep_ok_o,
     // Exchange state
     output logic                          local_ok_o,
     output logic                          exit_ok_o,
@@ -111,6 +124,8 @@ module dnb_ltsm_xchg #(
   logic                            resend;
   logic                            pend_q;  // a remembered early request
   ltsm_state_e                     pend_state_q;  // its substate
+  logic          [           31:0] pend_info_q;  // its info field
+  logic                            pend_keep;
   logic                            pend_end;
   logic                            pend_take;
   logic          [  ExitDelay-1:0] exit_sr_q;
@@ -125,11 +140,13 @@ module dnb_ltsm_xchg #(
   sb_msg_t                         tx_msg_q;
   sb_msg_t                         tx_msg_d;
   logic                            load_req;
+  logic                            req_ready;
   logic                            load_rsp;
   logic                            load_te;
   logic                            load_rep;
   logic                            te_sent_q;
   logic          [ ResendBits-1:0] resend_q;
+  logic                            resend_wait;
   logic                            resend_due;
   logic                            req_again_q;
   ltsm_state_e                     prev_state_q;
@@ -137,6 +154,7 @@ module dnb_ltsm_xchg #(
   logic                            prev_multi;
   logic          [           31:0] prev_info_q;
   logic                            rep_pend_q;
+  logic                            rep_seen_q;  // a repeated request popped in this state
   logic          [            2:0] rep_cnt_q;
 
   lt_info_mask_t                   act_mask_info;
@@ -165,7 +183,10 @@ module dnb_ltsm_xchg #(
   // A repeated request after the response went (the partner restarted in SBINIT, or missed
   // the response): send the response again.
   assign resend = act_req_i && (rsp_cnt_q != 3'd0);
-  assign pend_end = entry_i && (state_i != LT_RESET);
+  // ACTIVE keeps a RETRAIN, L1 or L2 request remembered in LINKINIT: the partner reached
+  // ACTIVE first and asked for the next state.
+  assign pend_keep = (state_i == LT_ACTIVE) && (pend_state_q inside {LT_RETRAIN, LT_L1, LT_L2});
+  assign pend_end = entry_i && (state_i != LT_RESET) && !pend_keep;
   assign pend_take = pend_end && pend_q && (pend_state_q == state_i);
 
   always_ff @(posedge clk_i) begin
@@ -206,10 +227,12 @@ module dnb_ltsm_xchg #(
     end
   end
 
-  // Remembered early request (SBINIT request in RESET or TRAINERROR, L1 or L2 request in
-  // ACTIVE): taken or dropped at the next entry to a state other than RESET, so TRAINERROR
-  // keeps it through RESET to SBINIT; a TRAINERROR message in RESET or TRAINERROR
-  // (te_idle_i) cancels it. A repeated SBINIT request in SBINIT (resend) means the partner
+  // Remembered early request (a request of a state the partner is in ahead of this die,
+  // SBINIT request in RESET or TRAINERROR, L1 or L2 request in ACTIVE): taken or dropped at
+  // the next entry to a state other than RESET, so TRAINERROR keeps it through RESET to
+  // SBINIT; a TRAINERROR message in RESET or TRAINERROR (te_idle_i) cancels it. One entry is
+  // enough: the partner is at most one state ahead, and a repeat of its request overwrites
+  // the entry with the same request. A repeated SBINIT request in SBINIT (resend) means the partner
   // restarted and may have missed the response: it goes again rather than leaving the
   // partner to its timeout.
   always_ff @(posedge clk_i) begin
@@ -225,16 +248,21 @@ module dnb_ltsm_xchg #(
   always_ff @(posedge clk_i) begin
     if (early_req_i) begin
       pend_state_q <= early_state_i;
+      pend_info_q  <= act_info_i;
     end
   end
 
   // Request repeat: while the request has gone and the partner's response is missing, the
   // request goes again every ResendCycles cycles (a lost or corrupted request or response is
-  // recovered; the partner answers a repeated request with its response again).
-  assign resend_due = (32'(resend_q) == ResendCycles);
+  // recovered; the partner answers a repeated request with its response again). In SBINIT
+  // also while the partner's request is missing: a partner in MB_PARAM that took this die's
+  // SBINIT request for a repeat (this die restarted) answers it with its response only, and
+  // the next request is a restart there.
+  assign resend_due  = (32'(resend_q) == ResendCycles);
+  assign resend_wait = !part_rsp_done || ((state_i == LT_SBINIT) && !part_req_q);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || state_chg_i || !in_xchg || !req_sent_q || part_rsp_done || load_req) begin
+    if (!rst_ni || state_chg_i || !in_xchg || !req_sent_q || !resend_wait || load_req) begin
       resend_q <= '0;
     end else if (!resend_due) begin
       resend_q <= resend_q + 1'b1;
@@ -271,6 +299,14 @@ module dnb_ltsm_xchg #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || state_chg_i) begin
+      rep_seen_q <= 1'b0;
+    end else if (repeat_i) begin
+      rep_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_chg_i) begin
       rep_pend_q <= 1'b0;
       rep_cnt_q  <= '0;
     end else if (repeat_i) begin
@@ -286,7 +322,9 @@ module dnb_ltsm_xchg #(
 
   // Exchanged values: datapath, loaded with their events.
   always_ff @(posedge clk_i) begin
-    if (act_req_i) begin
+    if (pend_take) begin
+      part_req_info_q <= pend_info_q;
+    end else if (act_req_i) begin
       part_req_info_q <= act_info_i;
     end
     if (act_rsp_i) begin
@@ -394,7 +432,11 @@ module dnb_ltsm_xchg #(
   // anything before it has them), the request, the response.
   assign load_te = (state_i == LT_TRAINERROR) && !te_sent_q && !tx_valid_q;
   assign load_rep = rep_pend_q && !load_te && !tx_valid_q;
-  assign load_req = in_xchg && (!req_sent_q || req_again_q) && !entry_i && !tx_valid_q && !load_rep;
+  // MT_SPEEDIDLE: the request goes once this die's PLL has relocked at the new rate; the
+  // partner starts its forwarded-clock wait from its arrival.
+  assign req_ready = !((state_i == LT_MT_SPEEDIDLE) && !relock_done_i);
+  assign load_req = in_xchg && (!req_sent_q || req_again_q) && req_ready && !entry_i && !tx_valid_q
+                    && !load_rep;
   assign load_rsp = in_xchg && req_sent_q && !req_again_q && part_req_q && local_done_q
                     && !rsp_done && !tx_valid_q && !load_rep;
 
@@ -495,5 +537,11 @@ module dnb_ltsm_xchg #(
   assign prev_state_o    = prev_state_q;
   assign prev_valid_o    = prev_valid_q;
   assign rep_active_o    = rep_pend_q;
+  assign pend_take_o     = pend_take;
+  assign pend_info_o     = pend_info_q;
+  assign pend_valid_o    = pend_q;
+  assign pend_state_o    = pend_state_q;
+  assign msg_wait_o      = in_xchg && !(part_rsp_done && part_req_q);
+  assign sbinit_rep_ok_o = (state_i == LT_MB_PARAM) && !part_req_q && !rep_seen_q;
 
 endmodule

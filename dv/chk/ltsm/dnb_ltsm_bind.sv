@@ -28,6 +28,7 @@ module dnb_ltsm_bind;
       .te_idle     (te_idle_evt),
       .hold        (head_hold),
       .repeat_req  (repeat_evt),
+      .msg_wait    (msg_wait),
       .deskew_start(deskew_start),
       .lfsr_reset  (lfsr_reset),
       .entry_q     (entry_q),

@@ -4,12 +4,13 @@
 //   ACTIVE, TRAINERROR) holds; the state change flag matches the next state; the training
 //   transmit queue holds valid with a stable message until ready and carries the training
 //   class only; the receive queue head is classified exactly one way (silently dropped only as
-//   the previous exchange state's response), popped only when
-//   present and not held, and acted on only in the exchange substate its substate index names
-//   (an early request is remembered only as an SBINIT request in RESET or TRAINERROR or an
-//   L1/L2 request in ACTIVE); a partner's TRAINERROR message leads to TRAINERROR; RESET is
-//   left only for SBINIT, TRAINERROR only for RESET, and ACTIVE is entered only from LINKINIT
-//   or L1; the PHY's deskew start and scrambler reset are one-cycle pulses.
+//   the previous exchange state's response), popped only when present and not held, acted on
+//   only in the exchange substate its substate index names, remembered as early only for a
+//   state the partner may be in ahead, SBINIT in RESET/TRAINERROR, L1/L2 in ACTIVE or a
+//   restart; held only in ACTIVE and L2, in the cycle a remembered request is taken, or with
+//   the partner's request and response there (no held head keeps a missing message away);
+//   a partner's TRAINERROR message leads to TRAINERROR; RESET is left only for SBINIT,
+//   TRAINERROR only for RESET, ACTIVE entered only from LINKINIT or L1; PHY pulses one cycle.
 // Early messages (link training section): a response is loaded only in the state its opcode
 //   names, after that state's first cycle, once the partner's request for it was popped in it
 //   or a request remembered as early was taken at its entry. Requests received and remembered
@@ -44,6 +45,8 @@ module dnb_ltsm_chk (
     input logic                       te_idle,
     input logic                       hold,
     input logic                       repeat_req,
+    // The partner's request or response of the current exchange state is still missing
+    input logic                       msg_wait,
     // PHY pulses
     input logic                       deskew_start,
     input logic                       lfsr_reset,
@@ -100,11 +103,34 @@ module dnb_ltsm_chk (
     act |-> in_xchg && (head_state == state_q))
   else $error("dnb_ltsm: message acted on in a state that does not accept it");
 
+  // States the partner may be in ahead of this die (training order of the link training
+  // section), written out here apart from the design's classification.
+  logic ahead_ok;
+
+  always_comb begin : p_ahead_ok
+    ahead_ok = 1'b0;
+    if ((state_q inside {[LT_SBINIT : LT_LINKINIT]}) && (head_state > state_q)
+        && (head_state <= LT_LINKINIT)) begin
+      ahead_ok = 1'b1;
+    end
+    if ((state_q inside {LT_MT_LINKSPEED, LT_MT_REPAIR, LT_RETRAIN, LT_L1})
+        && (head_state == LT_MT_SPEEDIDLE)) begin
+      ahead_ok = 1'b1;
+    end
+    if ((state_q == LT_LINKINIT) && (head_state inside {LT_RETRAIN, LT_L1, LT_L2})) begin
+      ahead_ok = 1'b1;
+    end
+    if ((state_q == LT_L1) && (head_state == LT_RETRAIN)) begin
+      ahead_ok = 1'b1;
+    end
+  end
+
   a_early_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     early_req |-> !rx_rsp
                   && (((state_q inside {LT_RESET, LT_TRAINERROR}) && (head_state == LT_SBINIT))
                       || ((state_q == LT_ACTIVE) && (head_state inside {LT_L1, LT_L2}))
+                      || ahead_ok
                       || (!(state_q inside {LT_RESET, LT_TRAINERROR, LT_SBINIT, LT_L2})
                           && (head_state == LT_SBINIT) && (state_d == LT_RESET))))
   else $error("dnb_ltsm: early request remembered in a state that does not take it");
@@ -148,7 +174,9 @@ module dnb_ltsm_chk (
   logic        mem_take;
   logic        mem_end;
 
-  assign mem_end  = entry_q && (state_q != LT_RESET);
+  // ACTIVE keeps a RETRAIN, L1 or L2 request remembered in LINKINIT.
+  assign mem_end  = entry_q && (state_q != LT_RESET)
+                    && !((state_q == LT_ACTIVE) && (mem_state_q inside {LT_RETRAIN, LT_L1, LT_L2}));
   assign mem_take = mem_end && mem_q && (mem_state_q == state_q);
 
   always_ff @(posedge clk_i) begin
@@ -208,6 +236,11 @@ module dnb_ltsm_chk (
   a_rsp_after_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_rsp |-> !entry_q && req_seen_q)
   else $error("dnb_ltsm: response loaded before the partner's request reached its state");
+
+  a_hold_rest_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hold |-> (state_q inside {LT_ACTIVE, LT_L2}) || mem_take || !msg_wait)
+  else $error("dnb_ltsm: receive head held in a state that waits for a response");
 
   // Cover: a message held at the head (partner ahead), an early request remembered.
   c_hold :
