@@ -12,11 +12,14 @@ Structure
   management from the LSM, register access from the register file) and three receive queues
   (``dnb_sb_msg_if`` src, to the same units). Each receive queue is a ``dnb_sync_fifo`` of depth
   4. The receive crossing is read in every cycle it holds a message: a message whose receive
-  queue is full is dropped with the bad-packet event (``ERR_SB_PACKET``, ``CNT_SB_ERR``) instead
+  queue is full is not written (the queue's valid is gated by its ready, so the FIFO handshake
+  holds) and is dropped with the bad-packet event (``ERR_SB_PACKET``, ``CNT_SB_ERR``) instead
   of stopping the crossing, so the three classes never block each other. A unit that stops
   reading its queue loses its own messages only; the LTSM's request repeat (link training
   section) recovers a dropped training message, the link manager's and the register agent's
-  timeouts theirs.
+  timeouts theirs. The LTSM holds a head only in a resting state (the requests that end it) or
+  once it has the partner's request and response of its state, so its queue fills only if the
+  partner sends far more than the protocol does.
 * Transmit arbitration: fixed priority training > link management > register access, one whole
   message at a time (the packet is not interleaved). A grant given while the transmit crossing
   is full is kept until that message is taken, even if a higher class becomes valid meanwhile,
@@ -26,17 +29,24 @@ Structure
 * Packet engine (``sbclk``): serializes a message into 2 or 4 words with the check byte and
   at least one idle cycle after each packet; deserializes words into packets, checks the check
   byte, class, length and opcode, and drops a bad packet with a one-cycle error event
-  (``ERR_SB_PACKET``, ``CNT_SB_ERR``) that crosses to ``lclk`` through ``dnb_pulse_sync``.
+  (``ERR_SB_PACKET``, ``CNT_SB_ERR``). Bad packets are counted in ``sbclk`` (at most one every 2
+  cycles) and the count crosses to ``lclk`` through ``dnb_handshake_sync`` whenever it is not
+  zero; there every bad packet of a transfer and every receive queue drop gives its own
+  one-cycle event, one per cycle (events of one cycle wait in a counter, none is merged). The
+  counts cannot overflow: a transfer takes about 6 ``sbclk`` plus 6 ``lclk`` cycles, so at most
+  about 5 bad packets wait in the 4-bit ``sbclk`` count, and the ``lclk`` side gives one event
+  per cycle, faster than transfers bring them (both asserted).
   A packet cut short by an idle cycle is a length error. The sideband words have no
   backpressure: the receive engine holds one checked message, and if the next packet
   completes while that message still waits, the new packet is dropped with the same error
   event. The receive crossing is read in every ``lclk`` cycle it holds a message, so it drains
-  faster than packets arrive (a packet takes at least 3 ``sbclk`` cycles) and this does not
-  happen in operation.
+  faster than packets arrive (a packet takes at least 3 ``sbclk`` cycles); the engine's hold
+  is thus emptied before the next packet completes.
 * Recovery of a lost or corrupted training message is the LTSM's: it repeats its request
   every 1,024 link cycles while the partner's response is missing and answers a repeated
-  request with its response again (link training section), so a lost message costs about one
-  repeat period instead of a training timeout. The sideband itself has no acknowledgement.
+  request with its response again (link training section), so one lost message of a substate
+  costs at most the resend period plus one exchange of that state instead of a training
+  timeout. The sideband itself has no acknowledgement.
 * Opcode validity per class: training opcodes with substate index up to ``LT_TRAINERROR``;
   link management 0x01..0x08; register access 0x01..0x04.
 
@@ -49,10 +59,11 @@ programmable delay), is deserialized and checked (1 cycle after the last word) a
 Assertions (``dnb_sb_ctrl_chk``, ``dnb_sb_tx_engine_chk``, ``dnb_sb_rx_engine_chk``, bound by
 ``dnb_sb_bind``): every queue handshake (valid held with a stable message until ready) and
 its class, the transmit grant one-hot and held at the crossing, each received message to
-its queue or dropped only when that queue is full (the receive crossing is never stopped),
-receive queue occupancy within its depth, packet length 2 or 4 words as
-the header says with an idle cycle after it, one-cycle error pulses. The common cells'
-checkers cover the FIFOs and the pulse crossing.
+its queue or dropped only when that queue is full (the receive crossing is never stopped), a
+receive queue written only when ready, receive queue occupancy within its depth, the error
+counts below their limits, packet length 2 or 4 words as the header says with an idle cycle
+after it, one-cycle error pulses. The common cells' checkers cover the FIFOs and the value
+crossing.
 
 ======================  ===================================================================
 File                    Function

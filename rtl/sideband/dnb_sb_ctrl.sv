@@ -7,9 +7,11 @@
 //   dnb_async_fifo (depth 4) to sbclk, where dnb_sb_tx_engine sends the packet. Receive:
 //   dnb_sb_rx_engine checks each packet; good messages cross back through a second
 //   dnb_async_fifo (depth 4) and are sorted by class into three dnb_sync_fifo receive queues
-//   of depth 4. The crossing is always read: a message for a full receive queue is dropped
+//   of depth 4. The crossing is always read: a message for a full receive queue is not
+//   written (its valid is gated by the queue's ready) and is dropped with an event
 //   (ERR_SB_PACKET / CNT_SB_ERR), so no class blocks another. Bad packets are counted in
-//   sbclk and cross to lclk one by one through dnb_pulse_sync as the same events.
+//   sbclk and the count crosses to lclk through dnb_handshake_sync; there each bad packet and
+//   each drop gives its own one-cycle event, one per cycle, none merged or lost.
 // Latency: transmit queue to first word about 3 sbclk cycles (crossing) plus 1; last received
 //   word to the receive queue 3 sbclk cycles plus 3 to 4 lclk cycles (crossing) plus 1.
 // Handshakes: every dnb_sb_msg_if is valid/ready with the message held until ready.
@@ -46,7 +48,12 @@ module dnb_sb_ctrl #(
   localparam int unsigned CrossDepth = 4;
   localparam int unsigned RxQueueDepth = 4;
   localparam int unsigned NumQueues = 3;
+  // Bad packets between two count transfers: at most one per 2 sbclk cycles, and a transfer
+  // takes about 6 sbclk plus 6 lclk cycles, so about 5 at most; 4 bits leave room (asserted).
   localparam int unsigned ErrCntBits = 4;
+  // Events waiting for their lclk cycle: a transfer brings at most 15, one leaves per cycle,
+  // and transfers are more than 15 lclk cycles apart.
+  localparam int unsigned EvCntBits = 6;
   localparam int unsigned QTrain = 0;
   localparam int unsigned QLink = 1;
   localparam int unsigned QReg = 2;
@@ -86,10 +93,14 @@ module dnb_sb_ctrl #(
   // Queue occupancy: read by the bound checker only.
   logic [$clog2(RxQueueDepth+1)-1:0] rxq_count_unused[NumQueues];
   // Error events
-  logic [ErrCntBits-1:0] err_pending_q;
+  logic [ErrCntBits-1:0] err_acc_q;  // bad packets not yet sent to lclk (sbclk)
   logic err_send;
-  logic err_busy;
-  logic err_lclk;
+  logic err_send_ready;
+  logic err_cnt_valid;
+  logic [ErrCntBits-1:0] err_cnt;  // bad packets of one transfer (lclk)
+  logic [EvCntBits-1:0] ev_pending_q;  // events not yet given (lclk)
+  logic [EvCntBits-1:0] ev_total;
+  logic ev_emit;
   logic err_event_q;
 
   // ---------------------------------------------------------------------------------------
@@ -197,11 +208,13 @@ module dnb_sb_ctrl #(
   assign rx_sel[QLink]  = (rx_cross_msg.mclass == SBC_LINK);
   assign rx_sel[QReg]   = (rx_cross_msg.mclass == SBC_REG);
   // The crossing is never stopped by one class: a message whose receive queue is full is
-  // dropped (an overflow, counted as a bad packet), so the three classes never block each
-  // other. The units keep their queues drained (the LTSM pops every head but one held
-  // request); the LTSM's request repeat recovers a dropped training message, the link
-  // manager's and the register agent's timeouts theirs.
-  assign rxq_in_valid   = {NumQueues{rx_cross_valid}} & rx_sel;
+  // not written (the queue's handshake is kept: valid only with ready) and is dropped with
+  // an event (counted as a bad packet), so the three classes never block each other. A
+  // queue fills only when its unit stops reading it (the LTSM holds a head only in a
+  // resting state or with the partner's messages there); the LTSM's request repeat
+  // recovers a dropped training message, the link manager's and the register agent's
+  // timeouts theirs.
+  assign rxq_in_valid   = {NumQueues{rx_cross_valid}} & rx_sel & rxq_in_ready;
   assign rx_cross_ready = 1'b1;
   assign rx_drop        = rx_cross_valid && !(|(rx_sel & rxq_in_ready));
 
@@ -235,42 +248,58 @@ module dnb_sb_ctrl #(
   assign rxq_out_ready[QReg]   = reg_rx.ready;
 
   // ---------------------------------------------------------------------------------------
-  // Error events: bad packets can come every 2 sbclk cycles, faster than one pulse crossing
-  // (about 3 + 3 cycles), so they are counted here (saturating at 15) and sent one per
-  // crossing. An event is sent only while the crossing is idle.
+  // Error events: bad packets can come every 2 sbclk cycles, faster than one crossing, so
+  // they are counted in sbclk and the count goes to lclk through dnb_handshake_sync whenever
+  // it is not zero and the crossing is free. In lclk each bad packet of a transfer and each
+  // receive queue drop becomes one event, one per cycle: events of one cycle wait their turn
+  // in a counter instead of merging.
   // ---------------------------------------------------------------------------------------
-  assign err_send              = (err_pending_q != '0) && !err_busy;
+  assign err_send              = (err_acc_q != '0);
 
   always_ff @(posedge sb_clk_i) begin
     if (!sb_rst_ni) begin
-      err_pending_q <= '0;
-    end else if (rx_eng_err && !err_send) begin
-      if (err_pending_q != '1) begin
-        err_pending_q <= err_pending_q + 1'b1;
-      end
-    end else if (!rx_eng_err && err_send) begin
-      err_pending_q <= err_pending_q - 1'b1;
+      err_acc_q <= '0;
+    end else if (err_send && err_send_ready) begin
+      err_acc_q <= ErrCntBits'(rx_eng_err);
+    end else if (rx_eng_err) begin
+      err_acc_q <= err_acc_q + 1'b1;
     end
   end
 
-  dnb_pulse_sync u_err_sync (
+  dnb_handshake_sync #(
+      .WIDTH(ErrCntBits)
+  ) u_err_sync (
       .src_clk_i  (sb_clk_i),
       .src_rst_ni (sb_rst_ni),
-      .src_pulse_i(err_send),
-      .src_busy_o (err_busy),
+      .src_valid_i(err_send),
+      .src_ready_o(err_send_ready),
+      .src_data_i (err_acc_q),
       .dst_clk_i  (clk_i),
       .dst_rst_ni (rst_ni),
-      .dst_pulse_o(err_lclk)
+      .dst_valid_o(err_cnt_valid),
+      .dst_ready_i(1'b1),
+      .dst_data_o (err_cnt)
   );
 
-  // A bad packet and an overflow drop in the same cycle give one event.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      err_event_q <= 1'b0;
-      rx_drop_q   <= 1'b0;
+      rx_drop_q <= 1'b0;
     end else begin
-      err_event_q <= err_lclk || rx_drop_q;
-      rx_drop_q   <= rx_drop;
+      rx_drop_q <= rx_drop;
+    end
+  end
+
+  assign ev_total = ev_pending_q + (err_cnt_valid ? EvCntBits'(err_cnt) : '0)
+                    + EvCntBits'(rx_drop_q);
+  assign ev_emit = (ev_total != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ev_pending_q <= '0;
+      err_event_q  <= 1'b0;
+    end else begin
+      ev_pending_q <= ev_total - EvCntBits'(ev_emit);
+      err_event_q  <= ev_emit;
     end
   end
 

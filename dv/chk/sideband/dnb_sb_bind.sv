@@ -30,7 +30,9 @@ module dnb_sb_bind;
       .sb_clk_i      (sb_clk_i),
       .sb_rst_ni     (sb_rst_ni),
       .err_send      (err_send),
-      .err_busy      (err_busy)
+      .err_acc       (err_acc_q),
+      .rxq_in_valid  (rxq_in_valid),
+      .ev_pending    (ev_pending_q)
   );
 
   bind dnb_sb_tx_engine dnb_sb_tx_engine_chk u_dnb_sb_tx_engine_chk (

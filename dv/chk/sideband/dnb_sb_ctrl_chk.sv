@@ -6,8 +6,10 @@
 //   and the message offered to the crossing holds until the crossing takes it; a message
 //   leaving the receive crossing is of exactly one class and goes to its receive queue, or is
 //   dropped only when that queue is full (the crossing is never stopped, so no class blocks
-//   another); receive queue occupancy stays within its depth; the error pulse crossing is
-//   never pulsed while busy.
+//   another), and a receive queue is written only when it is ready; receive queue occupancy
+//   stays within its depth; the error counts never reach their limits (the sbclk count of
+//   bad packets between transfers and the lclk count of events waiting), so no error or
+//   drop event is lost.
 // Latency and handshakes: none; input-only module.
 module dnb_sb_ctrl_chk #(
     parameter  int unsigned RX_DEPTH  = 4,
@@ -40,7 +42,9 @@ module dnb_sb_ctrl_chk #(
     input logic                                  sb_clk_i,
     input logic                                  sb_rst_ni,
     input logic                                  err_send,
-    input logic                                  err_busy
+    input logic             [3:0]                err_acc,
+    input logic             [2:0]                rxq_in_valid,
+    input logic             [5:0]                ev_pending
 );
   import dnb_pkg::*;
 
@@ -106,8 +110,24 @@ module dnb_sb_ctrl_chk #(
     rx_cross_valid |-> rx_drop == ((rx_sel & rxq_in_ready) == '0))
   else $error("dnb_sb_ctrl: received message dropped with room in its queue, or lost");
 
-  a_err_not_busy :
-  assert property (@(posedge sb_clk_i) disable iff (!sb_rst_ni) err_send |-> !err_busy)
-  else $error("dnb_sb_ctrl: error pulse sent while the crossing is busy");
+  a_rxq_in_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rxq_in_valid & ~rxq_in_ready) == '0)
+  else $error("dnb_sb_ctrl: receive queue written while full");
+
+  a_rxq_in_sel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rxq_in_valid == ({3{rx_cross_valid}} & rx_sel & rxq_in_ready))
+  else $error("dnb_sb_ctrl: received message not written to its queue although it had room");
+
+  a_err_acc_room :
+  assert property (@(posedge sb_clk_i) disable iff (!sb_rst_ni) err_send |-> err_acc != '1)
+  else $error("dnb_sb_ctrl: bad-packet count at its limit (events could be lost)");
+
+  a_ev_pending_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_pending < 6'd32)
+  else $error("dnb_sb_ctrl: waiting error events above the bound (events could be lost)");
+
+  c_rx_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rx_cross_valid && rx_drop);
 
 endmodule
