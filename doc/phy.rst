@@ -226,7 +226,11 @@ Receive
    tolerated skew is ``DESKEW_DEPTH - 3`` words. ``deskew_done`` rises once every lane still in
    use has seen its marker and every valid lane is among them; if a valid lane has not seen
    its marker at the deadline or overflows, ``deskew_fail`` (valid lanes are not repaired by
-   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``).
+   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``). A
+   search that is still running when the mainband goes off (``TXM_OFF``: the LTSM left
+   MT_DESKEW for RESET or TRAINERROR, e.g. on a partner restart) is abandoned: the FIFOs are
+   emptied and run unaligned, since a search whose markers never come would stop the reads
+   of the next training's unaligned compares.
 
    The deskew lane error mask is kept until the next ``deskew_start`` and is reported through
    the next pattern compare: in ``PAT_LFSR`` (MT_DATATRAIN) every lane in the mask is set in

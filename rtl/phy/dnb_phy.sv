@@ -105,6 +105,7 @@ module dnb_phy #(
       .rx_valid_o        (rdi.rx_valid),
       .rx_data_o         (rdi.rx_data),
       .data_mode_i       (pc.tx_mode == TXM_DATA),
+      .mb_off_i          (pc.tx_mode == TXM_OFF),
       .rx_pat_i          (pc.rx_pat),
       .cmp_start_i       (pc.cmp_start),
       .deskew_start_i    (pc.deskew_start),

@@ -11,7 +11,8 @@
 //   lane that overflows before alignment is mapped out too. ALIGNED (deskew_done_o): every lane
 //   still in use saw its marker, every valid lane among them. FAIL (deskew_fail_o): a valid lane
 //   missed the deadline or overflowed, or in data mode the health monitor saw deskew, lock or
-//   valid framing loss (health_evt_o, one pulse); FIFOs are emptied and run as PASS.
+//   valid framing loss (health_evt_o, one pulse); FIFOs are emptied and run as PASS. mb_off_i
+//   (mainband off) takes SEARCH back to PASS.
 // Lanes in use: the lanes the receive map uses (used_i) not mapped out, and every valid lane
 //   (from link lane PL-1 with vld_spare_i[m]). Narrow mode (narrow_i): the marker is a byte,
 //   and each lane's later words are realigned to the byte after it; framing checks per byte.
@@ -43,6 +44,8 @@ module dnb_phy_deskew #(
     // Health monitor: receiver in data mode, every forwarded clock and the PLL locked
     input  logic                         data_mode_i,
     input  logic                         lock_ok_i,
+    // Mainband off (LTSM outside training and data): a SEARCH goes back to PASS
+    input  logic                         mb_off_i,
     // FIFO heads, read strobes and status
     output logic [M-1:0][ PL-1:0][W-1:0] head_lane_o,
     output logic [M-1:0][  W-1:0]        head_vld_o,
@@ -117,10 +120,15 @@ module dnb_phy_deskew #(
   logic rd_q;
   logic [RunBits-1:0] frm_run_q;
   logic outside_pass;
+  logic to_pass;
   logic [M-1:0][W-1:0] vld_in;  // the valid words: valid lane, or link lane PL-1 (valid repair)
   logic [NLanes-1:0][CountBits-1:0] lane_count;
 
   assign outside_pass = (state_q == DS_SEARCH) || (state_q == DS_ALIGNED);
+  // Back to PASS: every FIFO is emptied in the same cycle, so PASS starts with equal counts.
+  // Only a SEARCH is abandoned: ALIGNED keeps its lock-step reads (a one-cycle mainband off
+  // between L1 and ACTIVE, when the partner refuses L1, must not lose the alignment).
+  assign to_pass = mb_off_i && (state_q == DS_SEARCH) && !deskew_start_i;
 
   // Lock-step read: every FIFO in use holds a word. A lane that has not seen its marker is
   // empty, so no read happens before every lane is past its marker. The condition is computed
@@ -272,7 +280,7 @@ module dnb_phy_deskew #(
       assign push[N]  = wr_en[N] && in_ready[N];
       // A full FIFO (in_ready low) never sees a push; the word is counted as dropped instead.
       assign drop[N]  = wr_en[N] && (32'(lane_count[N]) == Depth) && outside_pass;
-      assign flush[N] = deskew_start_i || flush_q || (outside_pass && !in_use[N]);
+      assign flush[N] = deskew_start_i || flush_q || to_pass || (outside_pass && !in_use[N]);
 
       always_comb begin
         pop[N] = 1'b0;
@@ -421,11 +429,16 @@ module dnb_phy_deskew #(
     end
   end
 
-  // Next state.
+  // Next state. A SEARCH abandoned with the mainband off (MT_DESKEW left for RESET or
+  // TRAINERROR) goes back to PASS: a SEARCH whose markers never come (the partner restarted
+  // during MT_DESKEW) would otherwise stop every read of the next training's unaligned
+  // compares until the next deskew_start, which that training never reaches.
   always_comb begin
     state_next = state_q;
     if (deskew_start_i) begin
       state_next = DS_SEARCH;
+    end else if (to_pass) begin
+      state_next = DS_PASS;
     end else begin
       case (state_q)
         DS_SEARCH:

@@ -36,6 +36,8 @@ module dnb_phy_rx #(
     output logic              [RdiBits-1:0]                rx_data_o,
     // Control (LTSM and registers)
     input  logic                                           data_mode_i,
+    // Mainband off: an unfinished deskew search returns to the unaligned pass-through
+    input  logic                                           mb_off_i,
     input  dnb_pkg::phy_pat_e                              rx_pat_i,
     input  logic                                           cmp_start_i,
     input  logic                                           deskew_start_i,
@@ -122,6 +124,7 @@ module dnb_phy_rx #(
       .used_i         (desk_used),
       .used_next_i    (desk_used_next),
       .data_mode_i    (data_mode_i),
+      .mb_off_i       (mb_off_i),
       .lock_ok_i      (lock_ok_i),
       .head_lane_o    (head_lane),
       .head_vld_o     (head_vld),
