@@ -289,7 +289,9 @@ first cycle of MB_CAL and MT_SPEEDIDLE, when the rate is put on ``fe.rate``. Bot
 from the register value to zero, so expiry is a zero test. ``relock_time`` must cover the
 front end's delay from a rate change to ``pll_lock`` falling: the LTSM takes ``pll_lock``
 high after the wait as locked. ``pll_lock`` and ``rx_clk_lock`` come from the analog front end
-asynchronously and are taken through ``dnb_tech_sync`` (two stages) before any use.
+asynchronously and are taken through ``dnb_tech_sync`` (two stages) once, in the LTSM, before
+any use; the logical PHY's link health monitor reads the same synchronized copies
+(``dnb_phy_ctrl_if.pll_lock`` and ``clk_lock``).
 
 Structure
 ---------

@@ -10,9 +10,9 @@ Ports and configuration
 ``dnb_phy`` has the link clock ``clk_i`` and its synchronous reset ``rst_ni``, and four
 interfaces, all in the link clock domain: ``dnb_rdi_if.phy_data`` (RDI chunks; the RDI state
 signals belong to the LTSM, which connects the same instance through ``modport ltsm``),
-``dnb_fe_if.phy`` (front-end lane words, and ``rx_clk_lock`` and ``pll_lock`` for the link
-health monitor; the rate belongs to the LTSM), ``dnb_phy_ctrl_if.phy`` (LTSM control and
-training results) and ``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected
+``dnb_fe_if.phy`` (front-end lane words; the rate and the lock status belong to the LTSM),
+``dnb_phy_ctrl_if.phy`` (LTSM control and training results, and the LTSM's synchronized
+``pll_lock`` and ``clk_lock`` for the link health monitor) and ``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected
 lane's error counter and the PHY's error events out).
 
 ==========================  =========================================  ======  ======
@@ -296,7 +296,7 @@ flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two re
 steps (16:1 by ``lane_sel[3:0]`` within each group of 16 lanes, then the group by
 ``lane_sel[7:4]``), two cycles after the select, from the registered lane error counters.
 ``rx_clk_lock`` and ``pll_lock`` enter through
-``dnb_tech_sync``. Mixed pairs: the transmit share select (one-hot per module) is registered
+``dnb_tech_sync`` once, in the LTSM, which passes the synchronized copies to the PHY. Mixed pairs: the transmit share select (one-hot per module) is registered
 with the phase it belongs to and sits after the 3:1 stripe mux (an AND-OR of at most
 ``NUM_MODULES`` shares, 2 at Baseband-DFE, none with one module); the receive destripe is a
 ``3 * (log2(NUM_MODULES) + 1)``-input byte mux (3 with one module, 6 at Baseband-DFE) with

@@ -14,7 +14,7 @@
 //   Training messages leave through a one-entry register one or more cycles after the
 //   condition that sends them.
 // Link health: the PHY's deskew_fail in ACTIVE (deskew, lock or valid framing lost) starts a
-//   retrain. fe.pll_lock and fe.rx_clk_lock pass through dnb_tech_sync before any use.
+//   retrain. fe.pll_lock and fe.rx_clk_lock pass through dnb_tech_sync here only (to the PHY).
 // Handshakes: sb_tx and sb_rx are valid/ready (dnb_sb_msg_if); a loaded message stays until
 //   taken, across state changes. rdi.state_req is a level held by the adapter until
 //   rdi.state_sts answers. csr.ctrl.retrain_req is a one-cycle pulse.
@@ -160,7 +160,9 @@ module dnb_ltsm #(
   logic        [  NUM_ERR-1:0] err_q;
   logic        [  NUM_CNT-1:0] cnt_q;
 
-  // Lock status from the analog front end, brought into the link clock before any use.
+  // Lock status from the analog front end, brought into the link clock before any use: the
+  // only synchronizers of these signals in the block; the PHY's link health monitor reads
+  // the same copies (phy.pll_lock, phy.clk_lock).
   logic        [        M-1:0] clk_lock_sync;
   logic                        pll_lock_sync;
 
@@ -666,6 +668,8 @@ module dnb_ltsm #(
   assign phy.lfsr_reset   = lfsr_reset;
   assign phy.narrow       = narrow;
   assign phy.link_modules = link_modules;
+  assign phy.pll_lock     = pll_lock_sync;
+  assign phy.clk_lock     = clk_lock_sync;
 
   assign fe.rate          = fe_rate;
   // Valid repair: the spare copy on the last link lane passed PAT_VALID (no error count above

@@ -14,9 +14,9 @@
 //   mode together on entry to LINKINIT).
 // Latency: transmit one cycle (RDI chunk to front-end words), receive two cycles (front-end
 //   word to RDI chunk at zero skew), with and without lane repair.
-// Link health: in data mode a deskew overflow, a forwarded-clock or PLL lock loss (lock inputs
-//   through dnb_tech_sync) or a run of valid framing errors raises ERR_PHY_LINK on csr.phy_err
-//   and takes the deskew out of alignment (pc.deskew_fail), which makes the LTSM retrain.
+// Link health: in data mode a deskew overflow, a forwarded-clock or PLL lock loss (the LTSM's
+//   synchronized copies pc.clk_lock, pc.pll_lock) or a run of valid framing errors raises
+//   ERR_PHY_LINK on csr.phy_err and takes the deskew out of alignment (pc.deskew_fail).
 // Reset: synchronous, rst_ni sampled on clk_i.
 module dnb_phy #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -65,34 +65,16 @@ module dnb_phy #(
       .fe_tx_en_o        (fe.tx_en)
   );
 
-  // Lock status from the analog front end, brought into the link clock for the health monitor.
-  logic [M-1:0] clk_lock_sync;
-  logic         pll_lock_sync;
-  logic         lock_ok;
-  logic         health_evt;
-
-  for (genvar m = 0; m < M; m++) begin : g_lock_sync
-    dnb_tech_sync u_clk_lock_sync (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .d_i   (fe.rx_clk_lock[m]),
-        .q_o   (clk_lock_sync[m])
-    );
-  end
-
-  dnb_tech_sync u_pll_lock_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (fe.pll_lock),
-      .q_o   (pll_lock_sync)
-  );
+  // Lock status: the LTSM's synchronized copies (one synchronizer per signal in the block).
+  logic lock_ok;
+  logic health_evt;
 
   // Only the modules the link uses have a partner, so only their forwarded clocks count.
   logic [M-1:0] mod_act;
   for (genvar m = 0; m < M; m++) begin : g_act
     assign mod_act[m] = (m <= int'(pc.link_modules));
   end
-  assign lock_ok = (&(clk_lock_sync | ~mod_act)) && pll_lock_sync;
+  assign lock_ok = (&(pc.clk_lock | ~mod_act)) && pc.pll_lock;
 
   dnb_phy_rx #(
       .CFG(CFG)
