@@ -213,8 +213,9 @@ Receive
    *Lanes in use* are the lanes the receive lane map uses (the first ``Lact`` link lanes whose
    ``fail_mask`` bit is clear, from the map's select walk) and every module's valid lane. An
    unused spare, a lane of the idle half at half width and a lane marked failed take no part:
-   their FIFOs are held empty and their words are never looked at. ``deskew_start`` is only
-   given while the map is settled (the LTSM's MT_SPEEDIDLE exchange is longer than the walk).
+   their FIFOs are held empty and their words are never looked at. A ``deskew_start`` that
+   comes while the map's select walk runs (busy) waits for the walk's end, so the lanes in use
+   are always the settled map's.
 
    *Alignment deadline*: ``DESKEW_DEPTH - 3`` words of module 0 after the first lane in use saw
    its marker, every data lane in use that has not seen its marker is *mapped out*: it leaves

@@ -10,8 +10,9 @@
 //   map is settled. Each data word advances every descrambler. At full width each data word is
 //   one chunk; at half width the first word fills the chunk's low half and the second its high
 //   half and raises rx_valid_o. lfsr_reset_i reseeds the descramblers and the half-width phase.
-// Deskew: only the lanes the unmap uses take part; lanes that miss the alignment deadline or
-//   overflow are mapped out and marked in cmp_err_mask_o during the PAT_LFSR compare.
+// Deskew: only the lanes the unmap uses take part (a deskew start waits for the end of a lane
+//   map walk); lanes that miss the alignment deadline or overflow are mapped out and marked in
+//   cmp_err_mask_o during the PAT_LFSR compare.
 // Handshake: rx_valid_o for one cycle per chunk, no backpressure.
 // Latency: a word written into the deskew FIFO in cycle t (zero skew) is read in t+1 and its
 //   chunk is on rx_data_o with rx_valid_o in t+2.
@@ -109,6 +110,23 @@ module dnb_phy_rx #(
 
   assign fold_log = dnb_pkg::phy_fold_log(M, link_modules_i);
 
+  // Deskew start interlock: the deskew aligns the lanes the map uses (map_used), which are
+  // valid only once the lane map's walk is over. A start that comes during a walk (a mask,
+  // width or half change just before it) waits for the walk's end.
+  logic map_busy;
+  logic deskew_pend_q;
+  logic deskew_go;
+
+  assign deskew_go = (deskew_start_i || deskew_pend_q) && !map_busy;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || deskew_go) begin
+      deskew_pend_q <= 1'b0;
+    end else if (deskew_start_i) begin
+      deskew_pend_q <= 1'b1;
+    end
+  end
+
   dnb_phy_deskew #(
       .CFG(CFG)
   ) u_deskew (
@@ -120,7 +138,7 @@ module dnb_phy_rx #(
       .vld_spare_i    (vld_spare_i),
       .narrow_i       (narrow_i),
       .mod_act_i      (mod_act),
-      .deskew_start_i (deskew_start_i),
+      .deskew_start_i (deskew_go),
       .used_i         (desk_used),
       .used_next_i    (desk_used_next),
       .data_mode_i    (data_mode_i),
@@ -204,7 +222,6 @@ module dnb_phy_rx #(
   // Unmap ------------------------------------------------------------------------------------
   // One combinational shift level between the deskew FIFO heads and the descramblers, the same
   // with and without repair.
-  logic                       map_busy;
   logic [M-1:0][L-1:0][W-1:0] unmap_word;
   logic [M-1:0][L-1:0][W-1:0] ks_word;
   logic [M-1:0][L-1:0][W-1:0] plain_word;
