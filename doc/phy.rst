@@ -266,7 +266,8 @@ Receive
    count while fewer than ``pattern_words`` words are compared (``PAT_LFSR``: lanes the map
    uses only), keeps it, and in data mode counts the valid framing errors of its module
    (``frm_err``: an aligned lock-step read whose valid word is neither all zeros, nor all ones,
-   nor the sync word); ``csr.phy_lane_err`` shows the counter of lane ``lane_sel``
+   nor the sync word; in narrow mode per valid byte of the partner, each all zeros, all ones or
+   the sync byte, since a data byte next to an idle byte is legal); ``csr.phy_lane_err`` shows the counter of lane ``lane_sel``
    (``m*PHY_LANES + k``).
 
 3. Unmap (the lane map's shift level), descramble (per

@@ -261,10 +261,20 @@ module dnb_phy_rx #(
   assign idle_word = aligned && pk_rd[0] && !all_data && data_mode_i && !map_busy;
 
   // Valid framing error of a module (lane error counters): in data mode, an aligned read whose
-  // valid word is neither all zeros, nor all ones, nor the sync valid word.
+  // valid word is neither all zeros, nor all ones, nor the sync valid word. In narrow mode the
+  // read holds two of the partner's valid bytes, each of them legal alone (all zeros, all
+  // ones or the sync byte), so the check is per byte: a data byte next to an idle byte is
+  // not a framing error.
   for (genvar m = 0; m < M; m++) begin : g_frm_err
-    assign frm_err[m] = aligned && rd[m] && data_mode_i && !map_busy &&
-                        !((head_vld[m] == '0) || (head_vld[m] == '1) || (head_vld[m] == SyncVld));
+    logic [W/8-1:0] vbyte_ok;
+    logic           vword_ok;
+    for (genvar b = 0; b < W / 8; b++) begin : g_vbyte
+      assign vbyte_ok[b] = (head_vld[m][8*b+:8] == 8'h00) || (head_vld[m][8*b+:8] == 8'hFF)
+                           || (head_vld[m][8*b+:8] == dnb_pkg::SCR_SYNC_BYTE);
+    end
+    assign vword_ok = (head_vld[m] == '0) || (head_vld[m] == '1) || (head_vld[m] == SyncVld);
+    assign frm_err[m] = aligned && rd[m] && data_mode_i && !map_busy
+                        && !(narrow_i ? (&vbyte_ok) : vword_ok);
   end
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
