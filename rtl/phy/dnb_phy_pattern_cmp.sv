@@ -58,13 +58,21 @@ module dnb_phy_pattern_cmp #(
   localparam logic [CntBits-1:0] Quarter = CntBits'(PL / 4);
   localparam logic [W-1:0] ValidWord = {(W / 8) {8'h0F}};
   localparam int unsigned WordsDelay = 4;
+  // Error counters, the compared-word count and the LANE_ERR readout: 16 bits, saturating
+  // (the widths of cmp_words_o and lane_err_o).
+  localparam int unsigned ErrCntBits = 16;
+  localparam logic [ErrCntBits-1:0] ErrCntMax = '1;
+  // Readout: lanes per first-step group, and the lane select bits that pick within a group.
+  localparam int unsigned GroupLanes = 16;
+  localparam int unsigned GroupSelBits = $clog2(GroupLanes);
+  localparam int unsigned SelBits = 8;  // width of lane_sel_i
 
   if (M * PL > 256) begin : g_chk_sel
     $error("dnb_phy_pattern_cmp: lane_sel_i (8 bits) cannot address NUM_MODULES*PHY_LANES");
   end
 
-  function automatic logic [15:0] sat_inc(logic [15:0] c);
-    return (c == 16'hFFFF) ? c : c + 16'd1;
+  function automatic logic [ErrCntBits-1:0] sat_inc(logic [ErrCntBits-1:0] c);
+    return (c == ErrCntMax) ? c : c + 1'b1;
   endfunction
 
   logic pat_valid;
@@ -99,13 +107,13 @@ module dnb_phy_pattern_cmp #(
   end
 
   // Stage 1: compare; stage 2: counters ------------------------------------------------------
-  logic [M-1:0][PL-1:0][15:0] cnt_own_q;
-  logic [M-1:0][PL-1:0][15:0] cnt_rev_q;
-  logic [M-1:0][PL-1:0]       start_own_q;
-  logic [M-1:0][PL-1:0]       start_rev_q;
-  logic [M-1:0][  15:0]       cnt_vld_q;
-  logic [M-1:0]               start_vld_q;
-  logic [M-1:0]               seen_q;
+  logic [M-1:0][        PL-1:0][ErrCntBits-1:0] cnt_own_q;
+  logic [M-1:0][        PL-1:0][ErrCntBits-1:0] cnt_rev_q;
+  logic [M-1:0][        PL-1:0]                 start_own_q;
+  logic [M-1:0][        PL-1:0]                 start_rev_q;
+  logic [M-1:0][ErrCntBits-1:0]                 cnt_vld_q;
+  logic [M-1:0]                                 start_vld_q;
+  logic [M-1:0]                                 seen_q;
 
   for (genvar m = 0; m < M; m++) begin : g_cmp_m
     for (genvar k = 0; k < PL; k++) begin : g_cmp_k
@@ -228,8 +236,8 @@ module dnb_phy_pattern_cmp #(
     for (genvar k = 0; k < PL; k++) begin : g_res_k
       logic over_own;
       logic over_rev;
-      assign over_own = (cnt_own_q[m][k] > 16'(err_max_i));
-      assign over_rev = (cnt_rev_q[m][k] > 16'(err_max_i));
+      assign over_own = (cnt_own_q[m][k] > ErrCntBits'(err_max_i));
+      assign over_rev = (cnt_rev_q[m][k] > ErrCntBits'(err_max_i));
       always_ff @(posedge clk_i) begin
         if (!rst_ni) begin
           err_own_q[m][k] <= 1'b0;
@@ -248,7 +256,7 @@ module dnb_phy_pattern_cmp #(
       if (!rst_ni) begin
         vld_ok_q[m] <= 1'b0;
       end else begin
-        vld_ok_q[m] <= start_vld_q[m] && (cnt_vld_q[m] <= 16'(err_max_i));
+        vld_ok_q[m] <= start_vld_q[m] && (cnt_vld_q[m] <= ErrCntBits'(err_max_i));
       end
     end
   end
@@ -318,8 +326,8 @@ module dnb_phy_pattern_cmp #(
   end
 
   // Compared words, counted with the counters and delayed to match the slowest result.
-  logic [          15:0]       words_q;
-  logic [WordsDelay-1:0][15:0] words_dly_q;
+  logic [ErrCntBits-1:0]                 words_q;
+  logic [WordsDelay-1:0][ErrCntBits-1:0] words_dly_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || cmp_start_i) begin
@@ -342,9 +350,9 @@ module dnb_phy_pattern_cmp #(
   // leaves the pattern, are not counted), keeps it, and counts its module's valid framing
   // errors in data mode. In PAT_LFSR a lane the unmap does not use has no aligned words and
   // keeps the count of the lane ID compare before.
-  logic [M-1:0][PL-1:0][15:0] lane_cnt_q;
-  logic [M-1:0]               frm_err_q;
-  logic                       cmp_win;
+  logic [M-1:0][PL-1:0][ErrCntBits-1:0] lane_cnt_q;
+  logic [M-1:0]                         frm_err_q;
+  logic                                 cmp_win;
 
   assign cmp_win = (pat_valid || pat_id || pat_lfsr) && (words_q < pat_words_i);
 
@@ -371,14 +379,14 @@ module dnb_phy_pattern_cmp #(
   end
 
   // Lane counter readout: an indexed read of the flat counter array in two registered steps
-  // (16:1 within a group of 16 lanes by the low select bits, then the group by the high bits),
+  // (GroupLanes:1 within a group by the low select bits, then the group by the high bits),
   // so no priority chain over every lane sits in one cycle.
   localparam int unsigned NLanes = M * PL;
-  localparam int unsigned SelGroups = (NLanes + 15) / 16;
-  logic [SelGroups*16-1:0][15:0] cnt_flat;
-  logic [   SelGroups-1:0][15:0] grp_err_q;
-  logic [             3:0]       sel_hi_q;
-  logic [            15:0]       lane_err_q;
+  localparam int unsigned SelGroups = (NLanes + GroupLanes - 1) / GroupLanes;
+  logic [SelGroups*GroupLanes-1:0][ErrCntBits-1:0] cnt_flat;
+  logic [           SelGroups-1:0][ErrCntBits-1:0] grp_err_q;
+  logic [SelBits-GroupSelBits-1:0]                 sel_hi_q;
+  logic [          ErrCntBits-1:0]                 lane_err_q;
 
   always_comb begin
     cnt_flat = '0;
@@ -395,9 +403,9 @@ module dnb_phy_pattern_cmp #(
       sel_hi_q  <= '0;
     end else begin
       for (int unsigned g = 0; g < SelGroups; g++) begin
-        grp_err_q[g] <= cnt_flat[g*16+32'(lane_sel_i[3:0])];
+        grp_err_q[g] <= cnt_flat[g*GroupLanes+32'(lane_sel_i[GroupSelBits-1:0])];
       end
-      sel_hi_q <= lane_sel_i[7:4];
+      sel_hi_q <= lane_sel_i[SelBits-1:GroupSelBits];
     end
   end
 

@@ -3,8 +3,9 @@
 //
 // Datapath: the deskew FIFO heads (combinational from the FIFO arrays) go in one stage through
 //   the lane map's shift level (one AND-OR of SPARES+1, registered selects), the XOR with the
-//   lane's descrambler keystream (a register) and the constant destripe byte map (3:1 per byte
-//   for the width and active half) into the chunk register rx_data_o, repaired or not.
+//   lane's descrambler keystream (a register) and the constant destripe byte map (per chunk
+//   byte one source byte for each link module count and width or half, so up to 3 x FoldOpts
+//   candidates, picked by fold, width, half and phase) into rx_data_o, repaired or not.
 // A word is a data word when the deskew FIFOs are aligned, a lock-step read happens, every
 //   module's valid lane carries a data word (majority of ones), data_mode_i is set and the lane
 //   map is settled. Each data word advances every descrambler. At full width each data word is

@@ -53,15 +53,15 @@ module dnb_phy_rx_pack #(
     logic                        pk_on;  // narrow and aligned: reads go to the packer
     logic                        on_q;  // outputs from the pack register
     logic                        take;  // a read is packed in this cycle
-    logic                        d0;  // first byte is a data byte on every module
-    logic                        d1;  // second byte
-    logic                        s0;  // first byte is a data byte with the sync byte
-    logic                        s1;
+    logic                        byte0_data;  // first byte is a data byte on every module
+    logic                        byte1_data;  // second byte
+    logic                        byte0_sync;  // first byte is a data byte with the sync byte
+    logic                        byte1_sync;
     logic                        half_q;  // one data byte is held
-    logic                        e0;  // the first byte ends a word
-    logic                        h1;  // a byte is held after the first byte
-    logic                        e1;  // the second byte ends a word
-    logic                        h2;  // a byte is held after the second byte
+    logic                        byte0_ends;  // the first byte ends a word
+    logic                        held_after0;  // a byte is held after the first byte
+    logic                        byte1_ends;  // the second byte ends a word
+    logic                        held_after1;  // a byte is held after the second byte
     logic                        emit;
     logic                        emit_q;
     logic                        sync_q;
@@ -71,28 +71,28 @@ module dnb_phy_rx_pack #(
     assign pk_on = narrow_i && aligned_i;
     assign take  = pk_on && rd_i[0];
     always_comb begin
-      d0 = 1'b1;
-      d1 = 1'b1;
+      byte0_data = 1'b1;
+      byte1_data = 1'b1;
       for (int unsigned m = 0; m < M; m++) begin
-        d0 = d0 && (bdata_i[m][0] || !mod_act_i[m]);
-        d1 = d1 && (bdata_i[m][1] || !mod_act_i[m]);
+        byte0_data = byte0_data && (bdata_i[m][0] || !mod_act_i[m]);
+        byte1_data = byte1_data && (bdata_i[m][1] || !mod_act_i[m]);
       end
     end
-    assign s0   = d0 && (vld_i[0][7:0] == dnb_pkg::SCR_SYNC_BYTE);
-    assign s1   = d1 && (vld_i[0][15:8] == dnb_pkg::SCR_SYNC_BYTE);
+    assign byte0_sync = byte0_data && (vld_i[0][7:0] == dnb_pkg::SCR_SYNC_BYTE);
+    assign byte1_sync = byte1_data && (vld_i[0][15:8] == dnb_pkg::SCR_SYNC_BYTE);
     // The bytes in order: a data byte completes a held one or is held, unless it is a sync
     // byte, which ends the word by itself.
-    assign e0   = d0 && (half_q || s0);
-    assign h1   = d0 ? (!half_q && !s0) : half_q;
-    assign e1   = d1 && (h1 || s1);
-    assign h2   = d1 ? (!h1 && !s1) : h1;
-    assign emit = take && (e0 || e1);
+    assign byte0_ends = byte0_data && (half_q || byte0_sync);
+    assign held_after0 = byte0_data ? (!half_q && !byte0_sync) : half_q;
+    assign byte1_ends = byte1_data && (held_after0 || byte1_sync);
+    assign held_after1 = byte1_data ? (!held_after0 && !byte1_sync) : held_after0;
+    assign emit = take && (byte0_ends || byte1_ends);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !pk_on || lfsr_reset_i) begin
         half_q <= 1'b0;
       end else if (take) begin
-        half_q <= !(e0 && e1) && h2;
+        half_q <= !(byte0_ends && byte1_ends) && held_after1;
       end
     end
 
@@ -102,9 +102,10 @@ module dnb_phy_rx_pack #(
         emit_q <= 1'b0;
         sync_q <= 1'b0;
       end else begin
-        on_q   <= pk_on;
+        on_q <= pk_on;
         emit_q <= emit;
-        sync_q <= take && ((e0 && (s0 || (e1 && s1))) || (!e0 && e1 && s1));
+        sync_q <= take && ((byte0_ends && (byte0_sync || (byte1_ends && byte1_sync)))
+                           || (!byte0_ends && byte1_ends && byte1_sync));
       end
     end
 
@@ -117,16 +118,16 @@ module dnb_phy_rx_pack #(
         assign b0 = lane_i[m][k][7:0];
         assign b1 = lane_i[m][k][15:8];
         always_ff @(posedge clk_i) begin
-          if (take && (d0 || d1)) begin
-            hold_q[m][k] <= d1 ? b1 : b0;
+          if (take && (byte0_data || byte1_data)) begin
+            hold_q[m][k] <= byte1_data ? b1 : b0;
           end
         end
         always_ff @(posedge clk_i) begin
           if (emit) begin
-            if (e0) begin
+            if (byte0_ends) begin
               word_q[m][k] <= {b0, half_q ? hold_q[m][k] : b0};
-            end else if (h1) begin
-              word_q[m][k] <= {b1, (d0 && !half_q) ? b0 : hold_q[m][k]};
+            end else if (held_after0) begin
+              word_q[m][k] <= {b1, (byte0_data && !half_q) ? b0 : hold_q[m][k]};
             end else begin
               word_q[m][k] <= {b1, b1};
             end

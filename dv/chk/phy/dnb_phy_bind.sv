@@ -60,6 +60,8 @@ module dnb_phy_bind;
       .map_busy          (map_busy),
       .half_pend_q       (half_pend_q),
       .last_phase        (ph_q == ph_last),
+      .share_sel_q       (share_sel_q),
+      .link_modules_i    (link_modules_i),
       .lfsr_reset_i      (lfsr_reset_i),
       .fe_tx_word_valid_o(fe_tx_word_valid_o),
       .fe_tx_vld_lane_o  (fe_tx_vld_lane_o)

@@ -7,7 +7,8 @@
 //   is still offered at the next slot; fe_tx_word_valid_o is the slot of the previous
 //   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones,
 //   all zeros or the sync valid word, the same on every module; the sync valid word exactly on
-//   every SCR_SYNC_WORDS-th data word since the scrambler reset.
+//   every SCR_SYNC_WORDS-th data word since the scrambler reset; the share select of every
+//   module is one-hot or zero, and one-hot in data mode on the modules the link uses.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_tx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -29,6 +30,8 @@ module dnb_phy_tx_chk #(
     input logic                      map_busy,
     input logic                      half_pend_q,
     input logic                      last_phase,
+    input logic [      M-1:0][M-1:0] share_sel_q,
+    input logic [        1:0]        link_modules_i,
     // Front end
     input logic                      lfsr_reset_i,
     input logic                      fe_tx_word_valid_o,
@@ -104,5 +107,19 @@ module dnb_phy_tx_chk #(
   a_valid_framing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) slot && data_mode |=> framing_ok)
   else $error("dnb_phy_tx: data-mode valid lane neither all ones nor all zeros on every module");
+
+  for (genvar m = 0; m < M; m++) begin : g_share_sel
+    a_share_sel_onehot0 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(share_sel_q[m]))
+    else $error("dnb_phy_tx: share select of module %0d not one-hot or zero", m);
+
+    a_share_sel_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) data_mode && $past(
+        data_mode
+    ) && (m <= int'(link_modules_i)) |-> $onehot(
+        share_sel_q[m]
+    ))
+    else $error("dnb_phy_tx: share select of link module %0d not one-hot in data mode", m);
+  end
 
 endmodule
