@@ -232,22 +232,23 @@ Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes ev
                        message but an SBINIT request in RESET and TRAINERROR)
 =====================  ======================================================================
 
-Lost and corrupted messages: the sideband drops a bad packet (``ERR_SB_PACKET``). The LTSM sends
-its request again every 1,024 link cycles (the resend period, several sideband round trips)
-while the partner's response is missing (in SBINIT also while the partner's request is missing), and answers every repeated request with its response
-again (for the current state, or for the previous one as above). No queue head can keep such a
-repeat away: a request of a later state is held only once this die has the partner's request
-and response, and popped and remembered while one of them is missing. So one lost or corrupted request or
-response of any substate costs at most the resend period plus one exchange of that state
-(request and response, about 150 link cycles with the test bench's sideband delay) before the
-exchange completes, instead of a TRAINERROR; duplicates are harmless because a request is
-idempotent in its state and a response of another state is dropped. The one exception is the
-SBINIT response: the partner (still in SBINIT) resends its request, which this die, already
-in MB_PARAM, answers as a repeat; should that answer be lost too, the next SBINIT request is a
-restart, which costs one more resend period and an SBINIT exchange. A partner that restarts
-while this die trains costs at most one resend period and two SBINIT exchanges more than a
-training. These bounds are derived from the design; no make target measures them yet. A lost TRAINERROR message is not repeated: the
-partner then reaches TRAINERROR through its own timeout.
+Lost and corrupted messages: the sideband drops a bad packet (``ERR_SB_PACKET``). The LTSM
+sends its request again every 1,024 link cycles (the resend period, several sideband round
+trips) while the partner's response is missing (in SBINIT also while the partner's request is
+missing), and answers every repeated request with its response again (for the current state,
+or for the previous one as above). No queue head can keep such a repeat away: a request of a
+later state is held only once this die has the partner's request and response, and popped and
+remembered while one of them is missing. So one lost or corrupted request or response of any
+substate costs at most the resend period plus one exchange of that state (request and
+response, about 150 link cycles with the test bench's sideband delay), about 1,200 link cycles
+in all, instead of a TRAINERROR; duplicates are harmless because a request is idempotent in
+its state and a response of another state is dropped. A lost SBINIT response is answered the
+same way (the first SBINIT request in MB_PARAM is a repeat); should the repeated response be
+lost as well, the next SBINIT request is a restart, which costs one more resend period and an
+SBINIT exchange. A partner that restarts while this die trains costs at most one resend period
+and two SBINIT exchanges more than a training. These bounds are derived from the design; no
+make target measures them yet. A lost TRAINERROR message is not repeated: the partner then
+reaches TRAINERROR through its own timeout.
 
 The training order is the encoding order from SBINIT to LINKINIT, with MT_SPEEDIDLE to
 MT_REPAIR forming a loop: within MBTRAIN a message for MT_SPEEDIDLE is "after" the current
@@ -269,7 +270,8 @@ ahead: at most the request of the next substate waits at the head of the queue (
 one-entry memory), and the queue, of depth 4, does not fill. A held head never blocks a message
 this die still needs: it is held only when the partner's request and response of the current
 state are there, and the partner sends nothing for the current state after them but repeats
-that this die does not need. The same argument, with in-order delivery on the sideband, bounds a repeated
+that this die does not need. The same argument, with in-order delivery on the sideband, bounds a
+repeated
 request: it reaches this die while this die is in its state or in the next one.
 
 Rate step: when MT_LINKSPEED steps the rate down, the failed-lane masks and the width go back

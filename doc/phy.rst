@@ -12,7 +12,8 @@ interfaces, all in the link clock domain: ``dnb_rdi_if.phy_data`` (RDI chunks; t
 signals belong to the LTSM, which connects the same instance through ``modport ltsm``),
 ``dnb_fe_if.phy`` (front-end lane words; the rate and the lock status belong to the LTSM),
 ``dnb_phy_ctrl_if.phy`` (LTSM control and training results, and the LTSM's synchronized
-``pll_lock`` and ``clk_lock`` for the link health monitor) and ``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected
+``pll_lock`` and ``clk_lock`` for the link health monitor) and ``dnb_csr_if.phy``
+(``pattern_err_max`` and ``lane_sel`` in, the selected
 lane's error counter and the PHY's error events out).
 
 ==========================  =========================================  ======  ======
@@ -267,7 +268,8 @@ Receive
    uses only), keeps it, and in data mode counts the valid framing errors of its module
    (``frm_err``: an aligned lock-step read whose valid word is neither all zeros, nor all ones,
    nor the sync word; in narrow mode per valid byte of the partner, each all zeros, all ones or
-   the sync byte, since a data byte next to an idle byte is legal); ``csr.phy_lane_err`` shows the counter of lane ``lane_sel``
+   the sync byte, since a data byte next to an idle byte is legal); ``csr.phy_lane_err`` shows the
+   counter of lane ``lane_sel``
    (``m*PHY_LANES + k``).
 
 3. Unmap (the lane map's shift level), descramble (per
@@ -298,7 +300,8 @@ flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two re
 steps (16:1 by ``lane_sel[3:0]`` within each group of 16 lanes, then the group by
 ``lane_sel[7:4]``), two cycles after the select, from the registered lane error counters.
 ``rx_clk_lock`` and ``pll_lock`` enter through
-``dnb_tech_sync`` once, in the LTSM, which passes the synchronized copies to the PHY. Mixed pairs: the transmit share select (one-hot per module) is registered
+``dnb_tech_sync`` once, in the LTSM, which passes the synchronized copies to the PHY. Mixed pairs:
+the transmit share select (one-hot per module) is registered
 with the phase it belongs to and sits after the 3:1 stripe mux (an AND-OR of at most
 ``NUM_MODULES`` shares, 2 at Baseband-DFE, none with one module); the receive destripe is a
 ``3 * (log2(NUM_MODULES) + 1)``-input byte mux (3 with one module, 6 at Baseband-DFE) with
