@@ -30,8 +30,8 @@ Structure
   at least one idle cycle after each packet; deserializes words into packets, checks the check
   byte, class, length and opcode, and drops a bad packet with a one-cycle error event
   (``ERR_SB_PACKET``, ``CNT_SB_ERR``). Bad packets are counted in ``sbclk`` (at most one every 2
-  cycles) and the count crosses to ``lclk`` through ``dnb_handshake_sync`` whenever it is not
-  zero; there every bad packet of a transfer and every receive queue drop gives its own
+  cycles); whenever no count is in flight, a count that is not zero is offered, held unchanged,
+  to ``dnb_handshake_sync`` and crosses to ``lclk`` while the next bad packets count from zero; there every bad packet of a transfer and every receive queue drop gives its own
   one-cycle event, one per cycle (events of one cycle wait in a counter, none is merged). The
   counts cannot overflow: a transfer takes about 6 ``sbclk`` plus 6 ``lclk`` cycles, so at most
   about 5 bad packets wait in the 4-bit ``sbclk`` count, and the ``lclk`` side gives one event

@@ -93,8 +93,10 @@ module dnb_sb_ctrl #(
   // Queue occupancy: read by the bound checker only.
   logic [$clog2(RxQueueDepth+1)-1:0] rxq_count_unused[NumQueues];
   // Error events
-  logic [ErrCntBits-1:0] err_acc_q;  // bad packets not yet sent to lclk (sbclk)
-  logic err_send;
+  logic [ErrCntBits-1:0] err_acc_q;  // bad packets not yet offered to the crossing (sbclk)
+  logic [ErrCntBits-1:0] err_acc;  // with the bad packet of this cycle
+  logic [ErrCntBits-1:0] err_offer_q;  // count offered to the crossing, held until taken
+  logic err_send;  // err_offer_q is offered
   logic err_send_ready;
   logic err_cnt_valid;
   logic [ErrCntBits-1:0] err_cnt;  // bad packets of one transfer (lclk)
@@ -249,20 +251,31 @@ module dnb_sb_ctrl #(
 
   // ---------------------------------------------------------------------------------------
   // Error events: bad packets can come every 2 sbclk cycles, faster than one crossing, so
-  // they are counted in sbclk and the count goes to lclk through dnb_handshake_sync whenever
-  // it is not zero and the crossing is free. In lclk each bad packet of a transfer and each
-  // receive queue drop becomes one event, one per cycle: events of one cycle wait their turn
-  // in a counter instead of merging.
+  // they are counted in sbclk. While no count is offered, a count that is not zero moves to
+  // the offer register, which holds it until dnb_handshake_sync takes it (its value must not
+  // change while offered); bad packets meanwhile count on from zero. In lclk each bad packet
+  // of a transfer and each receive queue drop becomes one event, one per cycle: events of
+  // one cycle wait their turn in a counter instead of merging.
   // ---------------------------------------------------------------------------------------
-  assign err_send              = (err_acc_q != '0);
+  assign err_acc               = err_acc_q + ErrCntBits'(rx_eng_err);
 
   always_ff @(posedge sb_clk_i) begin
     if (!sb_rst_ni) begin
+      err_send  <= 1'b0;
       err_acc_q <= '0;
-    end else if (err_send && err_send_ready) begin
-      err_acc_q <= ErrCntBits'(rx_eng_err);
-    end else if (rx_eng_err) begin
-      err_acc_q <= err_acc_q + 1'b1;
+    end else if (!err_send) begin
+      err_send  <= (err_acc != '0);
+      err_acc_q <= '0;
+    end else begin
+      err_send  <= !err_send_ready;
+      err_acc_q <= err_acc;
+    end
+  end
+
+  // Datapath: the offered count, loaded when an offer starts.
+  always_ff @(posedge sb_clk_i) begin
+    if (!err_send && (err_acc != '0)) begin
+      err_offer_q <= err_acc;
     end
   end
 
@@ -273,7 +286,7 @@ module dnb_sb_ctrl #(
       .src_rst_ni (sb_rst_ni),
       .src_valid_i(err_send),
       .src_ready_o(err_send_ready),
-      .src_data_i (err_acc_q),
+      .src_data_i (err_offer_q),
       .dst_clk_i  (clk_i),
       .dst_rst_ni (rst_ni),
       .dst_valid_o(err_cnt_valid),

@@ -120,7 +120,7 @@ module dnb_sb_ctrl_chk #(
   else $error("dnb_sb_ctrl: received message not written to its queue although it had room");
 
   a_err_acc_room :
-  assert property (@(posedge sb_clk_i) disable iff (!sb_rst_ni) err_send |-> err_acc != '1)
+  assert property (@(posedge sb_clk_i) disable iff (!sb_rst_ni) err_acc != '1)
   else $error("dnb_sb_ctrl: bad-packet count at its limit (events could be lost)");
 
   a_ev_pending_room :
