@@ -29,7 +29,6 @@ module dnb_sb_bind;
       .rx_sel        (rx_sel),
       .sb_clk_i      (sb_clk_i),
       .sb_rst_ni     (sb_rst_ni),
-      .err_send      (err_send),
       .err_acc       (err_acc_q),
       .rxq_in_valid  (rxq_in_valid),
       .ev_pending    (ev_pending_q)

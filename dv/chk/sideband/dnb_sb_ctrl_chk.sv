@@ -38,10 +38,9 @@ module dnb_sb_ctrl_chk #(
     input logic                                  rx_cross_ready,
     input logic             [2:0]                rxq_in_ready,
     input logic                                  rx_drop,
-    // Sideband clock and reset, error pulse crossing
+    // Sideband clock and reset, bad-packet count
     input logic                                  sb_clk_i,
     input logic                                  sb_rst_ni,
-    input logic                                  err_send,
     input logic             [3:0]                err_acc,
     input logic             [2:0]                rxq_in_valid,
     input logic             [5:0]                ev_pending
