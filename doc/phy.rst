@@ -10,9 +10,10 @@ Ports and configuration
 ``dnb_phy`` has the link clock ``clk_i`` and its synchronous reset ``rst_ni``, and four
 interfaces, all in the link clock domain: ``dnb_rdi_if.phy_data`` (RDI chunks; the RDI state
 signals belong to the LTSM, which connects the same instance through ``modport ltsm``),
-``dnb_fe_if.phy`` (front-end lane words, and ``rx_clk_lock`` and ``pll_lock`` for the link
-health monitor; the rate belongs to the LTSM), ``dnb_phy_ctrl_if.phy`` (LTSM control and
-training results) and ``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected
+``dnb_fe_if.phy`` (front-end lane words; the rate and the lock status belong to the LTSM),
+``dnb_phy_ctrl_if.phy`` (LTSM control and training results, and the LTSM's synchronized
+``pll_lock`` and ``clk_lock`` for the link health monitor) and ``dnb_csr_if.phy``
+(``pattern_err_max`` and ``lane_sel`` in, the selected
 lane's error counter and the PHY's error events out).
 
 ==========================  =========================================  ======  ======
@@ -213,8 +214,9 @@ Receive
    *Lanes in use* are the lanes the receive lane map uses (the first ``Lact`` link lanes whose
    ``fail_mask`` bit is clear, from the map's select walk) and every module's valid lane. An
    unused spare, a lane of the idle half at half width and a lane marked failed take no part:
-   their FIFOs are held empty and their words are never looked at. ``deskew_start`` is only
-   given while the map is settled (the LTSM's MT_SPEEDIDLE exchange is longer than the walk).
+   their FIFOs are held empty and their words are never looked at. A ``deskew_start`` that
+   comes while the map's select walk runs (busy) waits for the walk's end, so the lanes in use
+   are always the settled map's.
 
    *Alignment deadline*: ``DESKEW_DEPTH - 3`` words of module 0 after the first lane in use saw
    its marker, every data lane in use that has not seen its marker is *mapped out*: it leaves
@@ -226,7 +228,11 @@ Receive
    tolerated skew is ``DESKEW_DEPTH - 3`` words. ``deskew_done`` rises once every lane still in
    use has seen its marker and every valid lane is among them; if a valid lane has not seen
    its marker at the deadline or overflows, ``deskew_fail`` (valid lanes are not repaired by
-   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``).
+   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``). A
+   search that is still running when the mainband goes off (``TXM_OFF``: the LTSM left
+   MT_DESKEW for RESET or TRAINERROR, e.g. on a partner restart) is abandoned: the FIFOs are
+   emptied and run unaligned, since a search whose markers never come would stop the reads
+   of the next training's unaligned compares.
 
    The deskew lane error mask is kept until the next ``deskew_start`` and is reported through
    the next pattern compare: in ``PAT_LFSR`` (MT_DATATRAIN) every lane in the mask is set in
@@ -261,7 +267,9 @@ Receive
    count while fewer than ``pattern_words`` words are compared (``PAT_LFSR``: lanes the map
    uses only), keeps it, and in data mode counts the valid framing errors of its module
    (``frm_err``: an aligned lock-step read whose valid word is neither all zeros, nor all ones,
-   nor the sync word); ``csr.phy_lane_err`` shows the counter of lane ``lane_sel``
+   nor the sync word; in narrow mode per valid byte of the partner, each all zeros, all ones or
+   the sync byte, since a data byte next to an idle byte is legal); ``csr.phy_lane_err`` shows the
+   counter of lane ``lane_sel``
    (``m*PHY_LANES + k``).
 
 3. Unmap (the lane map's shift level), descramble (per
@@ -292,7 +300,8 @@ flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two re
 steps (16:1 by ``lane_sel[3:0]`` within each group of 16 lanes, then the group by
 ``lane_sel[7:4]``), two cycles after the select, from the registered lane error counters.
 ``rx_clk_lock`` and ``pll_lock`` enter through
-``dnb_tech_sync``. Mixed pairs: the transmit share select (one-hot per module) is registered
+``dnb_tech_sync`` once, in the LTSM, which passes the synchronized copies to the PHY. Mixed pairs:
+the transmit share select (one-hot per module) is registered
 with the phase it belongs to and sits after the 3:1 stripe mux (an AND-OR of at most
 ``NUM_MODULES`` shares, 2 at Baseband-DFE, none with one module); the receive destripe is a
 ``3 * (log2(NUM_MODULES) + 1)``-input byte mux (3 with one module, 6 at Baseband-DFE) with

@@ -3,15 +3,17 @@
 //
 // Datapath: the deskew FIFO heads (combinational from the FIFO arrays) go in one stage through
 //   the lane map's shift level (one AND-OR of SPARES+1, registered selects), the XOR with the
-//   lane's descrambler keystream (a register) and the constant destripe byte map (3:1 per byte
-//   for the width and active half) into the chunk register rx_data_o, repaired or not.
+//   lane's descrambler keystream (a register) and the constant destripe byte map (per chunk
+//   byte one source byte for each link module count and width or half, so up to 3 x FoldOpts
+//   candidates, picked by fold, width, half and phase) into rx_data_o, repaired or not.
 // A word is a data word when the deskew FIFOs are aligned, a lock-step read happens, every
 //   module's valid lane carries a data word (majority of ones), data_mode_i is set and the lane
 //   map is settled. Each data word advances every descrambler. At full width each data word is
 //   one chunk; at half width the first word fills the chunk's low half and the second its high
 //   half and raises rx_valid_o. lfsr_reset_i reseeds the descramblers and the half-width phase.
-// Deskew: only the lanes the unmap uses take part; lanes that miss the alignment deadline or
-//   overflow are mapped out and marked in cmp_err_mask_o during the PAT_LFSR compare.
+// Deskew: only the lanes the unmap uses take part (a deskew start waits for the end of a lane
+//   map walk); lanes that miss the alignment deadline or overflow are mapped out and marked in
+//   cmp_err_mask_o during the PAT_LFSR compare.
 // Handshake: rx_valid_o for one cycle per chunk, no backpressure.
 // Latency: a word written into the deskew FIFO in cycle t (zero skew) is read in t+1 and its
 //   chunk is on rx_data_o with rx_valid_o in t+2.
@@ -36,6 +38,8 @@ module dnb_phy_rx #(
     output logic              [RdiBits-1:0]                rx_data_o,
     // Control (LTSM and registers)
     input  logic                                           data_mode_i,
+    // Mainband off: an unfinished deskew search returns to the unaligned pass-through
+    input  logic                                           mb_off_i,
     input  dnb_pkg::phy_pat_e                              rx_pat_i,
     input  logic                                           cmp_start_i,
     input  logic                                           deskew_start_i,
@@ -107,6 +111,23 @@ module dnb_phy_rx #(
 
   assign fold_log = dnb_pkg::phy_fold_log(M, link_modules_i);
 
+  // Deskew start interlock: the deskew aligns the lanes the map uses (map_used), which are
+  // valid only once the lane map's walk is over. A start that comes during a walk (a mask,
+  // width or half change just before it) waits for the walk's end.
+  logic map_busy;
+  logic deskew_pend_q;
+  logic deskew_go;
+
+  assign deskew_go = (deskew_start_i || deskew_pend_q) && !map_busy;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || deskew_go) begin
+      deskew_pend_q <= 1'b0;
+    end else if (deskew_start_i) begin
+      deskew_pend_q <= 1'b1;
+    end
+  end
+
   dnb_phy_deskew #(
       .CFG(CFG)
   ) u_deskew (
@@ -118,10 +139,11 @@ module dnb_phy_rx #(
       .vld_spare_i    (vld_spare_i),
       .narrow_i       (narrow_i),
       .mod_act_i      (mod_act),
-      .deskew_start_i (deskew_start_i),
+      .deskew_start_i (deskew_go),
       .used_i         (desk_used),
       .used_next_i    (desk_used_next),
       .data_mode_i    (data_mode_i),
+      .mb_off_i       (mb_off_i),
       .lock_ok_i      (lock_ok_i),
       .head_lane_o    (head_lane),
       .head_vld_o     (head_vld),
@@ -201,7 +223,6 @@ module dnb_phy_rx #(
   // Unmap ------------------------------------------------------------------------------------
   // One combinational shift level between the deskew FIFO heads and the descramblers, the same
   // with and without repair.
-  logic                       map_busy;
   logic [M-1:0][L-1:0][W-1:0] unmap_word;
   logic [M-1:0][L-1:0][W-1:0] ks_word;
   logic [M-1:0][L-1:0][W-1:0] plain_word;
@@ -241,10 +262,20 @@ module dnb_phy_rx #(
   assign idle_word = aligned && pk_rd[0] && !all_data && data_mode_i && !map_busy;
 
   // Valid framing error of a module (lane error counters): in data mode, an aligned read whose
-  // valid word is neither all zeros, nor all ones, nor the sync valid word.
+  // valid word is neither all zeros, nor all ones, nor the sync valid word. In narrow mode the
+  // read holds two of the partner's valid bytes, each of them legal alone (all zeros, all
+  // ones or the sync byte), so the check is per byte: a data byte next to an idle byte is
+  // not a framing error.
   for (genvar m = 0; m < M; m++) begin : g_frm_err
-    assign frm_err[m] = aligned && rd[m] && data_mode_i && !map_busy &&
-                        !((head_vld[m] == '0) || (head_vld[m] == '1) || (head_vld[m] == SyncVld));
+    logic [W/8-1:0] vbyte_ok;
+    logic           vword_ok;
+    for (genvar b = 0; b < W / 8; b++) begin : g_vbyte
+      assign vbyte_ok[b] = (head_vld[m][8*b+:8] == 8'h00) || (head_vld[m][8*b+:8] == 8'hFF)
+                           || (head_vld[m][8*b+:8] == dnb_pkg::SCR_SYNC_BYTE);
+    end
+    assign vword_ok = (head_vld[m] == '0) || (head_vld[m] == '1) || (head_vld[m] == SyncVld);
+    assign frm_err[m] = aligned && rd[m] && data_mode_i && !map_busy
+                        && !(narrow_i ? (&vbyte_ok) : vword_ok);
   end
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
