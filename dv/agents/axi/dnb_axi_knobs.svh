@@ -21,9 +21,15 @@ class dnb_axi_knobs;
   int unsigned w_gap_pct = 0;  // extra cycles without a W beat (slow write data)
   bit b_ready_hold = 0;  // BREADY held low (B responses queue at the subordinate)
   bit r_ready_hold = 0;  // RREADY held low
+  // RREADY low from each AW handshake until a BVALID is seen, while writes are outstanding
+  bit r_ready_wait_b = 0;
+  // BREADY low from each AR handshake until an RVALID is seen, while reads are outstanding
+  bit b_ready_wait_r = 0;
   // Subordinate responses
   int unsigned rsp_delay_max = 8;  // cycles a response waits at least 0, at most this
   int unsigned err_pct = 0;  // responses SLVERR
   int unsigned r_interleave_pct = 0;  // R beats that switch to another ready ID
   bit excl_support = 1;  // the subordinate has an exclusive access monitor per ID
+  // ARREADY low while a write whose AW was taken still waits for its last W beat
+  bit ar_ready_wait_wlast = 0;
 endclass

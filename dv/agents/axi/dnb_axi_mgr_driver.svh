@@ -3,7 +3,11 @@
 // each direction in flight. W beats follow AW order; the W beats of a burst start once its AW
 // is presented (or, for knobs.w_lead_pct of the bursts, as soon as the burst is next in W
 // order), never waiting for AWREADY. BREADY and RREADY are random at knobs.ready_pct, or held
-// low by knobs.b_ready_hold and knobs.r_ready_hold. Exclusive accesses keep their send() order
+// low by knobs.b_ready_hold and knobs.r_ready_hold. Two response dependencies that AXI4
+// allows a manager (it orders nothing between the B and R channels): with knobs.r_ready_wait_b
+// RREADY stays low from each AW handshake until a BVALID is seen, while writes taken on AW are
+// unanswered; with knobs.b_ready_wait_r BREADY stays low from each AR handshake until an RVALID
+// is seen, while reads taken on AR are unfinished. Exclusive accesses keep their send() order
 // per ID across AR and AW (the AMBA AXI rules: the write part starts after the read part has
 // completed, and matches the latest exclusive read of its ID): an exclusive write waits on AW
 // until every exclusive read of its ID sent before it has completed, its W beats never lead its
@@ -54,6 +58,10 @@ class dnb_axi_mgr_driver #(
   dnb_axi_txn aw_cur;  // the write on AW
   int unsigned excl_rd_need[int unsigned];  // serial -> exclusive writes it waits for
   bit rd_lock_q[int unsigned][$];  // ID -> LOCK of the reads presented, oldest first
+  int unsigned wr_taken;  // writes taken on AW and not answered
+  int unsigned rd_taken;  // reads taken on AR and not finished
+  bit b_seen;  // a BVALID seen since the latest AW handshake
+  bit r_seen;  // an RVALID seen since the latest AR handshake
 
   function new(vif_t v, dnb_axi_knobs k);
     vif = v;
@@ -70,6 +78,10 @@ class dnb_axi_mgr_driver #(
     n_b = 0;
     n_rlast = 0;
     enabled = 1;
+    wr_taken = 0;
+    rd_taken = 0;
+    b_seen = 0;
+    r_seen = 0;
   endfunction
 
   // Queue one burst.
@@ -131,22 +143,31 @@ class dnb_axi_mgr_driver #(
     wr_lock_q.delete();
     excl_rd_need.delete();
     rd_lock_q.delete();
-    w_beat = 0;
-    wr_out = 0;
-    rd_out = 0;
-    aw_cur = null;
+    w_beat   = 0;
+    wr_out   = 0;
+    rd_out   = 0;
+    wr_taken = 0;
+    rd_taken = 0;
+    aw_cur   = null;
   endfunction
 
   function void sample ();
     if (vif.aw_valid && vif.aw_ready) begin
       aw_busy = 0;
       n_aw++;
+      wr_taken++;
+      b_seen = 0;
       if (aw_cur != null) wr_lock_q[int'(aw_cur.id)].push_back(aw_cur.lock);
     end
     if (vif.ar_valid && vif.ar_ready) begin
       ar_busy = 0;
       n_ar++;
+      rd_taken++;
+      r_seen = 0;
     end
+    // A response valid in this edge counts as seen, also when it is taken in this edge.
+    if (vif.b_valid) b_seen = 1;
+    if (vif.r_valid) r_seen = 1;
     if (vif.w_valid && vif.w_ready) begin
       w_busy = 0;
       n_w++;
@@ -162,6 +183,7 @@ class dnb_axi_mgr_driver #(
       int unsigned id = int'(vif.b_id);
       n_b++;
       if (wr_out > 0) wr_out--;
+      if (wr_taken > 0) wr_taken--;
       if (wr_lock_q.exists(id) && wr_lock_q[id].size() != 0) begin
         if (wr_lock_q[id].pop_front()) begin
           if (!excl_wr_done.exists(id)) excl_wr_done[id] = 0;
@@ -173,6 +195,7 @@ class dnb_axi_mgr_driver #(
       int unsigned id = int'(vif.r_id);
       n_rlast++;
       if (rd_out > 0) rd_out--;
+      if (rd_taken > 0) rd_taken--;
       if (rd_lock_q.exists(id) && rd_lock_q[id].size() != 0) begin
         if (rd_lock_q[id].pop_front()) begin
           if (!excl_rd_done.exists(id)) excl_rd_done[id] = 0;
@@ -274,6 +297,16 @@ class dnb_axi_mgr_driver #(
     rd_out++;
   endfunction
 
+  // BREADY waits for an RVALID (knobs.b_ready_wait_r).
+  function bit b_wait();
+    return knobs.b_ready_wait_r && rd_taken != 0 && !r_seen;
+  endfunction
+
+  // RREADY waits for a BVALID (knobs.r_ready_wait_b).
+  function bit r_wait();
+    return knobs.r_ready_wait_b && wr_taken != 0 && !b_seen;
+  endfunction
+
   // One rising edge: sample, then drive.
   function void cycle();
     if (!vif.rst_ni) begin
@@ -284,8 +317,8 @@ class dnb_axi_mgr_driver #(
     drive_aw();
     drive_w();
     drive_ar();
-    vif.b_ready <= !knobs.b_ready_hold && 1'(dnb_axi_seq::pct(knobs.ready_pct));
-    vif.r_ready <= !knobs.r_ready_hold && 1'(dnb_axi_seq::pct(knobs.ready_pct));
+    vif.b_ready <= !knobs.b_ready_hold && !b_wait() && 1'(dnb_axi_seq::pct(knobs.ready_pct));
+    vif.r_ready <= !knobs.r_ready_hold && !r_wait() && 1'(dnb_axi_seq::pct(knobs.ready_pct));
   endfunction
 
   task run();

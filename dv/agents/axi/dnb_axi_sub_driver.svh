@@ -16,6 +16,8 @@
 // exclusive one, and local_write(), another manager of the same memory) clears every monitor
 // whose range holds that byte. Without knobs.excl_support exclusive accesses are answered OKAY
 // and handled as normal ones (the fail-safe of a subordinate with no monitor).
+// With knobs.ar_ready_wait_wlast ARREADY stays low while a write whose AW was taken still
+// waits for its last W beat (AXI4 lets a subordinate make ARREADY wait on any other channel).
 // Timing: cycle() per rising edge, sample then drive (nonblocking); valid holds until ready.
 // flush() forgets everything in flight (a reset of the subordinate's domain).
 class dnb_axi_sub_driver #(
@@ -292,6 +294,11 @@ class dnb_axi_sub_driver #(
     r_busy = 1;
   endfunction
 
+  // ARREADY waits for the last W beat of a write taken on AW (knobs.ar_ready_wait_wlast).
+  function bit ar_wait();
+    return knobs.ar_ready_wait_wlast && aw_q.size() != 0;
+  endfunction
+
   function void cycle();
     cyc++;
     if (!vif.rst_ni) begin
@@ -304,7 +311,7 @@ class dnb_axi_sub_driver #(
     drive_r();
     vif.aw_ready <= accept && 1'(dnb_axi_seq::pct(knobs.ready_pct));
     vif.w_ready  <= accept && 1'(dnb_axi_seq::pct(knobs.ready_pct));
-    vif.ar_ready <= accept && 1'(dnb_axi_seq::pct(knobs.ready_pct));
+    vif.ar_ready <= accept && !ar_wait() && 1'(dnb_axi_seq::pct(knobs.ready_pct));
   endfunction
 
   task run();
