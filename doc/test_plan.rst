@@ -32,8 +32,10 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 ``+test=<name>``; they share the bench ``tb_top_e2e`` and one build per folder:
 ``top_e2e_bb`` (Baseband-DFE: traffic, link drops with 64 writes and 64 reads outstanding,
 ``perf``), ``top_e2e_rf`` (RF-control: traffic on three seeds, AXI clock at 500, 487 and
-250 MHz), ``top_regs_rf`` (registers, interrupts, counters, remote access, PM) and
-``top_faults_rf`` (faults of the device models). Unless a run says otherwise the AXI clock runs
+250 MHz), ``top_regs_rf`` (registers, interrupts, counters, remote access, PM),
+``top_faults_rf`` (faults of the device models), and ``top_axi_rf`` and ``top_axi_bb`` (SoC
+behaviours AXI4 permits, exclusive pairs, partial-flit starvation; they share the builds of
+``top_e2e_rf`` and ``top_e2e_bb``). Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
 ``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
@@ -200,6 +202,23 @@ strobe; AR between W beats; R groups of 1 to 8
 beats; a new TDEST every beat; slots and credits
 per item (``BEAT_SLOTS`` + lead count) within the
 pools and all returned
+SoC ready dependencies AXI4 allows: RREADY         ``top_axi_rf``, ``top_axi_bb``
+waiting for a BVALID, BREADY for an RVALID (die    (``r_after_b``, ``b_after_r``,
+A's manager), ARREADY for the last W beat of a     ``ar_after_w``)
+write whose AW was taken (die B's subordinate),
+under mixed reads and writes: every request
+answered once with its data, within a cycle bound
+Exclusive pairs of three IDs over the two pinned   ``top_axi_rf/excl``, ``top_axi_bb/excl``
+tags beside a fourth ID's ordinary reads: EXOKAY
+reads, EXOKAY or OKAY writes, the partner's
+memory as each outcome says, at least one pair
+succeeding, everything answered
+A lone AR and a lone B behind saturated stream     ``top_axi_rf/starve``,
+traffic of the same direction with                 ``top_axi_bb/starve``
+``PARTIAL_FLIT_TIMEOUT`` 8: AXI-to-AXI latency
+within the timeout, one flit and the AXI-to-AXI
+latency of the performance section, on an idle
+link and under the stream
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
 =================================================  ========================================

@@ -234,9 +234,11 @@ class dnb_e2e_env #(
       mgr_drv[d].ar_q.delete();
       mgr_drv[d].aw_shown.delete();
       mgr_drv[d].w_lead_ok.delete();
-      mgr_drv[d].w_beat = 0;
-      mgr_drv[d].wr_out = 0;
-      mgr_drv[d].rd_out = 0;
+      mgr_drv[d].w_beat   = 0;
+      mgr_drv[d].wr_out   = 0;
+      mgr_drv[d].rd_out   = 0;
+      mgr_drv[d].wr_taken = 0;
+      mgr_drv[d].rd_taken = 0;
       sub_drv[d].aw_q.delete();
       sub_drv[d].wd_q.delete();
       sub_drv[d].ws_q.delete();

@@ -123,6 +123,18 @@ class dnb_e2e_test_factory #(
         dnb_e2e_retrain_count_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "r_after_b", "b_after_r", "ar_after_w": begin
+        dnb_e2e_ready_dep_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new(name);
+        return t;
+      end
+      "excl": begin
+        dnb_e2e_excl_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "starve": begin
+        dnb_e2e_starve_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

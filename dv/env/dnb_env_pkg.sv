@@ -38,5 +38,8 @@ package dnb_env_pkg;
   `include "dnb_e2e_irq_train_fail_test.svh"
   `include "dnb_e2e_lane_counters_test.svh"
   `include "dnb_e2e_retrain_count_test.svh"
+  `include "dnb_e2e_ready_dep_test.svh"
+  `include "dnb_e2e_excl_test.svh"
+  `include "dnb_e2e_starve_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage
