@@ -1,21 +1,23 @@
 // dnb_e2e_starve_test: a lone request or response behind saturated stream traffic of the same
 // direction (part of dnb_env_pkg). With FLIT_TMR.PARTIAL_FLIT_TIMEOUT = T (+pft=T, 8 by
-// default) on both dies, the adapter section emits a partial DATA flit once its slots have
-// waited T cycles since they arrived or since the destination's last DATA flit; a memory-mapped
-// slot and stream slots never share a flit, so stream flits must not hold a lone AR or B back.
-// Die A's stream input is offered a beat every AXI cycle (random packets, TREADY of die B's
-// output always high) while, one at a time, +lone=N times each:
+// default) on both dies, the adapter section emits a destination's partial DATA flit once its
+// slots have waited T cycles since they arrived or since that destination's last DATA flit; a
+// memory-mapped slot and stream slots never share a flit, so stream flits must not hold a
+// lone AR or B back. Die A's stream input is offered a beat every AXI cycle (random packets,
+// TREADY of die B's output always high) while, one at a time, +lone=N times each:
 //  - die A's SoC sends a single-beat read: latency from its AR handshake on die A's s_axi to
 //    ARVALID on die B's m_axi;
 //  - die B's SoC sends a single-beat write: latency of its B, from the B handshake on die A's
 //    m_axi to BVALID on die B's s_axi (the B travels with the stream).
-// Each latency, in link cycles (the AXI clock at the link clock's frequency), must stay within
-// T + one flit + the AXI-to-AXI latency of the performance section: 32 cycles with 14 of them
-// FDI to FDI at 256-byte flits; at 68-byte flits FDI to FDI is about 24 (performance section,
-// credit round trip), so 42. One flit is the flit's bytes over the raw lane bytes per cycle,
-// rounded up (1 at Baseband-DFE, 5 at RF-control). The same items are first measured on an
-// idle link against the same bound. An item not there within +lone_max=N cycles fails the run.
-// Figures are printed as MEASURED lines.
+// Bound, in link cycles (the AXI clock at the link clock's frequency): the adapter section's
+// partial-flit bound, T + A + 1 with A the arbitration wait of the item's class (the other
+// three requesters' ARB weights + 1 each, plus 3) in flit times F, plus the AXI-to-AXI
+// latency of the performance section: 32 with 14 of them FDI to FDI at 256-byte flits; at
+// 68-byte flits FDI to FDI is about 24 (performance section, credit round trip), so 42. F is
+// the flit's bytes over the raw lane bytes per cycle, rounded up (1 at Baseband-DFE, 5 at
+// RF-control). The items are first measured on an idle link against the same bound. An item
+// not there within +lone_max=N cycles fails the run. Figures are printed as MEASURED lines,
+// with the bound and, for comparison, T + one flit + the AXI-to-AXI latency.
 class dnb_e2e_starve_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -39,7 +41,8 @@ class dnb_e2e_starve_test #(
   int unsigned pft;
   int unsigned n_lone;
   int unsigned lone_max;
-  longint unsigned bound;
+  longint unsigned bound[2];  // AR (REQ class), B (RSP class)
+  longint unsigned tight;  // T + one flit + AXI to AXI
   bit feeding;
   // Latency measurement of the item in flight (one at a time).
   bit ar_wait;
@@ -150,10 +153,12 @@ class dnb_e2e_starve_test #(
   function void report(string what, int unsigned from_ar, int unsigned from_b, int unsigned n);
     longint unsigned ar_max = qmax(ar_lat, from_ar);
     longint unsigned b_max = qmax(b_lat, from_b);
-    $display("MEASURED top_starve %s %s lone_ar_cycles %0d bound %0d (%0d items)", cfg_name, what,
-             ar_max, bound, ar_lat.size() - from_ar);
-    $display("MEASURED top_starve %s %s lone_b_cycles %0d bound %0d (%0d items)", cfg_name, what,
-             b_max, bound, b_lat.size() - from_b);
+    $display(
+        "MEASURED top_starve %s %s lone_ar_cycles %0d bound %0d (one-flit figure %0d, %0d items)",
+        cfg_name, what, ar_max, bound[0], tight, ar_lat.size() - from_ar);
+    $display(
+        "MEASURED top_starve %s %s lone_b_cycles %0d bound %0d (one-flit figure %0d, %0d items)",
+        cfg_name, what, b_max, bound[1], tight, b_lat.size() - from_b);
     rpt.check(ar_lat.size() - from_ar == n && b_lat.size() - from_b == n, $sformatf(
               "%s: %0d AR and %0d B latencies measured of %0d each",
               what,
@@ -161,17 +166,48 @@ class dnb_e2e_starve_test #(
               b_lat.size() - from_b,
               n
               ));
-    rpt.check(ar_max <= bound, $sformatf(
-              "%s: lone AR latency %0d above the bound %0d", what, ar_max, bound));
-    rpt.check(b_max <= bound, $sformatf(
-              "%s: lone B latency %0d above the bound %0d", what, b_max, bound));
+    rpt.check(ar_max <= bound[0], $sformatf(
+              "%s: lone AR latency %0d above the bound %0d", what, ar_max, bound[0]));
+    rpt.check(b_max <= bound[1], $sformatf(
+              "%s: lone B latency %0d above the bound %0d", what, b_max, bound[1]));
   endfunction
+
+  // The bounds from the trained format and the ARB weights of die A (the sender).
+  task set_bounds();
+    bit [31:0] arb;
+    int unsigned w[4];  // REQ, RSP, STREAM, credit return
+    int unsigned flit_bytes;
+    int unsigned flit_time;
+    int unsigned fixed;
+    rd(0, "ARB", arb);
+    w[0] = fget("ARB", "REQ", arb);
+    w[1] = fget("ARB", "RSP", arb);
+    w[2] = fget("ARB", "STREAM", arb);
+    w[3] = fget("ARB", "CREDIT", arb);
+    flit_bytes = (env.probe[0].fmt == dnb_pkg::FMT_256) ? 256 : 68;
+    flit_time = (flit_bytes + raw_bytes - 1) / raw_bytes;
+    fixed = AXI_TO_AXI - FDI_TO_FDI_256;
+    fixed += (env.probe[0].fmt == dnb_pkg::FMT_256) ? FDI_TO_FDI_256 : FDI_TO_FDI_68;
+    for (int c = 0; c < 2; c++) begin
+      int unsigned a = 3;
+      for (int o = 0; o < 4; o++) if (o != c) a += w[o] + 1;
+      bound[c] = longint'(pft + (a + 1) * flit_time + fixed);
+      rpt.info($sformatf(
+               "starve: %s bound %0d = timeout %0d + (A %0d + 1) x flit %0d + AXI to AXI %0d",
+               c == 0 ? "AR" : "B",
+               bound[c],
+               pft,
+               a,
+               flit_time,
+               fixed
+               ));
+    end
+    tight = longint'(pft + flit_time + fixed);
+  endtask
 
   virtual task body();
     bit [31:0] v;
     bit ok;
-    int unsigned flit_bytes;
-    int unsigned fdi;
     int unsigned ar0;
     int unsigned b0;
     int unsigned sent0;
@@ -187,17 +223,7 @@ class dnb_e2e_starve_test #(
       rpt.check(v == pft, $sformatf("die %0d: PARTIAL_FLIT_TIMEOUT reads %0d", d, v));
     end
     rpt.check(env.probe[0].fmt != dnb_pkg::FMT_RAW, "starve: the link trained in Raw format");
-    flit_bytes = (env.probe[0].fmt == dnb_pkg::FMT_256) ? 256 : 68;
-    fdi = (env.probe[0].fmt == dnb_pkg::FMT_256) ? FDI_TO_FDI_256 : FDI_TO_FDI_68;
-    bound = longint'(pft + (flit_bytes + raw_bytes - 1) / raw_bytes + AXI_TO_AXI - FDI_TO_FDI_256 +
-                     fdi);
-    rpt.info($sformatf(
-             "starve: bound %0d = timeout %0d + flit %0d + AXI to AXI %0d",
-             bound,
-             pft,
-             (flit_bytes + raw_bytes - 1) / raw_bytes,
-             AXI_TO_AXI - FDI_TO_FDI_256 + fdi
-             ));
+    set_bounds();
     fork
       watch();
     join_none
