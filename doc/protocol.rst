@@ -206,7 +206,11 @@ it is dropped whole and logged as ``ERR_PROTO``. A well-formed slot stream never
   with a W beat: the beat belongs to an earlier burst). AW requests wait in a queue of
   ``OUTSTANDING`` entries, so the W beats of a burst are reached even when the local
   subordinate waits for ``WVALID`` before it raises ``AWREADY`` (AXI4 allows it) while every
-  outstanding AW precedes them in the class stream.
+  outstanding AW precedes them in the class stream. AR requests wait in a queue of
+  ``OUTSTANDING`` entries as well, so an AR that the local subordinate holds (``ARREADY`` low,
+  for instance until it has the W data of a write it already accepted) never stops the W beats
+  behind it: the partner has at most ``OUTSTANDING`` reads outstanding, so every AR ahead of a
+  W beat fits in the queue.
 * Response class: ``B`` gives a subordinate-port B with the tag's original ID (tracker
   completion); ``R`` headers and their beats give R beats with ``RLAST`` from the tracker's beat
   count; the first beat in its header's item takes the header's tag and RRESP directly.

@@ -8,8 +8,8 @@
 //   first, then those of earlier WS items); a beat gives a W beat with those strobes (without
 //   WS: the strobe its burst implies, dnb_prot_strb_gen) and WLAST from the burst length. A
 //   beat belongs to the oldest queued burst, or to its item's own AW when none is queued. AW
-//   leaves through a queue of OUTSTANDING entries (a subordinate may wait for W before
-//   AWREADY), AR and W through output registers (dnb_reg_slice). A header slot with an
+//   and AR leave through queues of OUTSTANDING entries (a subordinate may wait for W before
+//   AWREADY or ARREADY), W through an output register (dnb_reg_slice). A header slot with an
 //   unknown message code, or an AW or AR after a lead's first slot, is dropped and raises
 //   err_proto_o.
 // Link loss: while link_up_i is low the FIFO is emptied and the items dropped; every burst
@@ -151,9 +151,9 @@ module dnb_prot_rx_req #(
 
   // Item acceptance --------------------------------------------------------------------------
   // An item is taken whole, once every channel it feeds has room: the AW queue and the burst
-  // queue for an AW, the AR output register for an AR, the W output register and a burst
+  // queue for an AW, the AR queue for an AR, the W output register and a burst
   // (queued, or the item's own AW) for a beat. Room comes from registered counts and flags,
-  // and for AR and W from the port's ready through the output register's one gate (its valid
+  // and for W from the port's ready through the output register's one gate (its valid
   // is a register, so no loop forms through a subordinate whose ready follows valid). The burst
   // queue's fall-through ready depends on the W side, so using it here would close a loop.
   logic take;
@@ -317,17 +317,27 @@ module dnb_prot_rx_req #(
       .count_o    (awq_count)
   );
 
-  dnb_reg_slice #(
-      .WIDTH(AxBits)
-  ) u_ar_reg (
+  // AR queue of OUTSTANDING entries, for the same reason: a subordinate may hold ARREADY
+  // until it has the W data of a write it already accepted, and the partner's outstanding
+  // reads (at most OUTSTANDING) can all precede that write's W items in the class stream. With
+  // a shorter AR output, an AR at the head would stop every W beat behind it.
+  logic [$clog2(CFG.OUTSTANDING+1)-1:0] arq_count;
+
+  dnb_sync_fifo #(
+      .WIDTH       (AxBits),
+      .DEPTH       (CFG.OUTSTANDING),
+      .FALL_THROUGH(1'b0)
+  ) u_ar_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (take_ar),
       .in_ready_o (ar_in_ready),
       .in_data_i  (ax_in),
       .out_valid_o(m_axi.ar_valid),
       .out_ready_i(m_axi.ar_ready),
-      .out_data_o (ar_out)
+      .out_data_o (ar_out),
+      .count_o    (arq_count)
   );
 
   dnb_reg_slice #(
@@ -370,6 +380,6 @@ module dnb_prot_rx_req #(
   // Strobe bits above the data width exist only because a WS slot holds 120 of them.
   logic unused_slot;
   assign unused_slot = ^{ax.rsvd, ax.tag, ax.addr, item_lead_i, item_data_i[DW-1:SLOT_BITS]};
-  assign unused = ^{bq_in_ready, awq_count, unused_slot, strb_cur, lead_slot};
+  assign unused = ^{bq_in_ready, awq_count, arq_count, unused_slot, strb_cur, lead_slot};
 
 endmodule
