@@ -93,6 +93,7 @@ filesets:
       - rtl/prot_tx/dnb_prot_tx_stream.sv
       - rtl/prot_tx/dnb_prot_tx.sv
       - rtl/prot_trk/dnb_prot_tracker.sv
+      - rtl/prot_rx/dnb_prot_rx_bsplit.sv
       - rtl/prot_rx/dnb_prot_rx_pool.sv
       - rtl/prot_rx/dnb_prot_rx_rsp.sv
       - rtl/prot_rx/dnb_prot_rx_req.sv

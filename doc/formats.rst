@@ -428,7 +428,10 @@ class as the partner advertised it in the parameter exchange (``LM_PARAM_REQ``;
 partner's pool is smaller, the difference is held back (an item passes only while the counter
 holds its slots plus that difference), and a larger partner pool is used up to
 ``CREDIT_SLOTS``. It sends a header or beat only when the class has credits for all its slots (1 for a header item, ``BEAT_SLOTS`` plus its lead header slots
-for a beat item; interfaces section, FDI). The receiver's
+for a beat item; interfaces section, FDI). A ``B`` header item of the response class is the
+exception: it costs no credit and takes no slot of the receiver's pool, which holds ``B``
+headers in a queue of their own sized for every write the receiver can have outstanding
+(protocol section, RX bridge). The receiver's
 protocol RX bridge counts the slots it has freed per class, cumulatively modulo 4096, and the
 adapter sends these counts in flit headers (256B format, one class per flit, in rotation) and in
 CTRL flits (all three). The transmitter adds back ``(new - last) mod 4096`` each time a count

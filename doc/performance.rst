@@ -70,7 +70,8 @@ A 256-byte flit has 12 header bytes, 15 slots (240 bytes) and 4 CRC bytes: at mo
 the lane bytes are slots. Per direction, with 4 KB writes one way and their responses the other:
 
 * A 4 KB write is one ``AW`` slot + 32 beats x 8 slots = 257 slots; full strobes need no
-  ``WS`` slot. Its ``B`` is one slot in the other direction.
+  ``WS`` slot. Its ``B`` is one slot in the other direction, which takes no credit and no pool
+  slot there (protocol section, B items).
 * Per direction the writes need 0.9 beats x 8 slots = 7.2 slots per cycle plus 7.2/256 slot for
   AW and B: 7.23 of the 15 slots. The link does not limit target 1; the bridges' beat rate does
   (one W beat per cycle per class, one ``AW`` slot per 32 beats: at most 32/33 = 0.97 beats per
@@ -102,7 +103,8 @@ the lane bytes are slots. Per direction, with 4 KB writes one way and their resp
 Credit round trip and pool size. A slot's credit leaves the transmitter's counter when its
 item enters the credit gate's output register and comes back when the partner's pool has
 passed the item on and a flit has carried the new count back: one FDI-to-FDI trip out, the
-pool's write and read (2 cycles while the pool holds slots), the wait for a carrier, one
+pool's write and read (2 cycles while the pool holds slots; 3 in the response class, whose B
+split stage comes first), the wait for a carrier, one
 FDI-to-FDI trip back and the gate's two registers. At Baseband-DFE the carrier is the next
 DATA flit header of the reverse
 direction that rotates to the class (every third flit), and the 512-slot pools are about 35

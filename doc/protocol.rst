@@ -102,8 +102,8 @@ AXI side (``aclk``):
   always header items; they take turns with the other items when both wait. A W beat leaves
   only behind its burst's ``AW`` (sent before it, or leading it): AXI4 write data follows AW
   order.
-* Manager-port responses (local SoC answering the partner): each B gives a ``B`` header item;
-  R beats are grouped, up to 8 consecutive beats of one ID (as many as are waiting, never
+* Manager-port responses (local SoC answering the partner): each B gives a ``B`` header item,
+  which leaves on a path of its own (below), never behind R data; R beats are grouped, up to 8 consecutive beats of one ID (as many as are waiting, never
   waiting for more), into one ``R`` message: its first beat item led by the ``R`` header, then
   one beat item per further beat.
 * Stream in: beats are grouped up to 8 consecutive beats of one TDEST ending at TLAST (as many
@@ -132,7 +132,16 @@ RF-control, one at RSP and STREAM) and a credit gate: an item goes to ``fdi.tx_*
 class's
 ``dnb_credit_counter`` holds its slots (1 for a header item, ``BEAT_SLOTS`` plus its lead count
 for a beat item; the gate compares the count with a registered threshold per item size), and
-the output register drives ``tx_lead_count`` and ``tx_lead`` with the item. Partner counts
+the output register drives ``tx_lead_count`` and ``tx_lead`` with the item. ``B`` items cross
+from ``aclk`` through their own ``dnb_async_fifo`` (16 entries of tag and ``BRESP``), apart from
+the response class's R items, and cost no credit: the RSP output register takes the waiting
+``B`` item whenever the R item at the head of the RSP FIFO cannot go (no item, or too few
+credits), and alternates with R items when both can, so a ``B`` never waits behind an R item
+that waits for credits, and R data never waits for more than one ``B`` while it has credits.
+A ``B`` needs no credit because the partner holds its ``B`` headers outside its receive pool,
+in a queue of ``OUTSTANDING`` entries (RX bridge), and has at most ``OUTSTANDING`` of them
+owed: its own tracker bounds the writes it has outstanding, and each gets one ``B``. ``B``
+items may so sit between the beat items of an R message in the class stream. Partner counts
 (``cred_partner``) are turned into returns ``(new - last) mod 4096``. When ``link_up`` is low,
 items are discarded at the gate (requests are answered by the RX bridge's link-loss drain) and
 the counters are cleared.
@@ -140,7 +149,21 @@ the counters are cleared.
 RX bridge
 ---------
 
-FDI side (``lclk``): per class a receive pool of ``CREDIT_SLOTS`` slots that takes up to
+FDI side (``lclk``): response headers first (``dnb_prot_rx_bsplit``): the response class's
+received ``B`` header slots are taken out of its slots before its pool. A register stage in
+front of the pool places each other slot by its rank among them (a prefix count over the
+received slots and one select per output slot) and the ``B`` slots likewise by their rank among
+the ``B`` slots; in the next cycle the remaining slots enter the pool as received slots, and
+the ``B`` slots' tag and ``BRESP`` enter a ``B`` queue of ``OUTSTANDING`` entries (flops,
+written up to ``FLIT_SLOTS`` per cycle at the queue's write pointer, read one per cycle), which
+crosses to ``aclk`` through a ``dnb_async_fifo`` of its own. The queue never fills: the
+partner sends one ``B`` per write, and this die's tracker has at most ``OUTSTANDING`` writes
+outstanding, each retired only when its ``B`` leaves the queue's ``aclk`` side. So the response
+pool holds R data only, ``B`` headers take no pool slot and free no credit, a held ``RREADY``
+never stops a ``B`` and a held ``BREADY`` never stops R data. The stage adds one cycle to the
+response class; the request and stream classes have none.
+
+Per class a receive pool of ``CREDIT_SLOTS`` slots that takes up to
 ``FLIT_SLOTS`` slots per cycle and gives one item per cycle into the class's
 ``dnb_async_fifo`` towards ``aclk``. The pool's slots are one-slot-wide banks of
 ``dnb_tech_ram_2p`` written round-robin; the bank count is the power of two at or above both
@@ -188,14 +211,14 @@ Class      Items
 =========  ================================================================================
 Request    ``AW``, ``AR`` or ``WS`` alone; a W beat alone; a W beat led by an ``AW`` or
            ``AR`` and/or its ``WS`` slots (message header first)
-Response   ``B`` or ``R`` alone; an R beat of an open group; an ``R`` header of one or more
+Response   ``R`` alone; an R beat of an open group; an ``R`` header of one or more
            beats with its group's first beat
 Stream     ``SH`` alone; a beat of an open group; an ``SH`` header of one or more beats with
            its group's first beat
 =========  ================================================================================
 
 Any other item (an unknown message code, an ``AW`` or ``AR`` after a lead's first slot, a
-``B`` with a beat, a header inside an open group, a beat outside one) is a transmitter error:
+header inside an open group, a beat outside one) is a transmitter error:
 it is dropped whole and logged as ``ERR_PROTO``. A well-formed slot stream never gives one.
 
 * Request class: an ``AW`` gives a manager-port AW with ``AWID`` = tag and queues its burst; a
@@ -211,9 +234,13 @@ it is dropped whole and logged as ``ERR_PROTO``. A well-formed slot stream never
   for instance until it has the W data of a write it already accepted) never stops the W beats
   behind it: the partner has at most ``OUTSTANDING`` reads outstanding, so every AR ahead of a
   W beat fits in the queue.
-* Response class: ``B`` gives a subordinate-port B with the tag's original ID (tracker
-  completion); ``R`` headers and their beats give R beats with ``RLAST`` from the tracker's beat
-  count; the first beat in its header's item takes the header's tag and RRESP directly.
+* Response class: two handlers that share nothing but the tracker, whose write and read
+  tables are apart. Each ``B`` from the ``B`` queue gives a subordinate-port B with the tag's
+  original ID (tracker completion); ``R`` headers and their beats from the class FIFO give R
+  beats with ``RLAST`` from the tracker's beat count; the first beat in its header's item takes
+  the header's tag and RRESP directly. B and R leave through skid buffers of their own, so a
+  manager that holds ``RREADY`` until it has seen ``BVALID`` (or ``BREADY`` until ``RVALID``)
+  still gets both, as on a direct AXI4 connection.
 * Stream class: ``SH`` headers and beats give stream-out beats with TDEST, TUSER, TLAST and
   TKEEP (all ones, or the first ``last_bytes+1`` bytes on a TLAST beat); the first beat in its
   header's item takes its fields from the header directly.
@@ -261,8 +288,10 @@ When ``link_up`` falls (it crosses to ``aclk`` through ``dnb_tech_sync``):
   cut, and every later stream message of a cut packet (and of a packet whose first message was
   dropped) is dropped up to and including its TLAST, also after the link is back, so the tail
   of a cut packet never reaches the partner as a packet of its own.
-* Receive pools and FIFOs are flushed (an item held on a pool's output still leaves into its
-  FIFO, whose AXI side drops everything while it sees the link down); credit counters return to
+* Receive pools, the ``B`` queue and the FIFOs are flushed (an item held on a pool's output
+  still leaves into its FIFO, whose AXI side drops everything while it sees the link down; the
+  ``B`` FIFO's AXI side likewise); ``B`` items waiting in the TX bridge are discarded as R items
+  are; credit counters return to
   ``CREDIT_SLOTS`` and freed-slot counts to zero. The link must stay down for more than the
   FIFOs' crossing time (about 10 cycles), which every path through LINKERROR or RESET does.
 
@@ -331,5 +360,6 @@ Port                    Clock      Meaning
 Ordering rules
 --------------
 
-Within a class, items leave in order; between classes there is no order. Same-ID responses keep
+Within a class, items leave in order, except that ``B`` items pass R items (AXI4 puts no order
+between the B and R channels); between classes there is no order. Same-ID responses keep
 their order (tags above). W follows AW order. A stream keeps beat order per die pair.

@@ -4,16 +4,17 @@
 //
 // Structure: per class a dnb_prot_rx_pool in lclk (receive buffer of CREDIT_SLOTS slots that
 //   rebuilds items: a header alone, or a beat with the header slots that lead it; cred_released)
-//   and a dnb_async_fifo of 16 items to aclk, as wide as the class's items (REQ: 1 + WS slots
-//   of lead, RSP and STREAM: one); then dnb_prot_rx_req, dnb_prot_rx_rsp (tracker completion,
+//   and a dnb_async_fifo of 16 items to aclk (REQ: 1 + WS slots of lead, RSP and STREAM: one);
+//   in front of the RSP pool dnb_prot_rx_bsplit takes the B headers out into a B queue with a
+//   dnb_async_fifo of its own. Then dnb_prot_rx_req, dnb_prot_rx_rsp (tracker completion,
 //   link-loss drain) and dnb_prot_rx_stream in aclk. fdi.link_up crosses to aclk through
 //   dnb_tech_sync; live_o/hold_o tell the TX bridge whether requests go to the link; w_open_i:
 //   writes held by the tracker still owe W beats.
 // Latency: rx_slot to AXI valid 7 to 8 link cycles (pool bank write and read, the
-//   asynchronous FIFO's 4, the output register).
-// Throughput: one item per class per cycle; a header and the beat it leads are one item.
+//   asynchronous FIFO's 4, the output register), one more for R and B (the B split stage).
+// Throughput: one item per class per cycle, and one B; a header and its beat are one item.
 // Handshakes: no backpressure on fdi.rx_*: credits bound each pool; valid/ready on AXI.
-// Outstanding counts and error events reach lclk through dnb_handshake_sync and
+//   Outstanding counts and error events reach lclk through dnb_handshake_sync and
 //   dnb_pulse_sync (err_o: one-cycle pulses, bit = dnb_pkg::err_code_e; events merge).
 // Clocks: clk_a_i/rst_a_ni (aclk), clk_l_i/rst_l_ni (lclk), resets already synchronized to
 //   their clocks and asserted together.
@@ -63,6 +64,9 @@ module dnb_prot_rx #(
   localparam int unsigned FifoDepth = 16;  // covers the two-way synchronizer delay at 1/cycle
   localparam int unsigned SyncStages = 2;
   localparam int unsigned CountBits = 16;  // outstanding writes and reads
+  localparam int unsigned FS = flit_slots(CFG);
+  localparam int unsigned CNTW = $clog2(FS + 1);
+  localparam int unsigned TW = tag_bits(CFG);
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -94,6 +98,15 @@ module dnb_prot_rx #(
   logic [NCL-1:0][     LW-1:0]         item_lead_count;
   logic [NCL-1:0][MaxLead-1:0][SB-1:0] item_lead;
   logic [NCL-1:0][     DW-1:0]         item_data;
+  // B responses: out of the RSP slots in lclk, crossed to aclk on their own
+  logic                                b_l_valid;
+  logic                                b_l_ready;
+  logic [ TW-1:0]                      b_l_tag;
+  logic [    1:0]                      b_l_resp;
+  logic                                b_a_valid;
+  logic                                b_a_ready;
+  logic [ TW-1:0]                      b_a_tag;
+  logic [    1:0]                      b_a_resp;
 
   for (genvar c = 0; c < NCL; c++) begin : g_class
     localparam int unsigned WsSlots = (c == int'(CL_REQ)) ? strb_slots(CFG) : 0;
@@ -107,6 +120,34 @@ module dnb_prot_rx #(
     logic [  DW-1:0]         p_data;
     logic [  Lw-1:0]         i_lead_count;
     logic [Lead-1:0][SB-1:0] i_lead;
+    logic [CNTW-1:0]         s_count;
+    logic [  FS-1:0]         s_hdr;
+    logic [  FS-1:0][SB-1:0] s_slot;
+
+    // The RSP pool takes the received slots without their B headers.
+    if (c == int'(CL_RSP)) begin : g_bsplit
+      dnb_prot_rx_bsplit #(
+          .CFG(CFG)
+      ) u_bsplit (
+          .clk_i      (clk_l_i),
+          .rst_ni     (rst_l_ni),
+          .link_up_i  (fdi.link_up),
+          .rx_count_i (fdi.rx_count[c]),
+          .rx_hdr_i   (fdi.rx_hdr[c]),
+          .rx_slot_i  (fdi.rx_slot[c]),
+          .out_count_o(s_count),
+          .out_hdr_o  (s_hdr),
+          .out_slot_o (s_slot),
+          .b_valid_o  (b_l_valid),
+          .b_ready_i  (b_l_ready),
+          .b_tag_o    (b_l_tag),
+          .b_resp_o   (b_l_resp)
+      );
+    end else begin : g_direct
+      assign s_count = fdi.rx_count[c];
+      assign s_hdr   = fdi.rx_hdr[c];
+      assign s_slot  = fdi.rx_slot[c];
+    end
 
     dnb_prot_rx_pool #(
         .CFG     (CFG),
@@ -115,9 +156,9 @@ module dnb_prot_rx #(
         .clk_i           (clk_l_i),
         .rst_ni          (rst_l_ni),
         .link_up_i       (fdi.link_up),
-        .rx_count_i      (fdi.rx_count[c]),
-        .rx_hdr_i        (fdi.rx_hdr[c]),
-        .rx_slot_i       (fdi.rx_slot[c]),
+        .rx_count_i      (s_count),
+        .rx_hdr_i        (s_hdr),
+        .rx_slot_i       (s_slot),
         .out_valid_o     (pool_valid[c]),
         .out_ready_i     (pool_ready[c]),
         .out_hdr_o       (p_hdr),
@@ -147,6 +188,23 @@ module dnb_prot_rx #(
     assign item_lead_count[c] = LW'(i_lead_count);
     assign item_lead[c]       = (MaxLead * SB)'(i_lead);
   end
+
+  dnb_async_fifo #(
+      .WIDTH      (TW + 2),
+      .DEPTH      (FifoDepth),
+      .SYNC_STAGES(SyncStages)
+  ) u_b_fifo (
+      .wr_clk_i  (clk_l_i),
+      .wr_rst_ni (rst_l_ni),
+      .wr_valid_i(b_l_valid),
+      .wr_ready_o(b_l_ready),
+      .wr_data_i ({b_l_tag, b_l_resp}),
+      .rd_clk_i  (clk_a_i),
+      .rd_rst_ni (rst_a_ni),
+      .rd_valid_o(b_a_valid),
+      .rd_ready_i(b_a_ready),
+      .rd_data_o ({b_a_tag, b_a_resp})
+  );
 
   // Class handlers (aclk) ----------------------------------------------------------------------
   logic err_proto_req;
@@ -190,6 +248,10 @@ module dnb_prot_rx #(
       .item_lead_i     (item_lead_count[CL_RSP][0]),
       .item_lead_slot_i(item_lead[CL_RSP][0]),
       .item_data_i     (item_data[CL_RSP]),
+      .b_valid_i       (b_a_valid),
+      .b_ready_o       (b_a_ready),
+      .b_tag_i         (b_a_tag),
+      .b_resp_i        (b_a_resp),
       .s_axi           (s_axi),
       .trk             (trk),
       .err_linkloss_o  (err_linkloss),

@@ -1,50 +1,54 @@
 // dnb_prot_rx_rsp: response class of the protocol RX bridge (AXI clock domain): B and R on the
 // local AXI4 subordinate port, and the link-loss drain.
 //
-// Function: one item per cycle from the response class FIFO, in order. A B header gives a B
-//   with the original ID from the tracker (wr_done); an R header opens a group whose beats
-//   give R beats with the original ID and RLAST from the tracker (rd_beat, one per beat). The
-//   group's first beat may come in the R header's item (item_lead_i), the header's tag and
-//   RESP then serve it directly. B and R leave through skid buffers.
-// Link loss: drain mode starts when link_up_i is low. Items are dropped, the open group is
-//   abandoned (the tracker still knows each read's remaining beats) and every outstanding
+// Function: B and R apart, each with its own input and skid buffer, so neither waits for the
+//   other. Each B from the B queue (b_*) gives a B with the original ID from the tracker
+//   (wr_done). One item per cycle from the response class FIFO, in order: an R header opens a
+//   group whose beats give R beats with the original ID and RLAST from the tracker (rd_beat,
+//   one per beat); a first beat in the R header's item (item_lead_i) takes its tag and RESP.
+// Link loss: drain mode starts when link_up_i is low. Items and B's are dropped, the open group
+//   is abandoned (the tracker still knows each read's remaining beats) and every outstanding
 //   request is pulled once from the tracker: a read gives its remaining beats with SLVERR and
 //   RLAST on the last, a write one B with SLVERR, taken only while w_open_i is low (every
 //   tracked write has its W beats, so the B follows the last W beat). The tracker's scan
-//   offers read tags before write tags.
-//   Drain mode ends once the link is up and the tracker is empty; until then live_o is low
-//   (the TX bridge drops new requests, whose responses the drain gives) and, with the link
-//   up, hold_o stops new requests so that the drain can finish. err_linkloss_o pulses once
-//   per drain period, at its first SLVERR answer.
-// Latency: item to B/R valid 1 cycle (skid buffer).
+//   offers read tags before write tags. Drain mode ends once the link is up and the tracker
+//   is empty; until then live_o is low (the TX bridge drops new requests, whose responses the
+//   drain gives) and, with the link up, hold_o stops new requests so that the drain can
+//   finish. err_linkloss_o pulses once per drain period, at its first SLVERR answer.
+// Latency: item or B to B/R valid 1 cycle (skid buffer).
 // Handshakes: valid/ready; drain_ready is a one-cycle pulse that retires one request.
 module dnb_prot_rx_rsp #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
     // Clock and reset (AXI clock domain)
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
     // Link state, synchronized to aclk
-    input  logic                                             link_up_i,
+    input  logic                                                 link_up_i,
     // From the TX bridge: writes held by the tracker still owe W beats
-    input  logic                                             w_open_i,
+    input  logic                                                 w_open_i,
     // To the TX bridge: requests go to the link; hold new requests
-    output logic                                             live_o,
-    output logic                                             hold_o,
+    output logic                                                 live_o,
+    output logic                                                 hold_o,
     // Response class items from the link clock side
-    input  logic                                             item_valid_i,
-    output logic                                             item_ready_o,
-    input  logic                                             item_hdr_i,
-    input  logic                                             item_lead_i,
-    input  logic                [dnb_cfg_pkg::SLOT_BITS-1:0] item_lead_slot_i,
-    input  logic                [     CFG.AXI_DATA_BITS-1:0] item_data_i,
+    input  logic                                                 item_valid_i,
+    output logic                                                 item_ready_o,
+    input  logic                                                 item_hdr_i,
+    input  logic                                                 item_lead_i,
+    input  logic                [    dnb_cfg_pkg::SLOT_BITS-1:0] item_lead_slot_i,
+    input  logic                [         CFG.AXI_DATA_BITS-1:0] item_data_i,
+    // B responses from the B queue (tag and BRESP)
+    input  logic                                                 b_valid_i,
+    output logic                                                 b_ready_o,
+    input  logic                [dnb_cfg_pkg::tag_bits(CFG)-1:0] b_tag_i,
+    input  logic                [                           1:0] b_resp_i,
     // AXI4 subordinate port, responses
-           dnb_axi_if.sub_rsp                                s_axi,
+           dnb_axi_if.sub_rsp                                    s_axi,
     // Tracker completion and drain
-           dnb_trk_if.rx_bridge                              trk,
+           dnb_trk_if.rx_bridge                                  trk,
     // Events (one cycle): link-loss drain started; header with an unknown message code
-    output logic                                             err_linkloss_o,
-    output logic                                             err_proto_o
+    output logic                                                 err_linkloss_o,
+    output logic                                                 err_proto_o
 );
   import dnb_pkg::*;
   import dnb_cfg_pkg::*;
@@ -96,13 +100,11 @@ module dnb_prot_rx_rsp #(
   slot_r_t hs;
   logic    has_hdr;
   logic    has_beat;
-  logic    is_b;
   logic    is_r;
 
   assign hs = slot_r_t'(item_hdr_i ? item_data_i[SLOT_BITS-1:0] : item_lead_slot_i);
   assign has_hdr = item_hdr_i || item_lead_i;
   assign has_beat = !item_hdr_i;
-  assign is_b = has_hdr && (hs.msg == MSG_B);
   assign is_r = has_hdr && (hs.msg == MSG_R);
 
   logic               grp_q;  // an R group is open
@@ -124,20 +126,21 @@ module dnb_prot_rx_rsp #(
   logic [        1:0] beat_resp;
   logic [CntBits-1:0] beat_rem;  // the beat's group's beats left, this beat included
 
-  // Well-formed items: B alone, R alone, R with its group's first beat (an R header of zero
-  // beats with a beat is malformed), or a beat inside an open group. Anything else, a header
-  // inside a group or a beat outside one, is a protocol error and dropped whole.
+  // Well-formed items: R alone, R with its group's first beat (an R header of zero beats with
+  // a beat is malformed), or a beat inside an open group. Anything else, another header (B
+  // headers never reach this FIFO), a header inside a group or a beat outside one, is a
+  // protocol error and dropped whole.
   logic               well_formed;
 
   assign lead_beat = has_beat && is_r;
-  assign well_formed = !grp_q ? ((is_b && !has_beat) || (is_r && !has_beat) ||
-                                 (lead_beat && (hs.beats != '0)))
+  assign well_formed = !grp_q ? ((is_r && !has_beat) || (lead_beat && (hs.beats != '0)))
                               : (has_beat && !has_hdr);
-  assign take_b = !drain_mode && item_valid_i && well_formed && is_b && b_in_ready;
+  assign take_b = !drain_mode && b_valid_i && b_in_ready;
+  assign b_ready_o = drain_mode || take_b;
   assign take_rh = !drain_mode && item_valid_i && well_formed && is_r && (!has_beat || r_in_ready);
   assign take_beat = !drain_mode && item_valid_i && well_formed && has_beat && r_in_ready;
   assign take_bad = !drain_mode && item_valid_i && !well_formed;
-  assign item_ready_o = drain_mode || take_b || take_rh || take_beat || take_bad;
+  assign item_ready_o = drain_mode || take_rh || take_beat || take_bad;
   assign err_proto_o = take_bad;
   assign beat_tag = lead_beat ? TW'(hs.tag) : grp_tag_q;
   assign beat_resp = lead_beat ? hs.resp : grp_resp_q;
@@ -167,7 +170,7 @@ module dnb_prot_rx_rsp #(
 
   // Tracker completion.
   assign trk.wr_done = take_b;
-  assign trk.wr_done_tag = TW'(hs.tag);
+  assign trk.wr_done_tag = b_tag_i;
   assign trk.rd_beat = take_beat;
   assign trk.rd_beat_tag = beat_tag;
 
@@ -205,7 +208,7 @@ module dnb_prot_rx_rsp #(
 
   // Output channels ---------------------------------------------------------------------------
   assign b_in_valid = take_b || dg_take_wr;
-  assign b_in = dg_take_wr ? {trk.drain_id, AXI_RESP_SLVERR} : {trk.wr_done_id, hs.resp};
+  assign b_in = dg_take_wr ? {trk.drain_id, AXI_RESP_SLVERR} : {trk.wr_done_id, b_resp_i};
   assign r_in_valid = take_beat || dg_busy_q;
   assign r_in = dg_busy_q ? {dg_id_q, AXI_RESP_SLVERR, (dg_rem_q <= BeatBits'(1)), {DW{1'b0}}}
                           : {trk.rd_beat_id, beat_resp, trk.rd_beat_last, item_data_i};

@@ -3,6 +3,7 @@
 // request tracker's rtl/prot_trk/prot_trk.f first (file lists nest one level only, from
 // rtl/dnb_rtl.f).
 // Level 0: leaf modules built on the common cells only.
+rtl/prot_rx/dnb_prot_rx_bsplit.sv
 rtl/prot_rx/dnb_prot_rx_pool.sv
 rtl/prot_rx/dnb_prot_rx_rsp.sv
 // Level 1: the request and stream handlers.

@@ -1,14 +1,14 @@
 // dnb_prot_tx: protocol TX bridge. AXI4 subordinate requests (AW, W, AR), the local SoC's
 // responses on the AXI4 manager port (B, R) and the AXI4-Stream input become items of the
-// three FDI classes (REQ, RSP, STREAM), sent only with the partner's credits.
+// three FDI classes (REQ, RSP, STREAM), sent only with the partner's credits (B: no credit).
 //
 // Structure: dnb_prot_tx_axi (REQ), dnb_prot_tx_rsp (RSP) and dnb_prot_tx_stream (STREAM) in
 //   aclk; dnb_prot_tx_gate in lclk (asynchronous FIFO, credit counter and credit gate per
-//   class). Tags come from the tracker (trk); live_i and hold_i come from the RX bridge, which
-//   owns the link-loss drain; w_open_o tells it when tracked writes owe W beats; mgr_*_i
-//   report the manager-port requests the RX bridge has accepted, so that responses to
-//   requests from before a link loss are discarded even after the link is back (live_i ||
-//   hold_i is the RX bridge's link state that bounds those requests).
+//   class, and a FIFO of its own for B items). Tags come from the tracker (trk); live_i and
+//   hold_i come from the RX bridge, which owns the link-loss drain; w_open_o tells it when
+//   tracked writes owe W beats; mgr_*_i report the manager-port requests the RX bridge has
+//   accepted, so that responses to requests from before a link loss are discarded even after
+//   the link is back (live_i || hold_i is the RX bridge's link state that bounds them).
 // Latency: AXI handshake to fdi.tx_valid about 6 to 7 link cycles (input register, grouping or
 //   W stage, asynchronous FIFO of 3 to 4 cycles, credit gate output register).
 // Throughput: one item per class per cycle: a beat item carries its message header (AW, R, SH)
@@ -60,16 +60,20 @@ module dnb_prot_tx #(
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
-  logic [      NCL-1:0]                                     item_valid;
-  logic [      NCL-1:0]                                     item_ready;
-  logic [      NCL-1:0]                                     item_hdr;
-  logic [      NCL-1:0][             DW-1:0]                item_data;
-  logic [      NCL-1:0][LEAD_COUNT_BITS-1:0]                item_lead_count;
-  logic [      NCL-1:0][ MAX_LEAD_SLOTS-1:0][SLOT_BITS-1:0] item_lead;
-  logic [SLOT_BITS-1:0]                                     rsp_lead;
-  logic [SLOT_BITS-1:0]                                     str_lead;
-  logic                                                     err_proto_a;
-  logic                                                     link_up_a;
+  logic [          NCL-1:0]                                     item_valid;
+  logic [          NCL-1:0]                                     item_ready;
+  logic [          NCL-1:0]                                     item_hdr;
+  logic [          NCL-1:0][             DW-1:0]                item_data;
+  logic [          NCL-1:0][LEAD_COUNT_BITS-1:0]                item_lead_count;
+  logic [          NCL-1:0][ MAX_LEAD_SLOTS-1:0][SLOT_BITS-1:0] item_lead;
+  logic [    SLOT_BITS-1:0]                                     rsp_lead;
+  logic [    SLOT_BITS-1:0]                                     str_lead;
+  logic                                                         err_proto_a;
+  logic                                                         link_up_a;
+  logic                                                         b_item_valid;
+  logic                                                         b_item_ready;
+  logic [tag_bits(CFG)-1:0]                                     b_item_tag;
+  logic [              1:0]                                     b_item_resp;
 
   // The RX bridge's synchronized link state: live_i is low while the link is down or its drain
   // runs, hold_i is high while the link is up and the drain runs, so their OR is high exactly
@@ -106,6 +110,10 @@ module dnb_prot_tx #(
       .mgr_ar_i         (mgr_ar_i),
       .mgr_ar_tag_i     (mgr_ar_tag_i),
       .m_axi            (m_axi),
+      .b_item_valid_o   (b_item_valid),
+      .b_item_ready_i   (b_item_ready),
+      .b_item_tag_o     (b_item_tag),
+      .b_item_resp_o    (b_item_resp),
       .item_valid_o     (item_valid[CL_RSP]),
       .item_ready_i     (item_ready[CL_RSP]),
       .item_hdr_o       (item_hdr[CL_RSP]),
@@ -145,6 +153,10 @@ module dnb_prot_tx #(
       .item_data_i      (item_data),
       .item_lead_count_i(item_lead_count),
       .item_lead_i      (item_lead),
+      .b_valid_i        (b_item_valid),
+      .b_ready_o        (b_item_ready),
+      .b_tag_i          (b_item_tag),
+      .b_resp_i         (b_item_resp),
       .clk_l_i          (clk_l_i),
       .rst_l_ni         (rst_l_ni),
       .partner_pool_i   (partner_pool_i),

@@ -1,11 +1,11 @@
 // dnb_prot_tx_rsp: response class of the protocol TX bridge (AXI clock domain).
 //
-// Function: the local SoC's B and R responses on the manager port become B header items and
-//   R messages (an R header and up to 8 beats of one ID and response, ending at RLAST;
-//   dnb_prot_tx_group forms the groups). An R message's first item is its first beat led by
-//   the R header (lead count 1), then one beat item per beat. A sender takes one message at a
-//   time, B and R in turn when both wait, and gives one item per cycle to the FIFO towards
-//   the link clock.
+// Function: the local SoC's B and R responses on the manager port become B items (tag and
+//   BRESP, b_item_*) and R messages (an R header and up to 8 beats of one ID and response,
+//   ending at RLAST; dnb_prot_tx_group forms the groups). An R message's first item is its
+//   first beat led by the R header (lead count 1), then one beat item per beat. B and R have
+//   separate outputs towards the link clock (B items cost no credit there and pass R items),
+//   so a B never waits behind R data; the R sender gives one item per cycle.
 // Link loss: per tag the bridge counts the manager-port requests whose responses are owed
 //   (AW or AR accepted by the RX bridge, minus B or R-with-last sent); while link_up_i is low
 //   these counts are copied into per-tag stale counts. A message is dropped as it is sent
@@ -14,7 +14,7 @@
 //   the first responses of a tag after a link loss are exactly its stale ones. So BREADY and
 //   RREADY stay high, the manager port's bursts complete, and no response to a request from
 //   before the link loss reaches the partner, even after the link is back.
-// Latency: B to item 1 cycle; the first R beat of a group to its item (with the header) 2
+// Latency: B to B item 1 cycle; the first R beat of a group to its item (with the header) 2
 //   cycles.
 // Handshakes: valid/ready everywhere; item_* hold until item_ready_i.
 module dnb_prot_tx_rsp #(
@@ -32,7 +32,12 @@ module dnb_prot_tx_rsp #(
     input  logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] mgr_ar_tag_i,
     // AXI4 manager port, responses
            dnb_axi_if.mgr_rsp                                  m_axi,
-    // Response class items towards the link clock side
+    // B items towards the link clock side (tag and BRESP)
+    output logic                                               b_item_valid_o,
+    input  logic                                               b_item_ready_i,
+    output logic              [dnb_cfg_pkg::tag_bits(CFG)-1:0] b_item_tag_o,
+    output logic              [                           1:0] b_item_resp_o,
+    // Response class R items towards the link clock side
     output logic                                               item_valid_o,
     input  logic                                               item_ready_i,
     output logic                                               item_hdr_o,
@@ -191,7 +196,8 @@ module dnb_prot_tx_rsp #(
   logic                     r_done;  // an R message with the read's last beat leaves
   logic                     b_drop;
   logic                     r_drop;
-  logic                     msg_drop;  // the message leaving the sender is dropped
+  logic                     b_dead;  // the B leaving is dropped
+  logic                     msg_drop;  // the R message leaving the sender is dropped
 
   assign b_stale = (wr_stale_q[b_q.tag] != '0);
   assign r_stale = (rd_stale_q[d_tag] != '0);
@@ -215,7 +221,7 @@ module dnb_prot_tx_rsp #(
           wr_stale_q[t] <= wr_owed_next[t];
           rd_stale_q[t] <= rd_owed_next[t];
         end else begin
-          if (b_done && msg_drop && (b_q.tag == TW'(t)) && (wr_stale_q[t] != '0)) begin
+          if (b_done && b_dead && (b_q.tag == TW'(t)) && (wr_stale_q[t] != '0)) begin
             wr_stale_q[t] <= wr_stale_q[t] - OwBits'(1);
           end
           if (r_done && msg_drop && (d_tag == TW'(t)) && (rd_stale_q[t] != '0)) begin
@@ -226,56 +232,58 @@ module dnb_prot_tx_rsp #(
     end
   end
 
-  // Message sender ------------------------------------------------------------------------------
+  // B sender ------------------------------------------------------------------------------
+  // A B offered and not taken is offered again, unchanged, in the next cycle (b_hold_q),
+  // however the link state changes; a fresh B is dropped while the link is down or its tag
+  // has a stale request left.
+  logic b_hold_q;
+
+  assign b_drop = !link_up_i || b_stale;
+  assign b_dead = !b_hold_q && b_drop;
+  assign b_take = b_valid && (b_dead || b_item_ready_i);
+  assign b_done = b_take;
+  assign b_item_valid_o = b_valid && !b_dead;
+  assign b_item_tag_o = b_q.tag;
+  assign b_item_resp_o = b_q.resp;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_hold_q <= 1'b0;
+    end else begin
+      b_hold_q <= b_item_valid_o && !b_item_ready_i;
+    end
+  end
+
+  // R message sender -------------------------------------------------------------------------
   logic                 busy_q;  // sending the beats of an R message after its first
   logic [  CntBits-1:0] rem_q;  // beats of it still to send
   logic                 dead_q;  // the message in progress is dropped
-  logic                 prefer_b_q;
-  logic                 r_ok;  // an R group and its first beat are both waiting
-  logic                 sel_b;
   logic                 sel_r;
   logic                 sel_beat;
   logic                 sel_dead;
   logic                 out_in_valid;
   logic                 out_in_ready;
   logic                 taken;
-  logic [SLOT_BITS-1:0] b_slot;
   logic [SLOT_BITS-1:0] r_slot;
 
   // An item offered to the output and not taken is offered again, unchanged, in the next
   // cycle (hold_q), whatever arrives meanwhile or however the link state changes.
   logic                 hold_q;
-  logic [          1:0] hold_sel_q;  // {b, r} of a held message start
-  logic                 fresh_b;
 
   // The R header waits for its first beat (a descriptor is pushed only once its beats are in
-  // the data FIFO, so the beat follows within a cycle) and both leave as one item.
-  assign r_ok = desc_valid && rd_valid;
-  assign fresh_b = b_valid && (!r_ok || prefer_b_q);
+  // the data FIFO, so the beat follows within a cycle) and both leave as one item. A held
+  // message start stays selected: its descriptor and beat wait until taken.
   assign sel_beat = busy_q && rd_valid;
-  assign sel_b = !busy_q && (hold_q ? hold_sel_q[1] : fresh_b);
-  assign sel_r = !busy_q && (hold_q ? hold_sel_q[0] : (r_ok && !fresh_b));
-  assign b_drop = !link_up_i || b_stale;
+  assign sel_r = !busy_q && desc_valid && rd_valid;
   assign r_drop = !link_up_i || r_stale;
-  assign sel_dead = busy_q ? dead_q : (!hold_q && (sel_b ? b_drop : r_drop));
+  assign sel_dead = busy_q ? dead_q : (!hold_q && r_drop);
   assign msg_drop = sel_dead;
-  assign b_done = b_take;
   assign r_done = desc_take && desc.last;
-  assign taken = (sel_beat || sel_b || sel_r) && (sel_dead || out_in_ready);
-  assign out_in_valid = (sel_beat || sel_b || sel_r) && !sel_dead;
-  assign b_take = sel_b && taken;
+  assign taken = (sel_beat || sel_r) && (sel_dead || out_in_ready);
+  assign out_in_valid = (sel_beat || sel_r) && !sel_dead;
   assign desc_take = sel_r && taken;
   assign rd_take = (sel_beat || sel_r) && taken;
   assign demand = !busy_q;
-
-  always_comb begin
-    slot_b_t s;
-    s      = '0;
-    s.msg  = MSG_B;
-    s.tag  = 8'(b_q.tag);
-    s.resp = b_q.resp;
-    b_slot = s;
-  end
 
   always_comb begin
     slot_r_t s;
@@ -288,29 +296,26 @@ module dnb_prot_tx_rsp #(
     r_slot  = s;
   end
 
-  // A B is a header item; a message start is its first beat led by the R header.
-  assign item_hdr_o        = sel_b;
-  assign item_data_o       = sel_b ? DW'(b_slot) : rd_data;
+  // Every R item is a beat item; a message start is its first beat led by the R header.
+  assign item_hdr_o        = 1'b0;
+  assign item_data_o       = rd_data;
   assign item_lead_count_o = LW'(sel_r);
   // Zero lead slot on other items, so that a held item's whole payload is stable.
   assign item_lead_o       = sel_r ? r_slot : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      hold_q     <= 1'b0;
-      hold_sel_q <= '0;
+      hold_q <= 1'b0;
     end else begin
-      hold_q     <= out_in_valid && !out_in_ready;
-      hold_sel_q <= {sel_b, sel_r};
+      hold_q <= out_in_valid && !out_in_ready;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      busy_q     <= 1'b0;
-      rem_q      <= '0;
-      dead_q     <= 1'b0;
-      prefer_b_q <= 1'b0;
+      busy_q <= 1'b0;
+      rem_q  <= '0;
+      dead_q <= 1'b0;
     end else begin
       if (desc_take) begin
         busy_q <= (d_beats != CntBits'(1));
@@ -320,14 +325,11 @@ module dnb_prot_tx_rsp #(
         busy_q <= (rem_q != CntBits'(1));
         rem_q  <= rem_q - CntBits'(1);
       end
-      if (b_take || desc_take) begin
-        prefer_b_q <= desc_take;
-      end
     end
   end
 
-  // The asynchronous FIFO towards the link clock takes the item directly: its ready is a
-  // registered flag and its storage is the register, so no output register is needed here.
+  // The asynchronous FIFOs towards the link clock take the items directly: their ready is a
+  // registered flag and their storage is the register, so no output register is needed here.
   assign item_valid_o = out_in_valid;
   assign out_in_ready = item_ready_i;
 

@@ -80,6 +80,28 @@ module dnb_prot_rx_bind;
       .cred_released_o (cred_released_o)
   );
 
+  bind dnb_prot_rx_bsplit dnb_prot_rx_bsplit_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_rx_bsplit_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .link_up_i  (link_up_i),
+      .rx_count_i (rx_count_i),
+      .rx_hdr_i   (rx_hdr_i),
+      .rx_slot_i  (rx_slot_i),
+      .out_count_o(out_count_o),
+      .out_hdr_o  (out_hdr_o),
+      .out_slot_o (out_slot_o),
+      .b_count_q  (b_count_q),
+      .q_count_q  (q_count_q),
+      .q_pop      (q_pop),
+      .b_valid_o  (b_valid_o),
+      .b_ready_i  (b_ready_i),
+      .b_out      ({b_tag_o, b_resp_o}),
+      .keep_count (keep_count),
+      .b_count    (b_count)
+  );
+
   bind dnb_prot_rx_req dnb_prot_rx_req_chk #(
       .CFG(CFG)
   ) u_dnb_prot_rx_req_chk (
@@ -148,6 +170,7 @@ module dnb_prot_rx_bind;
       .item_hdr      (item_hdr_i),
       .item_lead     (item_lead_i),
       .take_b        (take_b),
+      .b_valid_i     (b_valid_i),
       .take_beat     (take_beat),
       .lead_beat     (lead_beat),
       .lead_beats    (hs.beats),

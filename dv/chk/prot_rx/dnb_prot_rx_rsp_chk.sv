@@ -8,7 +8,8 @@
 //   only with live_o low; at most one link-loss event per drain period. Items: no B or R beat
 //   for the partner's responses while the tracker has no write or read outstanding; an R beat
 //   from an item only inside an open group or with its own R header of at least one beat; a
-//   lead only on a beat item.
+//   lead only on a beat item. B and R apart: a B from the B queue is taken whenever the B output
+//   register has room outside drain mode, whatever the R side does.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_rx_rsp_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -47,6 +48,7 @@ module dnb_prot_rx_rsp_chk #(
     input logic                item_hdr,
     input logic                item_lead,
     input logic                take_b,
+    input logic                b_valid_i,
     input logic                take_beat,
     input logic                lead_beat,
     input logic [         3:0] lead_beats,
@@ -106,6 +108,11 @@ module dnb_prot_rx_rsp_chk #(
   a_owed_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_beat |=> ($past(rd_count) != '0))
   else $error("dnb_prot_rx_rsp: R beat received with no read outstanding");
+
+  a_b_own_path :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_valid_i && b_in_ready && !drain_mode |-> take_b)
+  else $error("dnb_prot_rx_rsp: B held back although its output register has room");
 
   a_beat_in_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

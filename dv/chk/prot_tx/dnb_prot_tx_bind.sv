@@ -42,7 +42,11 @@ module dnb_prot_tx_bind;
       .take           (take),
       .avail          (avail),
       .give_q         (give_q),
-      .out_valid_q    (out_valid_q)
+      .out_valid_q    (out_valid_q),
+      .load_b         (load_b),
+      .r_ok_rsp       (r_ok[dnb_pkg::CL_RSP]),
+      .out_free_rsp   (out_free[dnb_pkg::CL_RSP]),
+      .b_valid        (b_valid)
   );
 
   bind dnb_prot_ram_fifo dnb_prot_ram_fifo_chk #(
@@ -113,6 +117,11 @@ module dnb_prot_tx_bind;
       .item_data_o      (item_data_o),
       .item_lead_count_o(item_lead_count_o),
       .item_lead_o      (item_lead_o),
+      .b_item_valid_o   (b_item_valid_o),
+      .b_item_ready_i   (b_item_ready_i),
+      .b_item           ({b_item_tag_o, b_item_resp_o}),
+      .b_dead           (b_dead),
+      .b_hold_q         (b_hold_q),
       .wr_owed_q        (wr_owed_q),
       .wr_stale_q       (wr_stale_q),
       .rd_owed_q        (rd_owed_q),

@@ -4,7 +4,10 @@
 //   its slots (1 for a header item, BEAT_SLOTS plus its lead count for a beat item) and only
 //   with the link up; a beat item's lead count within the class's maximum; the count never
 //   exceeds CREDIT_SLOTS; a return never exceeds the credits in use, so the partner's pool is
-//   never overrun; with the link down the counts are home and nothing is offered.
+//   never overrun; with the link down the counts are home and nothing is offered. B items (RSP
+//   only) take no credit, load only with the link up and never together with an R item, and
+//   a waiting B item is loaded whenever the output register is free and the R head item
+//   cannot go (no R item waiting for credits holds it back).
 // Latency and handshakes: none; input-only module.
 module dnb_prot_tx_gate_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -26,7 +29,11 @@ module dnb_prot_tx_gate_chk #(
     input logic [NCL-1:0][ TakeBits-1:0] take,
     input logic [NCL-1:0][CountBits-1:0] avail,
     input logic [NCL-1:0][       CB-1:0] give_q,
-    input logic [NCL-1:0]                out_valid_q
+    input logic [NCL-1:0]                out_valid_q,
+    input logic [NCL-1:0]                load_b,
+    input logic                          r_ok_rsp,
+    input logic                          out_free_rsp,
+    input logic                          b_valid
 );
   localparam int unsigned BS = dnb_cfg_pkg::beat_slots(CFG);
 
@@ -51,6 +58,18 @@ module dnb_prot_tx_gate_chk #(
     a_load_link :
     assert property (@(posedge clk_l_i) disable iff (!rst_l_ni) load[c] |-> link_up)
     else $error("dnb_prot_tx_gate: class %0d item loaded with the link down", c);
+
+    a_b_free :
+    assert property (@(posedge clk_l_i) disable iff (!rst_l_ni)
+      load_b[c] |-> link_up && !load[c] && (take[c] == '0) && (c == int'(dnb_pkg::CL_RSP)))
+    else $error("dnb_prot_tx_gate: class %0d B item took credits or shared a load", c);
+
+    if (c == int'(dnb_pkg::CL_RSP)) begin : g_b
+      a_b_not_behind_r :
+      assert property (@(posedge clk_l_i) disable iff (!rst_l_ni)
+        link_up && b_valid && out_free_rsp && !r_ok_rsp |-> load_b[c])
+      else $error("dnb_prot_tx_gate: B item held back while the R item cannot go");
+    end
 
     a_avail_in_pool :
     assert property (@(posedge clk_l_i) disable iff (!rst_l_ni) int'(avail[c]) <= int'(Pool))

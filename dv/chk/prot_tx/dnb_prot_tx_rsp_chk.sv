@@ -1,12 +1,12 @@
 // dnb_prot_tx_rsp_chk: assertions for dnb_prot_tx_rsp, bound from dnb_prot_tx_bind.
 //
-// Checks: the response item output holds valid with a stable payload until ready; owed and
+// Checks: the R item and B item outputs hold valid with a stable payload until ready; owed and
 //   stale counts per tag in range (stale never above owed, owed within two OUTSTANDING
 //   windows); no response leaves for a tag with nothing owed; while the link is up a fresh
 //   message (not one already offered) is sent only when its tag has no stale request, and
 //   dropped only when it has; the beats left of an R message after its first within 1..7.
-//   Items: a header item is a B with no lead slots; a beat item has at most one lead slot,
-//   an R header.
+//   Items: every R output item is a beat item with at most one lead slot, an R header (B
+//   items have their own output).
 // Latency and handshakes: none; input-only module.
 module dnb_prot_tx_rsp_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -25,6 +25,11 @@ module dnb_prot_tx_rsp_chk #(
     input logic [                      DW-1:0]             item_data_o,
     input logic [dnb_pkg::LEAD_COUNT_BITS-1:0]             item_lead_count_o,
     input logic [  dnb_cfg_pkg::SLOT_BITS-1:0]             item_lead_o,
+    input logic                                            b_item_valid_o,
+    input logic                                            b_item_ready_i,
+    input logic [                      TW+1:0]             b_item,
+    input logic                                            b_dead,
+    input logic                                            b_hold_q,
     input logic [                       N-1:0][OwBits-1:0] wr_owed_q,
     input logic [                       N-1:0][OwBits-1:0] wr_stale_q,
     input logic [                       N-1:0][OwBits-1:0] rd_owed_q,
@@ -54,16 +59,20 @@ module dnb_prot_tx_rsp_chk #(
   ))
   else $error("dnb_prot_tx_rsp: response item dropped or changed before ready");
 
-  logic b_item_ok;
+  a_b_item_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_item_valid_o && !b_item_ready_i |=> b_item_valid_o && $stable(
+      b_item
+  ))
+  else $error("dnb_prot_tx_rsp: B item dropped or changed before ready");
+
   logic r_item_ok;
 
-  assign b_item_ok = (item_lead_count_o == '0) && (item_data_o[3:0] == 4'(dnb_pkg::MSG_B));
   assign r_item_ok = (int'(item_lead_count_o) <= LS) &&
       ((item_lead_count_o == '0) || (item_lead_o[3:0] == 4'(dnb_pkg::MSG_R)));
 
   a_item_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    item_valid_o |-> (item_hdr_o ? b_item_ok : r_item_ok))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) item_valid_o |-> !item_hdr_o && r_item_ok)
   else $error("dnb_prot_tx_rsp: item with a wrong header or lead slot count");
 
   // A message's first beat carries its header: a plain beat item only while a message is open.
@@ -90,7 +99,7 @@ module dnb_prot_tx_rsp_chk #(
 
   a_b_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_done && link_up_i && !hold_q |-> (msg_drop == (wr_stale_q[b_tag] != '0)))
+    b_done && link_up_i && !b_hold_q |-> (b_dead == (wr_stale_q[b_tag] != '0)))
   else $error("dnb_prot_tx_rsp: B for tag %0d sent while stale, or dropped while fresh", b_tag);
 
   a_r_stale :

@@ -25,7 +25,9 @@
 //    slots, and its three counts reach the sender DELAY cycles later;
 //  - check (rpt): per class and direction, the slots taken from the sender since link up minus
 //    the count last given to its cred_partner (modulo 4096) never exceed CREDIT_SLOTS: the
-//    sender only sends with credits, so the receiver's pool never overflows.
+//    sender only sends with credits, so the receiver's pool never overflows. A B header item
+//    of the response class costs no credit (formats section, credits: the receiver holds B
+//    headers outside its pool), so its slot is carried but not counted.
 //  - link loss: while link_up_i is low both fdi.link_up are low, every buffer and flit in
 //    flight is dropped, cred_partner is zero and the credit check restarts.
 // Counters for the tests: slots per class and direction, data flits, CTRL flits.
@@ -180,7 +182,7 @@ module tb_prot_fdi_loop #(
           s.slot = data[c][SLOT_BITS*k+:SLOT_BITS];
           buf_q[d][c].push_back(s);
         end
-        sent_cnt[d][c] += 12'(n);
+        if (!(c == int'(CL_RSP) && hdr[c] && data[c][3:0] == 4'(MSG_B))) sent_cnt[d][c] += 12'(n);
         slots_tx[d][c] += n;
         rpt.check(12'(sent_cnt[d][c] - given[d][c]) <= 12'(POOL), $sformatf(
                   "dir %0d class %0d: %0d slots unreturned, pool %0d",

@@ -13,14 +13,16 @@
 //    item is the first slot of the item and the beat is its burst's first (no earlier burst
 //    still owes beats). AR headers between two W beats of one burst are counted.
 //  - Response and stream classes: an R (SH) header gives 1 to 8 beats that follow before the
-//    next header; a lead slot of these classes is an R (SH) header that opens a group. R
+//    next R (SH) header; a lead slot of these classes is an R (SH) header that opens a group.
+//    B header items may come between the beats of an R group (they pass R items). R
 //    group sizes, B headers, SH groups whose TDEST differs from the previous group's, and SH
 //    groups whose last beat has TLAST with fewer than all bytes are counted.
-//  - Credits: per class, slots sent (1 per header item, BEAT_SLOTS + lead count per beat item)
-//    less the sender's cred_partner (modulo 4096) stays within the pool: the sender's counter
-//    neither goes negative nor above its pool; slots received less the receiver's
+//  - Credits: per class, slots sent (1 per header item, BEAT_SLOTS + lead count per beat item;
+//    none for a B header item, which costs no credit and takes no pool slot) less the sender's
+//    cred_partner (modulo 4096) stays within the pool: the sender's counter neither goes
+//    negative nor above its pool; slots received (B header slots apart) less the receiver's
 //    cred_released stays within the pool too. At the end every slot sent was received, freed
-//    and returned.
+//    and returned, and every B header sent was received.
 class tb_lead_fdi_mon;
   localparam int unsigned NCL = 3;
   localparam int unsigned SB = 128;
@@ -67,6 +69,7 @@ class tb_lead_fdi_mon;
   int unsigned r_left;
   longint unsigned r_groups[MAX_GROUP+1];
   longint unsigned n_b;
+  longint unsigned n_b_recv;  // B header slots received
 
   // Stream class.
   int unsigned sh_left;
@@ -97,6 +100,7 @@ class tb_lead_fdi_mon;
     n_w = 0;
     r_left = 0;
     n_b = 0;
+    n_b_recv = 0;
     sh_left = 0;
     sh_dest = -1;
     n_sh_dest_change = 0;
@@ -156,6 +160,11 @@ class tb_lead_fdi_mon;
                      slot_t lead[ML]);
     string shape = "";
     int unsigned n = hdr ? 1 : bs + nl;
+    if (c == C_RSP && hdr && data[3:0] == M_B) begin
+      n_hdr_items[c]++;
+      count_shape(c, {"H:", header(c, data[SB-1:0], 0, 0)});
+      return;
+    end
     sent[c] += 12'(n);
     slots_sent[c] += n;
     if (hdr) begin
@@ -181,7 +190,7 @@ class tb_lead_fdi_mon;
       C_RSP: begin
         rpt.check(m == M_B || m == M_R, $sformatf(
                   "%s: %s slot in the response class", name, msg_name(m)));
-        rpt.check(r_left == 0, $sformatf(
+        rpt.check(r_left == 0 || m == M_B, $sformatf(
                   "%s: %s header inside an R group (%0d beats owed)", name, msg_name(m), r_left));
         rpt.check(!in_lead || (m == M_R && pos == 0), $sformatf(
                   "%s: %s as response lead slot %0d", name, msg_name(m), pos));
@@ -328,9 +337,11 @@ class tb_lead_fdi_mon;
   endfunction
 
   // Receive side: rx_count slots of class c this cycle.
-  function void received(int unsigned c, int unsigned n);
-    recv[c] += 12'(n);
-    slots_recv[c] += n;
+  // Slots received in class c this cycle, nb of them B headers (response class).
+  function void received(int unsigned c, int unsigned n, int unsigned nb);
+    recv[c] += 12'(n - nb);
+    slots_recv[c] += n - nb;
+    n_b_recv += nb;
   endfunction
 
   // Credit counts of this cycle: the sender's cred_partner and the receiver's cred_released.
@@ -378,6 +389,8 @@ class tb_lead_fdi_mon;
     rpt.check(
         r_left == 0 && sh_left == 0 && ws_parts == 0, $sformatf(
         "%s: %0d R beats, %0d stream beats, %0d WS parts owed", name, r_left, sh_left, ws_parts));
+    rpt.check(n_b == n_b_recv, $sformatf("%s: %0d B headers sent, %0d received", name, n_b, n_b_recv
+              ));
     for (int c = 0; c < NCL; c++) begin
       rpt.check(slots_sent[c] == slots_recv[c] && released[c] == recv[c] && partner[c] == sent[c],
                 $sformatf(

@@ -100,6 +100,8 @@ module tb_prot_lead_items #(
       logic [NCL-1:0][ML-1:0][SB-1:0] lead,
       logic [NCL-1:0][$clog2(
       dnb_cfg_pkg::flit_slots(CFG) + 1)-1:0] rx_count,
+      logic [NCL-1:0][dnb_cfg_pkg::flit_slots(CFG)-1:0] rx_hdr,
+      logic [NCL-1:0][dnb_cfg_pkg::flit_slots(CFG)-1:0][SB-1:0] rx_slot,
       logic [NCL-1:0][11:0] partner, logic [NCL-1:0][11:0] released);
     for (int c = 0; c < NCL; c++) begin
       if (valid[c] && ready[c]) begin
@@ -107,7 +109,16 @@ module tb_prot_lead_items #(
         for (int k = 0; k < ML; k++) l[k] = lead[c][k];
         mon[d].item(c, hdr[c], MAX_DATA_BITS'(data[c]), int'(lead_count[c]), l);
       end
-      mon[d].received(c, int'(rx_count[c]));
+      begin
+        int unsigned nb = 0;
+        for (int j = 0; j < int'(rx_count[c]); j++) begin
+          if (c == int'(dnb_pkg::CL_RSP) && rx_hdr[c][j] &&
+              rx_slot[c][j][3:0] == 4'(dnb_pkg::MSG_B)) begin
+            nb++;
+          end
+        end
+        mon[d].received(c, int'(rx_count[c]), nb);
+      end
       mon[d].credits(c, partner[c], released[c]);
     end
   endfunction
@@ -116,12 +127,12 @@ module tb_prot_lead_items #(
     if (mon_on === 1'b1 && u_bench.fdi[0].link_up === 1'b1 && u_bench.fdi[1].link_up === 1'b1) begin
       sample_dir(0, u_bench.fdi[0].tx_valid, u_bench.fdi[0].tx_ready, u_bench.fdi[0].tx_hdr,
                  u_bench.fdi[0].tx_data, u_bench.fdi[0].tx_lead_count, u_bench.fdi[0].tx_lead,
-                 u_bench.fdi[1].rx_count, u_bench.fdi[0].cred_partner,
-                 u_bench.fdi[1].cred_released);
+                 u_bench.fdi[1].rx_count, u_bench.fdi[1].rx_hdr, u_bench.fdi[1].rx_slot,
+                 u_bench.fdi[0].cred_partner, u_bench.fdi[1].cred_released);
       sample_dir(1, u_bench.fdi[1].tx_valid, u_bench.fdi[1].tx_ready, u_bench.fdi[1].tx_hdr,
                  u_bench.fdi[1].tx_data, u_bench.fdi[1].tx_lead_count, u_bench.fdi[1].tx_lead,
-                 u_bench.fdi[0].rx_count, u_bench.fdi[1].cred_partner,
-                 u_bench.fdi[0].cred_released);
+                 u_bench.fdi[0].rx_count, u_bench.fdi[0].rx_hdr, u_bench.fdi[0].rx_slot,
+                 u_bench.fdi[1].cred_partner, u_bench.fdi[0].cred_released);
     end
   end
 
