@@ -37,4 +37,32 @@ module dnb_prot_trk_bind;
       .rd_total_q   (rd_total_q)
   );
 
+  bind dnb_prot_tracker dnb_prot_tracker_pin_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_tracker_pin_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_pop      (wr_alloc_new && !wr_x_have),
+      .wr_pop_tag  (wr_tag),
+      .wr_push     (wr_push),
+      .wr_push_tag (wr_retire_tag),
+      .wr_free_rd_q(wr_free_rd_q),
+      .wr_free_wr_q(wr_free_wr_q),
+      .wr_cnt_q    (wr_cnt_q),
+      .rd_pop      (rd_alloc_new && !rq_lock_q),
+      .rd_pop_tag  (rd_tag),
+      .rd_push     (rd_push),
+      .rd_push_tag (rd_step_tag),
+      .rd_free_rd_q(rd_free_rd_q),
+      .rd_free_wr_q(rd_free_wr_q),
+      .rd_cnt_q    (rd_cnt_q),
+      .x_v_q       (x_v_q),
+      .x_owner_q   (x_owner_q),
+      .id_x_v_q    (id_x_v_q),
+      .id_x_q      (id_x_q),
+      .rq_lock_q   (rq_lock_q),
+      .rd_alloc    (rd_alloc),
+      .rd_tag      (rd_tag)
+  );
+
 endmodule

@@ -1,0 +1,161 @@
+// dnb_prot_tracker_pin_chk: free-list and pin assertions for dnb_prot_tracker, bound from
+// dnb_prot_trk_bind.
+//
+// Checks, per direction: a checker-side set of the tags on the free list (reset: the ordinary
+//   tags; a pop takes a tag that is on it, a push adds one that is not) holds exactly the
+//   ordinary tags with nothing outstanding, and its size is the free list's fill, so no tag is
+//   on the list twice, lost from it, or on it while in use; exclusive tags never enter it.
+//   Pins: a valid pin's owner ID points back at it and every ID that points at a pin owns it;
+//   an exclusive read takes an exclusive tag.
+// Latency and handshakes: none; input-only module.
+module dnb_prot_tracker_pin_chk #(
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    localparam int unsigned N = CFG.OUTSTANDING,
+    localparam int unsigned TW = dnb_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned IDW = CFG.AXI_ID_BITS,
+    localparam int unsigned NID = 1 << IDW,
+    localparam int unsigned CW = $clog2(N + 1),
+    localparam int unsigned XT = dnb_cfg_pkg::EXCL_TAGS,
+    localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    // Free lists: pops (the tag popped), pushes (the tag pushed), fill pointers, counts
+    input logic                    wr_pop,
+    input logic [ TW-1:0]          wr_pop_tag,
+    input logic                    wr_push,
+    input logic [ TW-1:0]          wr_push_tag,
+    input logic [ TW-1:0]          wr_free_rd_q,
+    input logic [ TW-1:0]          wr_free_wr_q,
+    input logic [  N-1:0][ CW-1:0] wr_cnt_q,
+    input logic                    rd_pop,
+    input logic [ TW-1:0]          rd_pop_tag,
+    input logic                    rd_push,
+    input logic [ TW-1:0]          rd_push_tag,
+    input logic [ TW-1:0]          rd_free_rd_q,
+    input logic [ TW-1:0]          rd_free_wr_q,
+    input logic [  N-1:0][ CW-1:0] rd_cnt_q,
+    // Pins
+    input logic [ XT-1:0]          x_v_q,
+    input logic [ XT-1:0][IDW-1:0] x_owner_q,
+    input logic [NID-1:0]          id_x_v_q,
+    input logic [NID-1:0][ XB-1:0] id_x_q,
+    // Read allocation
+    input logic                    rq_lock_q,
+    input logic                    rd_alloc,
+    input logic [ TW-1:0]          rd_tag
+);
+  localparam int unsigned NT = N - XT;
+
+  // Free-list sets ------------------------------------------------------------------------------
+  logic [N-1:0] wr_on_q;
+  logic [N-1:0] rd_on_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < N; t++) begin
+        wr_on_q[t] <= (t < NT);
+        rd_on_q[t] <= (t < NT);
+      end
+    end else begin
+      if (wr_pop) begin
+        if (!wr_on_q[wr_pop_tag])
+          $error("dnb_prot_tracker: write tag %0d popped, not free", wr_pop_tag);
+        wr_on_q[wr_pop_tag] <= 1'b0;
+      end
+      if (wr_push) begin
+        if (wr_on_q[wr_push_tag])
+          $error("dnb_prot_tracker: write tag %0d pushed twice", wr_push_tag);
+        wr_on_q[wr_push_tag] <= 1'b1;
+      end
+      if (rd_pop) begin
+        if (!rd_on_q[rd_pop_tag])
+          $error("dnb_prot_tracker: read tag %0d popped, not free", rd_pop_tag);
+        rd_on_q[rd_pop_tag] <= 1'b0;
+      end
+      if (rd_push) begin
+        if (rd_on_q[rd_push_tag])
+          $error("dnb_prot_tracker: read tag %0d pushed twice", rd_push_tag);
+        rd_on_q[rd_push_tag] <= 1'b1;
+      end
+    end
+  end
+
+  int wr_on_n;
+  int rd_on_n;
+
+  always_comb begin
+    wr_on_n = 0;
+    rd_on_n = 0;
+    for (int unsigned t = 0; t < N; t++) begin
+      wr_on_n += int'(wr_on_q[t]);
+      rd_on_n += int'(rd_on_q[t]);
+    end
+  end
+
+  a_wr_list_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_on_n == int'(TW'(wr_free_wr_q - wr_free_rd_q)))
+  else
+    $error(
+        "dnb_prot_tracker: write free list holds %0d entries, %0d distinct free tags",
+        TW'(wr_free_wr_q - wr_free_rd_q),
+        wr_on_n
+    );
+
+  a_rd_list_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_on_n == int'(TW'(rd_free_wr_q - rd_free_rd_q)))
+  else
+    $error(
+        "dnb_prot_tracker: read free list holds %0d entries, %0d distinct free tags",
+        TW'(rd_free_wr_q - rd_free_rd_q),
+        rd_on_n
+    );
+
+  for (genvar t = 0; t < N; t++) begin : g_tag
+    a_wr_free_iff_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_on_q[t] == ((t < NT) && (wr_cnt_q[t] == '0)))
+    else
+      $error(
+          "dnb_prot_tracker: write tag %0d on the free list %0b with %0d outstanding",
+          t,
+          wr_on_q[t],
+          wr_cnt_q[t]
+      );
+
+    a_rd_free_iff_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_on_q[t] == ((t < NT) && (rd_cnt_q[t] == '0)))
+    else
+      $error(
+          "dnb_prot_tracker: read tag %0d on the free list %0b with %0d outstanding",
+          t,
+          rd_on_q[t],
+          rd_cnt_q[t]
+      );
+  end
+
+  // Pins --------------------------------------------------------------------------------------
+  for (genvar x = 0; x < XT; x++) begin : g_pin
+    a_pin_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      x_v_q[x] |-> id_x_v_q[x_owner_q[x]] && (id_x_q[x_owner_q[x]] == XB'(x)))
+    else $error("dnb_prot_tracker: pin %0d's owner %0h does not point at it", x, x_owner_q[x]);
+  end
+
+  for (genvar i = 0; i < NID; i++) begin : g_id
+    a_id_pin :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      id_x_v_q[i] |-> (int'(id_x_q[i]) < int'(XT)) && x_v_q[id_x_q[i]] &&
+                      (x_owner_q[id_x_q[i]] == IDW'(i)))
+    else $error("dnb_prot_tracker: ID %0h points at pin %0d, which it does not own", i, id_x_q[i]);
+  end
+
+  a_excl_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_alloc && rq_lock_q |-> (int'(rd_tag) >= int'(NT)))
+  else $error("dnb_prot_tracker: exclusive read on ordinary tag %0d", rd_tag);
+
+endmodule
