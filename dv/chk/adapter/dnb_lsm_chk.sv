@@ -8,8 +8,10 @@
 //   reset takes PARAM, ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR queued, holds
 //   RESET with RDI_REQ_RESET, and link_up is low from its second cycle; the partner's
 //   pools are in range and do not change while link_up is high; the packer is stopped outside
-//   ACTIVE; nothing is transmitted before the partner's receive path runs; the sideband
-//   transmit queue holds valid and message until ready.
+//   ACTIVE; registered stop and transmit reset equal their decode of the state registers;
+//   nothing is transmitted before the partner's receive path runs; the sideband transmit
+//   queue holds valid and message until ready; the PM drain lasts at most timeout_i + 1
+//   cycles (timeout_i non-zero); LM_PM_NAK is queued only in ACTIVE.
 // Latency and handshakes: none; input-only module.
 module dnb_lsm_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -25,6 +27,8 @@ module dnb_lsm_chk #(
     input logic retry_empty_i,
     input logic tx_idle_i,
     input logic pm_msg_set,
+    input logic pm_nak_set,
+    input logic [23:0] timeout_i,
     input dnb_pkg::rdi_req_e state_req,
     // Link outputs
     input logic link_up_o,
@@ -112,6 +116,17 @@ module dnb_lsm_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != LS_ACTIVE) |-> stop_o)
   else $error("dnb_lsm: packer not stopped outside ACTIVE");
 
+  // The registered outputs equal the decode of the state registers (no added cycle).
+  a_stop_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stop_o == ((state_q != LS_ACTIVE) || (pm_q != 2'd0) || !partner_up_q))
+  else $error("dnb_lsm: stop differs from the decode of the state registers");
+
+  a_tx_reset_decode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_reset_o == (!link_up_o || !partner_up_q))
+  else $error("dnb_lsm: transmit reset differs from the decode of the state registers");
+
   a_tx_after_partner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !partner_up_q |-> tx_reset_o)
   else $error("dnb_lsm: transmit path released before the partner's LM_ACTIVE_RSP");
@@ -122,5 +137,26 @@ module dnb_lsm_chk #(
       sb_tx_msg
   ))
   else $error("dnb_lsm: sideband message changed before ready");
+
+  // The PM drain is bounded: counted here from the PM state alone.
+  localparam logic [1:0] PmDrain = 2'd1;
+  int unsigned drain_cycles;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (pm_q != PmDrain)) begin
+      drain_cycles <= 0;
+    end else begin
+      drain_cycles <= drain_cycles + 1;
+    end
+  end
+
+  a_pm_drain_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (timeout_i != '0) && (pm_q == PmDrain) |-> (drain_cycles <= 32'(timeout_i)))
+  else $error("dnb_lsm: PM drain lasted %0d cycles, time-out %0d", drain_cycles + 1, timeout_i);
+
+  a_pm_nak_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pm_nak_set |-> (state_q == LS_ACTIVE))
+  else $error("dnb_lsm: LM_PM_NAK queued outside ACTIVE");
 
 endmodule
