@@ -76,9 +76,10 @@ particular:
   written per cycle and the slots of one beat (16 banks of 32 slots at Baseband-DFE, 4 banks of
   32 slots at RF-control), each bank a register-file grid. The banks' read registers are the
   pool's output register (protocol section, RX bridge), so a pool holds no item in flops.
-* The RX bridge's request and stream handlers drive ``m_axi`` AR and W and ``m_axis`` from
+* The RX bridge's request and stream handlers drive ``m_axi`` W and ``m_axis`` from
   one-entry output registers (``dnb_reg_slice``, on gated clocks) whose ready follows the
-  port's ready, with the crossing FIFO's stage as the buffer in front; the response handler's
+  port's ready, with the crossing FIFO's stage as the buffer in front, and ``m_axi`` AR from a
+  queue of ``OUTSTANDING`` entries, as AW (protocol section, RX bridge); the response handler's
   B and R keep their skid buffers, since their take feeds the tracker's completion in the same
   cycle.
 * The retry buffer at RF-control (16 x 544) takes three 64 x 256 macros.

@@ -42,8 +42,9 @@ with valid/ready, and per class up to ``FLIT_SLOTS`` received slots per cycle (c
 order) with no backpressure. The adapter's packer builds flits from the three classes, so the
 FDI carries slots, not flits; the adapter owns the flit header, the CRC and the sequence
 numbers, and the protocol layer owns message contents and credits. The protocol layer may
-present an item only when it holds the class's credits for all its slots, so the adapter can
-always accept received slots. Latency is measured at this boundary: an item is "sent" in the
+present an item only when it holds the class's credits for all its slots (a ``B`` header item
+of the response class takes none: the receiver holds every ``B`` it can be owed in a queue
+outside its pool; protocol section), so the adapter can always accept received slots. Latency is measured at this boundary: an item is "sent" in the
 cycle ``tx_valid && tx_ready`` and "received" in the cycle its slots appear on ``rx_slot``.
 
 Transmit items. Per class ``c``:

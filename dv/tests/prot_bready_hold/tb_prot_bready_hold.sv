@@ -6,9 +6,9 @@
 // wait in the bridge), BVALID stays up with stable payload while BREADY is low (protocol
 // checker); then BREADY is released, first at 10% of the cycles and then freely, and every
 // write gets exactly one B with its ID in request order and the partner's BRESP, and every read
-// its data (scoreboards). B and R share the response class, whose items leave in order
-// (protocol section, ordering rules), so R beats queued behind a held B wait for it; the test
-// does not require the reads to finish while BREADY is low. A second round repeats it with
+// its data (scoreboards). B travels apart from R (protocol section, RX bridge), so reads may
+// finish while BREADY is low; this test does not require it (the top-level run
+// top_axi_rf/b_after_r does). A second round repeats it with
 // BREADY high on 5% of the cycles while the writes are issued.
 module tb_prot_bready_hold;
   import dnb_axi_agent_pkg::*;
