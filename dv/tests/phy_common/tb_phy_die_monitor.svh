@@ -10,9 +10,9 @@
 //    current state is missing; the next entry to a state other than RESET ends the memory, a
 //    TRAINERROR message taken in RESET or TRAINERROR cancels it). So neither a request taken
 //    early (the LTSM may pop an early request and remember it) nor one remembered across states
-//    is answered before entry to its state. The one exception is the repeat of the previous state: in the state after
-//    exchange state p (left by its normal exit), a request of p taken there is answered with
-//    p's response again (the partner missed it). A die leaves an
+//    is answered before entry to its state. The one exception is the repeat of the previous
+//    state: in the state after exchange state p (left by its normal exit), a request of p
+//    taken there is answered with p's response again (the partner missed it). A die leaves an
 //    exchange substate s for the next substate of the training only after it has sent its
 //    own response in s and taken the partner's response for s while in s (a response taken
 //    ahead of its state and kept would let the die leave s without one).
