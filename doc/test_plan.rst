@@ -161,6 +161,13 @@ answer with the error bit; SB_TMO lowered below
 the cycles waited ends the access; an error in
 the cycle of ERR_CLR is captured, an event in
 the cycle of CNT_CLR counted
+An APB access across a reset of the link domain    ``regs_map`` (directed phases)
+alone or of the APB domain alone ends once, with
+PSLVERR where the reset lost it, never hangs
+RAM read data not held by the macro: with the      ``top_xram_rf`` (``mixed``, ``writes``)
+RAM models driving X when not read, the wrappers'
+read-hold registers on, traffic through two dies
+checked by the reference model
 Sequence numbers in the CRC: deleted, repeated,    ``adapter_retry_seq``, ``adapter_retry``
 reordered and corrupted flits in both CRC
 formats recover with no loss or duplication

@@ -144,8 +144,43 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   beat, link loss under random traffic, separate request and response pools.
 - Common cells and technology wrappers (`common_*`), including the two-clock RAM under the
   asynchronous FIFO.
+- Legal AXI behaviour at the top (`top_axi_rf`, `top_axi_bb`): a manager on die A that holds
+  RREADY until it sees BVALID, one that holds BREADY until it sees RVALID, and a subordinate
+  on die B that holds ARREADY while a write it took waits for its last W beat, each
+  completing with the scoreboard's checks (B travels apart from R end to end and takes no
+  credit; AR leaves through a queue of `OUTSTANDING` entries: protocol section); exclusive
+  pairs of three IDs beside a stream of ordinary reads; a lone AR and a lone B behind a
+  saturated stream with `CTRL.PARTIAL_FLIT_TIMEOUT` 8 and 32, within the bound the adapter
+  section gives.
+- Adapter waits that end (`adapter_hang_rfctl`, `adapter_hang_bbdfe`): one partial-flit age
+  per destination (a lone REQ or RSP item behind a stream item every cycle); acks that survive
+  a replay (one die's last flits all duplicates, `REPLAY_TIMEOUT` 0: both retry buffers empty
+  within the adapter section's bound); a PM drain that cannot finish ending in ERR_PM_NAK on
+  both dies with `LM_PM_NAK` to a waiting partner; L1 and L2 requests meeting at every offset;
+  CTRL flits with a bad stack ID or a reserved slot type left to the retry receiver.
+- Training-message recovery (`phy_pair_rfctl_sbsweep`, `phy_pair_bbdfe_sbsweep`,
+  `phy_pair_rfctl_sbrestart`, `phy_pair_rfctl_sbqueue`, `phy_pair_rfctl_sbrate`): every
+  training request and response dropped, corrupted and repeated once in each substate where
+  it is sent, for each die, back to ACTIVE within the link training section's bound; a
+  partner restart in each substate from SBINIT to ACTIVE; a sideband receive queue overflow
+  with every drop counted; a rate step with a partner entering MT_SPEEDIDLE late and no clock
+  repair after it.
+- Registers and resets (`regs_map`, `regs_edges`, `top_xram_rf`): an APB access across a
+  reset of either domain alone ends once (PSLVERR where the reset lost it); remote offsets
+  past the map and remote writes to RR_STATUS and RR_RDATA answered with an error; SB_TMO
+  compared with `>=`; ERR_FIRST and the counters take the event of their clearing cycle;
+  register fields by name from a package PeakRDL generates from the SystemRDL source; RAM
+  wrappers with a read-hold register (`READ_HOLD`) for macros that do not hold their read
+  data, run at the top with RAM models that drive X when not read.
+- `make formal`: SymbiYosys proofs of the weighted round-robin arbiter, `dnb_sync_fifo`,
+  `dnb_async_fifo` (both clocks), `dnb_credit_counter`, `dnb_skid_buffer`, `dnb_reg_slice`
+  and the retry buffer's no-overwrite rule, each property also as concurrent SVA (in
+  `dv/chk/common`; the retry buffer's in its harness only). `make mutants`: the planted-fault
+  table (deliberate test bugs, applied to copies only): 30 lines drawn by `dv/mutants/draw.py`
+  with `shuf` and a fixed seed, half in control logic, and one named slowdown of the transmit
+  bridge; the counts are printed by the target.
 
-Not built: the make targets `coverage`, `formal`, `mutants` and `pnr`. See Known issues.
+Not built: the make targets `coverage` and `pnr`. See Known issues.
 
 ## Measured results
 
@@ -170,9 +205,9 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
-| RF-control cells per unit: adapter; the other seven | 66,027; 2,582 to 37,747 (receive bridge 37,747, PHY 27,476, transmit bridge 22,595) | under 40,000 per unit | `make synth` |
-| RF-control whole: cells (macros among them), clock gates | 197,061 (117), 288 | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control | +402 ps (500 MHz link clock, in the adapter; AXI clock +510 ps, in the tracker); every clock positive | positive | `make synth` |
+| RF-control cells per unit, on 0fdbf61 (before the channel, adapter and training changes of this revision): adapter; the other seven | 66,027; 2,582 to 37,747 (receive bridge 37,747, PHY 27,476, transmit bridge 22,595) | under 40,000 per unit | `make synth` |
+| RF-control whole, on 0fdbf61: cells (macros among them), clock gates | 197,061 (117), 288 | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control, on 0fdbf61 | +402 ps (500 MHz link clock, in the adapter; AXI clock +510 ps, in the tracker); every clock positive | positive | `make synth` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
@@ -190,13 +225,22 @@ and do not fail `make test`.
    top level's protocol reset (a reset of the AXI or link domain alone resets the bridges and
    tracker on both clocks and the adapter takes the link down on both dies: integration
    section, resets), so the partner still answers requests the reset die's tracker lost;
-   `top_domain_reset_rf` checks the rule through two whole dies and passes. A link-domain
+   `top_domain_reset_rf` checks the rule through two whole dies and passes. Its known-issue
+   pattern names both reports of such a response (the tracker's and the AXI checker's), since
+   a known-issue run now fails when its log has an error of another kind. A probe that took
+   the loopback model's link down and reset die 0's link-side half with the AXI domain removed
+   those two reports, but then failed on stream and AXI scoreboard errors after the link came
+   back (not traced). A link-domain
    reset alone also resets the bridges' AXI side: requests outstanding on the subordinate
    port then get no response (the integration section asks the SoC to reset its AXI fabric
    with it).
 3. AXI to AXI latency is 27 cycles (`make perf`), within the target of 32 and above the aim
    of 26.
-4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control:
+4. Area and timing are not signed off, and `make pnr` is not built. The figures below are of
+   `make synth` on 0fdbf61, before this revision's changes (B split from R with its queue and
+   crossing FIFOs, the AR queue, the adapter's registered link outputs, the training-message
+   memory), which add flops and a slot-placement stage that have not been synthesized or timed.
+   The adapter's datapath matched to the 16-byte RDI at RF-control is not built. `make synth` at RF-control:
    positive setup slack on every clock before placement (worst +402 ps, link clock, in the
    adapter), but the adapter is over the specification's 40,000 standard cells per unit
    (66,027; every other unit is under it) and the whole design is 197,061 cells, 117 of them
@@ -210,8 +254,10 @@ and do not fail `make test`.
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
    adapter-PHY boundary.
-5. Coverage, formal and mutant targets (`coverage`, `formal`, `mutants`) are not built; the
-   covergroups are sampled but not collected.
+5. `make coverage` is not built: the covergroups are sampled but not collected, and no line,
+   branch or expression coverage is measured. `make formal` does not prove the RAM-backed
+   `dnb_sync_fifo`, an asynchronous FIFO reset under traffic, or the retry buffer in the
+   256-byte format; the retry buffer's property is not run in Verilator.
 6. Mixed pairs (different `MAX_RATE` or module count) are tested in PHY pair benches only: not
    at the top level (the adapter over different RDI chunk sizes), not with a word-width and a
    module-count difference together, not with a rate step down in narrow mode, and not four
@@ -221,10 +267,11 @@ and do not fail `make test`.
    format carries the `seq` field, which RF-control does not have, and the CRC covers the
    sequence number, so only a transmitter that writes a wrong field gives it; no
    Baseband-DFE test rewrites a flit and its CRC at the RDI to inject one. PM_NAK sent by a
-   partner: the adapter section defines no condition under which a die refuses PM entry (no
-   state manager sends `LM_PM_NAK`); `top_regs_rf/irq` raises PM_NAK by the local PM
-   time-out and by an `LM_PM_NAK` that the sideband model delivers (a packet the bench
-   builds), and SB_STALE by old training messages the sideband model replays in ACTIVE.
+   partner: a die refuses PM entry only when its drain times out (adapter section; no control
+   bit refuses PM), shown at the adapter (`adapter_hang_*/pm_drain_partner`); at the top
+   `top_regs_rf/irq` raises PM_NAK by the local PM time-out and by an `LM_PM_NAK` that the
+   sideband model delivers (a packet the bench builds), and SB_STALE by old training messages
+   the sideband model replays in ACTIVE.
    `top_regs_rf/counters` checks CNT_FLIT_TX and CNT_FLIT_RX exactly against flit monitors
    on the RDI only on error-free windows (quiet link and random traffic); with CRC errors
    and replays the registers are not compared with a flit count.
@@ -251,11 +298,39 @@ and do not fail `make test`.
     offered in that window is lost without an error response. A packet open at the loss
     completing whole with no abort beat, once seen on a seed of `prot_link_loss_mixed` outside
     its list, was not seen again on seeds 1 to 24.
-13. Responses of one class stay in order: a manager that holds BREADY low until its reads
-    complete would wait forever (`prot_bready_hold` keeps reads behind a held B, as the
-    specification orders them).
+13. The tracker's exclusive reads wait for a pin without a bound: ordinary reads of an ID
+    that holds a pin keep hitting the pinned tag, so a busy ID never frees it, and a third
+    ID's exclusive read then waits in the tracker's read-request register with every read
+    behind it (found by reading). A fallback to an ordinary tag after a bounded wait was
+    built and not landed: with ARLOCK cleared it breaks `prot_exclusive`'s check that each
+    request is replayed unchanged, and with ARLOCK kept another ID's unpinned exclusive
+    write on the same tag could get EXOKAY wrongly. `top_axi_*/excl` (three IDs beside an
+    ID streaming ordinary reads) completes.
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
     reset); `make test` takes far longer than CI's ten-minute aim (`bash .ci/run` took 45
     minutes on 8 cores; the Baseband-DFE top-level bench alone takes about 25 minutes to
     build with two threads).
+15. Planted faults that survive their tests (`make mutants`; `dv/mutants/known.tsv` gives each
+    reason): m02 (the deskew deadline may start one word early), m14 (the adapter's link up
+    without the partner's LM_ACTIVE_RSP), m20 (a fifth slot written into a 68-byte flit;
+    probably equivalent, not proved), m22 (one FLIT_TX count too many after reset), m24 (an
+    LM_PM_ACK owed outside PM) and m31, the named slowdown of the transmit bridge (an AW taken
+    only while the AW header FIFO is empty): 4 KB writes carry one AW per 32 or 128 beats, so
+    no throughput figure with a target drops; no target covers short bursts. None is waived;
+    m27 is proved equivalent by eqy.
+16. The sideband controller's two asynchronous FIFOs and its pulse synchronizer are reset by
+    their own domain's reset only (found by reading): a link-domain reset alone shorter than
+    about two sideband clock periods may reset one side's pointers and not the other's. The
+    integration section's minimum reset length does not cover it yet.
+17. PM: no control bit refuses PM entry; the step after LM_PM_ACK that waits for the PHY to
+    enter L1 or L2 has no time-out, so a responder whose LM_PM_ACK is lost enters PM alone; a
+    local L2 request made once the die is in L1 is ignored without ERR_PM_NAK (the adapter
+    section defines `CTRL.PM_REQ` in ACTIVE only). Credit fields of a replayed duplicate flit
+    are dropped with it (the adapter section says why nothing waits on them).
+18. The sideband resend period is a fixed 1,024 cycles, not a register field. The training
+    sweeps use seed 1 only (the queue overflow seeds 1 and 2), fill a receive queue only in
+    MB_CAL, and reach MT_REPAIR only with an added bit-error fault.
+19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
+    (the bench has its environment and test types built in; a type parameter would fold
+    them).
