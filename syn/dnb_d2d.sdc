@@ -77,3 +77,13 @@ set dnb_handshake_data [get_cells -quiet -hierarchical "*dst_data_?*"]
 if {[llength $dnb_handshake_data] > 0} {
   set_max_delay -ignore_clock_latency $dnb_crossing_bound -to $dnb_handshake_data
 }
+
+# 4. Request and response data of the APB crossing (dnb_req_rsp_sync in dnb_regs_apb): each
+#    side copies the other's held register only after the synchronized request or
+#    acknowledge, at least STAGES cycles after it was loaded, as in 3. The copies drive the
+#    cell's output ports, whose names the netlist keeps for them.
+set dnb_req_rsp_data [get_cells -quiet -hierarchical \
+  "*u_apb.u_sync.dst_req_o* *u_apb.u_sync.src_rsp_o*"]
+if {[llength $dnb_req_rsp_data] > 0} {
+  set_max_delay -ignore_clock_latency $dnb_crossing_bound -to $dnb_req_rsp_data
+}
