@@ -205,9 +205,9 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
-| RF-control cells per unit, on 0fdbf61 (before the channel, adapter and training changes of this revision): adapter; the other seven | 66,027; 2,582 to 37,747 (receive bridge 37,747, PHY 27,476, transmit bridge 22,595) | under 40,000 per unit | `make synth` |
-| RF-control whole, on 0fdbf61: cells (macros among them), clock gates | 197,061 (117), 288 | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control, on 0fdbf61 | +402 ps (500 MHz link clock, in the adapter; AXI clock +510 ps, in the tracker); every clock positive | positive | `make synth` |
+| RF-control cells per unit: adapter; receive bridge; the other six | 65,554; 43,437; 2,689 to 27,603 (PHY 27,603, transmit bridge 23,647, tracker 21,160) | under 40,000 per unit | `make synth` |
+| RF-control whole: cells (macros among them), clock gates | 203,672 (117), 298 | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control | +538 ps (500 MHz link clock, in the registers; adapter +591 ps); AXI clock +557 ps (tracker); crossing paths +1,358 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
@@ -236,15 +236,13 @@ and do not fail `make test`.
    with it).
 3. AXI to AXI latency is 27 cycles (`make perf`), within the target of 32 and above the aim
    of 26.
-4. Area and timing are not signed off, and `make pnr` is not built. The figures below are of
-   `make synth` on 0fdbf61, before this revision's changes (B split from R with its queue and
-   crossing FIFOs, the AR queue, the adapter's registered link outputs, the training-message
-   memory), which add flops and a slot-placement stage that have not been synthesized or timed.
-   The adapter's datapath matched to the 16-byte RDI at RF-control is not built. `make synth` at RF-control:
-   positive setup slack on every clock before placement (worst +402 ps, link clock, in the
-   adapter), but the adapter is over the specification's 40,000 standard cells per unit
-   (66,027; every other unit is under it) and the whole design is 197,061 cells, 117 of them
-   macros, against the 40,000 aim (implementation section). At Baseband-DFE the flow accepts
+4. Area and timing are not signed off, and `make pnr` is not built. `make synth` at RF-control
+   on this revision's RTL: positive setup slack on every clock before placement (worst +538 ps,
+   link clock, in the registers), but two units are over the specification's 40,000 standard
+   cells per unit: the adapter (65,554; its datapath matched to the 16-byte RDI is not built)
+   and the receive bridge (43,437, was 37,747: the B split stage, B queue and crossing FIFO and
+   the AR queue of this revision); the whole design is 203,672 cells, 117 of them macros,
+   against the 40,000 aim (implementation section; its tables are of the earlier revision). At Baseband-DFE the flow accepts
    the design under its memory limit; its one whole run here is of the revision before the
    area changes (1,552,550 cells, 387 macros, 4.3 GB peak, 3 hours 43 minutes of synthesis):
    every clock positive but three units below +300 ps before placement (adapter +171 ps,
