@@ -313,13 +313,13 @@ and do not fail `make test`.
     reason): m02 (the deskew deadline may start one word early), m14 (the adapter's link up
     without the partner's LM_ACTIVE_RSP), m20 (a fifth slot written into a 68-byte flit;
     probably equivalent, not proved), m22 (one FLIT_TX count too many after reset), m24 (an
-    LM_PM_ACK owed outside PM) and m31, the named slowdown of the transmit bridge (an AW taken
-    only while the AW header FIFO is empty): 4 KB writes carry one AW per 32 or 128 beats, so
-    no throughput figure with a target drops; no target covers short bursts; m32 (the clock
-    repair flags cleared outside RESET, so a repaired forwarded clock is kept one cycle only:
-    no test checks `rx_clk_trk` after a repair). None is waived; m27 is proved equivalent by
-    eqy. m06, m12, m15 and m16 left the table when this revision rewrote their lines; m32 to
-    m35 were drawn in their place.
+    LM_PM_ACK owed outside PM), m32 (the clock repair flags cleared outside RESET, so a
+    repaired forwarded clock is kept one cycle only: no test checks `rx_clk_trk` after a
+    repair) and m31, the named slowdown of the transmit bridge (an AW taken only while the AW
+    header FIFO is empty: 4 KB writes carry one AW per 32 or 128 beats, so no throughput
+    figure with a target drops, and no target covers short bursts). None is waived; m27 is
+    proved equivalent by eqy. m06, m12, m15 and m16 left the table when this revision rewrote
+    their lines; m32 to m35 were drawn in their place.
 16. The sideband controller's two asynchronous FIFOs and its pulse synchronizer are reset by
     their own domain's reset only (found by reading): a link-domain reset alone shorter than
     about two sideband clock periods may reset one side's pointers and not the other's. The
