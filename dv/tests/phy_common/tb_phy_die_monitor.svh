@@ -6,9 +6,9 @@
 //    is valid) only while the local state is s, after the first cycle of s, and only once the
 //    partner's request for s was taken in s or a request remembered as early was held at the
 //    entry to s (an SBINIT request taken in another state, an L1 or L2 request taken in ACTIVE,
-//    a later training state's request taken while the partner's request or response of the
-//    current state is missing; the next entry to a state other than RESET ends the memory, a
-//    TRAINERROR message taken in RESET or TRAINERROR cancels it). So neither a request taken
+//    a later training state's request taken in a training state; the next entry to a state
+//    other than RESET ends the memory, a TRAINERROR message taken in RESET or TRAINERROR
+//    cancels it). So neither a request taken
 //    early (the LTSM may pop an early request and remember it) nor one remembered across states
 //    is answered before entry to its state. The one exception is the repeat of the previous
 //    state: in the state after exchange state p (left by its normal exit), a request of p
@@ -242,11 +242,11 @@ class tb_phy_die_monitor #(
         if (!is_rsp && s == dnb_pkg::LT_SBINIT && c != dnb_pkg::LT_SBINIT) early_req[s] = 1'b1;
         if (!is_rsp && s inside {dnb_pkg::LT_L1, dnb_pkg::LT_L2} && c == dnb_pkg::LT_ACTIVE)
           early_req[s] = 1'b1;
-        // A request of a later state taken while this die still misses the partner's request
-        // or response of its own training state is remembered; with both here it stays at the
-        // head, so one taken then is not remembered and its response fails the check below.
-        if (!is_rsp && o > 0 && c >= dnb_pkg::LT_SBINIT && c <= dnb_pkg::LT_LINKINIT &&
-            !(req_taken_here && rsp_taken_here))
+        // A request of a later state taken in a training state is remembered (the LTSM takes
+        // one only while it still misses the partner's request or response of its state; that
+        // condition is not checked here: with per-module responses the monitor does not know
+        // when the partner's response is whole).
+        if (!is_rsp && o > 0 && c >= dnb_pkg::LT_SBINIT && c <= dnb_pkg::LT_LINKINIT)
           early_req[s] = 1'b1;
         if (s == dnb_pkg::LT_TRAINERROR && c inside {dnb_pkg::LT_RESET, dnb_pkg::LT_TRAINERROR})
           early_req.delete();
