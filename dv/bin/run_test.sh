@@ -76,8 +76,10 @@ run_one() {
     ! grep -q -e "TEST FAILED" -e "%Error" "$log"; then
     passed=1
   fi
-  # Error lines that the known issue does not explain.
-  other="$(grep -e "%Error" -e "ERROR" -e "TEST FAILED" "$log" | grep -v -x "TEST FAILED" |
+  # Error lines that the known issue does not explain: simulator errors (%Error, also after a
+  # time stamp) and report lines that start with ERROR (not trace lines that name a state
+  # such as LS_LINKERROR).
+  other="$(grep -e "%Error" -e "^ERROR" -e "TEST FAILED" "$log" | grep -v -x "TEST FAILED" |
     grep -v -E -e "^%Error: [^ ]+: Verilog \\\$stop$" -e "$KNOWN_FAIL" | head -n 5)"
   if [ "$known" -eq 0 ] && [ $passed -eq 1 ]; then
     echo "PASS $tag seed=$seed"

@@ -277,7 +277,9 @@ and do not fail `make test`.
    port takes only 24 of 64 writes of 4 beats (and all 64 reads): the path holds fewer than
    the 256 W beats of 64 such writes (die A's 64-beat write-data buffer and 16-item FIFO, die
    B's 512-slot request pool, which the 64 AR headers share); by that sum about 34 writes
-   would fit, and why only 24 are taken is not traced. With every request taken by die B's
+   would fit, and why only 24 are taken is not traced. The runs' known-issue pattern names
+   the take check and the outstanding-count checks before and at the drop that the shortfall
+   fails; the drop, the SLVERR answers and the relink after it run and pass. With every request taken by die B's
    SoC and the responses held (`+soc_hold`) the drop passes in both configurations:
    `top_e2e_bb/cut_held` and `partner_reset_held` (64 writes and 64 reads outstanding at die
    A, 128 SLVERR), `top_faults_rf/cut_held` and `partner_reset_held` (8 and 8).
