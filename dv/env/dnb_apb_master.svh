@@ -1,8 +1,8 @@
 // dnb_apb_master: APB4 requester (part of dnb_reg_pkg). One access at a time: the setup phase,
 // then the access phase held until PREADY (the AMBA APB protocol, sections on write and read
 // transfers). Accesses from several threads of a test are serialized by a lock, so a request
-// never changes before PREADY. A PSLVERR on an access the caller expects to succeed is an
-// error of the report.
+// never changes before PREADY; a test that kills an access (disable fork) calls abandon(). A
+// PSLVERR on an access the caller expects to succeed is an error of the report.
 class dnb_apb_master;
   typedef virtual dnb_apb_vif vif_t;
 
@@ -11,6 +11,7 @@ class dnb_apb_master;
   string                    name;
   int unsigned              max_wait;  // PREADY wait bound in pclk cycles (watchdog)
   semaphore                 lock;  // one access on the bus at a time
+  bit                       held;  // an access holds the lock
 
   function new(vif_t v, dnb_dv_pkg::dnb_dv_report r, string n);
     vif = v;
@@ -18,6 +19,16 @@ class dnb_apb_master;
     name = n;
     max_wait = 2000;
     lock = new(1);
+    held = 1'b0;
+  endfunction
+
+  // After a test killed an access: the bus idle and the lock free again.
+  function void abandon();
+    idle();
+    if (held) begin
+      held = 1'b0;
+      lock.put(1);
+    end
   endfunction
 
   function void idle();
@@ -35,6 +46,7 @@ class dnb_apb_master;
                output bit [31:0] rdata, output bit slverr);
     int unsigned waited;
     lock.get(1);
+    held = 1'b1;
     @(posedge vif.clk_i);
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
@@ -55,6 +67,7 @@ class dnb_apb_master;
     rdata  = vif.prdata;
     slverr = vif.pslverr;
     idle();
+    held = 1'b0;
     lock.put(1);
   endtask
 

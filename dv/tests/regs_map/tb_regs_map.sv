@@ -348,7 +348,7 @@ module tb_regs_map;
         join_any
         disable fork;
         set_prst(c, 1'b0);
-        apb[c].idle();
+        apb[c].abandon();
         repeat (6) @(posedge pclk);
         set_prst(c, 1'b1);
         repeat (2) @(posedge pclk);
