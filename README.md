@@ -194,7 +194,7 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Payload share of raw lane bandwidth, stream saturated too | 91.9% | 85% | `make perf` |
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 (16 CRC errors in 60,701 cycles) | 0.36% (0.996 against 1.000 beats per cycle; W beats in flight 58 to 101 and 30 to 101 over the window, within its steady-state bound of 80) | at most 3% | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (19 CRC errors in 60,765 cycles) | 0.47% (0.995 against 1.000 beats per cycle; W beats in flight 61 to 101 and 30 to 101 over the window) | at most 3% | `make perf` |
 | Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3) | 14 (Baseband-DFE), unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
@@ -209,6 +209,12 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | RF-control whole: cells (macros among them), clock gates | 203,672 (117), 298 | under 40,000 plus macros (aim) | `make synth` |
 | Worst setup slack before placement, slow corner, RF-control | +538 ps (500 MHz link clock, in the registers; adapter +591 ps); AXI clock +557 ps (tracker); crossing paths +1,358 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
+| A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make test` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
+| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 42 (RF-control) | 40, 112 (adapter section's bound) | `make test` (`adapter_hang_*/starve_req`) |
+| Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make test` (`adapter_hang_*/retrain_acks`) |
+| A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make test` (`adapter_hang_*/pm_drain*`) |
+| One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make test` (`phy_pair_*_sbsweep`) |
+| A partner restart in a substate, back to ACTIVE | at most 3,281 (RF-control), 3,341 (Baseband-DFE) | 3,575, 3,635 (one training plus the resend period and two SBINIT exchanges) | `make test` (`phy_pair_rfctl_sbrestart`, `phy_pair_bbdfe_sbsweep/restart`) |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
