@@ -314,9 +314,10 @@ and do not fail `make test`.
     ID streaming ordinary reads) completes.
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
-    reset); `make test` takes far longer than CI's ten-minute aim (`bash .ci/run` took 45
-    minutes on 8 cores; the Baseband-DFE top-level bench alone takes about 25 minutes to
-    build with two threads).
+    reset). CI is far above its half-hour aim: `bash .ci/run` took 63 minutes from lint to the
+    end of `make test` on 8 cores shared with other runs (15,441 CPU-seconds), `make formal`
+    about a minute and `make mutants` 25 minutes in a separate run (4 jobs); the time on two
+    cores was not measured, and no `make regress` holds the long runs apart.
 15. Planted faults that survive their tests (`make mutants`; `dv/mutants/known.tsv` gives each
     reason): m02 (the deskew deadline may start one word early), m14 (the adapter's link up
     without the partner's LM_ACTIVE_RSP), m20 (a fifth slot written into a 68-byte flit;
