@@ -454,7 +454,8 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   ``RDI_REQ_RETRAIN`` (to ``LS_RETRAIN``); a PHY leaving ``RDI_ACTIVE`` by itself to
   ``RDI_RETRAIN`` also gives ``LS_RETRAIN``; a PHY in any other state than ACTIVE, RETRAIN,
   L1 or L2, or a partner's ``LM_LINKERROR``, gives ``LS_LINKERROR``. ``CTRL.PM_REQ`` (or the
-  partner's ``LM_PM_REQ``) starts PM entry. A retrain request or a PHY retrain aborts a PM
+  partner's ``LM_PM_REQ``) starts PM entry, unless ``CTRL.PM_DENY`` refuses it (below). A
+  retrain request or a PHY retrain aborts a PM
   entry in any of its steps (drain, waiting for the answer, requesting L1 or L2) and runs the
   retrain path: the PM handshake ends, its pending messages are dropped, and the retrain's
   flush and replay follow as from plain ACTIVE.
@@ -475,9 +476,37 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   partner before its own wait of ``TRAIN_TIMEOUT`` for it ends (sideband latency below
   ``TRAIN_TIMEOUT/4``). Giving up ends the PM entry on this die with ``ERR_PM_NAK`` (the
   packer is no longer stopped: the FDI's ready is back), and a die that owed the partner an
-  answer sends ``LM_PM_NAK``, so the partner gives up with ``ERR_PM_NAK`` too. A die sends
-  ``LM_PM_NAK`` only then: it cannot enter PM. This release has no control bit that
-  disables PM.
+  answer sends ``LM_PM_NAK``, so the partner gives up with ``ERR_PM_NAK`` too.
+* PM refused by control (``CTRL.PM_DENY``, reset 0: PM allowed): while the bit is set, a PM
+  request that would start an entry (``LS_ACTIVE`` with no PM entry in progress) is refused.
+  A local ``CTRL.PM_REQ`` then gives ``ERR_PM_NAK`` and starts nothing (the packer is not
+  stopped); a partner's ``LM_PM_REQ`` is popped and answered with ``LM_PM_NAK`` at once,
+  without a drain, and the partner gives up with ``ERR_PM_NAK``. The bit is read only where
+  an entry would start: an entry that started while it was clear goes on when it is set, and
+  requests that meet an entry in progress follow the rules below as without it. A die sends
+  ``LM_PM_NAK`` only when its drain for the partner timed out or ``CTRL.PM_DENY`` refuses the
+  partner's request.
+* PHY entry time-out: the step that requests ``RDI_REQ_L1``/``RDI_REQ_L2`` after the
+  ``LM_PM_ACK`` exchange lasts at most ``TRAIN_TIMEOUT/2`` cycles (counted from its first
+  cycle; 0: untimed). The PHY enters L1 or L2 only when both dies ask for it (the LTSM's entry
+  exchange, link training section), so a die whose partner never asks (its ``LM_PM_ACK`` was
+  lost, so the partner's wait for the answer ends without it, or the partner gave up for
+  another reason) would otherwise wait until the LTSM's own exchange time-out of ``TRAIN_TIMEOUT``
+  ends in TRAINERROR; half the count gives up first. When the count is reached and the PHY
+  has not reported ``RDI_L1``/``RDI_L2`` (a report in that same cycle is entered), the LSM
+  ends the PM entry with ``ERR_PM_NAK`` and takes the retrain path: ``LS_RETRAIN``, which
+  requests ``RDI_REQ_RETRAIN``. The LTSM leaves its L1/L2 entry exchange for RETRAIN on that
+  request, its RETRAIN request takes the partner's LTSM from ACTIVE to RETRAIN, and both LSMs
+  return through ``LS_RETRAIN`` to ``LS_ACTIVE`` (in Raw format through ``LS_PARAM``, as
+  every retrain entered from ``LS_ACTIVE``) with the link kept. The partner sees that retrain
+  abort its own PM entry if it is still waiting for the answer (no ``ERR_PM_NAK`` there), or
+  has given up already with ``ERR_PM_NAK``; either way both dies are back in ``LS_ACTIVE``.
+* Local PM requests outside ``LS_ACTIVE``: a ``CTRL.PM_REQ`` is taken in ``LS_ACTIVE`` only.
+  In every other state it is refused with ``ERR_PM_NAK`` and nothing is remembered, except a
+  request for the state the die is in (``PM_L1`` in ``LS_L1``, ``PM_L2`` in ``LS_L2``), which
+  is covered and gives no event. So an L2 request in ``LS_L1`` is refused and the die stays
+  in L1: software leaves L1 with ``CTRL.PM_EXIT`` and asks for L2 once the LSM is back in
+  ``LS_ACTIVE``.
 * PM requests that meet: a local ``CTRL.PM_REQ`` is taken while the entry is still draining
   and has queued no ``LM_PM_REQ`` or ``LM_PM_ACK`` (also in the cycle after the partner's
   ``LM_PM_REQ`` started a drain; a request in the cycle the drain completes holds the
@@ -543,10 +572,12 @@ Message                Acted on in                            Held in
                        exchange is done
 ``LM_ACTIVE_RSP``      ``LS_PARAM``, ``LS_ACTIVE``,           --
                        ``LS_RETRAIN``, ``LS_L1``
-``LM_PM_REQ``          ``LS_ACTIVE``                          ``LS_PARAM``
+``LM_PM_REQ``          ``LS_ACTIVE`` (with ``CTRL.PM_DENY``   ``LS_PARAM``
+                       and no entry: ``LM_PM_NAK``)
 ``LM_PM_ACK/NAK``      ``LS_ACTIVE``, waiting for an answer   --
 ``LM_LINKERROR``       ``LS_PARAM``, ``LS_ACTIVE``,           --
-                       ``LS_RETRAIN``, ``LS_L1`` (either code)
+                       ``LS_RETRAIN``, ``LS_L1`` (either
+                       code)
 =====================  =====================================  ==============================
 
 Time-out: a sideband packet dropped for a bad check byte would leave the LSM waiting, and a
@@ -557,7 +588,8 @@ link or PM step); when the count reaches ``CTRL.TRAIN_TIMEOUT`` (0 disables the 
 the first two go to ``LS_LINKERROR`` with ``ERR_TRAIN_TIMEOUT`` (the PHY is reset and the
 link trains again), the last two give up PM entry as if refused (``ERR_PM_NAK``; the drain
 at half the count when the partner waits, above). The step requesting ``RDI_REQ_L1`` or
-``RDI_REQ_L2`` waits for the PHY and is not timed here.
+``RDI_REQ_L2`` is counted the same way and ends at ``TRAIN_TIMEOUT/2`` in a retrain (PHY
+entry time-out, above).
 
 Latency: outputs are decodes of the state registers; ``link_up``, the transmit path's reset
 and ``stop`` are flops loaded with the decode of the next state, so they equal the decode of
@@ -567,8 +599,10 @@ handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
 messages and L1/L2 requests only with the retry buffer empty and the packer drained, the PM
-drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), ``LM_PM_NAK``
-only in ACTIVE,
+drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), the step
+requesting ``RDI_REQ_L1``/``RDI_REQ_L2`` no longer than ``TRAIN_TIMEOUT/2`` cycles and left
+only for L1, L2, RETRAIN or LINKERROR (counted in the checker), no PM entry started while
+``CTRL.PM_DENY`` is set, ``LM_PM_NAK`` only in ACTIVE,
 ``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain, the
 registered ``stop`` and transmit reset equal to their decode of the state registers, a
 protocol reset leaving PARAM, ACTIVE, L1 and RETRAIN for LINKERROR with ``LM_LINKERROR``

@@ -53,8 +53,8 @@ Error                   Source              Action
                                             acknowledged (CRC formats: not delivered, nak,
                                             replay; Raw: dropped), ``CNT_PROTO_DROP``; or an
                                             unsupported TKEEP pattern (bridges)
-``ERR_PM_NAK``          LSM                 partner refused PM entry: stay ACTIVE (this
-                                            release never refuses: no register disables PM)
+``ERR_PM_NAK``          LSM                 PM entry given up or refused: stay ACTIVE, or
+                                            retrain after a PHY entry time-out
 ``ERR_AXI_LINKLOSS``    RX bridge           outstanding requests answered with SLVERR
 ``ERR_PHY_LINK``        logical PHY         in data mode, a deskew FIFO overflow, a loss of
                                             forwarded-clock or PLL lock, or a run of bad valid
@@ -77,7 +77,10 @@ agent. Some are raised only by a fault no channel or sideband error makes:
   the one of these a test can drive at the top);
 * ``ERR_PM_NAK``: a PM entry given up: the partner answered ``LM_PM_NAK`` (its drain timed
   out), the answer to the die's ``LM_PM_REQ`` did not come in time (a sideband packet
-  dropped), the die's own PM drain timed out (a retry buffer that could not empty), or a
+  dropped), the die's own PM drain timed out (a retry buffer that could not empty), the PHY
+  did not enter L1 or L2 within ``TRAIN_TIMEOUT/2`` after the ``LM_PM_ACK`` exchange (the
+  partner never asked: the LSM retrains), ``CTRL.PM_DENY`` refused a local request, a local
+  request came outside ``LS_ACTIVE`` for another state than the one the die is in, or a
   local L2 request met an L1 entry already past its drain (adapter section, link state
   manager).
 

@@ -353,7 +353,8 @@ Message                    Opcode  Info / data
 ``LM_ACTIVE_RSP``          0x04    --
 ``LM_PM_REQ``              0x05    info[0]: 0 L1, 1 L2
 ``LM_PM_ACK``              0x06    info[0] as request
-``LM_PM_NAK``              0x07    -- (the sender's PM drain timed out: it cannot enter)
+``LM_PM_NAK``              0x07    -- (the sender cannot enter: its PM drain timed out, or
+                                   ``CTRL.PM_DENY`` refuses the request)
 ``LM_LINKERROR``           0x08    info[7:0] error code (``err_code_e``):
                                    ``ERR_PARAM_MISMATCH``, or ``ERR_LINK_DOWN`` when the
                                    sender's protocol layer was reset

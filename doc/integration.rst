@@ -89,6 +89,8 @@ clear them (write one to clear; an event in the same cycle as its clear is kept)
 Power management: ``CMD.PM_L1`` or ``CMD.PM_L2`` on either die; entry waits until every flit is
 acknowledged. In L1 ``STATUS.LINK_UP`` stays set and requests wait; ``CMD.PM_EXIT`` on either
 die returns to ACTIVE. L2 takes the link down (outstanding requests get SLVERR).
+``CTRL.PM_DENY`` makes a die refuse PM entry (its own requests and the partner's); a PM request
+in L1 for L2 is refused: leave L1 first.
 
 Remote register access: as the registers section gives it (``dnb_remote_read()``,
 ``dnb_remote_write()``); one access at a time per die.

@@ -149,12 +149,15 @@ Non-exchange states:
   MT_SPEEDIDLE, keeping the rate, reversal and masks (the DATATRAIN that follows finds a lane that
   failed while active).
 * ``L1``: exchange on entry (the state reported stays ``RDI_ACTIVE`` and the mainband in data
-  mode until the exchange is done; a response with info[0] = 0 returns to ACTIVE); then
+  mode until the exchange is done; a response with info[0] = 0 returns to ACTIVE; the
+  adapter's ``RDI_REQ_RETRAIN`` before the exchange is done leaves to RETRAIN: the adapter
+  gives up a PM entry the partner never joined, adapter section, PHY entry time-out); then
   mainband off (``TXM_OFF``), state kept, no substate timer; ``RDI_REQ_ACTIVE`` or a
   partner's MT_SPEEDIDLE request leaves to MT_SPEEDIDLE, a partner's RETRAIN request to
   RETRAIN, ``RDI_REQ_RESET`` to RESET. The MT_SPEEDIDLE .. LINKINIT path that follows reports
   ``RDI_RETRAIN``.
-* ``L2``: exchange on entry; mainband off; leaves only to RESET (state lost), on
+* ``L2``: exchange on entry (left for RETRAIN on ``RDI_REQ_RETRAIN`` before it is done, as
+  in L1); mainband off; after the exchange leaves only to RESET (state lost), on
   ``RDI_REQ_RESET`` or a partner's SBINIT message.
 * ``TRAINERROR``: sends ``TRAINERROR`` (info = the failed state) once, ``state_sts`` =
   ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT``, ``ERR_PARAM_MISMATCH`` (a failed exit of
