@@ -487,8 +487,9 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   ``LM_PM_NAK`` only when its drain for the partner timed out or ``CTRL.PM_DENY`` refuses the
   partner's request.
 * PHY entry time-out: the step that requests ``RDI_REQ_L1``/``RDI_REQ_L2`` after the
-  ``LM_PM_ACK`` exchange lasts at most ``TRAIN_TIMEOUT/2`` cycles (counted from its first
-  cycle; 0: untimed). The PHY enters L1 or L2 only when both dies ask for it (the LTSM's entry
+  ``LM_PM_ACK`` exchange is timed: its count starts at 0 in its first cycle, and it gives up
+  when the count reaches ``TRAIN_TIMEOUT/2`` (so it lasts at most ``TRAIN_TIMEOUT/2 + 1``
+  cycles; 0: untimed). The PHY enters L1 or L2 only when both dies ask for it (the LTSM's entry
   exchange, link training section), so a die whose partner never asks (its ``LM_PM_ACK`` was
   lost, so the partner's wait for the answer ends without it, or the partner gave up for
   another reason) would otherwise wait until the LTSM's own exchange time-out of ``TRAIN_TIMEOUT``
@@ -501,6 +502,12 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   every retrain entered from ``LS_ACTIVE``) with the link kept. The partner sees that retrain
   abort its own PM entry if it is still waiting for the answer (no ``ERR_PM_NAK`` there), or
   has given up already with ``ERR_PM_NAK``; either way both dies are back in ``LS_ACTIVE``.
+  Should the LTSM's exchange complete in the cycles of the give-up (the partner asked at the
+  last moment), the PHY reports ``RDI_L1`` or ``RDI_L2`` in ``LS_RETRAIN``: for ``RDI_L1`` the
+  LSM requests ``RDI_REQ_ACTIVE`` there, so the retrain goes on through the L1 exit; for
+  ``RDI_L2`` it goes to ``LS_LINKERROR`` (the link is lost, as in L2). A partner whose LTSM
+  was left in its entry exchange by that race ends it with the LTSM's own time-out
+  (TRAINERROR, both dies train again).
 * Local PM requests outside ``LS_ACTIVE``: a ``CTRL.PM_REQ`` is taken in ``LS_ACTIVE`` only.
   In every other state it is refused with ``ERR_PM_NAK`` and nothing is remembered, except a
   request for the state the die is in (``PM_L1`` in ``LS_L1``, ``PM_L2`` in ``LS_L2``), which

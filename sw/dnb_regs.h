@@ -81,6 +81,10 @@ extern "C" {
 #define DNB_REGS__CTRL__FMT_MASK_bp 5
 #define DNB_REGS__CTRL__FMT_MASK_bw 3
 #define DNB_REGS__CTRL__FMT_MASK_reset 0x7
+#define DNB_REGS__CTRL__PM_DENY_bm 0x100
+#define DNB_REGS__CTRL__PM_DENY_bp 8
+#define DNB_REGS__CTRL__PM_DENY_bw 1
+#define DNB_REGS__CTRL__PM_DENY_reset 0x0
 
 // reg - dnb_regs::CMD
 #define DNB_REGS__CMD__RETRAIN_bm 0x1

@@ -213,6 +213,7 @@ module dnb_adapter #(
       .retrain_req_i (csr.ctrl.retrain_req),
       .pm_req_i      (csr.ctrl.pm_req),
       .pm_exit_i     (csr.ctrl.pm_exit),
+      .pm_deny_i     (csr.ctrl.pm_deny),
       .timeout_i     (csr.ctrl.train_timeout),
       .prot_reset_i  (prot_reset_i),
       .retry_empty_i (retry_empty),

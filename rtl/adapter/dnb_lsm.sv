@@ -7,12 +7,12 @@
 //   running, link_up high); it transmits no flit until the partner's LM_ACTIVE_RSP. In ACTIVE
 //   escalation, retrain_req_i or the PHY's RDI_RETRAIN lead to RETRAIN, also during a PM entry
 //   (aborted); in Raw format such a retrain drops link_up and returns through PARAM. PM entry
-//   stops the packer, waits (timed; LM_PM_NAK) for an empty retry buffer and a drained packer,
-//   exchanges LM_PM_REQ/ACK, requests RDI_REQ_L1/L2. L1 exits through RETRAIN; L2, LINKERROR drop
-//   link_up and return to RESET with the PHY. A protocol reset (prot_reset_i) takes PARAM,
-//   ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR (code ERR_LINK_DOWN) and holds the
-//   PHY in reset from RESET until it ends. A message is acted on only in a state that expects
-//   it; an early one is held at the queue head, a stale one dropped.
+//   (refused while pm_deny_i) stops the packer, waits (timed; LM_PM_NAK) for an empty retry
+//   buffer and a drained packer, exchanges LM_PM_REQ/ACK, requests RDI_REQ_L1/L2 (timed: then
+//   a retrain). L1 exits through RETRAIN; L2, LINKERROR drop link_up and return to RESET with
+//   the PHY. A protocol reset (prot_reset_i) takes PARAM, ACTIVE, L1 and RETRAIN to LINKERROR
+//   with LM_LINKERROR (code ERR_LINK_DOWN) and holds the PHY in reset from RESET until it
+//   ends. A message is acted on only in a state that expects it; early: held, stale: dropped.
 // Latency: outputs decode the state registers (link_up, tx_reset, stop from flops loaded with
 //   the next state's decode); a message at the queue head is handled and popped at once.
 // Handshakes: sb_tx is valid/ready from a holding register (message stable until ready);
@@ -35,6 +35,7 @@ module dnb_lsm #(
     input logic retrain_req_i,  // pulse
     input logic [1:0] pm_req_i,  // pulse: 1 L1, 2 L2
     input logic pm_exit_i,  // pulse: leave L1 or L2
+    input logic pm_deny_i,  // level: refuse PM entry (local and partner requests)
     input logic [23:0] timeout_i,  // exchange time-out in cycles (0: none)
     // Protocol layer reset (level, link clock): the die's bridges and tracker are in reset
     input logic prot_reset_i,
@@ -67,6 +68,10 @@ module dnb_lsm #(
   localparam logic [CB-1:0] PoolMax = CB'(2048);
   localparam int unsigned DW = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned TmrBits = $bits(timeout_i);
+  // pm_req_i encodings (the register file never sets both bits).
+  localparam logic [1:0] PmReqNone = 2'd0;
+  localparam logic [1:0] PmReqL1 = 2'd1;
+  localparam logic [1:0] PmReqL2 = 2'd2;
 
   // Fields of the parameter messages (formats section, link management messages).
   typedef struct packed {
@@ -322,7 +327,7 @@ module dnb_lsm #(
   // A local PM request in the cycle the drain completes holds the completion for one cycle,
   // so that the request joins the entry before any PM message is queued (below).
   logic drain_done;
-  assign drain_done = drained && (pm_req_i == 2'd0);
+  assign drain_done = drained && (pm_req_i == PmReqNone);
 
   // ---------------------------------------------------------------------------------------
   // Exchange time-out: a sideband packet that was lost (bad check byte) would otherwise leave
@@ -339,7 +344,7 @@ module dnb_lsm #(
   logic               pm_owed_q;  // the partner asked; LM_PM_ACK is owed once drained
 
   assign train_wait = (state_q == LS_PARAM) || ((state_q == LS_ACTIVE) && !partner_up_q);
-  assign waiting    = train_wait || (pm_q == PM_WAIT) || (pm_q == PM_DRAIN);
+  assign waiting    = train_wait || (pm_q != PM_NONE);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !waiting || (state_d != state_q) || (pm_d != pm_q)) begin
@@ -355,6 +360,17 @@ module dnb_lsm #(
   assign drain_limit = pm_owed_q ? (timeout_i >> 1) : timeout_i;
   assign drain_expired = (timeout_i != '0) && (pm_q == PM_DRAIN) && !drained &&
                          (wait_tmr_q >= drain_limit);
+
+  // PHY entry time-out: the PHY enters L1/L2 only once both dies ask (the LTSM's entry
+  // exchange, itself timed by the full time-out with TRAINERROR at its end). A partner that
+  // never asks (its answer was lost, or it gave up) is met by a retrain at half the count,
+  // ahead of the LTSM's TRAINERROR. A PHY reporting L1/L2 in that cycle is entered instead.
+  logic phy_entered;
+  logic enter_expired;
+
+  assign phy_entered = rdi.state_sts inside {RDI_L1, RDI_L2};
+  assign enter_expired = (timeout_i != '0) && (pm_q == PM_ENTER) && !phy_entered &&
+                         (wait_tmr_q >= (timeout_i >> 1));
 
   // ---------------------------------------------------------------------------------------
   // Next state: link states
@@ -388,7 +404,7 @@ module dnb_lsm #(
         if (act_linkerror || (wait_expired && !partner_up_q) || prot_reset_i ||
             !(rdi.state_sts inside {RDI_ACTIVE, RDI_RETRAIN, RDI_L1, RDI_L2})) begin
           state_d = LS_LINKERROR;
-        end else if (retrain_start) begin
+        end else if (retrain_start || enter_expired) begin
           state_d = LS_RETRAIN;
         end else if ((pm_q == PM_ENTER) && (rdi.state_sts == RDI_L1)) begin
           state_d = LS_L1;
@@ -408,8 +424,10 @@ module dnb_lsm #(
         if (rdi.state_sts == RDI_RESET) state_d = LS_RESET;
       end
       LS_RETRAIN: begin
+        // RDI_L2 here: an L2 entry exchange that completed as the LSM gave it up; the link
+        // is lost as in L2.
         if (act_linkerror || prot_reset_i ||
-            (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET})) begin
+            (rdi.state_sts inside {RDI_LINKERROR, RDI_RESET, RDI_L2})) begin
           state_d = LS_LINKERROR;
         end else if (left_active_q && (rdi.state_sts == RDI_ACTIVE)) begin
           // After a Raw retrain the link comes back as after a reset.
@@ -429,16 +447,32 @@ module dnb_lsm #(
   logic pm_own_q;  // the local side asked for PM entry
   logic pm_l2_q;  // PM entry is to L2 (either side asked for L2)
   logic pm_take_req;  // a local PM request joins the entry (none yet, or still draining)
-  logic pm_refuse;  // a local L2 request that meets an L1 entry past its drain
+  logic pm_deny_local;  // a local request that would start an entry, refused by pm_deny_i
+  logic pm_deny_partner;  // a partner's LM_PM_REQ that would start one, answered LM_PM_NAK
+  logic pm_refuse_l2;  // a local L2 request that meets an L1 entry past its drain
+  logic pm_covered;  // a local request for the low-power state the die is in
+  logic pm_refuse_state;  // a local request outside ACTIVE, not covered
+  logic pm_refuse;
 
   // A local request is taken while no LM_PM_REQ or LM_PM_ACK has been queued for this entry
   // (no entry yet, or still draining), so it can still change the level: L2 wins over L1.
   // Later, an L2 request meeting an L1 entry is refused (ERR_PM_NAK); an L1 request meeting
   // any entry is covered by it.
-  assign pm_take_req = (state_q == LS_ACTIVE) && (pm_req_i != 2'd0) &&
-                       ((pm_q == PM_NONE) || (pm_q == PM_DRAIN));
-  assign pm_refuse   = (state_q == LS_ACTIVE) && (pm_req_i == 2'd2) &&
-                       ((pm_q == PM_WAIT) || (pm_q == PM_ENTER)) && !pm_l2_q;
+  // pm_deny_i is read only where an entry would start (no entry in progress); an entry under
+  // way, and the requests that meet it, are not affected by it.
+  assign pm_take_req     = (state_q == LS_ACTIVE) && (pm_req_i != PmReqNone) &&
+                           (((pm_q == PM_NONE) && !pm_deny_i) || (pm_q == PM_DRAIN));
+  assign pm_deny_local   = (state_q == LS_ACTIVE) && (pm_req_i != PmReqNone) &&
+                           (pm_q == PM_NONE) && pm_deny_i;
+  assign pm_deny_partner = act_pm_req && (pm_q == PM_NONE) && pm_deny_i;
+  assign pm_refuse_l2    = (state_q == LS_ACTIVE) && (pm_req_i == PmReqL2) &&
+                           ((pm_q == PM_WAIT) || (pm_q == PM_ENTER)) && !pm_l2_q;
+  // Requests are taken in ACTIVE only; elsewhere they are refused (nothing is remembered),
+  // except one for the state the die is in.
+  assign pm_covered      = ((state_q == LS_L1) && (pm_req_i == PmReqL1)) ||
+                           ((state_q == LS_L2) && (pm_req_i == PmReqL2));
+  assign pm_refuse_state = (state_q != LS_ACTIVE) && (pm_req_i != PmReqNone) && !pm_covered;
+  assign pm_refuse = pm_refuse_l2 || pm_deny_local || pm_refuse_state;
 
   always_comb begin
     pm_d = pm_q;
@@ -447,7 +481,7 @@ module dnb_lsm #(
     end else begin
       unique case (pm_q)
         PM_NONE: begin
-          if ((pm_req_i != 2'd0) || act_pm_req) pm_d = PM_DRAIN;
+          if (((pm_req_i != PmReqNone) || act_pm_req) && !pm_deny_i) pm_d = PM_DRAIN;
         end
         PM_DRAIN: begin
           if (drain_done) pm_d = pm_own_q ? PM_WAIT : PM_ENTER;
@@ -470,7 +504,7 @@ module dnb_lsm #(
       pm_l2_q   <= 1'b0;
     end else begin
       if (pm_take_req) pm_own_q <= 1'b1;
-      if (pm_take_req && (pm_req_i == 2'd2)) pm_l2_q <= 1'b1;
+      if (pm_take_req && (pm_req_i == PmReqL2)) pm_l2_q <= 1'b1;
       if (act_pm_req && sb_rx.msg.info[0]) pm_l2_q <= 1'b1;
       if (act_pm_req && (pm_q != PM_WAIT)) pm_owed_q <= 1'b1;
       if ((pm_q == PM_DRAIN) && drain_done) pm_owed_q <= 1'b0;
@@ -532,8 +566,9 @@ module dnb_lsm #(
     pend_set[TXM_PM_REQ] = (pm_q == PM_DRAIN) && drain_done && pm_own_q;
     pend_set[TXM_PM_ACK]     = ((pm_q == PM_DRAIN) && drain_done && pm_owed_q) ||
                                ((pm_q == PM_WAIT) && act_pm_req);
-    // A die whose drain timed out cannot enter: it refuses the partner's request.
-    pend_set[TXM_PM_NAK] = drain_expired && pm_owed_q;
+    // A die whose drain timed out cannot enter, and one with pm_deny_i will not: it refuses
+    // the partner's request.
+    pend_set[TXM_PM_NAK] = (drain_expired && pm_owed_q) || pm_deny_partner;
     pend_set[TXM_LINKERROR] = mismatch || prot_down;
   end
 
@@ -653,7 +688,10 @@ module dnb_lsm #(
         end
       end
       LS_RETRAIN: begin
-        if (!left_active_q) rdi.state_req = RDI_REQ_RETRAIN;
+        // An L1 entry exchange that completed as the LSM gave it up (PHY entry time-out) is
+        // left like L1, and the retrain goes on through the L1 exit.
+        if (rdi.state_sts == RDI_L1) rdi.state_req = RDI_REQ_ACTIVE;
+        else if (!left_active_q) rdi.state_req = RDI_REQ_RETRAIN;
       end
       LS_L1: begin
         if (exit_req_q) rdi.state_req = RDI_REQ_ACTIVE;
@@ -709,10 +747,13 @@ module dnb_lsm #(
     err_o[ERR_LINK_DOWN] = link_up_o && ((state_d == LS_LINKERROR) || raw_loss_d);
     err_o[ERR_PARAM_MISMATCH] = mismatch;
     // PM entry given up: refused by the partner, no answer in time, the own drain timed out,
-    // or a local L2 request refused.
+    // the PHY did not enter in time (a retrain that is not one of its own); or a local
+    // request refused.
     err_o[ERR_PM_NAK]         = (act_pm_ans && rx_pm_nak) ||
                                 ((pm_q == PM_WAIT) && !act_pm_ans && wait_expired) ||
-                                ((pm_d == PM_NONE) && drain_expired) || pm_refuse;
+                                ((pm_d == PM_NONE) && drain_expired) ||
+                                (enter_expired && !retrain_start && (state_d == LS_RETRAIN)) ||
+                                pm_refuse;
     err_o[ERR_TRAIN_TIMEOUT] = wait_expired && train_wait;
   end
 

@@ -9,7 +9,7 @@
 //   dnb_ltsm_rate keeps rate, width, reversal and the PLL relock wait; dnb_ltsm_lanes the lanes;
 //   dnb_ltsm_timer the substate timeout (CTRL.TRAIN_TIMEOUT, also the TRAINERROR dwell);
 //   dnb_ltsm_out the PHY setup and RDI state. This module: state register, next-state logic,
-//   context flags, events.
+//   context flags, events. An L1/L2 entry exchange is left for RETRAIN on RDI_REQ_RETRAIN.
 // Latency: PHY, front-end, RDI and status outputs are registered, one cycle after the state.
 //   Training messages leave through a one-entry register one or more cycles after the
 //   condition that sends them.
@@ -428,6 +428,10 @@ module dnb_ltsm #(
         if (rdi.state_req == RDI_REQ_RESET) begin
           state_d = LT_RESET;
           go      = 1'b1;
+        end else if (!exit_ok && (rdi.state_req == RDI_REQ_RETRAIN)) begin
+          // The adapter gave up an entry the partner never joined (PHY entry time-out).
+          state_d = LT_RETRAIN;
+          go      = 1'b1;
         end else if (exit_ok) begin
           if (!part_rsp_flag.flag) begin
             state_d = LT_ACTIVE;  // partner refused
@@ -444,6 +448,9 @@ module dnb_ltsm #(
       LT_L2: begin
         if ((rdi.state_req == RDI_REQ_RESET) || trig_sbinit) begin
           state_d = LT_RESET;
+          go      = 1'b1;
+        end else if (!exit_ok && (rdi.state_req == RDI_REQ_RETRAIN)) begin
+          state_d = LT_RETRAIN;
           go      = 1'b1;
         end
       end

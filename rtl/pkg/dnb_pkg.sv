@@ -479,6 +479,7 @@ package dnb_pkg;
     logic        retrain_req;           // one-cycle pulse: retrain the link
     logic [1:0]  pm_req;                // one-cycle pulse: 1 enter L1, 2 enter L2
     logic        pm_exit;               // one-cycle pulse: leave L1
+    logic        pm_deny;               // refuse PM entry (local and partner requests)
     logic [1:0]  rate_cap;              // highest rate index offered
     logic        half_width_cap;        // offer half width only
     logic [2:0]  fmt_mask;              // formats offered: bit 0 Raw, 1 68B, 2 256B

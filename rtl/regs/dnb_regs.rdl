@@ -61,6 +61,11 @@ addrmap dnb_regs #(
     field { sw = rw; hw = r; desc = "Offer half width only."; } HALF_WIDTH_CAP[4:4] = 0;
     field { sw = rw; hw = r; desc = "Formats offered: bit 0 Raw, 1 68-byte, 2 256-byte."; }
         FMT_MASK[7:5] = 7;
+    field {
+      sw = rw; hw = r;
+      desc = "Refuse power-management entry: local requests (ERR_PM_NAK) and the partner's
+              (LM_PM_NAK). 0: PM allowed.";
+    } PM_DENY[8:8] = 0;
   } CTRL @ 0x010;
 
   reg {

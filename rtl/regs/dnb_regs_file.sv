@@ -197,6 +197,7 @@ module dnb_regs_file #(
     csr.ctrl.rate_cap = ctrl_q[CTRL_RATE_CAP_LSB+:CTRL_RATE_CAP_WIDTH];
     csr.ctrl.half_width_cap = ctrl_q[CTRL_HALF_WIDTH_CAP_LSB];
     csr.ctrl.fmt_mask = ctrl_q[CTRL_FMT_MASK_LSB+:CTRL_FMT_MASK_WIDTH];
+    csr.ctrl.pm_deny = ctrl_q[CTRL_PM_DENY_LSB];
     csr.ctrl.retrain_req = cmd_q[CMD_RETRAIN_LSB];
     csr.ctrl.pm_req = cmd_q[CMD_PM_L1_LSB] ? 2'd1 : (cmd_q[CMD_PM_L2_LSB] ? 2'd2 : 2'd0);
     csr.ctrl.pm_exit = cmd_q[CMD_PM_EXIT_LSB];

@@ -64,6 +64,9 @@ package dnb_regs_map_pkg;
   localparam int unsigned CTRL_FMT_MASK_LSB = 5;
   localparam int unsigned CTRL_FMT_MASK_WIDTH = 3;
   localparam logic [31:0] CTRL_FMT_MASK_RESET = 32'h00000007;
+  localparam int unsigned CTRL_PM_DENY_LSB = 8;
+  localparam int unsigned CTRL_PM_DENY_WIDTH = 1;
+  localparam logic [31:0] CTRL_PM_DENY_RESET = 32'h00000000;
 
   // CMD
   localparam logic [11:0] CMD_OFFSET = 12'h014;

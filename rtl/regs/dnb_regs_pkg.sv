@@ -30,6 +30,8 @@ package dnb_regs_pkg;
       CTRL_HALF_WIDTH_CAP_LSB, CTRL_HALF_WIDTH_CAP_WIDTH
   ) | fmask(
       CTRL_FMT_MASK_LSB, CTRL_FMT_MASK_WIDTH
+  ) | fmask(
+      CTRL_PM_DENY_LSB, CTRL_PM_DENY_WIDTH
   );
   // CTRL's reset value without RATE_CAP, which resets to the configuration's highest rate.
   localparam logic [31:0] CTRL_RESET_BASE = fput(
@@ -40,6 +42,8 @@ package dnb_regs_pkg;
       CTRL_HALF_WIDTH_CAP_LSB, CTRL_HALF_WIDTH_CAP_WIDTH, CTRL_HALF_WIDTH_CAP_RESET
   ) | fput(
       CTRL_FMT_MASK_LSB, CTRL_FMT_MASK_WIDTH, CTRL_FMT_MASK_RESET
+  ) | fput(
+      CTRL_PM_DENY_LSB, CTRL_PM_DENY_WIDTH, CTRL_PM_DENY_RESET
   );
   localparam logic [31:0] ARB_WMASK = fmask(
       ARB_REQ_LSB, ARB_REQ_WIDTH

@@ -11,7 +11,9 @@
 //   ACTIVE; registered stop and transmit reset equal their decode of the state registers;
 //   nothing is transmitted before the partner's receive path runs; the sideband transmit
 //   queue holds valid and message until ready; the PM drain lasts at most timeout_i + 1
-//   cycles (timeout_i non-zero); LM_PM_NAK is queued only in ACTIVE.
+//   cycles and the step requesting L1/L2 at most timeout_i/2 + 1 (timeout_i non-zero), left
+//   only for L1, L2, RETRAIN or LINKERROR; no entry starts while pm_deny_i is set; LM_PM_NAK
+//   is queued only in ACTIVE.
 // Latency and handshakes: none; input-only module.
 module dnb_lsm_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -22,6 +24,7 @@ module dnb_lsm_chk #(
     // States
     input dnb_pkg::lsm_state_e state_q,
     input logic [1:0] pm_q,
+    input logic [1:0] pm_d,
     input logic partner_up_q,
     // PM entry
     input logic retry_empty_i,
@@ -29,6 +32,7 @@ module dnb_lsm_chk #(
     input logic pm_msg_set,
     input logic pm_nak_set,
     input logic [23:0] timeout_i,
+    input logic pm_deny_i,
     input dnb_pkg::rdi_req_e state_req,
     // Link outputs
     input logic link_up_o,
@@ -154,6 +158,39 @@ module dnb_lsm_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (timeout_i != '0) && (pm_q == PmDrain) |-> (drain_cycles <= 32'(timeout_i)))
   else $error("dnb_lsm: PM drain lasted %0d cycles, time-out %0d", drain_cycles + 1, timeout_i);
+
+  // The step requesting L1/L2 is bounded and ends in a defined state: counted here from the
+  // PM state alone.
+  localparam logic [1:0] PmNone = 2'd0;
+  localparam logic [1:0] PmEnter = 2'd3;
+  int unsigned enter_cycles;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || (pm_q != PmEnter)) begin
+      enter_cycles <= 0;
+    end else begin
+      enter_cycles <= enter_cycles + 1;
+    end
+  end
+
+  a_pm_enter_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (timeout_i != '0) && (pm_q == PmEnter) |-> (enter_cycles <= 32'(timeout_i >> 1)))
+  else
+    $error(
+        "dnb_lsm: L1/L2 request step lasted %0d cycles, time-out %0d", enter_cycles + 1, timeout_i
+    );
+
+  a_pm_enter_exit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pm_q == PmEnter) && (pm_d != PmEnter) |->
+      (state_d inside {LS_L1, LS_L2, LS_RETRAIN, LS_LINKERROR}))
+  else $error("dnb_lsm: L1/L2 request step left for %s", state_d.name());
+
+  a_pm_deny :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pm_q == PmNone) && pm_deny_i |-> (pm_d == PmNone))
+  else $error("dnb_lsm: PM entry started while PM_DENY is set");
 
   a_pm_nak_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_nak_set |-> (state_q == LS_ACTIVE))
