@@ -58,8 +58,9 @@ Flit packer and arbiter
 
 Per class the packer holds a slot buffer (``dnb_slot_buffer``, ``max(3*BEAT_SLOTS,
 2*(BEAT_SLOTS+L))`` slots, ``L`` the lead header slots a beat item of the class carries at
-most: 3 for REQ, 1 for RSP and STREAM (interfaces section, FDI); three beats, and at least two
-of the class's largest items; 24 slots per class at Baseband-DFE, 10 for REQ and 6 for RSP and
+most, ``class_lead_slots_cfg``: ``1 + strb_slots`` for REQ (3 at Baseband-DFE, 2 at
+RF-control), 1 for RSP and STREAM (interfaces section, FDI); three beats, and at least two of
+the class's largest items; 24 slots per class at Baseband-DFE, 8 for REQ and 6 for RSP and
 STREAM at RF-control) that accepts one FDI item per cycle (``tx_ready`` is high when the
 buffer has room for the class's largest item, from its registered occupancy, and the LSM does
 not stop the packer). Each cycle it
@@ -115,7 +116,7 @@ budget). The slot buffer is a ring with read and write pointers: its view of the
 the write pointer, and the arbitration result (late in the cycle) only moves the read pointer,
 so no wide register is shifted or enabled by it. The ring is stored as rows of ``BANKS``
 banks, ``BANKS`` the smallest divisor of the depth that is at least the largest item and the
-view (24 banks of one row at Baseband-DFE; at RF-control 5 banks of 2 rows for REQ, 6 banks
+view (24 banks of one row at Baseband-DFE; at RF-control 4 banks of 2 rows for REQ, 6 banks
 of one row for RSP and STREAM), so consecutive
 slots of the stream always lie in distinct banks: each bank receives at most one slot of an
 item and gives at most one slot to the view. Each bank selects its slot of the accepted item

@@ -72,8 +72,10 @@ Lead slots are header slots of the class like any other (typed as headers in the
 header of the message whose first beat the item carries (``AW`` with its burst's first W beat,
 ``R`` or ``SH`` with the first beat of a group) and the beat's ``WS`` strobe slots (formats
 section, protocol messages): one message header and up to two ``WS`` slots, hence
-``MAX_LEAD_SLOTS`` = 3. So a header costs no cycle of its own when its first beat is ready with
-it, and strobes never do.
+``MAX_LEAD_SLOTS`` = 3. Per class and configuration the bound is ``class_lead_slots_cfg``
+(``dnb_pkg``): REQ ``1 + strb_slots`` (3 at Baseband-DFE, 2 at RF-control, protocol section),
+RSP and STREAM 1; the adapter's slot buffers are sized for it and no item carries more. So a
+header costs no cycle of its own when its first beat is ready with it, and strobes never do.
 
 Header items and beat items with ``tx_lead_count`` zero are the complete item set of earlier
 revisions: a unit that only sends them ties ``tx_lead_count`` to zero and stays valid, and a

@@ -93,10 +93,10 @@ module dnb_flit_packer #(
   assign fs_eff = lay256 ? CW'(FS) : CW'(SLOTS68);
 
   for (genvar c = 0; c < NCL; c++) begin : g_class
-    // Lead header slots of the class's beat items (interfaces section, FDI: REQ up to three,
-    // RSP and STREAM one). The buffer holds three beats, and at least two of the class's
-    // largest items (a beat led by LS header slots).
-    localparam int unsigned LS = class_lead_slots(c);
+    // Lead header slots of the class's beat items in this configuration (interfaces section,
+    // FDI: REQ an AW and its WS slots, RSP and STREAM one). The buffer holds three beats, and
+    // at least two of the class's largest items (a beat led by LS header slots).
+    localparam int unsigned LS = class_lead_slots_cfg(CFG, c);
     localparam int unsigned DEPTH = (3 * BS > 2 * (BS + LS)) ? 3 * BS : 2 * (BS + LS);
 
     assign fdi.tx_ready[c] = buf_ready[c] && !stop_i && !link_reset_i;

@@ -186,10 +186,11 @@ module dnb_slot_buffer #(
     logic          wr_en;
 
     assign rofs = bank_ofs(BW'(b), rd_q_pos.bank);
-    // Banks before the write (read) bank lie in the next row.
-    assign wrow  = (BW'(b) >= wr_q_pos.bank) ? wr_q_pos.row :
+    // Banks before the write (read) bank lie in the next row. The compare is one bit wider
+    // than the bank index, so that the last bank of a power-of-two count is no constant.
+    assign wrow  = ((BW + 1)'(b) >= (BW + 1)'(wr_q_pos.bank)) ? wr_q_pos.row :
                    ((wr_q_pos.row == LastRow) ? '0 : wr_q_pos.row + RW'(1));
-    assign rrow  = (BW'(b) >= rd_q_pos.bank) ? rd_q_pos.row :
+    assign rrow  = ((BW + 1)'(b) >= (BW + 1)'(rd_q_pos.bank)) ? rd_q_pos.row :
                    ((rd_q_pos.row == LastRow) ? '0 : rd_q_pos.row + RW'(1));
     assign wr_en = item_valid_i && (CW'(wofs[b]) < item_slots);
 
@@ -241,9 +242,14 @@ module dnb_slot_buffer #(
     // p <= VIEW_SLOTS <= BANKS, so one conditional add of BANKS gives the residue.
     localparam logic [BW:0] PlaceC = (BW + 1)'(p % BANKS);
 
-    assign amt_tab[p] = ((BW + 1)'(rd_q_pos.bank) >= PlaceC) ?
-        BW'((BW + 1)'(rd_q_pos.bank) - PlaceC) :
-        BW'((BW + 1)'(rd_q_pos.bank) + BanksC - PlaceC);
+    if (PlaceC == '0) begin : g_amt_wrap
+      // A place of BANKS slots (VIEW_SLOTS = BANKS) is a full turn.
+      assign amt_tab[p] = rd_q_pos.bank;
+    end else begin : g_amt_sub
+      assign amt_tab[p] = ((BW + 1)'(rd_q_pos.bank) >= PlaceC) ?
+          BW'((BW + 1)'(rd_q_pos.bank) - PlaceC) :
+          BW'((BW + 1)'(rd_q_pos.bank) + BanksC - PlaceC);
+    end
   end
 
   // Bits of place_i above PLW are zero (place_i never exceeds VIEW_SLOTS) and not read.

@@ -534,4 +534,11 @@ package dnb_pkg;
     return (c == int'(CL_REQ)) ? MAX_LEAD_SLOTS : 1;
   endfunction
 
+  // The same bound in one configuration: a request beat carries its AW header and its
+  // strb_slots WS slots (protocol section, request class), so REQ has 1 + strb_slots (3 at
+  // Baseband-DFE, 2 at RF-control); the adapter's slot buffers are sized by it.
+  function automatic int unsigned class_lead_slots_cfg(dnb_cfg_pkg::dnb_cfg_t cfg, int unsigned c);
+    return (c == int'(CL_REQ)) ? 1 + dnb_cfg_pkg::strb_slots(cfg) : 1;
+  endfunction
+
 endpackage

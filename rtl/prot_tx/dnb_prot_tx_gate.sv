@@ -145,9 +145,7 @@ module dnb_prot_tx_gate #(
   for (genvar c = 0; c < NCL; c++) begin : g_class
     // Lead slots this class's items carry: the FIFO stores only those. A request beat carries
     // its AW and its WS slots at most (the request class checker bounds the lead count).
-    localparam int unsigned ClassLS = class_lead_slots(c);
-    localparam int unsigned ReqLS = strb_slots(CFG) + 1;
-    localparam int unsigned LS = ((c == int'(CL_REQ)) && (ReqLS < ClassLS)) ? ReqLS : ClassLS;
+    localparam int unsigned LS = class_lead_slots_cfg(CFG, c);
     localparam int unsigned ItemBits = 1 + LW + LS * SB + DW;
 
     logic [LS-1:0][SB-1:0] wr_lead;

@@ -37,7 +37,9 @@ module dnb_slot_buffer_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) item_valid_i |-> ready_o)
   else $error("dnb_slot_buffer: item accepted without room for the largest item");
 
-  // A class with the largest lead count the field can carry needs no check.
+  // On for every class whose bound is below the count field's largest value: every class at
+  // RF-control, RSP and STREAM at Baseband-DFE. REQ at Baseband-DFE may carry the field's
+  // largest value, so a compare with it could not fail.
   if (LEAD_SLOTS < (1 << LW) - 1) begin : g_lead_bound
     a_lead_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

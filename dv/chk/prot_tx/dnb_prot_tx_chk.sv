@@ -55,8 +55,8 @@ module dnb_prot_tx_chk #(
     a_fdi_lead_count :
     assert property (@(posedge clk_l_i) disable iff (!rst_l_ni)
       tx_valid[c] |-> (tx_hdr[c] ? (tx_lead_count[c] == '0) :
-                       (int'(tx_lead_count[c]) <= int'(dnb_pkg::class_lead_slots(
-        c
+                       (int'(tx_lead_count[c]) <= int'(dnb_pkg::class_lead_slots_cfg(
+        CFG, c
     )))))
     else $error("dnb_prot_tx: FDI class %0d item with %0d lead slots", c, tx_lead_count[c]);
   end
