@@ -506,9 +506,10 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   Should the LTSM's exchange complete in the cycles of the give-up (the partner asked at the
   last moment), the PHY reports ``RDI_L1`` or ``RDI_L2`` in ``LS_RETRAIN``: for ``RDI_L1`` the
   LSM requests ``RDI_REQ_ACTIVE`` there, so the retrain goes on through the L1 exit; for
-  ``RDI_L2`` it goes to ``LS_LINKERROR`` (the link is lost, as in L2). A partner whose LTSM
-  was left in its entry exchange by that race ends it with the LTSM's own time-out
-  (TRAINERROR, both dies train again).
+  ``RDI_L2`` it goes to ``LS_LINKERROR`` (the link is lost, as in L2). A partner that asked in
+  those cycles is left in its own L1/L2 request step (its LTSM in the entry exchange, which
+  this die no longer answers) until its own PHY entry time-out, up to ``TRAIN_TIMEOUT/2``
+  later; its LTSM then follows into RETRAIN, where this die's RETRAIN request waits for it.
 * Local PM requests outside ``LS_ACTIVE``: a ``CTRL.PM_REQ`` is taken in ``LS_ACTIVE`` only.
   In every other state it is refused with ``ERR_PM_NAK`` and nothing is remembered, except a
   request for the state the die is in (``PM_L1`` in ``LS_L1``, ``PM_L2`` in ``LS_L2``), which

@@ -333,11 +333,14 @@ and do not fail `make test`.
     their own domain's reset only (found by reading): a link-domain reset alone shorter than
     about two sideband clock periods may reset one side's pointers and not the other's. The
     integration section's minimum reset length does not cover it yet.
-17. PM: no control bit refuses PM entry; the step after LM_PM_ACK that waits for the PHY to
-    enter L1 or L2 has no time-out, so a responder whose LM_PM_ACK is lost enters PM alone; a
-    local L2 request made once the die is in L1 is ignored without ERR_PM_NAK (the adapter
-    section defines `CTRL.PM_REQ` in ACTIVE only). Credit fields of a replayed duplicate flit
-    are dropped with it (the adapter section says why nothing waits on them).
+17. PM: `CTRL.PM_DENY`, the PHY entry time-out (`TRAIN_TIMEOUT/2`, then a retrain) and the
+    refusal of PM requests outside ACTIVE (an L2 request in L1 gives `ERR_PM_NAK`) are built
+    to the adapter section and bounded by `dnb_lsm_chk`, but no test drives them yet: the
+    adapter benches' RDI model enters L1 without the LTSM's two-die exchange, so the lost
+    `LM_PM_ACK` case needs a top-level test. A partner that asks in the very cycles of the give-up
+    is left in its own L1/L2 request step until its own PHY entry time-out (reasoned from the
+    link training section, not run). Credit fields of a replayed
+    duplicate flit are dropped with it (the adapter section says why nothing waits on them).
 18. The sideband resend period is a fixed 1,024 cycles, not a register field. The training
     sweeps use seed 1 only (the queue overflow seeds 1 and 2), fill a receive queue only in
     MB_CAL, and reach MT_REPAIR only with an added bit-error fault.
