@@ -9,6 +9,8 @@ Unit                        Function
 ``dnb_flit_packer``         weighted arbitration among the REQ, RSP and STREAM classes and credit
                             return; slot packing into 256-byte or 68-byte flits (Raw uses the same
                             layouts); partial-flit timeout; CTRL and IDLE flit requests
+``dnb_flit_stage``          registered-ready stage between the packer and the retry transmitter
+                            (narrower than 256-byte datapath only, below)
 ``dnb_retry_tx``            sequence numbers, ack fields, CTRL flits (ack, nak, replay start,
                             credits), retry buffer writes, go-back-N replay, replay timer, replay
                             counter and escalation, backpressure to the packer
@@ -33,8 +35,21 @@ unpacker's stage registers) are ``dnb_tech_reg_en`` (common cells section): in s
 plain flops on a clock gated by the load enable, as the library has no enable flop. Control
 state keeps its synchronous reset.
 
-Transmit path: FDI -> packer -> (``dnb_flit_if``) -> retry TX (seq, ack fields, CRC gen,
-buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
+Transmit path: FDI -> packer -> (``dnb_flit_if``) -> [stage] -> retry TX (seq, ack fields,
+CRC gen, buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
+
+Registered-ready stage (``dnb_flit_stage``, at RF-control, or wherever the flit datapath is
+narrower than 256 bytes): a ``dnb_skid_buffer`` (common cells section) between the packer and
+the retry transmitter, so that the packer's ready is a flop and no path runs from the PHY's
+ready through the TX gearbox, the CRC generator and the retry transmitter's source select
+into the packer's arbiter. It costs one cycle of latency. At 256-byte flits (Baseband-DFE)
+the packer drives the retry transmitter directly, because that cycle is not in the
+FDI-to-FDI latency budget of the performance section. The stage counts the DATA flits it
+holds, and the packer's idle report to the LSM includes them (a DATA flit in the stage is not
+drained; CTRL and IDLE flits do not count). The transmit path's reset empties it.
+Assertions (``dnb_flit_stage_chk``): at most two DATA flits held, a held DATA flit only with
+the output valid, nothing taken during the reset and empty after it, a DATA flit leaving only
+when counted.
 Receive path: RDI -> RX gearbox -> (``dnb_flit_if``) -> CRC check -> retry RX -> unpacker -> FDI.
 The unpacker works alongside the CRC check: in the check's first stage it registers the slot-map
 decode and per-class prefix counts (the slots themselves are in the check's stage-1 flit
@@ -691,6 +706,10 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   timeouts, ``fmt_i``, ``idle_fill_i``, ``stop_i`` (level from the LSM: take no FDI item,
   drain), ``link_reset_i`` (level: the transmit path reset), ``idle_o`` (no slot buffered and
   no DATA flit in the flit register). Latency 1 cycle.
+``dnb_flit_stage``
+  ``in`` (``dnb_flit_if.dst``, from the packer), ``out`` (``dnb_flit_if.src``, to the retry
+  transmitter), ``flush_i`` (level: the transmit path's reset), ``data_held_o`` (a DATA flit
+  is held, for the LSM's drain). Latency 1 cycle.
 ``dnb_slot_buffer``
   one class's ring of slots (depth above) in banks: the accepted item, ``place_i`` (the
   class's start slot in the flit), ``view_o``/``view_hdr_o`` (the first ``FLIT_SLOTS`` slots
@@ -723,6 +742,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   The assertions of ``dnb_adapter_chk`` watch the FDI credit counts: each ``cred_partner``
   count moves forward only, by at most the partner's pool of its class per change, while
   ``link_up`` is high. Latency at
-  256-byte flits on 256-byte chunks: FDI item to RDI chunk 3 cycles (packer 1, retry
+  256-byte flits on 256-byte chunks (no registered-ready stage): FDI item to RDI chunk 3
+  cycles (packer 1, retry
   transmitter 2, TX gearbox 0), RDI chunk to ``rx_slot`` 2 cycles (RX gearbox 0, unpacker 2),
   the adapter's share of the latency budget (performance section).

@@ -139,6 +139,20 @@ module dnb_adapter_bind;
       .sb_tx_msg     (sb_tx.msg)
   );
 
+  bind dnb_flit_stage dnb_flit_stage_chk #(
+      .HeldBits(HeldBits)
+  ) u_dnb_flit_stage_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid   (in.valid),
+      .in_ready   (in.ready),
+      .out_valid  (out.valid),
+      .out_take   (out_take),
+      .out_is_data(out_is_data),
+      .held_q     (held_q)
+  );
+
   bind dnb_adapter dnb_adapter_chk u_dnb_adapter_chk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
