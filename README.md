@@ -205,12 +205,12 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
-| RF-control cells per unit: adapter; receive bridge; the other six | 65,554; 43,437; 2,689 to 27,603 (PHY 27,603, transmit bridge 23,647, tracker 21,160) | under 40,000 per unit | `make synth` |
-| RF-control whole: cells (macros among them), clock gates | 203,672 (117), 298 | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control | +538 ps (500 MHz link clock, in the registers; adapter +591 ps); AXI clock +557 ps (tracker); crossing paths +1,358 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
+| RF-control cells per unit, on the revision before the REQ slot buffer's resizing and the registered-ready stage: adapter; receive bridge; the other six | 65,554; 43,437; 2,689 to 27,603 (PHY 27,603, transmit bridge 23,647, tracker 21,160) | under 40,000 per unit | `make synth` |
+| RF-control whole, same revision: cells (macros among them), clock gates | 203,672 (117), 298 | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control, same revision | +538 ps (500 MHz link clock, in the registers; adapter +591 ps); AXI clock +557 ps (tracker); crossing paths +1,358 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
 | A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make test` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
-| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 42 (RF-control) | 40, 112 (adapter section's bound) | `make test` (`adapter_hang_*/starve_req`) |
+| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 49 (RF-control, with the registered-ready stage: one cycle and one more flit queued) | 40, 112 (adapter section's bound) | `make test` (`adapter_hang_*/starve_req`) |
 | Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make test` (`adapter_hang_*/retrain_acks`) |
 | A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make test` (`adapter_hang_*/pm_drain*`) |
 | One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make test` (`phy_pair_*_sbsweep`) |
