@@ -50,7 +50,7 @@ package dnb_cfg_pkg;
 
   // RF-control: one module of 16 lanes plus 2 spares at 4 GT/s, 64-byte flit datapath. Its
   // 128-slot pools cover the credit round trip of 68-byte flits (performance section: about
-  // 117 cycles at 0.94 slots per cycle).
+  // 119 cycles at 0.94 slots per cycle).
   localparam dnb_cfg_t DNB_CFG_RFCTL = '{
       PKG_ADVANCED: 0,
       NUM_MODULES: 1,
