@@ -141,6 +141,11 @@ Against the previous revision's run (297,423 cells whole, 119 macros, 43,123 flo
   (100 bytes at RF-control instead of 152), an RX gearbox ring of whole-chunk rows read through
   a row rotator, and the unpacker's compaction after its stage-2 register.
 
+Not yet in any synthesis run: the REQ slot buffer sized for ``1 + strb_slots`` lead slots
+(8 slots in 4 banks at RF-control instead of 10 in 5) and the registered-ready stage between
+the packer and the retry transmitter at RF-control (two 68-byte flit registers and their
+control; adapter section). Their cells and slack are unmeasured.
+
 Breakdowns before these changes, ``make synth SYNTH_CONFIGS=RFCTL`` on commit 23a65b4 with a
 unit's submodules added to the keep list for that run (``DNB_KEEP_ADAPTER=1`` for the adapter;
 for the bridges the keep list was set in a copy of ``syn/config.mk``, as the flow drops the
