@@ -195,7 +195,7 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
 | Throughput cost of one corrupted flit in 10,000 (19 CRC errors in 60,765 cycles) | 0.47% (0.995 against 1.000 beats per cycle; W beats in flight 61 to 101 and 30 to 101 over the window) | at most 3% | `make perf` |
-| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3) | 14 (Baseband-DFE), unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
+| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3; RF-control on the revision before the registered-ready stage, which adds a cycle: not re-measured) | 14 (Baseband-DFE), unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
 | Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
