@@ -17,7 +17,8 @@ Roles on one die:
 
 Supported AXI4: all of ID, ADDR, LEN (1 to 256 beats), SIZE (up to the data width), BURST
 (INCR, WRAP; FIXED is carried too), LOCK, CACHE, PROT, QOS, REGION, WSTRB (narrow and sparse),
-RRESP/BRESP. No USER signals. Exclusive accesses are passed through unchanged (LOCK), and the
+RRESP/BRESP. No USER signals. Exclusive accesses are passed through unchanged (LOCK; an
+exclusive read that waits too long for a pin is sent as an ordinary one), and the
 partner's subordinate (its exclusive monitor) decides EXOKAY. Because the monitor pairs an
 exclusive read with an exclusive write by their AXI ID, which on the partner's manager port is
 the tag, the tracker gives an ID's exclusive read and exclusive write the same tag value
@@ -52,11 +53,33 @@ exclusive read. Another ID's exclusive read takes a pin that is unused, or whose
 has been allocated and which has nothing outstanding in either direction; failing that, any pin
 with nothing outstanding (the earlier owner's exclusive write then takes an ordinary tag and
 fails at the monitor with ``OKAY``, which AXI4 allows: an exclusive access may always fail); with
-no pin usable the read waits. An exclusive request also waits while its ID has requests of its
-direction outstanding on another tag, so same-ID order holds at the partner. Ordinary requests
-of a pinned ID follow the ID map as usual (they take the pinned tag while it holds requests of
-the ID, an ordinary tag otherwise), and an exclusive write of an ID without a pin takes an
-ordinary tag.
+no pin usable the read waits, for a bounded time (exclusive fallback, below). An exclusive
+request also waits while its ID has requests of its direction outstanding on another tag, so
+same-ID order holds at the partner. Ordinary requests of a pinned ID follow the ID map as usual
+(they take the pinned tag while it holds requests of the ID, an ordinary tag otherwise), and an
+exclusive write of an ID without a pin takes an ordinary tag with ``AWLOCK`` kept.
+
+Exclusive fallback: a pin can stay busy without end, since its owner's ordinary writes keep
+hitting the pinned write tag and are not held behind a waiting read, while the waiting read
+holds every read behind it. So an exclusive read of an ID that holds no pin waits for a pin at
+most ``EXCL_WAIT`` cycles (``dnb_cfg_pkg``, 1,024 ``aclk`` cycles): taken into the request
+register in cycle *t*, it can be allocated with a pin in cycles *t+1* to *t+EXCL_WAIT*
+(whatever it waits for in them); from cycle *t+EXCL_WAIT+1* it is allocated as an ordinary
+read. It then takes its ID's mapped tag or a free ordinary tag like any ordinary read, claims no
+pin, and its ``AR`` header carries ``ARLOCK`` 0 (``rd_alloc_excl`` low in the answer), all other
+fields unchanged. The partner's subordinate performs an ordinary read and answers ``OKAY`` on
+every beat, which AXI4 allows for an exclusive read (the subordinate takes no part in the
+exclusive access, and the manager's exclusive sequence fails). The fallback read arms no
+exclusive monitor at the partner, so no ID can get ``EXOKAY`` from it. A later exclusive write
+of that ID (no exclusive read of the ID allocated with a pin in between) finds no pin, so it is sent as an exclusive write (``AWLOCK`` 1) on an ordinary
+write tag: the partner's monitors only ever record exclusive reads under the pin values (the top
+``EXCL_TAGS`` tag values) and ordinary tags lie below them, so that write fails at the monitor:
+``OKAY``, memory unchanged. The bound does not apply to the other waits, which end with
+requests already sent, since no later request of the direction is allocated while one waits in
+the register: an exclusive read of an ID that holds a pin (it waits only while its ID has reads
+outstanding on another tag), an exclusive write, and a request waiting for ``OUTSTANDING`` in
+flight or for a free ordinary tag; each ends with the partner's responses, or with the drain
+after a link loss.
 
 The tracker is instantiated beside the two bridges (``dnb_d2d_top`` holds ``dnb_prot_tracker``,
 ``dnb_prot_tx`` and ``dnb_prot_rx``, joined by one ``dnb_trk_if`` with its ``tracker``,
@@ -71,7 +94,8 @@ Interface ``dnb_trk_if`` (``rtl/if``): allocation from the TX bridge, completion
 bridge, and the link-loss drain. Allocation is registered: the TX bridge hands a request
 (ID, AxLOCK, and for a read its LEN) to the tracker's request register with valid/ready, and
 the tracker allocates it from registers in a later cycle, answering ``alloc_done`` with the
-tag; nothing in the tracker runs from a request input to an output in one cycle. A request in
+tag (for a read also ``rd_alloc_excl``: the read goes out exclusive, ``ARLOCK`` as requested,
+low for an ordinary read and for an exclusive fallback); nothing in the tracker runs from a request input to an output in one cycle. A request in
 the register counts as outstanding for the drain (``drain_empty`` is low while one waits),
 since it is allocated in drain mode and then answered by the drain. The TX bridge keeps the
 request's fields until the answer and hands over a request only when its header FIFO has room

@@ -122,6 +122,10 @@ package dnb_cfg_pkg;
   // same tag value); the other OUTSTANDING - EXCL_TAGS tags serve ordinary IDs.
   localparam int unsigned EXCL_TAGS = 2;
 
+  // AXI clock cycles an exclusive read of an ID without a pin may wait for one in the tracker's
+  // request register; after them it is sent as an ordinary read (ARLOCK 0, answered OKAY).
+  localparam int unsigned EXCL_WAIT = 1024;
+
   function automatic int unsigned tag_bits(dnb_cfg_t c);
     return $clog2(c.OUTSTANDING);
   endfunction
