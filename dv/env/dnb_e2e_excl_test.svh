@@ -6,8 +6,10 @@
 // of its own 128-byte region and the exclusive write that completes it (the manager issues
 // the write once its read has completed). Checks, from the AMBA AXI rules and the protocol
 // section (LOCK passes unchanged and the partner's monitor decides):
-//  - every R beat of an exclusive read is EXOKAY (die B's monitor supports exclusives), every
-//    ordinary one OKAY; every exclusive write is EXOKAY or OKAY (an exclusive may fail);
+//  - every R beat of an exclusive read is EXOKAY (die B's monitor supports exclusives), or
+//    OKAY where the read was sent as an ordinary one after waiting its bound for a pin
+//    (exclusive fallback: all of the read's beats, and its ID's write then fails with OKAY);
+//    every ordinary one OKAY; every exclusive write is EXOKAY or OKAY (an exclusive may fail);
 //  - each region of die B's memory holds the write's strobed bytes where its write got EXOKAY,
 //    and its former contents where it got OKAY;
 //  - at least one exclusive write gets EXOKAY: the last exclusive read of the test keeps its
@@ -38,6 +40,9 @@ class dnb_e2e_excl_test #(
   int unsigned n_okay;
   int unsigned n_r_excl;  // R beats of exclusive reads
   int unsigned n_r_plain;  // R beats of ordinary reads
+  int unsigned n_r_fallback;  // R beats of exclusive reads answered OKAY (exclusive fallback)
+  bit fell_back[int unsigned][$];  // ID -> per exclusive read, answered OKAY
+  bit r_first[int unsigned];  // ID -> the next R beat starts a read
 
   function new();
     super.new();
@@ -45,6 +50,7 @@ class dnb_e2e_excl_test #(
     n_okay = 0;
     n_r_excl = 0;
     n_r_plain = 0;
+    n_r_fallback = 0;
   endfunction
 
   // Start of the region of ID id in round k.
@@ -60,8 +66,19 @@ class dnb_e2e_excl_test #(
         int unsigned id = int'(env.s_vif[0].r_id);
         bit [1:0] r = env.s_vif[0].r_resp;
         if (id >= 1 && id <= EXCL_IDS) begin
+          // The beats of one read agree: EXOKAY, or OKAY on all of them after a fallback.
+          if (!r_first.exists(id)) r_first[id] = 1'b1;
           n_r_excl++;
-          rpt.check(r == RESP_EXOKAY, $sformatf("exclusive read of ID %0d: RRESP %0d", id, r));
+          if (r == RESP_OKAY) n_r_fallback++;
+          if (r_first[id]) begin
+            fell_back[id].push_back(r == RESP_OKAY);
+          end else begin
+            rpt.check((r == RESP_OKAY) == fell_back[id][$], $sformatf(
+                      "exclusive read of ID %0d: RRESP %0d differs from its first beat's", id, r));
+          end
+          rpt.check(r == RESP_EXOKAY || r == RESP_OKAY, $sformatf(
+                    "exclusive read of ID %0d: RRESP %0d", id, r));
+          r_first[id] = env.s_vif[0].r_last;
         end else begin
           n_r_plain++;
           rpt.check(r == RESP_OKAY, $sformatf("ordinary read of ID %0d: RRESP %0d", id, r));
@@ -144,11 +161,18 @@ class dnb_e2e_excl_test #(
       foreach (excl_wr[id][j]) begin
         if (j < b_resp[id].size()) begin
           check_region(excl_wr[id][j], b_resp[id][j], prior[excl_wr[id][j].serial]);
+          // A write after a fallback read finds no pin: an ordinary tag, no monitor entry.
+          if (j < fell_back[id].size() && fell_back[id][j]) begin
+            rpt.check(b_resp[id][j] == RESP_OKAY, $sformatf(
+                      "ID %0d: exclusive write %0d after a fallback read answered %0d",
+                      id, j, b_resp[id][j]));
+          end
         end
       end
     end
-    $display("MEASURED top_excl %s exclusive_writes EXOKAY %0d OKAY %0d (%0d rounds)", cfg_name,
-             n_exokay, n_okay, rounds);
+    $display(
+        "MEASURED top_excl %s exclusive_writes EXOKAY %0d OKAY %0d fallback_beats %0d (%0d rounds)",
+        cfg_name, n_exokay, n_okay, n_r_fallback, rounds);
     rpt.check(n_exokay != 0, "no exclusive write succeeded (the last pair keeps its pin)");
     rpt.check(n_r_plain != 0 && n_r_excl != 0, "no R beat seen of ordinary or exclusive reads");
     rpt.check(env.sub_drv[1].n_excl_ok == n_exokay, $sformatf(

@@ -5,7 +5,8 @@
 // the destination's manager port was answered.
 // Rules modelled:
 //  - AW and AR reach the destination manager port in source order per channel (one request
-//    class, in order), with every request field unchanged except the ID, which is the tag:
+//    class, in order), with every request field unchanged except the ID, which is the tag,
+//    and LOCK of an exclusive read, which may arrive cleared (exclusive fallback):
 //    outstanding requests of one source ID share one tag, and one tag serves one source ID at a
 //    time (separate write and read tables);
 //  - W beats arrive with the source's strobes and the data of every strobed byte;
@@ -296,7 +297,7 @@ class dnb_e2e_model;
     // Dropped requests that never arrived (flushed at the link loss) are skipped.
     while (rd_to_dst.size() != 0 && dropped.exists(
         rd_to_dst[0].serial
-    ) && !rd_to_dst[0].same_req(
+    ) && !rd_to_dst[0].replayed_as(
         d
     )) begin
       void'(rd_to_dst.pop_front());
@@ -309,7 +310,7 @@ class dnb_e2e_model;
     end
     s   = rd_to_dst.pop_front();
     tag = int'(d.id);
-    rpt.check(s.same_req(d), $sformatf(
+    rpt.check(s.replayed_as(d), $sformatf(
               "%s: read fields: sent %s, arrived %s", name, s.req_str(), d.req_str()));
     if (dropped.exists(s.serial)) begin
       rd_drop_at_tag[tag].push_back(s);

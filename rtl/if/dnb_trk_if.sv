@@ -5,7 +5,9 @@
 //    with the tag on wr_alloc_tag / rd_alloc_tag (ready and the answer depend on registers
 //    only, no path from the request inputs). rd_alloc_len is the read's AXI LEN;
 //    wr_alloc_lock / rd_alloc_lock mark an exclusive access (AxLOCK), whose read and write of
-//    one ID take the same tag value.
+//    one ID take the same tag value. rd_alloc_excl, with rd_alloc_done: the read goes out
+//    exclusive (ARLOCK 1); low for an ordinary read and for an exclusive read that waited its
+//    bound for a pin (exclusive fallback: sent with ARLOCK 0).
 //  - wr_done: one-cycle pulse with the tag of a B response received from the partner; the
 //    tracker returns the original ID combinationally (wr_done_id) and retires one write.
 //  - rd_beat: one-cycle pulse per R beat received for rd_beat_tag; the tracker returns the
@@ -33,6 +35,7 @@ interface dnb_trk_if #(
   logic [    7:0] rd_alloc_len;
   logic           rd_alloc_done;
   logic [ TW-1:0] rd_alloc_tag;
+  logic           rd_alloc_excl;
   logic           wr_done;
   logic [ TW-1:0] wr_done_tag;
   logic [IDW-1:0] wr_done_id;
@@ -53,7 +56,7 @@ interface dnb_trk_if #(
       input wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
       input rd_alloc_lock, rd_alloc_len, wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
       output wr_alloc_ready, wr_alloc_done, wr_alloc_tag, rd_alloc_ready, rd_alloc_done,
-      output rd_alloc_tag, wr_done_id, rd_beat_id,
+      output rd_alloc_tag, rd_alloc_excl, wr_done_id, rd_beat_id,
       output rd_beat_last, drain_valid, drain_is_read, drain_id, drain_beats, drain_empty,
       output wr_count, rd_count
   );
@@ -61,7 +64,7 @@ interface dnb_trk_if #(
       output wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
       output rd_alloc_lock, rd_alloc_len,
       input wr_alloc_ready, wr_alloc_done, wr_alloc_tag, rd_alloc_ready, rd_alloc_done,
-      input rd_alloc_tag
+      input rd_alloc_tag, rd_alloc_excl
   );
   modport rx_bridge(
       output wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,

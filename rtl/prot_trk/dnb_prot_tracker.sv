@@ -9,7 +9,9 @@
 //   read still owes), with a second free list of records, so rd_beat tells the RX bridge the
 //   read's original ID and whether the beat is its last. Every access is indexed by an ID, a
 //   tag or a list head. Exclusive pairs: the top EXCL_TAGS tags stay off the free lists; an
-//   exclusive read pins one to its ID and the ID's exclusive write takes the same value.
+//   exclusive read pins one to its ID and the ID's exclusive write takes the same value. An
+//   exclusive read of an ID without a pin that is not allocated within EXCL_WAIT cycles is
+//   allocated as an ordinary read (rd_alloc_excl low: the TX bridge clears ARLOCK).
 // Drain: a scan index steps over the read tags, then the write tags, and stays on a tag with
 //   requests outstanding; drain_* offers its oldest request (a read with its remaining beats,
 //   or one write), drain_ready retires it. The scan wraps (later allocations: a later pass).
@@ -40,6 +42,8 @@ module dnb_prot_tracker #(
   localparam int unsigned XT = EXCL_TAGS;  // tags reserved for exclusive pairs
   localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1;
   localparam int unsigned NT = N - XT;  // tags on the free lists
+  localparam int unsigned XWAIT = EXCL_WAIT;  // cycles an unpinned exclusive read waits
+  localparam int unsigned XWB = $clog2(XWAIT + 1);
 
   if (N > 128) begin : g_chk_n
     $error("dnb_prot_tracker: OUTSTANDING above the 8-bit count fields");
@@ -49,6 +53,9 @@ module dnb_prot_tracker #(
   end
   if (N < 2 * XT) begin : g_chk_excl
     $error("dnb_prot_tracker: OUTSTANDING below twice the exclusive tags");
+  end
+  if (XWAIT < 1) begin : g_chk_xwait
+    $error("dnb_prot_tracker: EXCL_WAIT must be at least one cycle");
   end
   if (IDW > 10) begin : g_chk_idw
     $error("dnb_prot_tracker: AXI_ID_BITS above 10 makes the ID maps too large");
@@ -78,6 +85,7 @@ module dnb_prot_tracker #(
   logic [IDW-1:0] rq_id_q;
   logic           rq_lock_q;
   logic [    7:0] rq_len_q;
+  logic [XWB-1:0] rq_wait_q;  // cycles the registered read has waited, up to XWAIT
   logic           wr_alloc;  // the registered write request is allocated in this cycle
   logic           rd_alloc;
   logic           wr_ok;  // the registered write request can be allocated now
@@ -96,6 +104,7 @@ module dnb_prot_tracker #(
     if (!rst_ni) begin
       wq_v_q <= 1'b0;
       rq_v_q <= 1'b0;
+      rq_wait_q <= '0;
     end else begin
       if (wq_take) begin
         wq_v_q <= 1'b1;
@@ -106,6 +115,12 @@ module dnb_prot_tracker #(
         rq_v_q <= 1'b1;
       end else if (rd_alloc) begin
         rq_v_q <= 1'b0;
+      end
+      // Cleared by every new request: the bound counts from the cycle after the take.
+      if (rq_take) begin
+        rq_wait_q <= '0;
+      end else if (rq_v_q && (rq_wait_q != XWB'(XWAIT))) begin
+        rq_wait_q <= rq_wait_q + XWB'(1);
       end
     end
   end
@@ -148,6 +163,8 @@ module dnb_prot_tracker #(
   logic                    rd_x_ok;
   logic                    rd_x_alloc;
   logic                    rd_x_claim;  // the read takes a pin it did not hold
+  logic                    rd_x_fallback;  // an unpinned exclusive read waited its bound
+  logic                    rd_excl;  // the registered read is allocated as an exclusive one
   logic                    wr_x_have;
   logic [ XB-1:0]          wr_x_idx;
   logic                    wr_x_alloc;
@@ -292,20 +309,26 @@ module dnb_prot_tracker #(
   assign rd_hit = rd_map_v_q[rq_id_q];
   assign rd_x_have = id_x_v_q[rq_id_q];
   assign rd_x_idx = rd_x_have ? id_x_q[rq_id_q] : x_pick;
+  // A read whose ID holds a pin waits only for its ID's reads already sent, so only a read
+  // without a pin falls back (a pinned ID's exclusive write would otherwise meet a stale
+  // monitor entry under its pin at the partner).
+  assign rd_x_fallback = rq_lock_q && !rd_x_have && (rq_wait_q == XWB'(XWAIT));
+  assign rd_excl = rq_lock_q && !rd_x_fallback;
   // An exclusive read uses its ID's pin or claims one, once its ID has no read on another tag.
   assign rd_x_ok = (rd_x_have || x_any) && (!rd_hit || (rd_map_tag_q[rq_id_q] == x_tag(rd_x_idx)));
-  assign rd_tag = rq_lock_q ? x_tag(
+  assign rd_tag = rd_excl ? x_tag(
       rd_x_idx
   ) : rd_hit ? rd_map_tag_q[rq_id_q] : rd_free_q[rd_free_rd_q];
   assign rec_new = rec_free_q[rec_free_rd_q];
   // Fewer than N reads outstanding (so a record is free), and the ID is mapped or a tag is
   // free (for an exclusive read: a pin is usable).
   assign rd_ok = (rd_total_q < TotBits'(N)) &&
-                              (rq_lock_q ? rd_x_ok
+                              (rd_excl ? rd_x_ok
                                                  : (rd_hit || (rd_free_rd_q != rd_free_wr_q)));
-  assign rd_x_alloc = rd_alloc && rq_lock_q;
+  assign rd_x_alloc = rd_alloc && rd_excl;
   assign rd_x_claim = rd_x_alloc && !rd_x_have;
   assign trk.rd_alloc_tag = rd_tag;
+  assign trk.rd_alloc_excl = rd_excl;
   assign rd_alloc = rq_v_q && rd_ok;
   assign rd_alloc_new = rd_alloc && !rd_hit;
   assign alloc_beats = BeatBits'(rq_len_q) + BeatBits'(1);
@@ -367,7 +390,7 @@ module dnb_prot_tracker #(
         rec_free_q[i] <= TW'(i);
       end
     end else begin
-      if (rd_alloc_new && !rq_lock_q) begin
+      if (rd_alloc_new && !rd_excl) begin
         rd_free_rd_q <= rd_free_rd_q + TW'(1);
       end
       if (rd_push) begin

@@ -178,6 +178,7 @@ module dnb_prot_tx_axi #(
   logic                       ar_pend_q;
   ax_fields_t                 aw_pend_f_q;  // its fields, for the header built at allocation
   ax_fields_t                 ar_pend_f_q;
+  ax_fields_t                 ar_out_f;  // the fields the AR header carries
   logic                       info_room;
 
   // The tracker allocates a registered request a cycle or more after taking it: a request
@@ -199,7 +200,12 @@ module dnb_prot_tx_axi #(
   assign aw_alloc = trk.wr_alloc_done;
   assign ar_alloc = trk.rd_alloc_done;
   assign awh_in = ax_slot(MSG_AW, aw_pend_f_q, trk.wr_alloc_tag);
-  assign arh_in = ax_slot(MSG_AR, ar_pend_f_q, trk.rd_alloc_tag);
+  assign arh_in = ax_slot(MSG_AR, ar_out_f, trk.rd_alloc_tag);
+  // An exclusive read the tracker sends as an ordinary one (exclusive fallback) loses ARLOCK.
+  always_comb begin
+    ar_out_f = ar_pend_f_q;
+    ar_out_f.lock = ar_pend_f_q.lock && trk.rd_alloc_excl;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -96,6 +96,14 @@ class dnb_axi_txn;
         qos == o.qos && region == o.region;
   endfunction
 
+  // o is this request as the partner may replay it (protocol section): unchanged, or for an
+  // exclusive read an ordinary read with the other fields equal (exclusive fallback).
+  function bit replayed_as(dnb_axi_txn o);
+    return same_req(o) || (!is_write && lock && !o.lock && !o.is_write && addr == o.addr &&
+        len == o.len && size == o.size && burst == o.burst && cache == o.cache &&
+        prot == o.prot && qos == o.qos && region == o.region);
+  endfunction
+
   function string req_str();
     return $sformatf(
         "%s#%0d id=%0h addr=%0h len=%0d size=%0d burst=%0d",

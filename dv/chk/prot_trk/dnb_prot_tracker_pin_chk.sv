@@ -6,7 +6,10 @@
 //   ordinary tags with nothing outstanding, and its size is the free list's fill, so no tag is
 //   on the list twice, lost from it, or on it while in use; exclusive tags never enter it.
 //   Pins: a valid pin's owner ID points back at it and every ID that points at a pin owns it;
-//   an exclusive read takes an exclusive tag.
+//   a read allocated as exclusive takes an exclusive tag. Exclusive fallback: an exclusive read
+//   of an ID without a pin that has waited more than EXCL_WAIT cycles (counted here from its
+//   take) is never allocated as exclusive; a read is allocated as ordinary while exclusive only
+//   after that wait, only without a pin, and then on an ordinary tag.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_tracker_pin_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -16,7 +19,8 @@ module dnb_prot_tracker_pin_chk #(
     localparam int unsigned NID = 1 << IDW,
     localparam int unsigned CW = $clog2(N + 1),
     localparam int unsigned XT = dnb_cfg_pkg::EXCL_TAGS,
-    localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1
+    localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1,
+    localparam int unsigned XWAIT = dnb_cfg_pkg::EXCL_WAIT
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -40,8 +44,12 @@ module dnb_prot_tracker_pin_chk #(
     input logic [ XT-1:0][IDW-1:0] x_owner_q,
     input logic [NID-1:0]          id_x_v_q,
     input logic [NID-1:0][ XB-1:0] id_x_q,
-    // Read allocation
+    // Read allocation: the request register (take, valid, AxLOCK), its ID's pin, the answer
+    input logic                    rq_take,
+    input logic                    rq_v_q,
     input logic                    rq_lock_q,
+    input logic                    rd_x_have,
+    input logic                    rd_excl,
     input logic                    rd_alloc,
     input logic [ TW-1:0]          rd_tag
 );
@@ -155,7 +163,41 @@ module dnb_prot_tracker_pin_chk #(
 
   a_excl_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_alloc && rq_lock_q |-> (int'(rd_tag) >= int'(NT)))
+    rd_alloc && rd_excl |-> rq_lock_q && (int'(rd_tag) >= int'(NT)))
   else $error("dnb_prot_tracker: exclusive read on ordinary tag %0d", rd_tag);
+
+  // Exclusive fallback --------------------------------------------------------------------------
+  // Cycles the registered read has waited: 1 in the cycle after its take.
+  int unsigned waited_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      waited_q <= 0;
+    end else if (rq_take) begin
+      waited_q <= 1;
+    end else if (rq_v_q && (waited_q <= XWAIT)) begin
+      waited_q <= waited_q + 1;
+    end
+  end
+
+  a_pin_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rq_v_q && rq_lock_q && !rd_x_have && (waited_q > XWAIT) |-> !rd_excl)
+  else $error("dnb_prot_tracker: exclusive read waits for a pin past %0d cycles", XWAIT);
+
+  a_fallback_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_alloc && rq_lock_q && !rd_excl |-> !rd_x_have && (waited_q > XWAIT))
+  else
+    $error(
+        "dnb_prot_tracker: exclusive read sent as ordinary after %0d cycles, pin held %0b",
+        waited_q,
+        rd_x_have
+    );
+
+  a_fallback_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_alloc && rq_lock_q && !rd_excl |-> (int'(rd_tag) < int'(NT)))
+  else $error("dnb_prot_tracker: exclusive fallback read on exclusive tag %0d", rd_tag);
 
 endmodule

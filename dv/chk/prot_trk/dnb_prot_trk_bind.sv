@@ -49,7 +49,7 @@ module dnb_prot_trk_bind;
       .wr_free_rd_q(wr_free_rd_q),
       .wr_free_wr_q(wr_free_wr_q),
       .wr_cnt_q    (wr_cnt_q),
-      .rd_pop      (rd_alloc_new && !rq_lock_q),
+      .rd_pop      (rd_alloc_new && !rd_excl),
       .rd_pop_tag  (rd_tag),
       .rd_push     (rd_push),
       .rd_push_tag (rd_step_tag),
@@ -60,9 +60,33 @@ module dnb_prot_trk_bind;
       .x_owner_q   (x_owner_q),
       .id_x_v_q    (id_x_v_q),
       .id_x_q      (id_x_q),
+      .rq_take     (rq_take),
+      .rq_v_q      (rq_v_q),
       .rq_lock_q   (rq_lock_q),
+      .rd_x_have   (rd_x_have),
+      .rd_excl     (rd_excl),
       .rd_alloc    (rd_alloc),
       .rd_tag      (rd_tag)
+  );
+
+  bind dnb_prot_tracker dnb_prot_tracker_rec_chk #(
+      .CFG(CFG)
+  ) u_dnb_prot_tracker_rec_chk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_alloc     (rd_alloc),
+      .rd_tag       (rd_tag),
+      .rec_new      (rec_new),
+      .alloc_beats  (alloc_beats),
+      .rd_beat      (trk.rd_beat),
+      .rd_beat_last (trk.rd_beat_last),
+      .drain_rd_take(drain_rd_take),
+      .drain_beats  (trk.drain_beats),
+      .rd_step_tag  (rd_step_tag),
+      .rd_retire    (rd_retire),
+      .ret_rec      (ret_rec),
+      .rd_cnt_q     (rd_cnt_q),
+      .rd_total_q   (rd_total_q)
   );
 
 endmodule

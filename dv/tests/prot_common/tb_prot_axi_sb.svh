@@ -3,7 +3,8 @@
 // Reference model, from the protocol and formats sections of the specification:
 //  - the partner's manager port replays every write and read of the subordinate port, per
 //    channel in the same order, with the same ADDR, LEN, SIZE, BURST, LOCK, CACHE, PROT, QOS,
-//    REGION, the same WSTRB and the same data on every strobed byte; its ID is a tag below
+//    REGION, the same WSTRB and the same data on every strobed byte (an exclusive read may be
+//    replayed with LOCK 0 on an ordinary tag: exclusive fallback); its ID is a tag below
 //    OUTSTANDING; requests of one ID in flight at the partner share one tag, and a tag in flight
 //    belongs to one ID;
 //  - each request gets exactly one response on the subordinate port, with its original ID, in
@@ -36,6 +37,7 @@ class tb_prot_axi_sb;
   int unsigned n_b_rd;
   int unsigned wr_next;  // requested write the next partner write pairs with, at the earliest
   int unsigned rd_next;
+  int unsigned n_excl_fallback;  // exclusive reads replayed as ordinary ones
   int unsigned wr_tag_q[int unsigned][$];  // tag -> write indexes unanswered by partner
   int unsigned rd_tag_q[int unsigned][$];
   bit [1:0] b_exp[int unsigned];  // write index -> partner's BRESP
@@ -60,6 +62,7 @@ class tb_prot_axi_sb;
     n_r = 0;
     n_slverr_b = 0;
     n_slverr_r = 0;
+    n_excl_fallback = 0;
   endfunction
 
   // Requesting side --------------------------------------------------------------------------
@@ -128,12 +131,12 @@ class tb_prot_axi_sb;
     int unsigned n = next;
     if (link_lost) begin
       for (int unsigned k = next; k < req.size(); k++) begin
-        if (req[k].same_req(t)) begin
+        if (req[k].replayed_as(t)) begin
           n = k;
           break;
         end
       end
-      if (n == next && next < req.size() && !req[next].same_req(t)) n = req.size();
+      if (n == next && next < req.size() && !req[next].replayed_as(t)) n = req.size();
     end
     next = n + 1;
     return n;
@@ -181,8 +184,14 @@ class tb_prot_axi_sb;
       return;
     end
     a = a_rd[n];
-    rpt.check(a.same_req(t), $sformatf(
+    rpt.check(a.replayed_as(t), $sformatf(
               "read #%0d replayed as %s, requested %s", n, t.req_str(), a.req_str()));
+    // Exclusive fallback: an exclusive read replayed without LOCK, on an ordinary tag.
+    if (a.lock && !t.lock) begin
+      n_excl_fallback++;
+      rpt.check(int'(t.id) < int'(outstanding - dnb_cfg_pkg::EXCL_TAGS), $sformatf(
+                "read #%0d: exclusive read replayed as ordinary on exclusive tag %0d", n, t.id));
+    end
     check_tag(rd_tag_q, a_rd, a_rd_done, int'(t.id), n, "read");
     rd_tag_q[int'(t.id)].push_back(n);
     r_exp[n] = new();
@@ -331,13 +340,14 @@ class tb_prot_axi_sb;
                 ));
     end
     rpt.info($sformatf(
-             "writes %0d reads %0d B %0d R beats %0d SLVERR B %0d R %0d",
+             "writes %0d reads %0d B %0d R beats %0d SLVERR B %0d R %0d exclusive fallbacks %0d",
              a_wr.size(),
              a_rd.size(),
              n_b,
              n_r,
              n_slverr_b,
-             n_slverr_r
+             n_slverr_r,
+             n_excl_fallback
              ));
     rpt.summary();
   endfunction
