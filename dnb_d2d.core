@@ -42,6 +42,7 @@ filesets:
       - rtl/tech/dnb_tech_ram_2p_2clk.sv
       - rtl/tech/dnb_tech_ram_2p.sv
       - rtl/common/dnb_reset_sync.sv
+      - rtl/common/dnb_reset_handshake.sv
       - rtl/common/dnb_pulse_sync.sv
       - rtl/common/dnb_handshake_sync.sv
       - rtl/common/dnb_req_rsp_sync.sv

@@ -137,6 +137,26 @@ Generic cells (``rtl/common``)
   resets synchronously, the requester holds ``rst_ni`` low for at least ``STAGES+2`` cycles of
   the slowest clock that uses it.
 
+``dnb_reset_handshake`` -- one reset for both sides of a crossing, from a reset of either
+  Parameters: ``STAGES`` (>= 2).
+  Ports: side A ``a_clk_i``, ``a_rst_ni``, ``a_rst_no``; side B ``b_clk_i``, ``b_rst_ni``,
+  ``b_rst_no``. Each input is a reset already synchronized to its own clock (``dnb_reset_sync``),
+  low for at least one cycle; each output resets the crossing state of its side. Each side has
+  an announce flag, cleared by its own reset, that crosses to the other side (``dnb_tech_sync``,
+  reset value 0), which mirrors it back (reset value 1 in the copy, so a side never takes a
+  reset value for the mirror). After its reset a side raises its announce only once it has seen
+  its mirror low, so the other side sees the low however short the reset was. A side's output
+  is low while its own reset is, while it sees the other side's announce low, and until its own
+  announce has come back high in the mirror; the other side's output falls in the cycle its
+  mirror of the low announce does. So every reset of either side takes both outputs low, and a
+  side's output rises only after the other side's output has been low since that reset. The
+  reset side's output stays low at least ``2 x STAGES`` cycles of the other clock; the other
+  side's at least ``STAGES`` cycles of each clock, long enough for the reset exchange of an
+  asynchronous FIFO between the two outputs to be seen on both sides. Four flags cross. The
+  checker asserts the ordering (an output rises only after the other output was low after this
+  side's latest reset cycle) and that an announce rises only after its mirror was seen low.
+  The sideband controller's crossings use it.
+
 ``dnb_pulse_sync`` -- single-cycle pulse crossing
   Ports: ``src_clk_i``, ``src_rst_ni``, ``src_pulse_i``; ``dst_clk_i``, ``dst_rst_ni``,
   ``dst_pulse_o``; ``src_busy_o``. A pulse in the source domain toggles a flag that crosses

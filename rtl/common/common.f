@@ -1,6 +1,7 @@
 // Common cells, synthesis and simulation. Needs rtl/tech/tech.f first.
 // Level 1: cells built on the technology wrappers only.
 rtl/common/dnb_reset_sync.sv
+rtl/common/dnb_reset_handshake.sv
 rtl/common/dnb_pulse_sync.sv
 rtl/common/dnb_handshake_sync.sv
 rtl/common/dnb_req_rsp_sync.sv

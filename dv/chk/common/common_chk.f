@@ -1,5 +1,6 @@
 // Common cell checkers and their bind file, simulation only. Needs common.f first.
 dv/chk/common/dnb_reset_sync_chk.sv
+dv/chk/common/dnb_reset_handshake_chk.sv
 dv/chk/common/dnb_pulse_sync_chk.sv
 dv/chk/common/dnb_handshake_sync_chk.sv
 dv/chk/common/dnb_req_rsp_sync_chk.sv

@@ -12,6 +12,19 @@ module dnb_common_bind;
       .rst_no(rst_no)
   );
 
+  bind dnb_reset_handshake dnb_reset_handshake_chk u_dnb_reset_handshake_chk (
+      .a_clk_i   (a_clk_i),
+      .a_rst_ni  (a_rst_ni),
+      .a_rst_no  (a_rst_no),
+      .a_ann_q   (a_ann_q),
+      .a_sees_mir(a_sees_mir),
+      .b_clk_i   (b_clk_i),
+      .b_rst_ni  (b_rst_ni),
+      .b_rst_no  (b_rst_no),
+      .b_ann_q   (b_ann_q),
+      .b_sees_mir(b_sees_mir)
+  );
+
   bind dnb_pulse_sync dnb_pulse_sync_chk u_dnb_pulse_sync_chk (
       .src_clk_i  (src_clk_i),
       .src_rst_ni (src_rst_ni),

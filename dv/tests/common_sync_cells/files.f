@@ -6,4 +6,5 @@
 dv/tests/common_sync_cells/tb_pulse_sync_bench.sv
 dv/tests/common_sync_cells/tb_handshake_sync_bench.sv
 dv/tests/common_sync_cells/tb_reset_sync_bench.sv
+dv/tests/common_sync_cells/tb_reset_handshake_bench.sv
 dv/tests/common_sync_cells/tb_common_sync_cells.sv

@@ -1,8 +1,10 @@
 // Test of the synchronizer cells between unrelated clocks: dnb_pulse_sync and
 // dnb_handshake_sync for a fast source and slow destination, a slow source and fast destination,
-// and nearly equal periods; dnb_reset_sync latency for STAGES 2, 3 and 4. All run in parallel.
+// and nearly equal periods; dnb_reset_sync latency for STAGES 2, 3 and 4; dnb_reset_handshake
+// with short resets of either side for a fast, a slow and a nearly equal other side. All run in
+// parallel.
 module tb_common_sync_cells;
-  logic [8:0] done;
+  logic [11:0] done;
 
   tb_pulse_sync_bench #(
       .SRC_HALF_PS  (1000),
@@ -71,6 +73,30 @@ module tb_common_sync_cells;
       .HALF_PS(1250)
   ) u_rst_s4 (
       .done_o(done[8])
+  );
+
+  tb_reset_handshake_bench #(
+      .A_HALF_PS  (1000),
+      .B_HALF_PS  (5000),
+      .B_OFFSET_PS(377)
+  ) u_rhs_fast_slow (
+      .done_o(done[9])
+  );
+
+  tb_reset_handshake_bench #(
+      .A_HALF_PS  (5000),
+      .B_HALF_PS  (1000),
+      .B_OFFSET_PS(613)
+  ) u_rhs_slow_fast (
+      .done_o(done[10])
+  );
+
+  tb_reset_handshake_bench #(
+      .A_HALF_PS  (1000),
+      .B_HALF_PS  (1017),
+      .B_OFFSET_PS(91)
+  ) u_rhs_near (
+      .done_o(done[11])
   );
 
   initial begin
