@@ -165,7 +165,10 @@ class dnb_e2e_excl_test #(
           if (j < fell_back[id].size() && fell_back[id][j]) begin
             rpt.check(b_resp[id][j] == RESP_OKAY, $sformatf(
                       "ID %0d: exclusive write %0d after a fallback read answered %0d",
-                      id, j, b_resp[id][j]));
+                      id,
+                      j,
+                      b_resp[id][j]
+                      ));
           end
         end
       end

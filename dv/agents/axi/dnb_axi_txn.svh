@@ -99,9 +99,11 @@ class dnb_axi_txn;
   // o is this request as the partner may replay it (protocol section): unchanged, or for an
   // exclusive read an ordinary read with the other fields equal (exclusive fallback).
   function bit replayed_as(dnb_axi_txn o);
-    return same_req(o) || (!is_write && lock && !o.lock && !o.is_write && addr == o.addr &&
-        len == o.len && size == o.size && burst == o.burst && cache == o.cache &&
-        prot == o.prot && qos == o.qos && region == o.region);
+    bit fields;
+    if (same_req(o)) return 1'b1;
+    fields = addr == o.addr && len == o.len && size == o.size && burst == o.burst;
+    fields = fields && cache == o.cache && prot == o.prot && qos == o.qos && region == o.region;
+    return fields && !is_write && !o.is_write && lock && !o.lock;
   endfunction
 
   function string req_str();
