@@ -138,6 +138,22 @@ traffic, for at least 8 cycles of the slower of ``aclk`` and ``lclk``:
   software that sees ``PSLVERR`` after a link reset reads ``ID`` and the registers it set
   again, which are back to their reset values.
 * The APB and sideband domains are reset only together with the link domain.
+* Crossings under a reset of one domain alone: every crossing between two domains that can be
+  reset apart restarts on both sides from a reset of either. The protocol layer's crossings
+  do it by the ANDed resets above (each held at least 8 cycles of the slower of ``aclk`` and
+  ``lclk``). The sideband controller's (its two asynchronous FIFOs and the bad-packet count's
+  handshake crossing) do it through ``dnb_reset_handshake`` (common cells section), since a
+  link-domain reset of 8 link cycles is shorter than two sideband cycles: a link-domain reset
+  alone, of any length from one cycle, resets the whole controller on both clocks (queues,
+  packet engines, crossings), and the link side leaves reset only after the sideband side has
+  been reset with it, so neither crossing keeps a message or count from before the reset. A
+  packet the engine was sending is cut (the partner counts a bad packet) and a packet being
+  received is lost; the partner sees a die reset in any case (above). The APB crossing is a
+  ``dnb_req_rsp_sync`` (above). The interrupt output is a level: ``INT_STATUS`` and its
+  enables are link-domain registers, their reset clears the level, and ``irq_o`` follows it
+  through ``dnb_tech_sync`` 2 to 3 APB cycles later; it holds no state of its own, so a reset
+  too short for the APB clock to see leaves nothing stale. No other status crosses from the
+  link domain to the APB domain.
 
 ``prot_domain_reset`` runs the AXI-domain case under traffic on the protocol layer with a
 loopback model that stands in for the adapter's rule above.

@@ -25,7 +25,11 @@ Structure
   is full is kept until that message is taken, even if a higher class becomes valid meanwhile,
   so the crossing's input holds a stable message until ready.
 * Crossing: one ``dnb_async_fifo`` (depth 4, ``sb_msg_t`` wide) from ``lclk`` to ``sbclk`` for
-  messages to send and one from ``sbclk`` to ``lclk`` for messages received.
+  messages to send and one from ``sbclk`` to ``lclk`` for messages received. Resets: a reset of
+  either domain, however short, resets the whole controller on both clocks through
+  ``dnb_reset_handshake`` (common cells section; integration section, resets), so both sides
+  of its three crossings restart together and no message or count from before the reset
+  crosses after it.
 * Packet engine (``sbclk``): serializes a message into 2 or 4 words with the check byte and
   at least one idle cycle after each packet; deserializes words into packets, checks the check
   byte, class, length and opcode, and drops a bad packet with a one-cycle error event

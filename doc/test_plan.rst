@@ -219,6 +219,12 @@ Partner restart in each state SBINIT .. ACTIVE     ``phy_pair_rfctl_sbrestart``,
 (either die restarts): both back in ACTIVE         ``phy_pair_bbdfe_sbsweep/restart``
 within one training plus the resend period and
 an exchange
+Link-domain reset alone of 3 link cycles (shorter  ``phy_pair_rfctl_sblinkreset``
+than a sideband cycle) of either die in SBINIT,
+MB_PARAM, MB_CAL, MT_DATATRAIN, LINKINIT and
+ACTIVE: the sideband controller restarts on both
+clocks, both back in ACTIVE within the restart
+bound
 Training receive queue overflowed by a burst of    ``phy_pair_rfctl_sbqueue``
 held requests: each drop counted (ERR_SB_PACKET,
 CNT_SB_ERR), queue handshake kept, training

@@ -16,8 +16,9 @@
 //   word to the receive queue 3 sbclk cycles plus 3 to 4 lclk cycles (crossing) plus 1.
 // Handshakes: every dnb_sb_msg_if is valid/ready with the message held until ready.
 // Clocks and resets: clk_i/rst_ni (lclk) for the queues and csr; sb_clk_i/sb_rst_ni (sbclk)
-//   for the engines and fe. Both resets are already synchronized to their clocks and are
-//   applied together (asynchronous FIFO rule).
+//   for the engines and fe; both synchronized to their clocks. A reset of either, however
+//   short, resets both sides (dnb_reset_handshake): the queues, engines and the three crossings
+//   restart together, so no crossing keeps a word or a count from before the reset.
 module dnb_sb_ctrl #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
@@ -43,6 +44,24 @@ module dnb_sb_ctrl #(
   import dnb_pkg::*;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
+
+  // ---------------------------------------------------------------------------------------
+  // Resets: the link side's reset alone may be shorter than a sideband clock period, too short
+  // for the asynchronous FIFOs' own reset exchange to be seen across. The handshake holds
+  // each side's reset until the other side has been reset as well, so both sides of every
+  // crossing below restart together whichever domain was reset.
+  // ---------------------------------------------------------------------------------------
+  logic l_rst_n;  // link side of the controller
+  logic s_rst_n;  // sideband side
+
+  dnb_reset_handshake u_rst_xchg (
+      .a_clk_i (clk_i),
+      .a_rst_ni(rst_ni),
+      .a_rst_no(l_rst_n),
+      .b_clk_i (sb_clk_i),
+      .b_rst_ni(sb_rst_ni),
+      .b_rst_no(s_rst_n)
+  );
 
   localparam int unsigned MsgBits = $bits(sb_msg_t);
   localparam int unsigned CrossDepth = 4;
@@ -126,7 +145,7 @@ module dnb_sb_ctrl #(
   assign tx_grant = tx_locked_q ? tx_lock_q : tx_prio;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!l_rst_n) begin
       tx_locked_q <= 1'b0;
       tx_lock_q   <= '0;
     end else begin
@@ -154,12 +173,12 @@ module dnb_sb_ctrl #(
       .DEPTH(CrossDepth)
   ) u_tx_cross (
       .wr_clk_i  (clk_i),
-      .wr_rst_ni (rst_ni),
+      .wr_rst_ni (l_rst_n),
       .wr_valid_i(tx_cross_valid),
       .wr_ready_o(tx_cross_ready),
       .wr_data_i (tx_msg),
       .rd_clk_i  (sb_clk_i),
-      .rd_rst_ni (sb_rst_ni),
+      .rd_rst_ni (s_rst_n),
       .rd_valid_o(tx_eng_valid),
       .rd_ready_i(tx_eng_ready),
       .rd_data_o (tx_eng_msg)
@@ -167,7 +186,7 @@ module dnb_sb_ctrl #(
 
   dnb_sb_tx_engine u_tx_engine (
       .clk_i        (sb_clk_i),
-      .rst_ni       (sb_rst_ni),
+      .rst_ni       (s_rst_n),
       .msg_valid_i  (tx_eng_valid),
       .msg_ready_o  (tx_eng_ready),
       .msg_i        (tx_eng_msg),
@@ -180,7 +199,7 @@ module dnb_sb_ctrl #(
   // ---------------------------------------------------------------------------------------
   dnb_sb_rx_engine u_rx_engine (
       .clk_i        (sb_clk_i),
-      .rst_ni       (sb_rst_ni),
+      .rst_ni       (s_rst_n),
       .sb_rx_word_i (fe.sb_rx_word),
       .sb_rx_valid_i(fe.sb_rx_valid),
       .msg_valid_o  (rx_eng_valid),
@@ -194,12 +213,12 @@ module dnb_sb_ctrl #(
       .DEPTH(CrossDepth)
   ) u_rx_cross (
       .wr_clk_i  (sb_clk_i),
-      .wr_rst_ni (sb_rst_ni),
+      .wr_rst_ni (s_rst_n),
       .wr_valid_i(rx_eng_valid),
       .wr_ready_o(rx_eng_ready),
       .wr_data_i (rx_eng_msg),
       .rd_clk_i  (clk_i),
-      .rd_rst_ni (rst_ni),
+      .rd_rst_ni (l_rst_n),
       .rd_valid_o(rx_cross_valid),
       .rd_ready_i(rx_cross_ready),
       .rd_data_o (rx_cross_msg)
@@ -227,7 +246,7 @@ module dnb_sb_ctrl #(
         .FALL_THROUGH(1'b0)
     ) u_rxq (
         .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
+        .rst_ni     (l_rst_n),
         .flush_i    (1'b0),
         .in_valid_i (rxq_in_valid[q]),
         .in_ready_o (rxq_in_ready[q]),
@@ -260,7 +279,7 @@ module dnb_sb_ctrl #(
   assign err_acc               = err_acc_q + ErrCntBits'(rx_eng_err);
 
   always_ff @(posedge sb_clk_i) begin
-    if (!sb_rst_ni) begin
+    if (!s_rst_n) begin
       err_send  <= 1'b0;
       err_acc_q <= '0;
     end else if (!err_send) begin
@@ -283,19 +302,19 @@ module dnb_sb_ctrl #(
       .WIDTH(ErrCntBits)
   ) u_err_sync (
       .src_clk_i  (sb_clk_i),
-      .src_rst_ni (sb_rst_ni),
+      .src_rst_ni (s_rst_n),
       .src_valid_i(err_send),
       .src_ready_o(err_send_ready),
       .src_data_i (err_offer_q),
       .dst_clk_i  (clk_i),
-      .dst_rst_ni (rst_ni),
+      .dst_rst_ni (l_rst_n),
       .dst_valid_o(err_cnt_valid),
       .dst_ready_i(1'b1),
       .dst_data_o (err_cnt)
   );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!l_rst_n) begin
       rx_drop_q <= 1'b0;
     end else begin
       rx_drop_q <= rx_drop;
@@ -307,7 +326,7 @@ module dnb_sb_ctrl #(
   assign ev_emit = (ev_total != '0);
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!l_rst_n) begin
       ev_pending_q <= '0;
       err_event_q  <= 1'b0;
     end else begin

@@ -3,14 +3,16 @@
 //
 // Function: simulation only; not part of the synthesis file list. Internal signals are
 //   connected by their names inside the checked module. Queue vectors are ordered by class
-//   (bit 0 training, 1 link management, 2 register access).
+//   (bit 0 training, 1 link management, 2 register access). The controller's checks are off
+//   while either its input reset or the reset its handshake gives that side is low (the
+//   latter holds a random value until the first reset edge).
 module dnb_sb_bind;
 
   bind dnb_sb_ctrl dnb_sb_ctrl_chk #(
       .RX_DEPTH(RxQueueDepth)
   ) u_dnb_sb_ctrl_chk (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_ni && l_rst_n),
       .txq_valid     ({reg_tx.valid, link_tx.valid, train_tx.valid}),
       .txq_ready     ({reg_tx.ready, link_tx.ready, train_tx.ready}),
       .txq_msg       ({reg_tx.msg, link_tx.msg, train_tx.msg}),
@@ -28,7 +30,7 @@ module dnb_sb_bind;
       .rx_drop       (rx_drop),
       .rx_sel        (rx_sel),
       .sb_clk_i      (sb_clk_i),
-      .sb_rst_ni     (sb_rst_ni),
+      .sb_rst_ni     (sb_rst_ni && s_rst_n),
       .err_acc       (err_acc_q),
       .rxq_in_valid  (rxq_in_valid),
       .ev_pending    (ev_pending_q)

@@ -17,6 +17,19 @@ module dnb_sb_tx_engine_chk (
     input logic             [31:0] sb_tx_word_o,
     input logic                    sb_tx_valid_o
 );
+
+  // Nothing is defined before the first reset: the engine's reset comes from the controller's
+  // reset handshake, whose output holds a random value until its first reset edge.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int unsigned HasDataBit = 10;  // header bit of has_data in word 0
 
   logic [2:0] run_q;
@@ -39,19 +52,20 @@ module dnb_sb_tx_engine_chk (
   end
 
   a_msg_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     msg_valid_i && !msg_ready_o |=> msg_valid_i && $stable(
       msg_i
   ))
   else $error("dnb_sb_tx_engine: message input dropped or changed before ready");
 
   a_pkt_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
     !sb_tx_valid_o && (run_q != '0) |-> run_q == (data_q ? 3'd4 : 3'd2))
   else $error("dnb_sb_tx_engine: packet length does not match its has_data bit");
 
   a_pkt_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sb_tx_valid_o |-> run_q < 3'd4)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+    sb_tx_valid_o |-> run_q < 3'd4)
   else $error("dnb_sb_tx_engine: packet longer than four words or no idle cycle after it");
 
 endmodule

@@ -3,7 +3,9 @@
 // and ACTIVE) and each restarting die in +rs_dies ('B': die B restarts while die A is in the
 // state, 'A': the other way round, 'A.B' both; default 'B'), one point trains from reset, waits
 // until the other die enters the state (ACTIVE: both dies in ACTIVE), then resets the
-// restarting die alone (both its clock domains, 16 sideband cycles). The restarted die trains
+// restarting die alone (both its clock domains, 16 sideband cycles; with +rs_link=N its link
+// clock domain alone, N link cycles, which may be shorter than a sideband cycle: the sideband
+// controller resets both its sides for it, integration section). The restarted die trains
 // from RESET and sends its SBINIT request; the other die must take it as the partner's restart
 // (link training section: an SBINIT request in any state but RESET, TRAINERROR, SBINIT and L2
 // sends the LTSM to RESET, and it answers the remembered request in SBINIT; a repeated SBINIT
@@ -17,6 +19,8 @@
 class tb_pair_test_sbrestart #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_points #(CFG);
+  int unsigned link_cycles;  // +rs_link: link-domain reset alone of this many cycles (0: both)
+
   function new(tb_phy_pair_env#(CFG) e);
     super.new(e);
   endfunction
@@ -53,10 +57,16 @@ class tb_pair_test_sbrestart #(
     if (ok) begin
       env.rpt.info($sformatf("point %s: die %s restarts", pname, spec::die_name(r)));
       @(negedge env.pif.lclk);
-      env.pif.die_rst_n[r] = 1'b0;
-      repeat (16) @(posedge env.pif.sbclk);
-      @(negedge env.pif.lclk);
-      env.pif.die_rst_n[r] = 1'b1;
+      if (link_cycles != 0) begin
+        env.pif.die_lrst_n[r] = 1'b0;
+        repeat (link_cycles) @(negedge env.pif.lclk);
+        env.pif.die_lrst_n[r] = 1'b1;
+      end else begin
+        env.pif.die_rst_n[r] = 1'b0;
+        repeat (16) @(posedge env.pif.sbclk);
+        @(negedge env.pif.lclk);
+        env.pif.die_rst_n[r] = 1'b1;
+      end
       wait_both_active(bound + 3 * RECOVERY_BOUND, c, ok);
       env.rpt.check(env.mon[r].visits(dnb_pkg::LT_RESET) >= 1, $sformatf(
                     "%s: die %s did not restart", pname, spec::die_name(r)));
@@ -90,6 +100,7 @@ class tb_pair_test_sbrestart #(
     end
     void'($value$plusargs("rs_states=%s", s_states));
     void'($value$plusargs("rs_dies=%s", s_dies));
+    if (!$value$plusargs("rs_link=%d", link_cycles)) link_cycles = 0;
     tb_pair_test_sbsweep#(CFG)::split(s_states, states);
     tb_pair_test_sbsweep#(CFG)::split(s_dies, dies);
     env.err_allowed[dnb_pkg::ERR_SB_PACKET] = 1'b1;

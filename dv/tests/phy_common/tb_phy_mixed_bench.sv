@@ -78,9 +78,9 @@ module tb_phy_mixed_bench #(
   logic a_sbrst_n;
   logic b_lrst_n;
   logic b_sbrst_n;
-  assign a_lrst_n  = pif.lrst_n && pif.die_rst_n[0];
+  assign a_lrst_n  = pif.lrst_n && pif.die_rst_n[0] && pif.die_lrst_n[0];
   assign a_sbrst_n = pif.sbrst_n && pif.die_rst_n[0];
-  assign b_lrst_n  = pif.lrst_n && pif.die_rst_n[1];
+  assign b_lrst_n  = pif.lrst_n && pif.die_rst_n[1] && pif.die_lrst_n[1];
   assign b_sbrst_n = pif.sbrst_n && pif.die_rst_n[1];
 
   initial begin
@@ -88,6 +88,8 @@ module tb_phy_mixed_bench #(
     pif.sbrst_n = 1'b0;
     pif.die_rst_n[0] = 1'b1;
     pif.die_rst_n[1] = 1'b1;
+    pif.die_lrst_n[0] = 1'b1;
+    pif.die_lrst_n[1] = 1'b1;
     env_ready = 1'b0;
     done = 1'b0;
     env = new(
