@@ -159,10 +159,11 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   both dies with `LM_PM_NAK` to a waiting partner; L1 and L2 requests meeting at every offset;
   CTRL flits with a bad stack ID or a reserved slot type left to the retry receiver.
 - Training-message recovery (`phy_pair_rfctl_sbsweep`, `phy_pair_bbdfe_sbsweep`,
-  `phy_pair_rfctl_sbrestart`, `phy_pair_rfctl_sbqueue`, `phy_pair_rfctl_sbrate`): every
-  training request and response dropped, corrupted and repeated once in each substate where
-  it is sent, for each die, back to ACTIVE within the link training section's bound; a
-  partner restart in each substate from SBINIT to ACTIVE; a sideband receive queue overflow
+  `phy_pair_rfctl_sbrestart`, `phy_pair_rfctl_sblinkreset`, `phy_pair_rfctl_sbqueue`,
+  `phy_pair_rfctl_sbrate`): every training request and response dropped, corrupted and
+  repeated once in each substate where it is sent, for each die, back to ACTIVE within the
+  link training section's bound; a partner restart in each substate from SBINIT to ACTIVE,
+  and a link-domain reset alone of 3 link cycles in six of them; a sideband receive queue overflow
   with every drop counted; a rate step with a partner entering MT_SPEEDIDLE late and no clock
   repair after it.
 - Registers and resets (`regs_map`, `regs_edges`, `top_xram_rf`): an APB access across a
@@ -304,14 +305,16 @@ and do not fail `make test`.
     offered in that window is lost without an error response. A packet open at the loss
     completing whole with no abort beat, once seen on a seed of `prot_link_loss_mixed` outside
     its list, was not seen again on seeds 1 to 24.
-13. The tracker's exclusive reads wait for a pin without a bound: ordinary reads of an ID
-    that holds a pin keep hitting the pinned tag, so a busy ID never frees it, and a third
-    ID's exclusive read then waits in the tracker's read-request register with every read
-    behind it (found by reading). A fallback to an ordinary tag after a bounded wait was
-    built and not landed: with ARLOCK cleared it breaks `prot_exclusive`'s check that each
-    request is replayed unchanged, and with ARLOCK kept another ID's unpinned exclusive
-    write on the same tag could get EXOKAY wrongly. `top_axi_*/excl` (three IDs beside an
-    ID streaming ordinary reads) completes.
+13. An exclusive read of an ID without a pin waits at most `EXCL_WAIT` (1,024) AXI cycles
+    for one and is then sent as an ordinary read, `ARLOCK` 0, answered OKAY (protocol section,
+    exclusive fallback), so an ID that keeps a pin busy (its ordinary writes hitting the pinned
+    tag) makes other IDs' exclusive sequences fail after that wait instead of stalling every
+    read. The tracker's checker asserts the bound; no test of this revision reaches it
+    (`prot_exclusive`, both seeds, reports 0 fallbacks), so the fallback path
+    itself is not yet exercised by a test in the suite. The other waits of exclusive
+    requests (an exclusive read of an ID holding a pin, an exclusive write) have no bound of
+    their own: they end with the responses to requests already sent, or with the drain after a
+    link loss.
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
     reset). CI is far above its half-hour aim: `bash .ci/run` took 63 minutes from lint to the
@@ -329,10 +332,13 @@ and do not fail `make test`.
     figure with a target drops, and no target covers short bursts). None is waived; m27 is
     proved equivalent by eqy. m06, m12, m15 and m16 left the table when this revision rewrote
     their lines; m32 to m35 were drawn in their place.
-16. The sideband controller's two asynchronous FIFOs and its pulse synchronizer are reset by
-    their own domain's reset only (found by reading): a link-domain reset alone shorter than
-    about two sideband clock periods may reset one side's pointers and not the other's. The
-    integration section's minimum reset length does not cover it yet.
+16. The sideband controller restarts on both clocks from a reset of either domain, however
+    short (`dnb_reset_handshake`, integration section, resets); `phy_pair_rfctl_sblinkreset`
+    resets one die's link domain alone for 3 link cycles in six states and checks the
+    training completes, at RF-control only, through the PHY pair bench (whose die resets skip
+    the top level's `dnb_reset_sync`), not at the top level, and with no test that counts the
+    messages lost or repeated across such a reset. The handshake cell's ordering is asserted
+    in simulation (`common_sync_cells`), not proved by `make formal`.
 17. PM: no control bit refuses PM entry; the step after LM_PM_ACK that waits for the PHY to
     enter L1 or L2 has no time-out, so a responder whose LM_PM_ACK is lost enters PM alone; a
     local L2 request made once the die is in L1 is ignored without ERR_PM_NAK (the adapter
