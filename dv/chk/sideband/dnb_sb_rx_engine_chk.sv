@@ -21,7 +21,7 @@ module dnb_sb_rx_engine_chk (
 
   initial reset_seen = 1'b0;
 
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     if (!rst_ni) begin
       reset_seen <= 1'b1;
     end
