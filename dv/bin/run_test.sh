@@ -28,6 +28,20 @@ HEAVY="" RUN_JOBS=""
 [ -f "$cfg" ] || { echo "FAIL $name: no test.cfg"; exit 1; }
 # shellcheck disable=SC1090
 . "$cfg"
+# --- Coverage (COVERAGE=1): line points (statements and the arms of if/case), expression
+# terms and covergroup bins (--coverage-user). The flags join VFLAGS, so the instrumented build
+# is a build of its own (its own shared-build key). Each run writes <log without .log>.dat
+# (cov_args, on the run's command line), removed first so that no stale file stands in for a
+# run; a run that ends on $stop (a failed assertion) writes none. dv/coverage/report.py merges.
+if [ "${COVERAGE:-0}" = 1 ]; then
+  VFLAGS="$VFLAGS --coverage-line --coverage-expr --coverage-user"
+fi
+cov_args() {
+  [ "${COVERAGE:-0}" = 1 ] || return 0
+  rm -f "${1%.log}.dat"
+  echo "+verilator+coverage+file+${1%.log}.dat"
+}
+# --- end of the coverage block.
 # Without KNOWN_FAIL, a listed run must at least reach the bench's own verdict.
 [ -n "$KNOWN_FAIL" ] || KNOWN_FAIL="TEST FAILED"
 mkdir -p "$build"
@@ -69,7 +83,7 @@ run_one() {
   local tag="$1" known="$2" seed="$3" log="$4" run_args="$5" rc passed other
   # shellcheck disable=SC2086
   timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +seed="$seed" $ARGS $run_args >"$log" 2>&1
+    +seed="$seed" $ARGS $run_args $(cov_args "$log") >"$log" 2>&1
   rc=$?
   passed=0
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" &&
