@@ -1,8 +1,9 @@
 // LTSM tests in the shipped configuration CONFIG ("BBDFE" or "RFCTL"): dnb_ltsm against the
 // partner die model and the logical PHY model.
 // The scenario is chosen with +test=NAME (basic, early, stale, timeout, width, speed,
-// lanefail, partner_te; classes tb_ltsm_test_* of dv/tests/ltsm_common, whose headers say
-// what each checks). Prints TEST PASSED only if every check passed.
+// lanefail, partner_te, speed_fail, pm, pm_refuse, pm_l2; classes tb_ltsm_test_* of
+// dv/tests/ltsm_common, whose headers say what each checks). Prints TEST PASSED only if
+// every check passed.
 module tb_ltsm #(
     parameter string CONFIG = "BBDFE"
 );
@@ -60,6 +61,26 @@ module tb_ltsm #(
       end
       "partner_te": begin
         tb_ltsm_pkg::tb_ltsm_test_partner_te #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "speed_fail": begin
+        tb_ltsm_pkg::tb_ltsm_test_speed_fail #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "pm": begin
+        tb_ltsm_pkg::tb_ltsm_test_pm #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "pm_refuse": begin
+        tb_ltsm_pkg::tb_ltsm_test_pm_refuse #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "pm_l2": begin
+        tb_ltsm_pkg::tb_ltsm_test_pm_l2 #(CFG) tt;
         tt = new(u_bench.env);
         t  = tt;
       end

@@ -14,6 +14,11 @@
 // response is sent in that substate, so the DUT times out), te_state (on entering it the
 // partner sends TRAINERROR instead of its request and stops), stale_state (on entering it, the
 // partner sends again the SBINIT response, a stale message), and offers max_rate/half_cap.
+// Resting-state exchanges: a DUT L1 or L2 request taken in ACTIVE starts the partner's L1 or
+// L2 exchange (request and response, info[0] = pm_accept: 0 refuses, and both return to
+// ACTIVE); after an accepted exchange the partner rests there (pm_done) until the test calls
+// retrain(), which starts the RETRAIN exchange (on to MT_SPEEDIDLE .. ACTIVE), or, in L2, the
+// DUT's SBINIT request starts a new bring-up.
 // Lane masks of MB_REPAIRMB and MT_DATATRAIN responses: the formats section gives 64 data bits
 // for one module's mask, too few for the 68 lanes of Baseband-DFE; this model puts lanes 0..63
 // in data[63:0] and lanes 64.. in info[31:16] (the specification is silent on the extra lanes).
@@ -52,12 +57,14 @@ class tb_ltsm_partner #(
   state_e silent_state;
   state_e stale_state;
   state_e te_state;
+  bit pm_accept;  // the partner's L1/L2 response: 1 accepts, 0 refuses
   // State.
   state_e st;
   state_e trace[$];
   dnb_pkg::sb_msg_t sendq[$];
   dnb_pkg::sb_msg_t rxq[$];
   bit sent_req;
+  bit pm_done;  // an L1 or L2 exchange accepted: resting there
   bit rsp_queued;
   bit got_req;
   int unsigned got_rsp;
@@ -113,6 +120,8 @@ class tb_ltsm_partner #(
     silent_state = dnb_pkg::LT_RESET;
     stale_state = dnb_pkg::LT_RESET;
     te_state = dnb_pkg::LT_RESET;
+    pm_accept = 1'b1;
+    pm_done = 1'b0;
     st = dnb_pkg::LT_RESET;
     trainerrors_rx = 0;
     stale_sent = 0;
@@ -177,8 +186,20 @@ class tb_ltsm_partner #(
     return 1'b0;
   endfunction
 
+  // Exchange substates: SBINIT .. LINKINIT, and RETRAIN, L1 and L2.
+  static function bit is_xchg(state_e s);
+    return (s >= dnb_pkg::LT_SBINIT && s <= dnb_pkg::LT_LINKINIT)
+        || (s inside {dnb_pkg::LT_RETRAIN, dnb_pkg::LT_L1, dnb_pkg::LT_L2});
+  endfunction
+
+  // The partner leaves L1 (after its accepted exchange) with a RETRAIN request.
+  function void retrain();
+    enter(dnb_pkg::LT_RETRAIN);
+  endfunction
+
   function void enter(state_e s);
     trace.push_back(s);
+    pm_done = 1'b0;
     rpt.info($sformatf("partner %s -> %s", st.name(), s.name()));
     st = s;
     sent_req = 1'b0;
@@ -205,7 +226,7 @@ class tb_ltsm_partner #(
         if ((datatrain_mask[rate][m] & in_use(fail_rx[m], half)) != '0) my_good = 1'b0;
       end
     end
-    if (s >= dnb_pkg::LT_SBINIT && s <= dnb_pkg::LT_LINKINIT) begin
+    if (is_xchg(s)) begin
       sendq.push_back(train_msg(s, 1'b0, req_info(s)));
       sent_req = 1'b1;
     end
@@ -227,6 +248,7 @@ class tb_ltsm_partner #(
       dnb_pkg::LT_MT_DESKEW: i[0] = 1'b1;
       dnb_pkg::LT_MT_LINKSPEED: i[0] = my_good;
       dnb_pkg::LT_MT_REPAIR: i[0] = my_half();
+      dnb_pkg::LT_L1, dnb_pkg::LT_L2: i[0] = pm_accept;
       default: i = '0;
     endcase
     if (st == dnb_pkg::LT_MB_REPAIRMB || st == dnb_pkg::LT_MT_DATATRAIN) begin
@@ -291,6 +313,10 @@ class tb_ltsm_partner #(
         return dnb_pkg::LT_MT_SPEEDIDLE;
       end
       dnb_pkg::LT_LINKINIT: return dnb_pkg::LT_ACTIVE;
+      dnb_pkg::LT_RETRAIN: return dnb_pkg::LT_MT_SPEEDIDLE;
+      // L1, L2: refused by either side back to ACTIVE, else resting there.
+      dnb_pkg::LT_L1, dnb_pkg::LT_L2:
+      return (pm_accept && dut_rsp_info[0]) ? st : dnb_pkg::LT_ACTIVE;
       default: return st;
     endcase
   endfunction
@@ -404,6 +430,11 @@ class tb_ltsm_partner #(
       end else if (s == st) begin
         take(m);
         void'(rxq.pop_front());
+      end else if (st == dnb_pkg::LT_ACTIVE && !m.opcode[0]
+                   && (s inside {dnb_pkg::LT_L1, dnb_pkg::LT_L2})) begin
+        enter(s);  // the DUT's PM request: the partner's exchange of that state
+      end else if (st == dnb_pkg::LT_L2 && pm_done && s == dnb_pkg::LT_SBINIT && !m.opcode[0]) begin
+        enter(dnb_pkg::LT_SBINIT);  // the DUT left L2 through RESET: a new bring-up
       end else if (tb_phy_pair_pkg::tb_phy_die_monitor#(CFG)::order(st, s) > 0) begin
         break;
       end else begin
@@ -412,11 +443,14 @@ class tb_ltsm_partner #(
         void'(rxq.pop_front());
       end
     end
-    if (!(st >= dnb_pkg::LT_SBINIT && st <= dnb_pkg::LT_LINKINIT)) return;
+    if (!is_xchg(st) || pm_done) return;
     if (got_req && !rsp_queued && st != silent_state) begin
       if (delay_cnt >= delay_target) respond();
       else delay_cnt++;
     end
-    if (rsp_queued && got_rsp >= rsp_needed()) enter(next_state());
+    if (rsp_queued && got_rsp >= rsp_needed()) begin
+      if (next_state() == st) pm_done = 1'b1;  // L1 or L2 accepted: resting
+      else enter(next_state());
+    end
   endfunction
 endclass

@@ -14,5 +14,9 @@ package tb_ltsm_pkg;
   `include "tb_ltsm_test_speed.svh"
   `include "tb_ltsm_test_lanefail.svh"
   `include "tb_ltsm_test_partner_te.svh"
+  `include "tb_ltsm_test_speed_fail.svh"
+  `include "tb_ltsm_test_pm.svh"
+  `include "tb_ltsm_test_pm_refuse.svh"
+  `include "tb_ltsm_test_pm_l2.svh"
 
 endpackage
