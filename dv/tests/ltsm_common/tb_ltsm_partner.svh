@@ -449,8 +449,10 @@ class tb_ltsm_partner #(
       else delay_cnt++;
     end
     if (rsp_queued && got_rsp >= rsp_needed()) begin
-      if (next_state() == st) pm_done = 1'b1;  // L1 or L2 accepted: resting
-      else enter(next_state());
+      // next_state() updates the rate and masks: called once.
+      state_e n = next_state();
+      if (n == st) pm_done = 1'b1;  // L1 or L2 accepted: resting
+      else enter(n);
     end
   endfunction
 endclass
