@@ -8,7 +8,7 @@ VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test elab perf \
-  core clean formal mutants
+  core clean formal mutants coverage
 
 all: lint test elab
 
@@ -77,6 +77,19 @@ lint-regs:
 
 test:
 	@dv/bin/run_tests.sh
+
+# coverage: the report of the last instrumented make test, not a second suite. CI runs the
+# suite once, instrumented: COVERAGE=1 make test (dv/bin/run_test.sh then builds with
+# --coverage-line --coverage-expr --coverage-user and every run writes its own data file), then
+# make coverage merges those files with verilator_coverage (dv/coverage/report.py): the table
+# per rtl unit folder (lines, branches, expressions), the exclusions of
+# dv/coverage/exclusions.txt, the cover points of dv/coverage/cover_points.txt. It fails when a
+# run that passed has no data file (a known-issue run that ended on $$stop writes none and is
+# counted apart), a unit is below the floor, or a listed cover point was not reached.
+# COV_TESTS: the test build folder that make test used (run_tests.sh's BUILD_DIR).
+COV_TESTS ?= $(or $(BUILD_DIR),$(abspath $(BUILD))/tests)
+coverage:
+	@python3 dv/coverage/report.py $(COV_TESTS) $(abspath $(BUILD))/coverage
 
 # FuseSoC core: its file list must be rtl/dnb_rtl.f expanded in order; then the core is
 # listed and linted through FuseSoC (Verilator, RF-control).

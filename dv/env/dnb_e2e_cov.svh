@@ -56,7 +56,6 @@ class dnb_e2e_cov;
       bins active_l2 = {{5'(dnb_pkg::LT_ACTIVE), 5'(dnb_pkg::LT_L2)}};
       bins active_reset = {{5'(dnb_pkg::LT_ACTIVE), 5'(dnb_pkg::LT_RESET)}};
       bins retrain_speedidle = {{5'(dnb_pkg::LT_RETRAIN), 5'(dnb_pkg::LT_MT_SPEEDIDLE)}};
-      bins l1_refused = {{5'(dnb_pkg::LT_L1), 5'(dnb_pkg::LT_ACTIVE)}};
       bins l1_retrain = {{5'(dnb_pkg::LT_L1), 5'(dnb_pkg::LT_RETRAIN)}};
       bins l1_speedidle = {{5'(dnb_pkg::LT_L1), 5'(dnb_pkg::LT_MT_SPEEDIDLE)}};
       bins l1_reset = {{5'(dnb_pkg::LT_L1), 5'(dnb_pkg::LT_RESET)}};

@@ -11,7 +11,8 @@
 //   ACTIVE; registered stop and transmit reset equal their decode of the state registers;
 //   nothing is transmitted before the partner's receive path runs; the sideband transmit
 //   queue holds valid and message until ready; the PM drain lasts at most timeout_i + 1
-//   cycles (timeout_i non-zero); LM_PM_NAK is queued only in ACTIVE.
+//   cycles (timeout_i non-zero); LM_PM_NAK is queued only in ACTIVE. Cover: a PM drain with
+//   flits unacknowledged.
 // Latency and handshakes: none; input-only module.
 module dnb_lsm_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -154,6 +155,10 @@ module dnb_lsm_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (timeout_i != '0) && (pm_q == PmDrain) |-> (drain_cycles <= 32'(timeout_i)))
   else $error("dnb_lsm: PM drain lasted %0d cycles, time-out %0d", drain_cycles + 1, timeout_i);
+
+  // Cover point of the test plan: a PM entry drains while flits are still unacknowledged.
+  c_pm_drain_unacked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (pm_q == PmDrain) && !retry_empty_i);
 
   a_pm_nak_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_nak_set |-> (state_q == LS_ACTIVE))

@@ -13,7 +13,8 @@
 //   replayed flit never counts as carrying the ack. No-overwrite rule against a shadow of the
 //   buffer kept here: per entry the sequence number written, released by the partner's acks
 //   and naks inside this checker's own window; a write never hits an unreleased entry, and a
-//   replay read names an entry holding that sequence number.
+//   replay read names an entry holding that sequence number. Covers: nak and ack during a
+//   replay, buffer full.
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
 module dnb_retry_tx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -235,6 +236,16 @@ module dnb_retry_tx_chk #(
     $error(
         "dnb_retry_tx: write over entry %0d holding unacknowledged flit %0d", wr_idx, sh_seq[wr_idx]
     );
+
+  // Cover points of the test plan (sequences the covergroups do not see): the partner's nak
+  // and ack arriving while a replay reads the buffer, and the buffer full of unacknowledged
+  // flits.
+  c_nak_in_replay :
+  cover property (@(posedge clk_i) disable iff (!active) rd_active && rx_nak_valid);
+  c_ack_in_replay :
+  cover property (@(posedge clk_i) disable iff (!active) rd_active && rx_ack_valid);
+  c_buffer_full :
+  cover property (@(posedge clk_i) disable iff (!active) 32'(used) == Depth);
 
   a_shadow_read :
   assert property (@(posedge clk_i) disable iff (!active)
