@@ -28,17 +28,18 @@ HEAVY="" RUN_JOBS=""
 [ -f "$cfg" ] || { echo "FAIL $name: no test.cfg"; exit 1; }
 # shellcheck disable=SC1090
 . "$cfg"
-# --- Coverage (COVERAGE=1): line points (statements and the arms of if/case), expression
-# terms and covergroup bins (--coverage-user). The flags join VFLAGS, so the instrumented build
-# is a build of its own (its own shared-build key). Each run writes <log without .log>.dat
-# (cov_args, on the run's command line), removed first so that no stale file stands in for a
-# run; a run that ends on $stop (a failed assertion) writes none. dv/coverage/report.py merges.
+# --- Coverage (COVERAGE=1): line and branch points (--coverage-line), expression points
+# (--coverage-expr), covergroup bins and cover properties (--coverage-user); no toggle points.
+# The flags join VFLAGS, so the instrumented build is a build of its own (its own key). Each run writes <log without .log>.dat
+# (cov_args, on the run's command line); every run, instrumented or not, first removes it, so
+# that no stale file stands in for a run. A run that ends on $stop (a failed assertion or
+# check) writes none. dv/coverage/report.py merges the files.
 if [ "${COVERAGE:-0}" = 1 ]; then
   VFLAGS="$VFLAGS --coverage-line --coverage-expr --coverage-user"
 fi
 cov_args() {
-  [ "${COVERAGE:-0}" = 1 ] || return 0
   rm -f "${1%.log}.dat"
+  [ "${COVERAGE:-0}" = 1 ] || return 0
   echo "+verilator+coverage+file+${1%.log}.dat"
 }
 # --- end of the coverage block.
