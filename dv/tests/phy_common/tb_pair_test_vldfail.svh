@@ -11,6 +11,11 @@
 // repair: both dies go to TRAINERROR from MB_REPAIRVAL and log a training error
 // (ERR_TRAIN_FAIL, or ERR_TRAIN_TIMEOUT if the compare never starts), with no ACTIVE while
 // both lanes are dead; then both lanes are released and the pair must train and carry data.
+// +vld_fault=deskew: the valid lane is good through MB_REPAIRVAL and sticks at zero when die B
+// first enters MT_DESKEW, so die B's deskew search finds no valid marker by its deadline (a
+// valid lane is not mapped out: logical PHY section, deskew FAIL): die B must fail training
+// from MT_DESKEW (ERR_TRAIN_FAIL), and the next training repair the valid lane onto link lane
+// PHY_LANES-1 as above and reach ACTIVE at the highest rate and full width.
 class tb_pair_test_vldfail #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_base #(CFG);
@@ -32,14 +37,15 @@ class tb_pair_test_vldfail #(
     bit rev = (pick_range(1, 0) != 0);
     string fault = "valid";
     logic [PL-1:0] exp_mask = '0;
+    string what = "";
     void'($value$plusargs("vld_fault=%s", fault));
-    env.rpt.info($sformatf(
-                 "A to B module %0d: valid lane stuck at zero%s%s",
-                 m,
-                 rev ? ", wiring reversed" : "",
-                 fault == "both" ? ", link lane PHY_LANES-1 stuck at zero" : ""
-                 ));
-    env.ch[0].set_vld_stuck(m, 1'b0);
+    if (fault == "both") what = ", link lane PHY_LANES-1 stuck at zero";
+    else if (fault == "deskew") what = " from die B's first MT_DESKEW";
+    env.rpt.info(
+        $sformatf(
+        "A to B module %0d: valid lane stuck at zero%s%s", m, rev ? ", wiring reversed" : "", what
+        ));
+    if (fault != "deskew") env.ch[0].set_vld_stuck(m, 1'b0);
     env.ch[0].reversed[m] = rev;
     if (fault == "both") env.ch[0].set_stuck(m, PL - 1, 1'b0);
     env.ch[0].random_skew(M, PL, MAX_SKEW);
@@ -72,6 +78,26 @@ class tb_pair_test_vldfail #(
       env.rpt.info("valid lane and link lane PHY_LANES-1 released");
       env.wait_active(TRAIN_MAX, cycles);
       env.check_trained(CFG.MAX_RATE, 1'b0);
+    end else if (fault == "deskew") begin
+      env.err_allowed[dnb_pkg::ERR_TRAIN_FAIL] = 1'b1;
+      env.err_allowed[dnb_pkg::ERR_TRAIN_TIMEOUT] = 1'b1;
+      env.err_allowed[dnb_pkg::ERR_SB_STALE] = 1'b1;
+      env.start();
+      while (env.mon[1].state_q != dnb_pkg::LT_MT_DESKEW && cycles < TRAIN_MAX) begin
+        @(posedge env.pif.lclk);
+        cycles++;
+      end
+      env.rpt.check(env.mon[1].state_q == dnb_pkg::LT_MT_DESKEW, "die B never reached MT_DESKEW");
+      env.ch[0].set_vld_stuck(m, 1'b0);
+      env.rpt.info("valid lane stuck at zero");
+      env.wait_active(3 * TRAIN_MAX, cycles);
+      $display("MEASURED phy_pair vldfail_deskew_retrain_cycles %0d", cycles);
+      env.rpt.check(fail_from(1, dnb_pkg::LT_MT_DESKEW) >= 0, $sformatf(
+                    "die B did not fail training in MT_DESKEW:%s", env.mon[1].trace_str()));
+      env.rpt.check(env.errors(1, dnb_pkg::ERR_TRAIN_FAIL) >= 1, "die B logged no ERR_TRAIN_FAIL");
+      env.check_trained(CFG.MAX_RATE, 1'b0);
+      exp_mask[PL-1] = 1'b1;
+      env.check_lane_fail(1, m, exp_mask);
     end else begin
       train(cycles);
       $display("MEASURED phy_pair vldfail_train_cycles %0d", cycles);
