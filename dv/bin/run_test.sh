@@ -30,10 +30,10 @@ HEAVY="" RUN_JOBS=""
 . "$cfg"
 # --- Coverage (COVERAGE=1): line and branch points (--coverage-line), expression points
 # (--coverage-expr), covergroup bins and cover properties (--coverage-user); no toggle points.
-# The flags join VFLAGS, so the instrumented build is a build of its own (its own key). Each run writes <log without .log>.dat
-# (cov_args, on the run's command line); every run, instrumented or not, first removes it, so
-# that no stale file stands in for a run. A run that ends on $stop (a failed assertion or
-# check) writes none. dv/coverage/report.py merges the files.
+# The flags join VFLAGS, so the instrumented build is a build of its own (its own key). Each
+# run writes <log without .log>.dat (cov_args, on the run's command line); every run,
+# instrumented or not, first removes it, so that no stale file stands in for a run. A run that
+# ends on $stop (a failed assertion or check) writes none; dv/coverage/report.py merges the files.
 if [ "${COVERAGE:-0}" = 1 ]; then
   VFLAGS="$VFLAGS --coverage-line --coverage-expr --coverage-user"
 fi

@@ -127,7 +127,8 @@ def read_rules(path, errors):
             elif kind == "function":
                 start = None
                 for i, t in enumerate(lines):
-                    if start is None and re.search(r"\bfunction\b.*\b" + re.escape(arg) + r"\s*\(", t):
+                    head_re = r"\bfunction\b.*\b" + re.escape(arg) + r"\s*\("
+                    if start is None and re.search(head_re, t):
                         start = i
                     elif start is not None and re.search(r"\bendfunction\b", t):
                         span |= set(range(start + 1, i + 2))
@@ -161,7 +162,8 @@ def main():
         sys.exit(1)
     os.makedirs(out, exist_ok=True)
     files, counts, stopped = collect_runs(test_dir, errors)
-    print(f"runs: {sum(counts.values())} ({', '.join(f'{v} {k}' for k, v in sorted(counts.items()))});"
+    verdicts = ", ".join(f"{v} {k}" for k, v in sorted(counts.items()))
+    print(f"runs: {sum(counts.values())} ({verdicts});"
           f" {len(files)} coverage data files; {len(stopped)} known-issue runs ended on $stop"
           " and wrote none:")
     for s in stopped:
