@@ -84,7 +84,7 @@ test:
 # make coverage merges those files with verilator_coverage (dv/coverage/report.py): the table
 # per rtl unit folder (lines, branches, expressions), the exclusions of
 # dv/coverage/exclusions.txt, the cover points of dv/coverage/cover_points.txt. It fails when a
-# run that passed has no data file (a known-issue run that ended on $$stop writes none and is
+# run that passed has no data file (a known-issue run that ended on $stop writes none and is
 # counted apart), a unit is below the floor, or a listed cover point was not reached.
 # COV_TESTS: the test build folder that make test used (run_tests.sh's BUILD_DIR).
 COV_TESTS ?= $(or $(BUILD_DIR),$(abspath $(BUILD))/tests)

@@ -76,6 +76,13 @@ Rate change waits for PLL relock                   ``ltsm_*/speed``, the die mon
 Lane failing right after reversal detect; lane     ``ltsm_*/lanefail``,
 repair; retrain returns within 4,000 cycles        ``phy_pair_*/lanefail``,
                                                    ``phy_pair_*/retrain``
+MT_LINKSPEED failure at the lowest rate; L1 left   ``ltsm_rfctl/speed_fail``,
+by the partner's RETRAIN and by reset; L2 held     ``ltsm_rfctl/pm``, ``ltsm_rfctl/pm_l2``,
+past the substate timeout, left to a new           ``ltsm_rfctl/pm_refuse`` (known issue)
+bring-up; an L1 exchange the partner refuses
+A valid lane failing during the deskew search:     ``phy_pair_rfctl_hard/vlddeskew``
+training fails from MT_DESKEW, the next one
+repairs the valid lane onto the last spare
 AXI4 reads and writes, IDs, INCR/WRAP, narrow and  ``prot_loopback``, ``prot_loopback_rfctl``,
 sparse strobes; same-ID order; one response each   ``top_e2e_*/writes``, ``top_e2e_*/mixed``
 Stream beats by TDEST with TLAST, TKEEP, TUSER     ``prot_loopback``, ``top_e2e_*/mixed``
@@ -398,20 +405,63 @@ Baseband-DFE as well). m27 is proved equivalent by eqy (``equiv.sh``). For sever
 drive the line.
 
 
+Coverage
+--------
+
+``make coverage`` reports the coverage of the suite's own runs, not of a second suite: CI runs
+``COVERAGE=1 make test``, which builds every bench with Verilator's ``--coverage-line
+--coverage-expr --coverage-user`` (a build of its own, apart from the uninstrumented one) and
+lets every run write its own data file (``run_<label>_seed<n>.dat`` next to its log); then
+``make coverage`` (``dv/coverage/report.py``) merges the files with ``verilator_coverage``
+and counts the points of ``rtl/`` per unit folder. A point is one coverage point of one source
+location, covered when any instance of it in any run, in either configuration, counted once.
+The columns: lines (Verilator's line points: each block of statements, each case item, the
+statements under an ``if`` or ``else if``), branches (its branch points: both arms of every
+``if``, the unwritten ``else`` included, and of every ``?:``), expressions (each smallest
+combination of a condition's terms that decides its value). Toggle coverage is not measured.
+
+* Floor (requirements, sign-off): 90% of lines and of branches in every unit; the target
+  fails below it. Target (this specification): 95% of lines and branches per unit, and 90%
+  of expressions; the report says per unit whether it is met, and a miss does not fail it.
+* Exclusions: ``dv/coverage/exclusions.txt``, one rule and one reason per line (functions
+  evaluated only at elaboration, default arms that no encoding reaches, code that only the
+  checkers read). A rule that matches no point, or matches a point that was reached, fails
+  the target.
+* Data files: every run that passed must have written one; a run that ends on ``$stop`` (a
+  failed assertion or check, as the known-issue runs do) writes none, and the report counts
+  and names those runs. A missing file of any other run fails the target.
+* Cover points: ``dv/coverage/cover_points.txt`` lists every covergroup bin and cover
+  property; each must be reached, except those listed as known, each with its reason
+  (README, known issues), which fail the target once reached. A point of the data that the
+  list does not name fails it too.
+
 Cover points
 ------------
 
-Covergroups in ``dv/env`` (``dnb_e2e_cov``, per die) sample: LTSM states visited (each of
-``ltsm_state_e``), LSM states, on each entry to ACTIVE the flit format (Raw, 68B, 256B), the
-rate (each rate of the configuration's ladder), the width (full, half), reversal and lanes
-repaired (0, 1, 2 or more); replays in a row without ack progress (1, 2 to 3, 4 or more: the
-escalation at ``REPLAY_MAX``'s reset value; a row ends when the retry buffer shrinks); CRC
-errors; transmit credit levels per class (empty, below a quarter of the pool, below three
-quarters, below the pool, full). Each bin is reached by some run of the top-level folders
-(the format bins need both configurations: 256B exists only at Baseband-DFE). Flit kinds
-received and nak during replay are not covergroup bins: ``top_faults_rf/biterr`` counts and
-checks the nak during replay. Verilator's covergroup results are read from its coverage data
-file; collection and a coverage target are not built yet.
+Covergroups in ``dv/env`` (``dnb_e2e_cov``, per die; every bin named, every bin a value the
+design can take) sample: LTSM states visited (each of ``ltsm_state_e``); the LTSM's changes
+into and out of its resting states (ACTIVE to RETRAIN, L1, L2 and RESET; RETRAIN to
+MT_SPEEDIDLE; L1 to RETRAIN, MT_SPEEDIDLE and RESET; L2 to RESET;
+MT_LINKSPEED to MT_REPAIR, to MT_SPEEDIDLE one rate lower and to TRAINERROR; TRAINERROR to
+RESET); LSM states, and the LSM's changes (ACTIVE to L1, L2, RETRAIN and LINKERROR; L1 to
+RETRAIN; L2 to RESET; RETRAIN to ACTIVE and, after a Raw retrain, to PARAM; LINKERROR to
+RESET); on each entry to ACTIVE the flit format (Raw, 68B, 256B), the rate (each rate of the
+configuration's ladder), the width (full, half), reversal and lanes repaired (0, 1, 2 or
+more); replays in a row without ack progress (1, 2 to 3, 4 or more: the escalation at
+``REPLAY_MAX``'s reset value; a row ends when the retry buffer shrinks); CRC errors; transmit
+credit levels per class (empty, below a quarter of the pool, below three quarters, below the
+pool, full). The top-level benches sample them (the format bins need both configurations:
+256B exists only at Baseband-DFE). Sequences are cover properties of the bound checkers: a
+nak and an ack arriving during a replay and the retry buffer full (``dnb_retry_tx_chk``), a
+PM drain while flits are unacknowledged (``dnb_lsm_chk``), a training message held for a
+later state, an early request remembered and taken (``dnb_ltsm_chk``), a sideband packet
+dropped at the receive crossing (``dnb_sb_ctrl_chk``). The LTSM bench (``ltsm_rfctl``)
+reaches the LTSM's branches that a pair of dies cannot (a die always accepts L1, so the
+refusal is not a bin of the top-level covergroups): a partner that refuses L1
+(``pm_refuse``), L1 left by the partner's RETRAIN request and reset in L1 (``pm``), L2 held
+past the substate timeout and left by reset to a new bring-up (``pm_l2``), and the
+MT_LINKSPEED failure at the lowest rate (``speed_fail``); the PHY pair bench
+(``phy_pair_rfctl_hard/vlddeskew``) a valid lane failing during the deskew search.
 
 What is not tested here
 -----------------------

@@ -65,7 +65,7 @@ core `dnb_d2d.core`.
 Set up and run every check, as CI does (installs the Debian and Python packages it needs;
 the EDA tools must be on the machine):
 
-    bash .ci/run          # make lint, core, elab, test, formal, mutants
+    bash .ci/run          # make lint, core, elab, test (instrumented), coverage, formal, mutants
 
 The single targets: `make lint` (Verilator `-Wall` and slang on both configurations, Verible
 format check, C driver syntax, the generated register files up to date), `make core` (the
@@ -73,7 +73,13 @@ FuseSoC core's file list against `rtl/dnb_rtl.f`, and a lint through FuseSoC), `
 (Yosys with read_slang on the synthesis view: no latch, loop, driver conflict, undriven or
 multiply driven net), `make test` (every folder of `dv/tests`, ending with "N passed, N
 failed"; a run listed as a known issue must fail as its `test.cfg` says, with no error of
-another kind, and passes nothing else), `make formal` (the SymbiYosys proofs of `dv/formal`:
+another kind, and passes nothing else; with `COVERAGE=1` every bench is built with Verilator's
+line, expression and covergroup coverage and every run writes its own data file, as CI runs
+it), `make coverage` (merges the data files of the last `COVERAGE=1 make test` with
+`verilator_coverage`: lines, branches and expressions per `rtl` unit folder against the 90%
+floor and the 95% target, the exclusions of `dv/coverage/exclusions.txt`, the cover points of
+`dv/coverage/cover_points.txt`; it fails on a missing data file, a unit below the floor or a
+cover point not reached), `make formal` (the SymbiYosys proofs of `dv/formal`:
 one line per proof and "N proved, N not proved"; an undecided proof fails), `make mutants`
 (the planted faults of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied
 to a copy of the tree and run against its test: one line per row and "N killed, N survived,
@@ -130,7 +136,10 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   skew; hard lane faults mapped out by the deskew (whole lane stuck at 0 or 1, dead spare,
   dead lane in the idle half); forwarded clock lost, or repaired onto the track lane; failed
   valid lane repaired onto a spare; dropped and corrupted training messages recovered by
-  resend; partner restart in ACTIVE; early and stale messages; 4 x 16 lanes; RDI-to-RDI
+  resend; partner restart in ACTIVE; early and stale messages; the MT_LINKSPEED failure at the
+  lowest rate, L1 left by the partner's RETRAIN request and by reset, L2 held past the
+  substate timeout and left to a new bring-up (`ltsm_rfctl`); a valid lane failing during
+  the deskew search (`phy_pair_rfctl_hard/vlddeskew`); 4 x 16 lanes; RDI-to-RDI
   latency the same repaired or not; pairs that differ in lane word width (`MAX_RATE` 1
   against 2) or in module count train to the lower rate on the modules both have and carry
   lane-accurate data, and pairs that cannot link fail with `ERR_TRAIN_FAIL`.
@@ -180,7 +189,7 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   with `shuf` and a fixed seed, half in control logic, and one named slowdown of the transmit
   bridge; the counts are printed by the target.
 
-Not built: the make targets `coverage` and `pnr`. See Known issues.
+Not built: the make target `pnr`. See Known issues.
 
 ## Measured results
 
@@ -258,8 +267,18 @@ and do not fail `make test`.
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
    adapter-PHY boundary.
-5. `make coverage` is not built: the covergroups are sampled but not collected, and no line,
-   branch or expression coverage is measured. `make formal` does not prove the RAM-backed
+5. Coverage is not signed off: `make coverage` is built, but no whole `COVERAGE=1 make test`
+   has run. The one instrumented suite started here (8 cores shared, load average about 45)
+   finished COVFOLDERS of the 63 folders and no top-level bench (a top-level build did not
+   finish within an hour), so the covergroups, sampled only in the top-level benches, have no
+   data, and `make coverage` on it fails (folders without results, units below the floor,
+   cover points missing). The instrumentation's cost, `ltsm_rfctl` bench, same sources built
+   one after the other: build 54.8 CPU-s plain, 76.4 with line and covergroup coverage
+   (x1.39), 86.9 with expressions as well (x1.59); one run (`timeout`) 0.26 against 0.55 CPU-s
+   (x2.1). The top-level bench's factor was not measured (its uninstrumented build did not
+   finish in 55 minutes). CI now runs the suite instrumented (`COVERAGE=1 make test`, then
+   `make coverage`), which at these factors adds well over half to `make test`'s CPU time.
+   `make formal` does not prove the RAM-backed
    `dnb_sync_fifo`, an asynchronous FIFO reset under traffic, or the retry buffer in the
    256-byte format; the retry buffer's property is not run in Verilator.
 6. Mixed pairs (different `MAX_RATE` or module count) are tested in PHY pair benches only: not
@@ -344,3 +363,11 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
+20. `ltsm_rfctl/pm_refuse` (known issue): on an L1 exchange that the partner refuses
+    (response info[0] = 0), the LTSM reports `RDI_L1` and turns the mainband off for one cycle
+    before it returns to ACTIVE: its status and transmit-mode outputs take the end of the
+    exchange, not its result (link training section: the state reported stays `RDI_ACTIVE`
+    until the exchange is done, a refusal returns to ACTIVE). The adapter enters `LS_L1` on
+    `RDI_L1`. Two dies of this design always accept, so only the LTSM bench's partner model
+    refuses; that run ends on `$stop` and writes no coverage data, so the refusal branch
+    counts as not reached.
