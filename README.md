@@ -269,10 +269,20 @@ and do not fail `make test`.
    adapter-PHY boundary.
 5. Coverage is not signed off: `make coverage` is built, but no whole `COVERAGE=1 make test`
    has run. The one instrumented suite started here (8 cores shared, load average about 45)
-   finished COVFOLDERS of the 63 folders and no top-level bench (a top-level build did not
-   finish within an hour), so the covergroups, sampled only in the top-level benches, have no
-   data, and `make coverage` on it fails (folders without results, units below the floor,
-   cover points missing). The instrumentation's cost, `ltsm_rfctl` bench, same sources built
+   finished 32 of the 65 folders (common, LTSM at RF-control, the adapter's RF-control
+   benches with `adapter_credit_bbdfe` and `adapter_loopback_bbdfe`, the RF-control PHY pair
+   benches) and no top-level, protocol or register bench (a top-level build did not finish
+   within an hour), so `make coverage` on it fails: 33 folders without results, no data for
+   `rtl/prot_tx`, `prot_rx`, `prot_trk`, `regs` and `top`, and the covergroup bins (sampled
+   only in the top-level benches) missing; its 8 cover properties were all reached. Per unit
+   on those 189 runs, lines / branches / expressions: adapter 99.3 / 96.7 / 94.1%, phy 95.9 /
+   95.1 / 85.0%, ltsm 98.9 / 95.9 / 92.6%, sideband 95.2 / 93.8 / 91.4%, common 100 / 100 /
+   97.7% (`make coverage COV_TESTS=<that suite's folder>`). The `ltsm_rfctl` bench alone
+   raised `rtl/ltsm` from 83.8 / 76.5% to 92.7 / 86.2% with its new runs (the same report on
+   that folder's data only). Not reached by a new test yet: the L1 refusal branch (its run,
+   `ltsm_rfctl/pm_refuse`, is a known issue and writes no data), the receive bridge's dead-burst
+   countdown after the link returns, staggered PM requests at the adapter and stream credits
+   empty or low at Baseband-DFE (not checked here: their benches did not run). The instrumentation's cost, `ltsm_rfctl` bench, same sources built
    one after the other: build 54.8 CPU-s plain, 76.4 with line and covergroup coverage
    (x1.39), 86.9 with expressions as well (x1.59); one run (`timeout`) 0.26 against 0.55 CPU-s
    (x2.1). The top-level bench's factor was not measured (its uninstrumented build did not
