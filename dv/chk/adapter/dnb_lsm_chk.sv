@@ -13,7 +13,7 @@
 //   queue holds valid and message until ready; the PM drain lasts at most timeout_i + 1
 //   cycles and the step requesting L1/L2 at most timeout_i/2 + 1 (timeout_i non-zero), left
 //   only for L1, L2, RETRAIN or LINKERROR; no entry starts while pm_deny_i is set; LM_PM_NAK
-//   is queued only in ACTIVE.
+//   is queued only in ACTIVE. Cover: a PM drain with flits unacknowledged.
 // Latency and handshakes: none; input-only module.
 module dnb_lsm_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -191,6 +191,10 @@ module dnb_lsm_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pm_q == PmNone) && pm_deny_i |-> (pm_d == PmNone))
   else $error("dnb_lsm: PM entry started while PM_DENY is set");
+
+  // Cover point of the test plan: a PM entry drains while flits are still unacknowledged.
+  c_pm_drain_unacked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (pm_q == PmDrain) && !retry_empty_i);
 
   a_pm_nak_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pm_nak_set |-> (state_q == LS_ACTIVE))
