@@ -78,7 +78,7 @@ repair; retrain returns within 4,000 cycles        ``phy_pair_*/lanefail``,
                                                    ``phy_pair_*/retrain``
 MT_LINKSPEED failure at the lowest rate; L1 left   ``ltsm_rfctl/speed_fail``,
 by the partner's RETRAIN and by reset; L2 held     ``ltsm_rfctl/pm``, ``ltsm_rfctl/pm_l2``,
-past the substate timeout, left to a new           ``ltsm_rfctl/pm_refuse`` (known issue)
+past the substate timeout, left to a new           ``ltsm_rfctl/pm_refuse``              
 bring-up; an L1 exchange the partner refuses
 A valid lane failing during the deskew search:     ``phy_pair_rfctl_hard/vlddeskew``
 training fails from MT_DESKEW, the next one

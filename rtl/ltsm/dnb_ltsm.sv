@@ -623,6 +623,7 @@ module dnb_ltsm #(
       .act_req_i     (req_evt),
       .part_req_i    (part_req),
       .exit_ok_i     (exit_ok),
+      .part_accept_i (part_rsp_flag.flag),
       .retrain_flag_i(retrain_flag_q),
       .reverse_i     (reverse),
       .tx_mode_o     (phy.tx_mode),

@@ -28,6 +28,8 @@ module dnb_ltsm_out #(
     input  logic                          act_req_i,
     input  logic                          part_req_i,
     input  logic                          exit_ok_i,
+    // The partner's response accepted the PM entry (info[0]; a refused L1 stays ACTIVE)
+    input  logic                          part_accept_i,
     // The training path is a retrain (RDI_RETRAIN instead of RDI_TRAINING)
     input  logic                          retrain_flag_i,
     // Transmit reversal decided in MB_REVERSAL
@@ -94,7 +96,11 @@ module dnb_ltsm_out #(
       LT_LINKINIT, LT_ACTIVE: begin
         tx_mode_d = TXM_DATA;
       end
-      LT_L1, LT_L2: begin
+      // L1 after a refused exchange returns to ACTIVE with the mainband kept in data mode.
+      LT_L1: begin
+        tx_mode_d = (exit_ok_i && part_accept_i) ? TXM_OFF : TXM_DATA;
+      end
+      LT_L2: begin
         tx_mode_d = exit_ok_i ? TXM_OFF : TXM_DATA;
       end
       default: begin
@@ -112,7 +118,7 @@ module dnb_ltsm_out #(
       LT_RESET:      state_sts_d = RDI_RESET;
       LT_ACTIVE:     state_sts_d = RDI_ACTIVE;
       LT_RETRAIN:    state_sts_d = RDI_RETRAIN;
-      LT_L1:         state_sts_d = exit_ok_i ? RDI_L1 : RDI_ACTIVE;
+      LT_L1:         state_sts_d = (exit_ok_i && part_accept_i) ? RDI_L1 : RDI_ACTIVE;
       LT_L2:         state_sts_d = exit_ok_i ? RDI_L2 : RDI_ACTIVE;
       LT_TRAINERROR: state_sts_d = RDI_LINKERROR;
       default:       state_sts_d = retrain_flag_i ? RDI_RETRAIN : RDI_TRAINING;
