@@ -344,3 +344,11 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
+20. `phy_deskew_rfctl`, `restart_late` (known issue): a `deskew_start` that comes
+    `DESKEW_DEPTH - 2` or more words after the first marker of a search still running (the
+    deadline has not yet mapped the late lanes out) does not clear the deadline count, which
+    ends in the next cycle with every marker flag cleared by the start: every data lane is
+    mapped out and the deskew fails (the logical PHY section counts the deadline from the first
+    marker after the latest start). A restart up to `DESKEW_DEPTH - 3` words after the marker
+    (`restart_early`) aligns. The LTSM starts a deskew once per MT_DESKEW, so a training does
+    not reach this window unless MT_DESKEW is entered again within a few words.
