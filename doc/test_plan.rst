@@ -203,12 +203,23 @@ LM_PM_ACK: refused with ERR_PM_NAK, both in L1;    ``adapter_hang_*/pm_sweep``
 at every offset up to L1 one of the two
 A CTRL flit with stack ID 1 or a reserved slot     ``adapter_hang_*/ctrl_stack``,
 type keeps its acks and credits (256B and 68B)     ``adapter_hang_*/ctrl_rsvd``
+The partner's LM_ACTIVE_RSP 400 cycles late: no    ``adapter_hang_rfctl/rsp_late``
+FDI item, RDI chunk or FLIT_TX event before it;
+FLIT_TX from reset equals the flits sent on the
+RDI
+PM entries asked by one die alone: the asking die  ``adapter_hang_rfctl/pm_alone``
+sends no LM_PM_ACK; every LM_PM_ACK or LM_PM_NAK
+answers a received LM_PM_REQ
 Hard lane faults (whole lane stuck, dead spare,    ``phy_pair_rfctl_hard``,
 dead lane in the idle half), forwarded clock       ``phy_pair_bbdfe_hard``,
 lost or repaired onto the track lane, failed       ``phy_pair_rfctl_repair``,
 valid lane, lost and corrupted training            ``phy_pair_4x16``
 messages, partner restart, RDI latency on a
 repaired link; 4 x 16 lanes
+Receive deskew alone: skews up to DESKEW_DEPTH-3   ``phy_deskew_rfctl`` (``skew``,
+words align in lock-step, a lane beyond is         ``restart_early``; ``restart_late`` is a
+mapped out; a search restarted before or after     known issue)
+its deadline aligns from the new markers
 Lost, corrupted or repeated training message:      ``phy_pair_rfctl_sbsweep``,
 each request and response of either die once,      ``phy_pair_bbdfe_sbsweep`` (fewer
 in each substate SBINIT .. LINKINIT and            points); ``MEASURED`` extra cycles

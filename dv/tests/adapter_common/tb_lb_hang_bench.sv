@@ -1,9 +1,10 @@
 // Bench of the adapter hang tests: the two-die loopback bench of tb_lb_bench (two dnb_adapter
 // instances of one configuration back to back through their RDI), with the environment and
 // test of tb_lb_hang_pkg (power-state RDI model, probes, one hang scenario per run chosen by
-// +hang=NAME). Plusargs as tb_lb_bench's: +lb_name, +mask0, +mask1, +rate, +corrupt,
-// +retrain (+measure is not used here). MAX_CYCLES is the cycle watchdog, which fails the run.
-// One run per simulation; prints TEST PASSED or FAILED.
+// +hang=NAME; the link state manager scenarios of tb_lb_lsm_rules_test run instead of
+// tb_lb_hang_test's own when it names one of them). Plusargs as tb_lb_bench's: +lb_name,
+// +mask0, +mask1, +rate, +corrupt, +retrain (+measure is not used here). MAX_CYCLES is the
+// cycle watchdog, which fails the run. One run per simulation; prints TEST PASSED or FAILED.
 module tb_lb_hang_bench #(
     parameter dnb_cfg_pkg::dnb_cfg_t       CFG        = dnb_cfg_pkg::DNB_CFG_BBDFE,
     parameter int unsigned                 POOL1      = CFG.CREDIT_SLOTS,
@@ -132,8 +133,9 @@ module tb_lb_hang_bench #(
       .done_i(done)
   );
 
-  tb_lb_hang_env  env;
+  tb_lb_hang_env env;
   tb_lb_hang_test test;
+  tb_lb_lsm_rules_test rules;
 
   initial begin
     forever begin
@@ -151,6 +153,8 @@ module tb_lb_hang_bench #(
     int unsigned measure;
     int unsigned corrupt;
     int unsigned retrain;
+    string       hang;
+    if (!$value$plusargs("hang=%s", hang)) hang = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("lb_name=%s", name)) name = NAME;
     if (!$value$plusargs("mask0=%d", mask0)) mask0 = MASK0;
@@ -201,7 +205,12 @@ module tb_lb_hang_bench #(
             CFG
         )
     );
-    test.run();
+    if (tb_lb_lsm_rules_test::handles(hang)) begin
+      rules = new(test, env);
+      rules.run();
+    end else begin
+      test.run();
+    end
     test.final_check();
     done = 1'b1;
     dnb_dv_pkg::dnb_dv_report::final_report($sformatf("adapter_hang_%s", name));

@@ -15,7 +15,10 @@
 // An LM_PARAM_REQ that reaches the receiver while its link state manager is still in LS_RESET
 // (the partner is ahead) must stay at the queue head until the receiver leaves LS_RESET (no
 // sideband message is acted on, or dropped, before the local state expects it); such early
-// messages are counted (n_early).
+// messages are counted (n_early). With hold_cycles set, every message of opcode hold_op is
+// presented hold_cycles later than the others (a partner's answer that is late; the messages
+// behind it wait, in order), counted in n_held_op. With drop_count set, the next drop_count
+// messages of opcode drop_op are lost on the way (never presented), counted in n_dropped_op.
 class tb_lb_sb_link;
   typedef struct {
     dnb_pkg::sb_msg_t msg;
@@ -36,6 +39,12 @@ class tb_lb_sb_link;
   bit                             pm_ok;
   bit                             linkerror_ok;
   int unsigned                    bad_pool;
+  logic                     [7:0] hold_op;
+  int unsigned                    hold_cycles;
+  int unsigned                    n_held_op;
+  logic                     [7:0] drop_op;
+  int unsigned                    drop_count;
+  int unsigned                    n_dropped_op;
   bit                             presenting;
   bit                             early_seen;  // the message at the head arrived early
   bit                             prev_stall;
@@ -56,6 +65,10 @@ class tb_lb_sb_link;
     pm_ok = 1'b0;
     linkerror_ok = 1'b0;
     bad_pool = 0;
+    hold_cycles = 0;
+    n_held_op = 0;
+    drop_count = 0;
+    n_dropped_op = 0;
     early_seen = 1'b0;
     prev_stall = 1'b0;
     n_msgs = 0;
@@ -139,7 +152,16 @@ class tb_lb_sb_link;
         e.msg.data[35:0] = {12'(bad_pool), 12'(bad_pool), 12'(bad_pool)};
       end
       e.release_cyc = cyc + delay;
-      q.push_back(e);
+      if (hold_cycles != 0 && e.msg.opcode == hold_op) begin
+        e.release_cyc += hold_cycles;
+        n_held_op++;
+      end
+      if (drop_count != 0 && e.msg.opcode == drop_op) begin
+        drop_count--;
+        n_dropped_op++;
+      end else begin
+        q.push_back(e);
+      end
     end
     // Only LM_PARAM_REQ is held in LS_RESET (adapter section, link state manager: message
     // table); anything else arriving there is stale (after a link error) and may be dropped.

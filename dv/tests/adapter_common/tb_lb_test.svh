@@ -189,7 +189,10 @@ class tb_lb_test;
                 "%s: die %0d link state %s after link_up", name, d, env.vif[d].lsm_state.name()));
     end
     rpt.info($sformatf("%s: link up in %0d cycles, format %s", name, n, exp_fmt.name()));
-    for (int d = 0; d < 2; d++) env.ch[d].set_flit_bytes(fmt_flit_bytes());
+    // A framing model already following this format (from reset) keeps its place.
+    for (int d = 0; d < 2; d++) begin
+      if (env.ch[d].flit_bytes != fmt_flit_bytes()) env.ch[d].set_flit_bytes(fmt_flit_bytes());
+    end
     n_phases++;
   endtask
 
