@@ -9,6 +9,8 @@ Unit                        Function
 ``dnb_flit_packer``         weighted arbitration among the REQ, RSP and STREAM classes and credit
                             return; slot packing into 256-byte or 68-byte flits (Raw uses the same
                             layouts); partial-flit timeout; CTRL and IDLE flit requests
+``dnb_flit_stage``          registered-ready stage between the packer and the retry transmitter
+                            (narrower than 256-byte datapath only, below)
 ``dnb_retry_tx``            sequence numbers, ack fields, CTRL flits (ack, nak, replay start,
                             credits), retry buffer writes, go-back-N replay, replay timer, replay
                             counter and escalation, backpressure to the packer
@@ -33,8 +35,21 @@ unpacker's stage registers) are ``dnb_tech_reg_en`` (common cells section): in s
 plain flops on a clock gated by the load enable, as the library has no enable flop. Control
 state keeps its synchronous reset.
 
-Transmit path: FDI -> packer -> (``dnb_flit_if``) -> retry TX (seq, ack fields, CRC gen,
-buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
+Transmit path: FDI -> packer -> (``dnb_flit_if``) -> [stage] -> retry TX (seq, ack fields,
+CRC gen, buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
+
+Registered-ready stage (``dnb_flit_stage``, at RF-control, or wherever the flit datapath is
+narrower than 256 bytes): a ``dnb_skid_buffer`` (common cells section) between the packer and
+the retry transmitter, so that the packer's ready is a flop and no path runs from the PHY's
+ready through the TX gearbox, the CRC generator and the retry transmitter's source select
+into the packer's arbiter. It costs one cycle of latency. At 256-byte flits (Baseband-DFE)
+the packer drives the retry transmitter directly, because that cycle is not in the
+FDI-to-FDI latency budget of the performance section. The stage counts the DATA flits it
+holds, and the packer's idle report to the LSM includes them (a DATA flit in the stage is not
+drained; CTRL and IDLE flits do not count). The transmit path's reset empties it.
+Assertions (``dnb_flit_stage_chk``): at most two DATA flits held, a held DATA flit only with
+the output valid, nothing taken during the reset and empty after it, a DATA flit leaving only
+when counted.
 Receive path: RDI -> RX gearbox -> (``dnb_flit_if``) -> CRC check -> retry RX -> unpacker -> FDI.
 The unpacker works alongside the CRC check: in the check's first stage it registers the slot-map
 decode and per-class prefix counts (the slots themselves are in the check's stage-1 flit
@@ -58,8 +73,9 @@ Flit packer and arbiter
 
 Per class the packer holds a slot buffer (``dnb_slot_buffer``, ``max(3*BEAT_SLOTS,
 2*(BEAT_SLOTS+L))`` slots, ``L`` the lead header slots a beat item of the class carries at
-most: 3 for REQ, 1 for RSP and STREAM (interfaces section, FDI); three beats, and at least two
-of the class's largest items; 24 slots per class at Baseband-DFE, 10 for REQ and 6 for RSP and
+most, ``class_lead_slots_cfg``: ``1 + strb_slots`` for REQ (3 at Baseband-DFE, 2 at
+RF-control), 1 for RSP and STREAM (interfaces section, FDI); three beats, and at least two of
+the class's largest items; 24 slots per class at Baseband-DFE, 8 for REQ and 6 for RSP and
 STREAM at RF-control) that accepts one FDI item per cycle (``tx_ready`` is high when the
 buffer has room for the class's largest item, from its registered occupancy, and the LSM does
 not stop the packer). Each cycle it
@@ -115,7 +131,7 @@ budget). The slot buffer is a ring with read and write pointers: its view of the
 the write pointer, and the arbitration result (late in the cycle) only moves the read pointer,
 so no wide register is shifted or enabled by it. The ring is stored as rows of ``BANKS``
 banks, ``BANKS`` the smallest divisor of the depth that is at least the largest item and the
-view (24 banks of one row at Baseband-DFE; at RF-control 5 banks of 2 rows for REQ, 6 banks
+view (24 banks of one row at Baseband-DFE; at RF-control 4 banks of 2 rows for REQ, 6 banks
 of one row for RSP and STREAM), so consecutive
 slots of the stream always lie in distinct banks: each bank receives at most one slot of an
 item and gives at most one slot to the view. Each bank selects its slot of the accepted item
@@ -454,7 +470,8 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   ``RDI_REQ_RETRAIN`` (to ``LS_RETRAIN``); a PHY leaving ``RDI_ACTIVE`` by itself to
   ``RDI_RETRAIN`` also gives ``LS_RETRAIN``; a PHY in any other state than ACTIVE, RETRAIN,
   L1 or L2, or a partner's ``LM_LINKERROR``, gives ``LS_LINKERROR``. ``CTRL.PM_REQ`` (or the
-  partner's ``LM_PM_REQ``) starts PM entry. A retrain request or a PHY retrain aborts a PM
+  partner's ``LM_PM_REQ``) starts PM entry, unless ``CTRL.PM_DENY`` refuses it (below). A
+  retrain request or a PHY retrain aborts a PM
   entry in any of its steps (drain, waiting for the answer, requesting L1 or L2) and runs the
   retrain path: the PM handshake ends, its pending messages are dropped, and the retrain's
   flush and replay follow as from plain ACTIVE.
@@ -475,9 +492,45 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   partner before its own wait of ``TRAIN_TIMEOUT`` for it ends (sideband latency below
   ``TRAIN_TIMEOUT/4``). Giving up ends the PM entry on this die with ``ERR_PM_NAK`` (the
   packer is no longer stopped: the FDI's ready is back), and a die that owed the partner an
-  answer sends ``LM_PM_NAK``, so the partner gives up with ``ERR_PM_NAK`` too. A die sends
-  ``LM_PM_NAK`` only then: it cannot enter PM. This release has no control bit that
-  disables PM.
+  answer sends ``LM_PM_NAK``, so the partner gives up with ``ERR_PM_NAK`` too.
+* PM refused by control (``CTRL.PM_DENY``, reset 0: PM allowed): while the bit is set, a PM
+  request that would start an entry (``LS_ACTIVE`` with no PM entry in progress) is refused.
+  A local ``CTRL.PM_REQ`` then gives ``ERR_PM_NAK`` and starts nothing (the packer is not
+  stopped); a partner's ``LM_PM_REQ`` is popped and answered with ``LM_PM_NAK`` at once,
+  without a drain, and the partner gives up with ``ERR_PM_NAK``. The bit is read only where
+  an entry would start: an entry that started while it was clear goes on when it is set, and
+  requests that meet an entry in progress follow the rules below as without it. A die sends
+  ``LM_PM_NAK`` only when its drain for the partner timed out or ``CTRL.PM_DENY`` refuses the
+  partner's request.
+* PHY entry time-out: the step that requests ``RDI_REQ_L1``/``RDI_REQ_L2`` after the
+  ``LM_PM_ACK`` exchange is timed: its count starts at 0 in its first cycle, and it gives up
+  when the count reaches ``TRAIN_TIMEOUT/2`` (so it lasts at most ``TRAIN_TIMEOUT/2 + 1``
+  cycles; 0: untimed). The PHY enters L1 or L2 only when both dies ask for it (the LTSM's entry
+  exchange, link training section), so a die whose partner never asks (its ``LM_PM_ACK`` was
+  lost, so the partner's wait for the answer ends without it, or the partner gave up for
+  another reason) would otherwise wait until the LTSM's own exchange time-out of ``TRAIN_TIMEOUT``
+  ends in TRAINERROR; half the count gives up first. When the count is reached and the PHY
+  has not reported ``RDI_L1``/``RDI_L2`` (a report in that same cycle is entered), the LSM
+  ends the PM entry with ``ERR_PM_NAK`` and takes the retrain path: ``LS_RETRAIN``, which
+  requests ``RDI_REQ_RETRAIN``. The LTSM leaves its L1/L2 entry exchange for RETRAIN on that
+  request, its RETRAIN request takes the partner's LTSM from ACTIVE to RETRAIN, and both LSMs
+  return through ``LS_RETRAIN`` to ``LS_ACTIVE`` (in Raw format through ``LS_PARAM``, as
+  every retrain entered from ``LS_ACTIVE``) with the link kept. The partner sees that retrain
+  abort its own PM entry if it is still waiting for the answer (no ``ERR_PM_NAK`` there), or
+  has given up already with ``ERR_PM_NAK``; either way both dies are back in ``LS_ACTIVE``.
+  Should the LTSM's exchange complete in the cycles of the give-up (the partner asked at the
+  last moment), the PHY reports ``RDI_L1`` or ``RDI_L2`` in ``LS_RETRAIN``: for ``RDI_L1`` the
+  LSM requests ``RDI_REQ_ACTIVE`` there, so the retrain goes on through the L1 exit; for
+  ``RDI_L2`` it goes to ``LS_LINKERROR`` (the link is lost, as in L2). A partner that asked in
+  those cycles is left in its own L1/L2 request step (its LTSM in the entry exchange, which
+  this die no longer answers) until its own PHY entry time-out, up to ``TRAIN_TIMEOUT/2``
+  later; its LTSM then follows into RETRAIN, where this die's RETRAIN request waits for it.
+* Local PM requests outside ``LS_ACTIVE``: a ``CTRL.PM_REQ`` is taken in ``LS_ACTIVE`` only.
+  In every other state it is refused with ``ERR_PM_NAK`` and nothing is remembered, except a
+  request for the state the die is in (``PM_L1`` in ``LS_L1``, ``PM_L2`` in ``LS_L2``), which
+  is covered and gives no event. So an L2 request in ``LS_L1`` is refused and the die stays
+  in L1: software leaves L1 with ``CTRL.PM_EXIT`` and asks for L2 once the LSM is back in
+  ``LS_ACTIVE``.
 * PM requests that meet: a local ``CTRL.PM_REQ`` is taken while the entry is still draining
   and has queued no ``LM_PM_REQ`` or ``LM_PM_ACK`` (also in the cycle after the partner's
   ``LM_PM_REQ`` started a drain; a request in the cycle the drain completes holds the
@@ -543,10 +596,12 @@ Message                Acted on in                            Held in
                        exchange is done
 ``LM_ACTIVE_RSP``      ``LS_PARAM``, ``LS_ACTIVE``,           --
                        ``LS_RETRAIN``, ``LS_L1``
-``LM_PM_REQ``          ``LS_ACTIVE``                          ``LS_PARAM``
+``LM_PM_REQ``          ``LS_ACTIVE`` (with ``CTRL.PM_DENY``   ``LS_PARAM``
+                       and no entry: ``LM_PM_NAK``)
 ``LM_PM_ACK/NAK``      ``LS_ACTIVE``, waiting for an answer   --
 ``LM_LINKERROR``       ``LS_PARAM``, ``LS_ACTIVE``,           --
-                       ``LS_RETRAIN``, ``LS_L1`` (either code)
+                       ``LS_RETRAIN``, ``LS_L1`` (either
+                       code)
 =====================  =====================================  ==============================
 
 Time-out: a sideband packet dropped for a bad check byte would leave the LSM waiting, and a
@@ -557,7 +612,8 @@ link or PM step); when the count reaches ``CTRL.TRAIN_TIMEOUT`` (0 disables the 
 the first two go to ``LS_LINKERROR`` with ``ERR_TRAIN_TIMEOUT`` (the PHY is reset and the
 link trains again), the last two give up PM entry as if refused (``ERR_PM_NAK``; the drain
 at half the count when the partner waits, above). The step requesting ``RDI_REQ_L1`` or
-``RDI_REQ_L2`` waits for the PHY and is not timed here.
+``RDI_REQ_L2`` is counted the same way and ends at ``TRAIN_TIMEOUT/2`` in a retrain (PHY
+entry time-out, above).
 
 Latency: outputs are decodes of the state registers; ``link_up``, the transmit path's reset
 and ``stop`` are flops loaded with the decode of the next state, so they equal the decode of
@@ -567,8 +623,10 @@ handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
 messages and L1/L2 requests only with the retry buffer empty and the packer drained, the PM
-drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), ``LM_PM_NAK``
-only in ACTIVE,
+drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), the step
+requesting ``RDI_REQ_L1``/``RDI_REQ_L2`` no longer than ``TRAIN_TIMEOUT/2`` cycles and left
+only for L1, L2, RETRAIN or LINKERROR (counted in the checker), no PM entry started while
+``CTRL.PM_DENY`` is set, ``LM_PM_NAK`` only in ACTIVE,
 ``link_up`` exactly in ACTIVE, L1 and RETRAIN except a RETRAIN after a Raw retrain, the
 registered ``stop`` and transmit reset equal to their decode of the state registers, a
 protocol reset leaving PARAM, ACTIVE, L1 and RETRAIN for LINKERROR with ``LM_LINKERROR``
@@ -648,6 +706,10 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   timeouts, ``fmt_i``, ``idle_fill_i``, ``stop_i`` (level from the LSM: take no FDI item,
   drain), ``link_reset_i`` (level: the transmit path reset), ``idle_o`` (no slot buffered and
   no DATA flit in the flit register). Latency 1 cycle.
+``dnb_flit_stage``
+  ``in`` (``dnb_flit_if.dst``, from the packer), ``out`` (``dnb_flit_if.src``, to the retry
+  transmitter), ``flush_i`` (level: the transmit path's reset), ``data_held_o`` (a DATA flit
+  is held, for the LSM's drain). Latency 1 cycle.
 ``dnb_slot_buffer``
   one class's ring of slots (depth above) in banks: the accepted item, ``place_i`` (the
   class's start slot in the flit), ``view_o``/``view_hdr_o`` (the first ``FLIT_SLOTS`` slots
@@ -680,6 +742,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   The assertions of ``dnb_adapter_chk`` watch the FDI credit counts: each ``cred_partner``
   count moves forward only, by at most the partner's pool of its class per change, while
   ``link_up`` is high. Latency at
-  256-byte flits on 256-byte chunks: FDI item to RDI chunk 3 cycles (packer 1, retry
+  256-byte flits on 256-byte chunks (no registered-ready stage): FDI item to RDI chunk 3
+  cycles (packer 1, retry
   transmitter 2, TX gearbox 0), RDI chunk to ``rx_slot`` 2 cycles (RX gearbox 0, unpacker 2),
   the adapter's share of the latency budget (performance section).

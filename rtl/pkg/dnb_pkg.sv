@@ -479,6 +479,7 @@ package dnb_pkg;
     logic        retrain_req;           // one-cycle pulse: retrain the link
     logic [1:0]  pm_req;                // one-cycle pulse: 1 enter L1, 2 enter L2
     logic        pm_exit;               // one-cycle pulse: leave L1
+    logic        pm_deny;               // refuse PM entry (local and partner requests)
     logic [1:0]  rate_cap;              // highest rate index offered
     logic        half_width_cap;        // offer half width only
     logic [2:0]  fmt_mask;              // formats offered: bit 0 Raw, 1 68B, 2 256B
@@ -531,6 +532,13 @@ package dnb_pkg;
   // slots, RSP an R header, STREAM an SH header (interfaces section, FDI).
   function automatic int unsigned class_lead_slots(int unsigned c);
     return (c == int'(CL_REQ)) ? MAX_LEAD_SLOTS : 1;
+  endfunction
+
+  // The same bound in one configuration: a request beat carries its AW header and its
+  // strb_slots WS slots (protocol section, request class), so REQ has 1 + strb_slots (3 at
+  // Baseband-DFE, 2 at RF-control); the adapter's slot buffers are sized by it.
+  function automatic int unsigned class_lead_slots_cfg(dnb_cfg_pkg::dnb_cfg_t cfg, int unsigned c);
+    return (c == int'(CL_REQ)) ? 1 + dnb_cfg_pkg::strb_slots(cfg) : 1;
   endfunction
 
 endpackage

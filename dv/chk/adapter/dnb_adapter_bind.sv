@@ -116,12 +116,14 @@ module dnb_adapter_bind;
       .rst_ni        (rst_ni),
       .state_q       (state_q),
       .pm_q          (pm_q),
+      .pm_d          (pm_d),
       .partner_up_q  (partner_up_q),
       .retry_empty_i (retry_empty_i),
       .tx_idle_i     (tx_idle_i),
       .pm_msg_set    (pend_set[TXM_PM_REQ] || pend_set[TXM_PM_ACK]),
       .pm_nak_set    (pend_set[TXM_PM_NAK]),
       .timeout_i     (timeout_i),
+      .pm_deny_i     (pm_deny_i),
       .state_req     (rdi.state_req),
       .link_up_o     (link_up_o),
       .stop_o        (stop_o),
@@ -135,6 +137,20 @@ module dnb_adapter_bind;
       .sb_tx_valid   (sb_tx.valid),
       .sb_tx_ready   (sb_tx.ready),
       .sb_tx_msg     (sb_tx.msg)
+  );
+
+  bind dnb_flit_stage dnb_flit_stage_chk #(
+      .HeldBits(HeldBits)
+  ) u_dnb_flit_stage_chk (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid   (in.valid),
+      .in_ready   (in.ready),
+      .out_valid  (out.valid),
+      .out_take   (out_take),
+      .out_is_data(out_is_data),
+      .held_q     (held_q)
   );
 
   bind dnb_adapter dnb_adapter_chk u_dnb_adapter_chk (
