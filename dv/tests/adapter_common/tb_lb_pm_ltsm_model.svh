@@ -6,9 +6,14 @@
 // RDI_ACTIVE (the partner's PHY leaves RDI_L1 with it); RDI_REQ_RESET of a die in RDI_L2 (or,
 // with reset_ok, in any state) takes that die to RDI_RESET and through training again. A power
 // request while the die is not in RDI_ACTIVE (or RDI_L1 for the exit) is counted in n_bad_req
-// and is an error; requests are counted per die (n_l1_req, n_l2_req, first_req).
+// and is an error; requests are counted per die (n_l1_req, n_l2_req, first_req). With
+// pm_both set, the PHYs enter L1 or L2 only when both dies ask for it (the LTSM's entry
+// exchange, link training section): a die's request completes pm_cycles after both dies hold
+// a request for the same state, and a die that stops requesting (RDI_REQ_RETRAIN: both
+// retrain) withdraws its request.
 class tb_lb_pm_ltsm_model extends tb_lb_ltsm_model;
   int unsigned         pm_cycles;
+  bit                  pm_both;
   int unsigned         n_l1_req  [2];
   int unsigned         n_l2_req  [2];
   int unsigned         n_bad_req [2];
@@ -22,6 +27,7 @@ class tb_lb_pm_ltsm_model extends tb_lb_ltsm_model;
                tb_lb_rdi_channel c1, dnb_dv_pkg::dnb_dv_report r, int unsigned rt);
     super.new(n, v0, v1, c0, c1, r, rt);
     pm_cycles = 6;
+    pm_both   = 1'b0;
     for (int s = 0; s < 2; s++) begin
       n_bad_req[s] = 0;
       prev_rq[s]   = dnb_pkg::RDI_REQ_NOP;
@@ -92,6 +98,18 @@ class tb_lb_pm_ltsm_model extends tb_lb_ltsm_model;
 
   function void sample_pm();
     for (int s = 0; s < 2; s++) pm_request(s, vif[s].rdi_state_req);
+    if (pm_both) begin
+      for (int s = 0; s < 2; s++) begin
+        if (pm_pending[s] && vif[s].rdi_state_req != ((pm_target[s] == dnb_pkg::RDI_L1) ?
+            dnb_pkg::RDI_REQ_L1 : dnb_pkg::RDI_REQ_L2)) begin
+          pm_pending[s] = 1'b0;
+        end
+      end
+      // Neither die's entry runs on alone: both wait until both ask for the same state.
+      if (!(pm_pending[0] && pm_pending[1] && pm_target[0] == pm_target[1])) begin
+        for (int s = 0; s < 2; s++) pm_timer[s] = 0;
+      end
+    end
     for (int s = 0; s < 2; s++) begin
       timer[s]++;
       if (pm_pending[s]) begin
