@@ -210,6 +210,16 @@ RDI
 PM entries asked by one die alone: the asking die  ``adapter_hang_rfctl/pm_alone``
 sends no LM_PM_ACK; every LM_PM_ACK or LM_PM_NAK
 answers a received LM_PM_REQ
+CTRL.PM_DENY: the partner's request answered      ``adapter_hang_rfctl/pm_deny``
+LM_PM_NAK at once (no drain), the requester gives
+up with ERR_PM_NAK and its FDI opens again; a
+local request refused with ERR_PM_NAK
+A lost LM_PM_ACK: the responder's L1 request step  ``adapter_hang_rfctl/pm_ack_lost``
+ends at TRAIN_TIMEOUT/2 with ERR_PM_NAK and a
+retrain, both dies back in ACTIVE, link kept
+An L2 (or L1) request in L1: refused with          ``adapter_hang_rfctl/pm_l2_in_l1``
+ERR_PM_NAK (covered), both stay in L1; L2 from
+ACTIVE works
 Hard lane faults (whole lane stuck, dead spare,    ``phy_pair_rfctl_hard``,
 dead lane in the idle half), forwarded clock       ``phy_pair_bbdfe_hard``,
 lost or repaired onto the track lane, failed       ``phy_pair_rfctl_repair``,
@@ -353,35 +363,36 @@ exercise the line), and then, if listed in ``equiv.tsv``, goes to an eqy equival
 (``equiv.sh``). Survivors not killed, proved or waived (at most two, ``waivers.tsv``) are
 known issues in ``known.tsv`` and do not fail the target; any other survivor does.
 
-Result of ``make mutants`` on this tree (the first 31 rows; their tests' baselines pass):
+Result per row (the 31 rows present; m06, m12, m15 and m16 left when a later change rewrote their
+lines, m32 to m35 were drawn in their place):
 
 =====  ====================================  ==============================  =======================
 Row    File (class)                          Fault                           Result
 =====  ====================================  ==============================  =======================
 m01    ltsm/dnb_ltsm_rate.sv (ctrl)          invert condition                killed
-m02    phy/dnb_phy_deskew.sv (data)          1'b0 -> 1'b1                    survived, known issue
+m02    phy/dnb_phy_deskew.sv (data)          1'b0 -> 1'b1                    killed (phy_deskew_rfctl)
 m03    regs/dnb_regs_file.sv (ctrl)          && -> ||                        killed
 m04    adapter/dnb_lsm.sv (data)             invert condition                killed
 m05    prot_rx/dnb_prot_rx_req.sv (ctrl)     drop && term                    killed
-m06    phy/dnb_phy_rx_pack.sv (data)         && -> ||                        killed (phy_mixed_rate)
+m06    phy/dnb_phy_rx_pack.sv (data)         && -> ||                        left (line rewritten)
 m07    common/dnb_skid_buffer.sv (ctrl)      || -> &&                        killed
 m08    adapter/dnb_retry_rx.sv (data)        == -> !=                        killed
 m09    sideband/dnb_sb_rx_engine.sv (ctrl)   && -> ||                        killed
 m10    adapter/dnb_lsm.sv (data)             1'b1 -> 1'b0                    killed
 m11    adapter/dnb_lsm.sv (ctrl)             invert condition                killed
-m12    phy/dnb_phy_rx_pack.sv (data)         && -> ||                        killed (phy_mixed_rate)
+m12    phy/dnb_phy_rx_pack.sv (data)         && -> ||                        left (line rewritten)
 m13    common/dnb_sync_fifo.sv (ctrl)        + -> -                          killed
-m14    adapter/dnb_lsm.sv (data)             invert condition                survived, known issue
-m15    ltsm/dnb_ltsm_clk.sv (ctrl)           drop && term                    survived, known issue
-m16    phy/dnb_phy_rx_pack.sv (data)         drop && term                    survived, known issue
+m14    adapter/dnb_lsm.sv (data)             invert condition                killed (adapter_hang_rfctl)
+m15    ltsm/dnb_ltsm_clk.sv (ctrl)           drop && term                    left (line rewritten)
+m16    phy/dnb_phy_rx_pack.sv (data)         drop && term                    left (line rewritten)
 m17    prot_rx/dnb_prot_rx_req.sv (ctrl)     || -> &&                        killed
 m18    adapter/dnb_flit_packer.sv (data)     invert condition                killed
 m19    ltsm/dnb_ltsm_out.sv (ctrl)           invert condition                killed
 m20    adapter/dnb_flit_packer.sv (data)     < -> <=                         survived, known issue
 m21    adapter/dnb_lsm.sv (ctrl)             drop && term                    killed
-m22    adapter/dnb_retry_tx.sv (data)        1'b0 -> 1'b1                    survived, known issue
+m22    adapter/dnb_retry_tx.sv (data)        1'b0 -> 1'b1                    killed (adapter_hang_rfctl)
 m23    sideband/dnb_sb_rx_engine.sv (ctrl)   1'b0 -> 1'b1                    killed
-m24    adapter/dnb_lsm.sv (data)             1'b0 -> 1'b1                    survived, known issue
+m24    adapter/dnb_lsm.sv (data)             1'b0 -> 1'b1                    killed (adapter_hang_rfctl)
 m25    adapter/dnb_lsm.sv (ctrl)             && -> ||                        killed
 m26    phy/dnb_phy_rx_pack.sv (data)         invert condition                killed (phy_mixed_rate)
 m27    prot_tx/dnb_prot_ram_fifo.sv (ctrl)   drop && term                    equivalent (eqy)
@@ -389,24 +400,36 @@ m28    adapter/dnb_lsm.sv (data)             1'b1 -> 1'b0                    kil
 m29    adapter/dnb_lsm.sv (ctrl)             invert condition                killed
 m30    adapter/dnb_crc_check.sv (data)       invert condition                killed
 m31    prot_tx/dnb_prot_tx_axi.sv (ctrl)     named: aw_pend_q never cleared  survived, known issue
+m32    ltsm/dnb_ltsm_clk.sv (ctrl)           == -> !=                        killed (phy_pair_rfctl_repair)
+m33    sideband/dnb_sb_ctrl.sv (data)        invert condition                killed
+m34    common/dnb_async_fifo.sv (ctrl)       drop && term                    killed
+m35    prot_trk/dnb_prot_tracker.sv (data)   drop !                          killed
 =====  ====================================  ==============================  =======================
 
-Counts (``make mutants``, the same run): 22 killed (19 by their own test, 3 by
-``phy_mixed_rate/train`` of ``extra.tsv``), 8 survived, 1 equivalent, 0 no build, 0 waived,
-0 gone. Half of the drawn rows are control (15) and half datapath (15).
+The last whole ``make mutants`` run, before the tests of ``extra.tsv`` for m02, m14, m22, m24
+and m32 were added, gave 23 killed, 7 survived, 1 equivalent, 0 no build, 0 waived, 0 gone.
+Each of those five rows was then run alone with ``dv/mutants/run.sh`` (``MUTANT_ROWS``): each
+survives its own test and is killed by its ``extra.tsv`` test, whose baseline passes, by
+that test's checks (not a time-out): m02 by ``phy_deskew_rfctl/restart_early`` (a search
+restarted ``DESKEW_DEPTH - 3`` words after a marker maps every lane out), m14 and m22 by
+``adapter_hang_rfctl/rsp_late`` (FDI items accepted, or a FLIT_TX event counted, before the
+partner's LM_ACTIVE_RSP; FLIT_TX one above the flits sent), m24 by
+``adapter_hang_rfctl/pm_alone`` (an LM_PM_ACK with no LM_PM_REQ to answer), m32 by
+``phy_pair_rfctl_repair/clkdead`` (the repaired clock lost again: TRAINERROR). Expected counts
+of a whole run: 28 killed, 2 survived (known issues), 1 equivalent; a whole run of this
+revision was started but did not finish in the time the shared machine gave it, so these
+counts are not yet measured by the target. Half of the drawn rows are control (15) and half
+datapath (15).
 
-The survivors are known issues, each with its reason in ``known.tsv``: m02 (deskew deadline
-one word early after a marker in the first word), m14 (adapter link up without the partner's
-``LM_ACTIVE_RSP``: no bench delays it), m15 (LTSM clock repair armed before the PLL relock
-ends: the bench's PLL model keeps the lock high), m16 (RX pack: a leading sync byte held as a
-half word), m20 (a fifth 68B slot written into the CRC field: probably equivalent, not
-proved), m22 (one FLIT_TX count too many after reset), m24 (PM acknowledge owed outside PM:
-no RF-control bench enters PM) and m31, the named TX bridge slowdown: 4 KB writes carry
-one AW per 32 or 128 beats, so the bridges still reach their throughput targets (now errors
-below them) and no throughput check uses short bursts (it survives ``prot_loopback`` at
-Baseband-DFE as well). m27 is proved equivalent by eqy (``equiv.sh``). For several rows
-(narrow-mode packing, PM, the counters) the table's test instantiates the file but does not
-drive the line.
+The survivors are known issues, each with its reason in ``known.tsv``: m20 (a fifth 68-byte
+slot type written past the 12-bit slot map: a write outside the field, which the language
+ignores; the netlists of the original and the mutated packer differ only in source
+attributes, but eqy's partition step did not finish within 10 minutes, so it is not proved)
+and m31, the named TX bridge slowdown: 4 KB writes carry one AW per 32 or 128 beats, so the
+bridges still reach their throughput targets, and the specification states neither a rate
+of AW acceptance nor a target for short bursts, so no test of a specified property fails on
+it. m27 is proved equivalent by eqy (``equiv.sh``). For several rows the table's test
+instantiates the file but does not drive the line; the ``extra.tsv`` tests drive it.
 
 
 Cover points

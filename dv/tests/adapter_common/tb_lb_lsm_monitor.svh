@@ -26,6 +26,8 @@ class tb_lb_lsm_monitor;
   int unsigned              wait_offer [2];
   int unsigned              quiet      [2];  // cycles since the last RDI chunk or CNT_FLIT_TX
   int unsigned              n_bad      [2];  // violations found (reported once each kind)
+  dnb_pkg::lsm_state_e      prev_st    [2];  // for the trace of state and RDI request changes
+  dnb_pkg::rdi_req_e        prev_req   [2];
 
   function new(string n, virtual tb_lb_side_if v0, virtual tb_lb_side_if v1,
                dnb_dv_pkg::dnb_dv_report r);
@@ -44,12 +46,31 @@ class tb_lb_lsm_monitor;
       wait_offer[d] = 0;
       quiet[d] = 0;
       n_bad[d] = 0;
+      prev_st[d] = dnb_pkg::LS_RESET;
+      prev_req[d] = dnb_pkg::RDI_REQ_NOP;
     end
   endfunction
 
   function void fail(int d, string what);
     n_bad[d]++;
     if (n_bad[d] <= 4) rpt.error($sformatf("%s: die %0d: %s", name, d, what));
+  endfunction
+
+  // Trace lines (INFO) of each die's link state and RDI request changes.
+  function void trace(int d, int unsigned cyc);
+    if (vif[d].lsm_state != prev_st[d] || vif[d].rdi_state_req != prev_req[d]) begin
+      rpt.info($sformatf(
+               "%s: cycle %0d: die %0d in %s, RDI request %s, RDI %s",
+               name,
+               cyc,
+               d,
+               vif[d].lsm_state.name(),
+               vif[d].rdi_state_req.name(),
+               vif[d].rdi_state_sts.name()
+               ));
+    end
+    prev_st[d]  = vif[d].lsm_state;
+    prev_req[d] = vif[d].rdi_state_req;
   endfunction
 
   function void sample_die(int d, int unsigned cyc);
@@ -116,7 +137,10 @@ class tb_lb_lsm_monitor;
 
   function void sample (int unsigned cyc);
     if (!vif[0].rst_n || !vif[1].rst_n) return;
-    for (int d = 0; d < 2; d++) sample_die(d, cyc);
+    for (int d = 0; d < 2; d++) begin
+      trace(d, cyc);
+      sample_die(d, cyc);
+    end
   endfunction
 
   // Samples every link clock cycle, for ever.

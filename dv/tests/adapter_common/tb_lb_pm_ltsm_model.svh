@@ -14,20 +14,22 @@
 class tb_lb_pm_ltsm_model extends tb_lb_ltsm_model;
   int unsigned         pm_cycles;
   bit                  pm_both;
-  int unsigned         n_l1_req  [2];
-  int unsigned         n_l2_req  [2];
-  int unsigned         n_bad_req [2];
-  dnb_pkg::rdi_req_e   first_req [2];  // first L1 or L2 request since clear_pm()
-  int unsigned         pm_timer  [2];
-  dnb_pkg::rdi_state_e pm_target [2];
-  bit                  pm_pending[2];
-  dnb_pkg::rdi_req_e   prev_rq   [2];
+  int unsigned         both_timer;
+  int unsigned         n_l1_req   [2];
+  int unsigned         n_l2_req   [2];
+  int unsigned         n_bad_req  [2];
+  dnb_pkg::rdi_req_e   first_req  [2];  // first L1 or L2 request since clear_pm()
+  int unsigned         pm_timer   [2];
+  dnb_pkg::rdi_state_e pm_target  [2];
+  bit                  pm_pending [2];
+  dnb_pkg::rdi_req_e   prev_rq    [2];
 
   function new(string n, virtual tb_lb_side_if v0, virtual tb_lb_side_if v1, tb_lb_rdi_channel c0,
                tb_lb_rdi_channel c1, dnb_dv_pkg::dnb_dv_report r, int unsigned rt);
     super.new(n, v0, v1, c0, c1, r, rt);
     pm_cycles = 6;
-    pm_both   = 1'b0;
+    pm_both = 1'b0;
+    both_timer = 0;
     for (int s = 0; s < 2; s++) begin
       n_bad_req[s] = 0;
       prev_rq[s]   = dnb_pkg::RDI_REQ_NOP;
@@ -105,14 +107,22 @@ class tb_lb_pm_ltsm_model extends tb_lb_ltsm_model;
           pm_pending[s] = 1'b0;
         end
       end
-      // Neither die's entry runs on alone: both wait until both ask for the same state.
-      if (!(pm_pending[0] && pm_pending[1] && pm_target[0] == pm_target[1])) begin
-        for (int s = 0; s < 2; s++) pm_timer[s] = 0;
+      // Neither die's entry runs on alone: both enter together, pm_cycles after both ask.
+      if (pm_pending[0] && pm_pending[1] && pm_target[0] == pm_target[1]) begin
+        both_timer++;
+        if (both_timer >= pm_cycles) begin
+          for (int s = 0; s < 2; s++) begin
+            pm_pending[s] = 1'b0;
+            if (st[s] == dnb_pkg::RDI_ACTIVE) st[s] = pm_target[s];
+          end
+        end
+      end else begin
+        both_timer = 0;
       end
     end
     for (int s = 0; s < 2; s++) begin
       timer[s]++;
-      if (pm_pending[s]) begin
+      if (pm_pending[s] && !pm_both) begin
         pm_timer[s]++;
         if (pm_timer[s] >= pm_cycles) begin
           pm_pending[s] = 1'b0;

@@ -319,25 +319,31 @@ and do not fail `make test`.
     about a minute and `make mutants` 25 minutes in a separate run (4 jobs); the time on two
     cores was not measured, and no `make regress` holds the long runs apart.
 15. Planted faults that survive their tests (`make mutants`; `dv/mutants/known.tsv` gives each
-    reason): m02 (the deskew deadline may start one word early), m14 (the adapter's link up
-    without the partner's LM_ACTIVE_RSP), m20 (a fifth slot written into a 68-byte flit;
-    probably equivalent, not proved), m22 (one FLIT_TX count too many after reset), m24 (an
-    LM_PM_ACK owed outside PM), m32 (the clock repair flags cleared outside RESET, so a
-    repaired forwarded clock is kept one cycle only: no test checks `rx_clk_trk` after a
-    repair) and m31, the named slowdown of the transmit bridge (an AW taken only while the AW
-    header FIFO is empty: 4 KB writes carry one AW per 32 or 128 beats, so no throughput
-    figure with a target drops, and no target covers short bursts). None is waived; m27 is
-    proved equivalent by eqy. m06, m12, m15 and m16 left the table when this revision rewrote
-    their lines; m32 to m35 were drawn in their place.
+    reason): m20 (a fifth slot written into a 68-byte flit header: a write outside the
+    12-bit slot map, which the language ignores; the netlists of the original and the mutated
+    file differ only in their source attributes, but eqy's partition step did not finish
+    within 10 minutes on the packer, so equivalence is not proved) and m31, the named slowdown
+    of the transmit bridge (an AW handed to the tracker only while the AW header FIFO is
+    empty: 4 KB writes carry one AW per 32 or 128 beats, so no throughput figure with a target
+    drops; the specification states no AW acceptance rate and no target for short bursts).
+    None is waived; m27 is proved equivalent by eqy. m02, m14, m22, m24 and m32 are killed by
+    the tests listed for them in `dv/mutants/extra.tsv` (`phy_deskew_rfctl/restart_early`,
+    `adapter_hang_rfctl/rsp_late` and `pm_alone`, `phy_pair_rfctl_repair/clkdead`), each
+    shown on its row alone (`MUTANT_ROWS`); a whole `make mutants` run of this revision did
+    not finish on the shared machine (see the test plan's mutant section). m06, m12, m15 and
+    m16 left the table when this revision rewrote their lines; m32 to m35 were drawn in their
+    place.
 16. The sideband controller's two asynchronous FIFOs and its pulse synchronizer are reset by
     their own domain's reset only (found by reading): a link-domain reset alone shorter than
     about two sideband clock periods may reset one side's pointers and not the other's. The
     integration section's minimum reset length does not cover it yet.
 17. PM: `CTRL.PM_DENY`, the PHY entry time-out (`TRAIN_TIMEOUT/2`, then a retrain) and the
     refusal of PM requests outside ACTIVE (an L2 request in L1 gives `ERR_PM_NAK`) are built
-    to the adapter section and bounded by `dnb_lsm_chk`, but no test drives them yet: the
-    adapter benches' RDI model enters L1 without the LTSM's two-die exchange, so the lost
-    `LM_PM_ACK` case needs a top-level test. A partner that asks in the very cycles of the give-up
+    to the adapter section and bounded by `dnb_lsm_chk`, and tested at the RF-control adapter
+    bench only (`adapter_hang_rfctl/pm_deny`, `pm_ack_lost`, `pm_l2_in_l1`), whose RDI model
+    then lets the PHYs enter L1 or L2 only when both dies ask (the LTSM's two-die exchange as
+    the link training section states it, modelled, not the LTSM itself); no top-level test
+    drives them. A partner that asks in the very cycles of the give-up
     is left in its own L1/L2 request step until its own PHY entry time-out (reasoned from the
     link training section, not run). Credit fields of a replayed
     duplicate flit are dropped with it (the adapter section says why nothing waits on them).
