@@ -416,9 +416,10 @@ restarted ``DESKEW_DEPTH - 3`` words after a marker maps every lane out), m14 an
 partner's LM_ACTIVE_RSP; FLIT_TX one above the flits sent), m24 by
 ``adapter_hang_rfctl/pm_alone`` (an LM_PM_ACK with no LM_PM_REQ to answer), m32 by
 ``phy_pair_rfctl_repair/clkdead`` (the repaired clock lost again: TRAINERROR). Expected counts
-of a whole run: 28 killed, 2 survived (known issues), 1 equivalent; a whole run of this
-revision was started but did not finish in the time the shared machine gave it, so these
-counts are not yet measured by the target. Half of the drawn rows are control (15) and half
+of a whole run: 28 killed, 2 survived (known issues), 1 equivalent. These counts are not
+measured by the target: a whole run on this revision's tables, on a machine shared with
+other builds (load about 40 on 8 cores), had passed 9 of its 10 baselines after 45 minutes
+and was stopped before any row finished. Half of the drawn rows are control (15) and half
 datapath (15).
 
 The survivors are known issues, each with its reason in ``known.tsv``: m20 (a fifth 68-byte

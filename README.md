@@ -329,8 +329,9 @@ and do not fail `make test`.
     None is waived; m27 is proved equivalent by eqy. m02, m14, m22, m24 and m32 are killed by
     the tests listed for them in `dv/mutants/extra.tsv` (`phy_deskew_rfctl/restart_early`,
     `adapter_hang_rfctl/rsp_late` and `pm_alone`, `phy_pair_rfctl_repair/clkdead`), each
-    shown on its row alone (`MUTANT_ROWS`); a whole `make mutants` run of this revision did
-    not finish on the shared machine (see the test plan's mutant section). m06, m12, m15 and
+    shown on its row alone (`MUTANT_ROWS`); a whole `make mutants` run of this revision was
+    stopped unfinished on the shared machine, so its counts are not measured (test plan,
+    mutant section). m06, m12, m15 and
     m16 left the table when this revision rewrote their lines; m32 to m35 were drawn in their
     place.
 16. The sideband controller's two asynchronous FIFOs and its pulse synchronizer are reset by
