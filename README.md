@@ -351,16 +351,21 @@ and do not fail `make test`.
     about a minute and `make mutants` 25 minutes in a separate run (4 jobs); the time on two
     cores was not measured, and no `make regress` holds the long runs apart.
 15. Planted faults that survive their tests (`make mutants`; `dv/mutants/known.tsv` gives each
-    reason): m02 (the deskew deadline may start one word early), m14 (the adapter's link up
-    without the partner's LM_ACTIVE_RSP), m20 (a fifth slot written into a 68-byte flit;
-    probably equivalent, not proved), m22 (one FLIT_TX count too many after reset), m24 (an
-    LM_PM_ACK owed outside PM), m32 (the clock repair flags cleared outside RESET, so a
-    repaired forwarded clock is kept one cycle only: no test checks `rx_clk_trk` after a
-    repair) and m31, the named slowdown of the transmit bridge (an AW taken only while the AW
-    header FIFO is empty: 4 KB writes carry one AW per 32 or 128 beats, so no throughput
-    figure with a target drops, and no target covers short bursts). None is waived; m27 is
-    proved equivalent by eqy. m06, m12, m15 and m16 left the table when this revision rewrote
-    their lines; m32 to m35 were drawn in their place.
+    reason): m20 (a fifth slot written into a 68-byte flit header: a write outside the
+    12-bit slot map, which the language ignores; the netlists of the original and the mutated
+    file differ only in their source attributes, but eqy's partition step did not finish
+    within 10 minutes on the packer, so equivalence is not proved) and m31, the named slowdown
+    of the transmit bridge (an AW handed to the tracker only while the AW header FIFO is
+    empty: 4 KB writes carry one AW per 32 or 128 beats, so no throughput figure with a target
+    drops; the specification states no AW acceptance rate and no target for short bursts).
+    None is waived; m27 is proved equivalent by eqy. m02, m14, m22, m24 and m32 are killed by
+    the tests listed for them in `dv/mutants/extra.tsv` (`phy_deskew_rfctl/restart_early`,
+    `adapter_hang_rfctl/rsp_late` and `pm_alone`, `phy_pair_rfctl_repair/clkdead`), each
+    shown on its row alone (`MUTANT_ROWS`); a whole `make mutants` run of this revision was
+    stopped unfinished on the shared machine, so its counts are not measured (test plan,
+    mutant section). m06, m12, m15 and
+    m16 left the table when this revision rewrote their lines; m32 to m35 were drawn in their
+    place.
 16. The sideband controller restarts on both clocks from a reset of either domain, however
     short (`dnb_reset_handshake`, integration section, resets); `phy_pair_rfctl_sblinkreset`
     resets one die's link domain alone for 3 link cycles in six states and checks the
@@ -370,9 +375,11 @@ and do not fail `make test`.
     in simulation (`common_sync_cells`), not proved by `make formal`.
 17. PM: `CTRL.PM_DENY`, the PHY entry time-out (`TRAIN_TIMEOUT/2`, then a retrain) and the
     refusal of PM requests outside ACTIVE (an L2 request in L1 gives `ERR_PM_NAK`) are built
-    to the adapter section and bounded by `dnb_lsm_chk`, but no test drives them yet: the
-    adapter benches' RDI model enters L1 without the LTSM's two-die exchange, so the lost
-    `LM_PM_ACK` case needs a top-level test. A partner that asks in the very cycles of the give-up
+    to the adapter section and bounded by `dnb_lsm_chk`, and tested at the RF-control adapter
+    bench only (`adapter_hang_rfctl/pm_deny`, `pm_ack_lost`, `pm_l2_in_l1`), whose RDI model
+    then lets the PHYs enter L1 or L2 only when both dies ask (the LTSM's two-die exchange as
+    the link training section states it, modelled, not the LTSM itself); no top-level test
+    drives them. A partner that asks in the very cycles of the give-up
     is left in its own L1/L2 request step until its own PHY entry time-out (reasoned from the
     link training section, not run). Credit fields of a replayed
     duplicate flit are dropped with it (the adapter section says why nothing waits on them).
@@ -382,11 +389,11 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. `ltsm_rfctl/pm_refuse` (known issue): on an L1 exchange that the partner refuses
-    (response info[0] = 0), the LTSM reports `RDI_L1` and turns the mainband off for one cycle
-    before it returns to ACTIVE: its status and transmit-mode outputs take the end of the
-    exchange, not its result (link training section: the state reported stays `RDI_ACTIVE`
-    until the exchange is done, a refusal returns to ACTIVE). The adapter enters `LS_L1` on
-    `RDI_L1`. Two dies of this design always accept, so only the LTSM bench's partner model
-    refuses; that run ends on `$stop` and writes no coverage data, so the refusal branch
-    counts as not reached.
+20. `phy_deskew_rfctl`, `restart_late` (known issue): a `deskew_start` that comes
+    `DESKEW_DEPTH - 2` or more words after the first marker of a search still running (the
+    deadline has not yet mapped the late lanes out) does not clear the deadline count, which
+    ends in the next cycle with every marker flag cleared by the start: every data lane is
+    mapped out and the deskew fails (the logical PHY section counts the deadline from the first
+    marker after the latest start). A restart up to `DESKEW_DEPTH - 3` words after the marker
+    (`restart_early`) aligns. The LTSM starts a deskew once per MT_DESKEW, so a training does
+    not reach this window unless MT_DESKEW is entered again within a few words.
