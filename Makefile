@@ -1,4 +1,4 @@
-# Danube-D2D build: lint, test and elab run in CI; perf runs the main scenario and prints the
+# Danube-D2D build: lint, core, elab, test and formal run in CI (regress and mutants outside it); perf runs the main scenario and prints the
 # measured figures against the specification's targets.
 SHELL := /bin/bash
 CONFIGS := BBDFE RFCTL
@@ -7,8 +7,8 @@ SV_FILES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test elab perf \
-  core clean formal mutants
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test regress elab \
+  perf core clean formal mutants
 
 all: lint test elab
 
@@ -75,8 +75,15 @@ lint-regs:
 	@diff -q $(BUILD)/regs/dnb_regs_rfctl.xml rtl/regs/dnb_regs_rfctl.xml
 	@diff -q $(BUILD)/regs/dnb_regs_map_pkg.sv rtl/regs/dnb_regs_map_pkg.sv
 
+# test: the CI regression, the runs and seeds each test.cfg lists for it (TEST_RUNS,
+# TEST_SEEDS); regress: every run with every seed of SEEDS and REGRESS_SEEDS, then the mutants
+# (dv/tests/README.md). Both print each folder's build and run CPU seconds and their total.
 test:
-	@dv/bin/run_tests.sh
+	@TIER=test dv/bin/run_tests.sh
+
+regress:
+	@TIER=regress dv/bin/run_tests.sh
+	@$(MAKE) --no-print-directory mutants
 
 # FuseSoC core: its file list must be rtl/dnb_rtl.f expanded in order; then the core is
 # listed and linted through FuseSoC (Verilator, RF-control).

@@ -16,6 +16,12 @@
 # Build threads: VERILATOR_JOBS (default 2). HEAVY=1 in test.cfg builds under a lock in the
 # build folder, so only one such build runs at a time. RUN_JOBS=n in test.cfg runs n of the
 # folder's runs at a time (default 1).
+# Tiers (TIER in the environment): "all" (default) runs every run of RUNS once per seed of
+# SEEDS; "test" (make test) runs the runs listed in TEST_RUNS (default all) once per seed of
+# TEST_SEEDS (default SEEDS), and always the known-issue runs; "regress" (make regress) runs
+# every run once per seed of SEEDS and of REGRESS_SEEDS. RUNS_ONLY selects from all runs.
+# CPU time: the last line is "CPU NAME build=Bs run=Rs" (user + sys seconds of the build,
+# zero when another folder built it, and the sum over the runs).
 # Exit status: 0 when every run is PASS or XFAIL, 1 otherwise.
 set -u
 name="$1"
@@ -24,12 +30,35 @@ build_root="${2:-$root/build/tests}"
 build="$build_root/$name"
 cfg="$root/dv/tests/$name/test.cfg"
 TOP="" FILES="" ARGS="" SEEDS="1" KNOWN_ISSUE="" KNOWN_RUNS="" KNOWN_FAIL="" VFLAGS="" RUNS=""
-HEAVY="" RUN_JOBS=""
+HEAVY="" RUN_JOBS="" TEST_RUNS="" TEST_SEEDS="" REGRESS_SEEDS=""
 [ -f "$cfg" ] || { echo "FAIL $name: no test.cfg"; exit 1; }
 # shellcheck disable=SC1090
 . "$cfg"
 # Without KNOWN_FAIL, a listed run must at least reach the bench's own verdict.
 [ -n "$KNOWN_FAIL" ] || KNOWN_FAIL="TEST FAILED"
+tier="${TIER:-all}"
+case "$tier" in
+  all | test | regress) ;;
+  *)
+    echo "FAIL $name: unknown TIER=$tier (all, test or regress)"
+    exit 1
+    ;;
+esac
+# The test tier is a subset of the suite: its runs and seeds must be listed in RUNS and SEEDS.
+for l in $TEST_RUNS; do
+  [[ " $RUNS " == *" $l:"* ]] || { echo "FAIL $name: TEST_RUNS names '$l', not in RUNS"; exit 1; }
+done
+for s in $TEST_SEEDS; do
+  [[ " $SEEDS " == *" $s "* ]] || { echo "FAIL $name: TEST_SEEDS has $s, not in SEEDS"; exit 1; }
+done
+seeds="$SEEDS"
+if [ "$tier" = test ] && [ -n "$TEST_SEEDS" ]; then
+  seeds="$TEST_SEEDS"
+elif [ "$tier" = regress ]; then
+  for s in $REGRESS_SEEDS; do
+    [[ " $seeds " == *" $s "* ]] || seeds="$seeds $s"
+  done
+fi
 mkdir -p "$build"
 cd "$root"
 vjobs="${VERILATOR_JOBS:-2}"
@@ -38,16 +67,44 @@ build_cmd=(verilator --binary --timing --assert -j "$vjobs" -Wall -Wno-fatal
   --top-module "$TOP" -f "$FILES")
 # shellcheck disable=SC2206
 build_cmd+=($VFLAGS)
+# Compiler optimization, chosen by measuring build + run CPU seconds (see dv/tests/README.md);
+# OPT_FLAGS in the environment replaces it (for such measurements).
+OPT_FLAGS="${OPT_FLAGS-}"
+# shellcheck disable=SC2206
+build_cmd+=($OPT_FLAGS)
+# ---- COVERAGE hook (make coverage): coverage build flags go into cov_build_flags here (they
+# ---- are part of the shared-build key below), the per-run coverage file into cov_run_args.
+cov_build_flags=()
+cov_run_args=()
+# ---- end of the COVERAGE hook's place.
+build_cmd+=("${cov_build_flags[@]}")
 # Folders with the same top, flags and file list share one build: its folder is named after
 # them, and within one run_tests.sh invocation (RUN_ID) it is built once, under a lock that
 # the other folders wait on.
-key="$(printf '%s\n' "$TOP" "$VFLAGS" "$(cat "$FILES")" | sha1sum | cut -c1-12)"
+key="$(printf '%s\n' "$TOP" "$VFLAGS" "$OPT_FLAGS" "${cov_build_flags[*]}" "$(cat "$FILES")" |
+  sha1sum | cut -c1-12)"
 obj="$build_root/.shared/$TOP-$key"
 mkdir -p "$build_root/.shared"
 build_cmd+=(--Mdir "$obj" -o "V$TOP")
 if [ -n "$HEAVY" ]; then
   build_cmd=(flock "$build_root/.heavy_build.lock" "${build_cmd[@]}")
 fi
+# TOP_BUILD_LOCK (a file name, optional): the top-level benches (tb_top_*) build under it, so
+# that invocations on one machine build one of them at a time.
+if [ -n "${TOP_BUILD_LOCK:-}" ] && [ "${TOP#tb_top}" != "$TOP" ]; then
+  build_cmd=(flock "$TOP_BUILD_LOCK" "${build_cmd[@]}")
+fi
+# Compiler cache in the build folder (not in HOME): every bench compiles the same Verilator
+# run-time library (about 19 CPU-seconds at -Os), which the cache then compiles once.
+# NO_CCACHE=1 turns it off (to measure build times); a caller's OBJCACHE (make mutants: one
+# cache for all its copies) is kept.
+if [ -z "${NO_CCACHE:-}" ] && [ -z "${OBJCACHE:-}" ] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="$build_root/.ccache"
+  export CCACHE_BASEDIR="$root"
+fi
+TIMEFORMAT="%U %S"
+rm -f "$build"/*.cpu
 stamp="$obj.built.${RUN_ID:-$$}"
 (
   flock 9
@@ -56,20 +113,24 @@ stamp="$obj.built.${RUN_ID:-$$}"
     exit 0
   fi
   rm -f "$obj".built.*
-  "${build_cmd[@]}" && touch "$stamp"
+  { time "${build_cmd[@]}" 2>&1; } 2>"$build/build.cpu" && touch "$stamp"
 ) 9>"$obj.lock" >"$build/build.log" 2>&1
 if [ ! -f "$stamp" ]; then
   echo "FAIL $name: build error (see $build/build.log)"
   tail -n 20 "$build/build.log"
   exit 1
 fi
+# Sum of "user sys" lines of the given files (bash's time keyword), in seconds.
+cpu_sum() {
+  cat "$@" 2>/dev/null | awk 'NF == 2 { t += $1 + $2 } END { printf "%.1f", t }'
+}
 # Runs: RUN_JOBS in test.cfg (default 1) runs of the one build at a time; each writes its
 # verdict lines to its own file, printed in list order once all have ended.
 run_one() {
   local tag="$1" known="$2" seed="$3" log="$4" run_args="$5" rc passed other
   # shellcheck disable=SC2086
-  timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +seed="$seed" $ARGS $run_args >"$log" 2>&1
+  { time timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +seed="$seed" $ARGS $run_args "${cov_run_args[@]}" >"$log" 2>&1; } 2>"$log.cpu"
   rc=$?
   passed=0
   if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" &&
@@ -110,16 +171,20 @@ results=()
 for run in $RUNS; do
   label="${run%%:*}"
   [ -z "${RUNS_ONLY:-}" ] || [ "$label" = "$RUNS_ONLY" ] || continue
-  run_args="${run#*:}"
-  run_args="${run_args//,/ }"
-  tag="$name${label:+/$label}"
   known=0
   if [ -n "$KNOWN_ISSUE" ]; then
     if [ -z "$KNOWN_RUNS" ] || [[ " $KNOWN_RUNS " == *" $label "* ]]; then
       known=1
     fi
   fi
-  for seed in $SEEDS; do
+  if [ "$tier" = test ] && [ -z "${RUNS_ONLY:-}" ] && [ -n "$TEST_RUNS" ] && [ $known -eq 0 ] &&
+    [[ " $TEST_RUNS " != *" $label "* ]]; then
+    continue
+  fi
+  run_args="${run#*:}"
+  run_args="${run_args//,/ }"
+  tag="$name${label:+/$label}"
+  for seed in $seeds; do
     ran=$((ran + 1))
     log="$build/run${label:+_$label}_seed$seed.log"
     res="$log.result"
@@ -141,6 +206,7 @@ for res in "${results[@]}"; do
   grep -v '^BADRUN$' "$res"
   ! grep -q '^BADRUN$' "$res" || status=1
 done
+echo "CPU $name build=$(cpu_sum "$build/build.cpu")s run=$(cpu_sum "$build"/*.log.cpu)s"
 if [ $ran -eq 0 ]; then
   echo "FAIL $name: no run selected (RUNS_ONLY=${RUNS_ONLY:-})"
   exit 1

@@ -5,6 +5,9 @@
 # VERILATOR_JOBS threads (default nproc / JOBS, so the builds together never use more threads
 # than the machine has). Folders marked HEAVY in their test.cfg start first, then the other
 # top-level folders (top_*), then the rest: the longest builds do not wait for a free slot.
+# TIER (all, test or regress; see run_test.sh) selects the runs and seeds of each folder.
+# Each folder's result ends with its "CPU NAME build=Bs run=Rs" line (user + sys seconds);
+# the last lines are the CPU total over the folders and the wall time.
 # Exit status 1 when any folder's run_test.sh failed, when a result is missing, or when
 # nothing ran.
 set -u
@@ -38,7 +41,9 @@ done
 order="$heavy $top $rest"
 mkdir -p "$build"
 for n in $names; do rm -f "$build/$n.result" "$build/$n.rc"; done
-echo "running $(echo "$names" | wc -w) test folder(s), $jobs at a time, $vjobs build threads each"
+echo "running $(echo "$names" | wc -w) test folder(s), $jobs at a time, $vjobs build threads each" \
+  "(TIER=${TIER:-all})"
+start="$(date +%s)"
 printf '%s\n' $order | xargs -P "$jobs" -I{} sh -c \
   "dv/bin/run_test.sh {} '$build' > '$build/{}.result' 2>&1; echo \$? > '$build/{}.rc'"
 pass=0; fail=0; xfail=0; bad=0
@@ -59,6 +64,10 @@ for n in $names; do
   fi
 done
 fail=$((fail + bad))
+for n in $names; do cat "$build/$n.result" 2>/dev/null; done | awk -v wall=$(($(date +%s) - start)) '
+  /^CPU / { sub("build=", "", $3); sub("run=", "", $4); b += $3; r += $4; n++ }
+  END { printf "CPU total: build %.0fs, run %.0fs, build+run %.0fs over %d folder(s); " \
+    "wall %ds\n", b, r, b + r, n, wall }'
 [ "$xfail" -eq 0 ] || echo "known issues: $xfail run(s) failed as their test.cfg lists (apart)"
 echo "$pass passed, $fail failed"
 if [ $((pass + xfail)) -eq 0 ]; then
