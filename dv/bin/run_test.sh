@@ -67,16 +67,26 @@ build_cmd=(verilator --binary --timing --assert -j "$vjobs" -Wall -Wno-fatal
   --top-module "$TOP" -f "$FILES")
 # shellcheck disable=SC2206
 build_cmd+=($VFLAGS)
-# Compiler optimization, chosen by measuring build + run CPU seconds (see dv/tests/README.md);
-# OPT_FLAGS in the environment replaces it (for such measurements).
-OPT_FLAGS="${OPT_FLAGS-}"
+# Compiler optimization of the model's hot code (OPT_FAST; OPT_SLOW stays -O0 and the run-time
+# library -Os), chosen by build + run CPU seconds measured with this script (CPU line):
+#   unit bench tb_phy_pair RFCTL, build / 8 runs: -Os 174 / 6, -O1 140 / 4, -O0 85 / 19;
+#   top bench tb_top_e2e RFCTL, build / 3 mixed runs: @TOP_FIGS@.
+# Unit benches run for seconds and their build dominates: -O0. The top-level benches' runs
+# take minutes: -O1, which builds and runs faster than -Os.
+# OPT_FLAGS in the environment replaces the choice (for such measurements).
+if [ -z "${OPT_FLAGS+set}" ]; then
+  if [ "${TOP#tb_top}" != "$TOP" ]; then
+    OPT_FLAGS="-MAKEFLAGS OPT_FAST=-O1"
+  else
+    OPT_FLAGS="-MAKEFLAGS OPT_FAST=-O0"
+  fi
+fi
 # shellcheck disable=SC2206
 build_cmd+=($OPT_FLAGS)
-# ---- COVERAGE hook (make coverage): coverage build flags go into cov_build_flags here (they
-# ---- are part of the shared-build key below), the per-run coverage file into cov_run_args.
+# ---- COVERAGE hook, build part (make coverage): its Verilator coverage flags go into
+# ---- cov_build_flags here; they are part of the shared-build key below.
 cov_build_flags=()
-cov_run_args=()
-# ---- end of the COVERAGE hook's place.
+# ---- end of the COVERAGE hook's build part.
 build_cmd+=("${cov_build_flags[@]}")
 # Folders with the same top, flags and file list share one build: its folder is named after
 # them, and within one run_tests.sh invocation (RUN_ID) it is built once, under a lock that
@@ -128,6 +138,10 @@ cpu_sum() {
 # verdict lines to its own file, printed in list order once all have ended.
 run_one() {
   local tag="$1" known="$2" seed="$3" log="$4" run_args="$5" rc passed other
+  # ---- COVERAGE hook, run part (make coverage): the plusargs that write this run's coverage
+  # ---- file (one per run, named after $log) go into cov_run_args here.
+  local cov_run_args=()
+  # ---- end of the COVERAGE hook's run part.
   # shellcheck disable=SC2086
   { time timeout 1200 "$obj/V$TOP" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +seed="$seed" $ARGS $run_args "${cov_run_args[@]}" >"$log" 2>&1; } 2>"$log.cpu"

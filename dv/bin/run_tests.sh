@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run every test folder of dv/tests (or the names given) in parallel and print one summary line
 # "N passed, N failed". Known-issue runs that failed as listed (XFAIL) are counted apart.
-# Parallelism: JOBS folders at a time (default nproc / 2), each Verilator build with
+# Parallelism: JOBS folders at a time (default nproc / 2, at least 2), each Verilator build with
 # VERILATOR_JOBS threads (default nproc / JOBS, so the builds together never use more threads
 # than the machine has). Folders marked HEAVY in their test.cfg start first, then the other
 # top-level folders (top_*), then the rest: the longest builds do not wait for a free slot.
@@ -14,7 +14,10 @@ set -u
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${BUILD_DIR:-$root/build/tests}"
 cpus="$(nproc)"
+# At least two folders at a time: a folder's runs and the single-threaded part of its build
+# leave a core idle otherwise, on a two-core machine half of it.
 jobs="${JOBS:-$((cpus / 2))}"
+[ -n "${JOBS:-}" ] || [ "$jobs" -ge 2 ] || jobs=2
 [ "$jobs" -ge 1 ] || jobs=1
 vjobs="${VERILATOR_JOBS:-$((cpus / jobs))}"
 [ "$vjobs" -ge 1 ] || vjobs=1

@@ -65,15 +65,19 @@ core `dnb_d2d.core`.
 Set up and run every check, as CI does (installs the Debian and Python packages it needs;
 the EDA tools must be on the machine):
 
-    bash .ci/run          # make lint, core, elab, test, formal, mutants
+    bash .ci/run          # make lint, core, elab, test, formal (each timed)
+    make regress          # every run and seed of the suite, more seeds, then make mutants
 
 The single targets: `make lint` (Verilator `-Wall` and slang on both configurations, Verible
 format check, C driver syntax, the generated register files up to date), `make core` (the
 FuseSoC core's file list against `rtl/dnb_rtl.f`, and a lint through FuseSoC), `make elab`
 (Yosys with read_slang on the synthesis view: no latch, loop, driver conflict, undriven or
-multiply driven net), `make test` (every folder of `dv/tests`, ending with "N passed, N
-failed"; a run listed as a known issue must fail as its `test.cfg` says, with no error of
-another kind, and passes nothing else), `make formal` (the SymbiYosys proofs of `dv/formal`:
+multiply driven net), `make test` (every folder of `dv/tests` with the runs and seeds its
+`test.cfg` lists for CI, each folder's build and run CPU seconds and their total, ending with
+"N passed, N failed"; a run listed as a known issue must fail as its `test.cfg` says, with no
+error of another kind, and passes nothing else; `dv/tests/README.md` gives the keys), `make
+regress` (every run with every seed, and the seeds `REGRESS_SEEDS` adds, then `make
+mutants`), `make formal` (the SymbiYosys proofs of `dv/formal`:
 one line per proof and "N proved, N not proved"; an undecided proof fails), `make mutants`
 (the planted faults of `dv/mutants/mutants.tsv`, deliberate one-line test bugs, each applied
 to a copy of the tree and run against its test: one line per row and "N killed, N survived,
