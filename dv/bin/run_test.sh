@@ -14,7 +14,7 @@
 # listed run that passes is XPASS, also a failure (the known issue is stale). A build error is
 # always FAIL.
 # Build threads: VERILATOR_JOBS (default 2). HEAVY=1 in test.cfg builds under a lock in the
-# build folder, so only one such build runs at a time. RUN_JOBS=n in test.cfg runs n of the
+# build folder, so only one such build runs at a time, with at least two threads. RUN_JOBS=n in test.cfg runs n of the
 # folder's runs at a time (default 1).
 # Tiers (TIER in the environment): "all" (default) runs every run of RUNS once per seed of
 # SEEDS; "test" (make test) runs the runs listed in TEST_RUNS (default all) once per seed of
@@ -62,6 +62,8 @@ fi
 mkdir -p "$build"
 cd "$root"
 vjobs="${VERILATOR_JOBS:-2}"
+# A HEAVY build is the longest path of a run of the suite: at least two threads.
+[ -z "$HEAVY" ] || [ "$vjobs" -ge 2 ] || vjobs=2
 build_cmd=(verilator --binary --timing --assert -j "$vjobs" -Wall -Wno-fatal
   --x-assign unique --x-initial unique -Irtl/pkg -Irtl/if
   --top-module "$TOP" -f "$FILES")

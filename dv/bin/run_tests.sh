@@ -5,6 +5,7 @@
 # VERILATOR_JOBS threads (default nproc / JOBS, so the builds together never use more threads
 # than the machine has). Folders marked HEAVY in their test.cfg start first, then the other
 # top-level folders (top_*), then the rest: the longest builds do not wait for a free slot.
+# Folders that share another folder's build come last.
 # TIER (all, test or regress; see run_test.sh) selects the runs and seeds of each folder.
 # Each folder's result ends with its "CPU NAME build=Bs run=Rs" line (user + sys seconds);
 # the last lines are the CPU total over the folders and the wall time.
@@ -31,8 +32,21 @@ else
   names="$(for d in dv/tests/*/; do [ -f "$d/test.cfg" ] && basename "$d"; done)"
 fi
 [ -n "$names" ] || { echo "no tests found"; echo "0 passed, 1 failed"; exit 1; }
-heavy="" top="" rest=""
+# A folder whose bench another folder builds (same top, flags and file list: run_test.sh's
+# shared build) goes after all the others, so that it does not hold a slot while it waits.
+heavy="" top="" rest="" shared="" keys=" "
 for n in $names; do
+  key="$(
+    TOP="" VFLAGS="" FILES=""
+    # shellcheck disable=SC1090
+    . "dv/tests/$n/test.cfg" 2>/dev/null
+    printf '%s\n' "$TOP" "$VFLAGS" "$(cat "$FILES" 2>/dev/null)" | sha1sum | cut -c1-12
+  )"
+  if [[ "$keys" == *" $key "* ]]; then
+    shared="$shared $n"
+    continue
+  fi
+  keys="$keys$key "
   if grep -q '^HEAVY=1' "dv/tests/$n/test.cfg" 2>/dev/null; then
     heavy="$heavy $n"
   elif [ "${n#top_}" != "$n" ]; then
@@ -41,7 +55,7 @@ for n in $names; do
     rest="$rest $n"
   fi
 done
-order="$heavy $top $rest"
+order="$heavy $top $rest $shared"
 mkdir -p "$build"
 for n in $names; do rm -f "$build/$n.result" "$build/$n.rc"; done
 echo "running $(echo "$names" | wc -w) test folder(s), $jobs at a time, $vjobs build threads each" \
