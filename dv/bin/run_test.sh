@@ -70,19 +70,14 @@ build_cmd=(verilator --binary --timing --assert -j "$vjobs" -Wall -Wno-fatal
 # shellcheck disable=SC2206
 build_cmd+=($VFLAGS)
 # Compiler optimization of the model's hot code (OPT_FAST; OPT_SLOW stays -O0 and the run-time
-# library -Os), chosen by build + run CPU seconds measured with this script (CPU line):
-#   unit bench tb_phy_pair RFCTL, build / 8 runs: -Os 174 / 6, -O1 140 / 4, -O0 85 / 19;
-#   top bench tb_top_e2e RFCTL, build / 3 mixed runs: @TOP_FIGS@.
-# Unit benches run for seconds and their build dominates: -O0. The top-level benches' runs
-# take minutes: -O1, which builds and runs faster than -Os.
-# OPT_FLAGS in the environment replaces the choice (for such measurements).
-if [ -z "${OPT_FLAGS+set}" ]; then
-  if [ "${TOP#tb_top}" != "$TOP" ]; then
-    OPT_FLAGS="-MAKEFLAGS OPT_FAST=-O1"
-  else
-    OPT_FLAGS="-MAKEFLAGS OPT_FAST=-O0"
-  fi
-fi
+# library -Os), chosen by build / run CPU seconds measured with this script (its CPU line):
+#   tb_phy_pair RFCTL, 8 runs: -Os 174 / 6, -O1 140 / 4, -O0 85 / 19;
+#   tb_adapter_loopback_rfctl, 6 runs: -O1 86 / 7, -O0 59 / 38.
+# -O1 builds faster than -Os and runs as fast; -O0 saves about a third of the build and runs
+# four to eight times slower, which loses from about six runs of a bench on (make test runs
+# 11 of that adapter bench and 29 of that PHY bench). OPT_FLAGS in the environment replaces
+# the choice (for such measurements).
+OPT_FLAGS="${OPT_FLAGS--MAKEFLAGS OPT_FAST=-O1}"
 # shellcheck disable=SC2206
 build_cmd+=($OPT_FLAGS)
 # ---- COVERAGE hook, build part (make coverage): its Verilator coverage flags go into
