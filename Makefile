@@ -1,5 +1,6 @@
-# Danube-D2D build: lint, core, elab, test and formal run in CI (regress and mutants outside it); perf runs the main scenario and prints the
-# measured figures against the specification's targets.
+# Danube-D2D build: lint, core, elab, test and formal run in CI (regress and mutants outside
+# it); perf runs the main scenario and prints the measured figures against the specification's
+# targets.
 SHELL := /bin/bash
 CONFIGS := BBDFE RFCTL
 BUILD ?= build
@@ -77,13 +78,14 @@ lint-regs:
 
 # test: the CI regression, the runs and seeds each test.cfg lists for it (TEST_RUNS,
 # TEST_SEEDS); regress: every run with every seed of SEEDS and REGRESS_SEEDS, then the mutants
-# (dv/tests/README.md). Both print each folder's build and run CPU seconds and their total.
+# (also after a failed test; either failing fails the target). Both print each folder's build
+# and run CPU seconds and their total (dv/tests/README.md).
 test:
 	@TIER=test dv/bin/run_tests.sh
 
 regress:
-	@TIER=regress dv/bin/run_tests.sh
-	@$(MAKE) --no-print-directory mutants
+	@TIER=regress dv/bin/run_tests.sh; rc=$$?; \
+	  $(MAKE) --no-print-directory mutants && exit $$rc
 
 # FuseSoC core: its file list must be rtl/dnb_rtl.f expanded in order; then the core is
 # listed and linted through FuseSoC (Verilator, RF-control).

@@ -14,8 +14,8 @@
 # listed run that passes is XPASS, also a failure (the known issue is stale). A build error is
 # always FAIL.
 # Build threads: VERILATOR_JOBS (default 2). HEAVY=1 in test.cfg builds under a lock in the
-# build folder, so only one such build runs at a time, with at least two threads. RUN_JOBS=n in test.cfg runs n of the
-# folder's runs at a time (default 1).
+# build folder, so only one such build runs at a time, with at least two threads. RUN_JOBS=n
+# in test.cfg runs n of the folder's runs at a time (default 1).
 # Tiers (TIER in the environment): "all" (default) runs every run of RUNS once per seed of
 # SEEDS; "test" (make test) runs the runs listed in TEST_RUNS (default all) once per seed of
 # TEST_SEEDS (default SEEDS), and always the known-issue runs; "regress" (make regress) runs

@@ -81,7 +81,8 @@ for n in $names; do
   fi
 done
 fail=$((fail + bad))
-for n in $names; do cat "$build/$n.result" 2>/dev/null; done | awk -v wall=$(($(date +%s) - start)) '
+wall=$(($(date +%s) - start))
+for n in $names; do cat "$build/$n.result" 2>/dev/null; done | awk -v wall="$wall" '
   /^CPU / { sub("build=", "", $3); sub("run=", "", $4); b += $3; r += $4; n++ }
   END { printf "CPU total: build %.0fs, run %.0fs, build+run %.0fs over %d folder(s); " \
     "wall %ds\n", b, r, b + r, n, wall }'
