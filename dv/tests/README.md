@@ -42,3 +42,9 @@ Each folder's result ends with `CPU NAME build=Bs run=Rs`: user + sys seconds of
 (zero when another folder built the shared bench) and the sum over its runs. The last lines of
 `run_tests.sh` are `CPU total: build ..., run ..., build+run ... over N folder(s); wall Ws` and
 the pass count. These figures decide what stays in `make test`.
+
+Builds use `-O1` for the model's hot code (`OPT_FAST`; `OPT_SLOW` stays `-O0`), chosen by
+measuring build and run CPU seconds (the figures are in `dv/bin/run_test.sh` where the flag is
+set), and a compiler cache in the build folder (`build/tests/.ccache`), so that the Verilator
+run-time library, the same in every bench, is compiled once. `OPT_FLAGS` in the environment
+replaces the flag, `NO_CCACHE=1` turns the cache off.
