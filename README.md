@@ -188,8 +188,9 @@ Not built: the make targets `coverage` and `pnr`. See Known issues.
 
 ## Measured results
 
-Cycle counts are link-clock cycles, measured by the named test in `make test`, by `make perf`
-(which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specification's
+Cycle counts are link-clock cycles, measured by the named test in `make regress` (every run
+and seed of the suite; `make test` keeps a part of them, as each `test.cfg` lists), by `make
+perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specification's
 (performance and implementation sections).
 
 | Figure | Measured | Target | Make target (test) |
@@ -199,26 +200,26 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
 | Throughput cost of one corrupted flit in 10,000 (19 CRC errors in 60,765 cycles) | 0.47% (0.995 against 1.000 beats per cycle; W beats in flight 61 to 101 and 30 to 101 over the window) | at most 3% | `make perf` |
-| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3) | 14 (Baseband-DFE), unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
-| That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
-| Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
-| Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
-| RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make test` (`phy_pair_*_hard/latency`) |
-| Adapter alone: 256-byte flits per cycle while traffic waits | 1.000, 0 bubbles in 4,000 cycles | 1 | `make test` (`adapter_loopback_bbdfe`) |
-| Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make test` (`adapter_loopback_bbdfe`) |
-| Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
-| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
-| Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
+| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3) | 14 (Baseband-DFE), unchanged by the repair | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
+| That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
+| Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make regress` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
+| Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make regress` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
+| RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make regress` (`phy_pair_*_hard/latency`) |
+| Adapter alone: 256-byte flits per cycle while traffic waits | 1.000, 0 bubbles in 4,000 cycles | 1 | `make regress` (`adapter_loopback_bbdfe`) |
+| Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make regress` (`adapter_loopback_bbdfe`) |
+| Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make regress` (`prot_loopback`) |
+| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
+| Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
 | RF-control cells per unit: adapter; receive bridge; the other six | 65,554; 43,437; 2,689 to 27,603 (PHY 27,603, transmit bridge 23,647, tracker 21,160) | under 40,000 per unit | `make synth` |
 | RF-control whole: cells (macros among them), clock gates | 203,672 (117), 298 | under 40,000 plus macros (aim) | `make synth` |
 | Worst setup slack before placement, slow corner, RF-control | +538 ps (500 MHz link clock, in the registers; adapter +591 ps); AXI clock +557 ps (tracker); crossing paths +1,358 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
-| A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make test` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
-| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 42 (RF-control) | 40, 112 (adapter section's bound) | `make test` (`adapter_hang_*/starve_req`) |
-| Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make test` (`adapter_hang_*/retrain_acks`) |
-| A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make test` (`adapter_hang_*/pm_drain*`) |
-| One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make test` (`phy_pair_*_sbsweep`) |
-| A partner restart in a substate, back to ACTIVE | at most 3,281 (RF-control), 3,341 (Baseband-DFE) | 3,575, 3,635 (one training plus the resend period and two SBINIT exchanges) | `make test` (`phy_pair_rfctl_sbrestart`, `phy_pair_bbdfe_sbsweep/restart`) |
+| A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make regress` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
+| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 42 (RF-control) | 40, 112 (adapter section's bound) | `make regress` (`adapter_hang_*/starve_req`) |
+| Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make regress` (`adapter_hang_*/retrain_acks`) |
+| A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make regress` (`adapter_hang_*/pm_drain*`) |
+| One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make regress` (`phy_pair_*_sbsweep`) |
+| A partner restart in a substate, back to ACTIVE | at most 3,281 (RF-control), 3,341 (Baseband-DFE) | 3,575, 3,635 (one training plus the resend period and two SBINIT exchanges) | `make regress` (`phy_pair_rfctl_sbrestart`, `phy_pair_bbdfe_sbsweep/restart`) |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
@@ -318,10 +319,7 @@ and do not fail `make test`.
     ID streaming ordinary reads) completes.
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
-    reset). CI is far above its half-hour aim: `bash .ci/run` took 63 minutes from lint to the
-    end of `make test` on 8 cores shared with other runs (15,441 CPU-seconds), `make formal`
-    about a minute and `make mutants` 25 minutes in a separate run (4 jobs); the time on two
-    cores was not measured, and no `make regress` holds the long runs apart.
+    reset).
 15. Planted faults that survive their tests (`make mutants`; `dv/mutants/known.tsv` gives each
     reason): m02 (the deskew deadline may start one word early), m14 (the adapter's link up
     without the partner's LM_ACTIVE_RSP), m20 (a fifth slot written into a 68-byte flit;
@@ -343,8 +341,21 @@ and do not fail `make test`.
     section defines `CTRL.PM_REQ` in ACTIVE only). Credit fields of a replayed duplicate flit
     are dropped with it (the adapter section says why nothing waits on them).
 18. The sideband resend period is a fixed 1,024 cycles, not a register field. The training
-    sweeps use seed 1 only (the queue overflow seeds 1 and 2), fill a receive queue only in
+    sweeps use seed 1 only (the queue overflow seeds 1 and 2; `make regress` adds a seed, not
+    yet run), fill a receive queue only in
     MB_CAL, and reach MT_REPAIR only with an added bit-error fault.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
+20. CI time. `make test` runs 161 of the suite's 386 runs (every folder, every known-issue
+    run, seed 1; `make regress` runs all 386 and new seeds, 731 in all; the new seeds have not
+    all been run). `taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 84
+    minutes (5,029 s from lint to formal: lint 110 s, core 14 s, elab 140 s, test 4,758 s,
+    formal 6 s; 8,342 CPU-seconds), within the requirements' 100 minutes but without coverage
+    yet, and `make test` alone is 79 minutes of it. Its CPU is almost all builds: 7,378 of
+    8,099 CPU-seconds (39 benches; the Baseband-DFE top bench 1,691 at `-O1`, each
+    RF-control top bench about 450, each bridge bench about 250) against 721 for the 161
+    runs, so fewer runs would not help; fewer or cheaper bench builds would. `make mutants` (25
+    minutes with 4 jobs on 8 cores) runs in `make regress`, not in `.ci/run`: on two cores it
+    would add roughly 50 minutes (estimated from that run, not measured), past the 100 with
+    coverage.
