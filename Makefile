@@ -1,5 +1,6 @@
-# Danube-D2D build: lint, test and elab run in CI; perf runs the main scenario and prints the
-# measured figures against the specification's targets.
+# Danube-D2D build: lint, core, elab, test and formal run in CI (regress and mutants outside
+# it); perf runs the main scenario and prints the measured figures against the specification's
+# targets.
 SHELL := /bin/bash
 CONFIGS := BBDFE RFCTL
 BUILD ?= build
@@ -7,8 +8,8 @@ SV_FILES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test elab perf \
-  core clean formal mutants coverage
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test regress elab \
+  perf core clean formal mutants coverage
 
 all: lint test elab
 
@@ -75,21 +76,35 @@ lint-regs:
 	@diff -q $(BUILD)/regs/dnb_regs_rfctl.xml rtl/regs/dnb_regs_rfctl.xml
 	@diff -q $(BUILD)/regs/dnb_regs_map_pkg.sv rtl/regs/dnb_regs_map_pkg.sv
 
+# test: the CI regression, the runs and seeds each test.cfg lists for it (TEST_RUNS,
+# TEST_SEEDS); regress: every run with every seed of SEEDS and REGRESS_SEEDS, then coverage and
+# the mutants (also after a failed step; any failing fails the target). Both print each
+# folder's build and run CPU seconds and their total (dv/tests/README.md).
 test:
-	@dv/bin/run_tests.sh
+	@TIER=test dv/bin/run_tests.sh
 
-# coverage: the report of the last instrumented make test, not a second suite. CI runs the
-# suite once, instrumented: COVERAGE=1 make test (dv/bin/run_test.sh then builds with
-# --coverage-line --coverage-expr --coverage-user and every run writes its own data file), then
-# make coverage merges those files with verilator_coverage (dv/coverage/report.py): the table
-# per rtl unit folder (lines, branches, expressions), the exclusions of
-# dv/coverage/exclusions.txt, the cover points of dv/coverage/cover_points.txt. It fails when a
-# run that passed has no data file (a known-issue run that ended on $stop writes none and is
-# counted apart), a unit is below the floor, or a listed cover point was not reached.
-# COV_TESTS: the test build folder that make test used (run_tests.sh's BUILD_DIR).
-COV_TESTS ?= $(or $(BUILD_DIR),$(abspath $(BUILD))/tests)
+regress:
+	@rc=0; TIER=regress dv/bin/run_tests.sh || rc=1; \
+	  $(MAKE) --no-print-directory coverage || rc=1; \
+	  $(MAKE) --no-print-directory mutants || rc=1; exit $$rc
+
+# coverage: make test's runs (TIER=test) built again with COVERAGE=1 in their own folder
+# (dv/bin/run_test.sh then builds with --coverage-line --coverage-expr --coverage-user and
+# every run writes its own data file), then dv/coverage/report.py merges those files with
+# verilator_coverage: the table per rtl unit folder (lines, branches, expressions), the
+# exclusions of dv/coverage/exclusions.txt, the cover points of dv/coverage/cover_points.txt.
+# It fails when a run that passed has no data file (a known-issue run that ended on $stop
+# writes none and is counted apart), a unit is below the floor, or a listed cover point was
+# not reached. Not in CI: the instrumented builds do not fit a two-core machine's CI time
+# beside make test (README). COV_TESTS=<folder> reports on an instrumented suite run already
+# there, without running it.
+COV_DIR := $(abspath $(BUILD))/cov_tests
 coverage:
-	@python3 dv/coverage/report.py $(COV_TESTS) $(abspath $(BUILD))/coverage
+	@rc=0; if [ -z "$(COV_TESTS)" ]; then \
+	  COVERAGE=1 TIER=test BUILD_DIR=$(COV_DIR) dv/bin/run_tests.sh || rc=1; \
+	  fi; \
+	  python3 dv/coverage/report.py $(or $(COV_TESTS),$(COV_DIR)) $(abspath $(BUILD))/coverage \
+	    || rc=1; exit $$rc
 
 # FuseSoC core: its file list must be rtl/dnb_rtl.f expanded in order; then the core is
 # listed and linted through FuseSoC (Verilator, RF-control).

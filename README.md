@@ -65,17 +65,20 @@ core `dnb_d2d.core`.
 Set up and run every check, as CI does (installs the Debian and Python packages it needs;
 the EDA tools must be on the machine):
 
-    bash .ci/run          # make lint, core, elab, test (instrumented), coverage, formal, mutants
+    bash .ci/run          # make lint, core, elab, test, formal (each timed)
+    make regress          # every run and seed, more seeds, then make coverage and make mutants
+    make coverage         # make test's runs built with coverage, the per-unit table (not in CI)
 
 The single targets: `make lint` (Verilator `-Wall` and slang on both configurations, Verible
 format check, C driver syntax, the generated register files up to date), `make core` (the
 FuseSoC core's file list against `rtl/dnb_rtl.f`, and a lint through FuseSoC), `make elab`
 (Yosys with read_slang on the synthesis view: no latch, loop, driver conflict, undriven or
-multiply driven net), `make test` (every folder of `dv/tests`, ending with "N passed, N
-failed"; a run listed as a known issue must fail as its `test.cfg` says, with no error of
-another kind, and passes nothing else; with `COVERAGE=1` every bench is built with Verilator's
-line, expression and covergroup coverage and every run writes its own data file, as CI runs
-it), `make coverage` (merges the data files of the last `COVERAGE=1 make test` with
+multiply driven net), `make test` (every folder of `dv/tests` with the runs and seeds its
+`test.cfg` lists for CI, each folder's build and run CPU seconds and their total, ending with
+"N passed, N failed"; a run listed as a known issue must fail as its `test.cfg` says, with no
+error of another kind, and passes nothing else; `dv/tests/README.md` gives the keys), `make
+regress` (every run with every seed, and the seeds `REGRESS_SEEDS` adds, then `make coverage` and `make mutants`), `make coverage` (make test's runs built again with `COVERAGE=1`, Verilator's line,
+expression and covergroup coverage, each run writing its own data file, then merged with
 `verilator_coverage`: lines, branches and expressions per `rtl` unit folder against the 90%
 floor and the 95% target, the exclusions of `dv/coverage/exclusions.txt`, the cover points of
 `dv/coverage/cover_points.txt`; it fails on a missing data file, a unit below the floor or a
@@ -194,8 +197,9 @@ Not built: the make target `pnr`. See Known issues.
 
 ## Measured results
 
-Cycle counts are link-clock cycles, measured by the named test in `make test`, by `make perf`
-(which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specification's
+Cycle counts are link-clock cycles, measured by the named test in `make regress` (every run
+and seed of the suite; `make test` keeps a part of them, as each `test.cfg` lists), by `make
+perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specification's
 (performance and implementation sections).
 
 | Figure | Measured | Target | Make target (test) |
@@ -205,26 +209,26 @@ Cycle counts are link-clock cycles, measured by the named test in `make test`, b
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
 | Throughput cost of one corrupted flit in 10,000 (19 CRC errors in 60,765 cycles) | 0.47% (0.995 against 1.000 beats per cycle; W beats in flight 61 to 101 and 30 to 101 over the window) | at most 3% | `make perf` |
-| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3; RF-control on the revision before the registered-ready stage, which adds a cycle: not re-measured) | 14 (Baseband-DFE), unchanged by the repair | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
-| That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make test` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
-| Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make test` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
-| Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make test` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
-| RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make test` (`phy_pair_*_hard/latency`) |
-| Adapter alone: 256-byte flits per cycle while traffic waits | 1.000, 0 bubbles in 4,000 cycles | 1 | `make test` (`adapter_loopback_bbdfe`) |
-| Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make test` (`adapter_loopback_bbdfe`) |
-| Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make test` (`prot_loopback`) |
-| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make test` (`prot_loopback_rfctl`) |
-| Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make test` (`phy_mixed_rate`, `phy_mixed_modules`) |
+| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3; RF-control on the revision before the registered-ready stage, which adds a cycle: not re-measured) | 14 (Baseband-DFE), unchanged by the repair | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
+| That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
+| Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make regress` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
+| Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make regress` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
+| RDI to RDI through two PHYs, repaired and not | 9 and 9 | 9 (the PHY's share of the 14) | `make regress` (`phy_pair_*_hard/latency`) |
+| Adapter alone: 256-byte flits per cycle while traffic waits | 1.000, 0 bubbles in 4,000 cycles | 1 | `make regress` (`adapter_loopback_bbdfe`) |
+| Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make regress` (`adapter_loopback_bbdfe`) |
+| Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make regress` (`prot_loopback`) |
+| Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
+| Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
 | RF-control cells per unit, on the revision before the REQ slot buffer's resizing and the registered-ready stage: adapter; receive bridge; the other six | 65,554; 43,437; 2,689 to 27,603 (PHY 27,603, transmit bridge 23,647, tracker 21,160) | under 40,000 per unit | `make synth` |
 | RF-control whole, same revision: cells (macros among them), clock gates | 203,672 (117), 298 | under 40,000 plus macros (aim) | `make synth` |
 | Worst setup slack before placement, slow corner, RF-control, same revision | +538 ps (500 MHz link clock, in the registers; adapter +591 ps); AXI clock +557 ps (tracker); crossing paths +1,358 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
-| A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make test` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
-| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 49 (RF-control, with the registered-ready stage: one cycle and one more flit queued) | 40, 112 (adapter section's bound) | `make test` (`adapter_hang_*/starve_req`) |
-| Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make test` (`adapter_hang_*/retrain_acks`) |
-| A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make test` (`adapter_hang_*/pm_drain*`) |
-| One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make test` (`phy_pair_*_sbsweep`) |
-| A partner restart in a substate, back to ACTIVE | at most 3,281 (RF-control), 3,341 (Baseband-DFE) | 3,575, 3,635 (one training plus the resend period and two SBINIT exchanges) | `make test` (`phy_pair_rfctl_sbrestart`, `phy_pair_bbdfe_sbsweep/restart`) |
+| A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make regress` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
+| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 49 (RF-control, with the registered-ready stage: one cycle and one more flit queued) | 40, 112 (adapter section's bound) | `make regress` (`adapter_hang_*/starve_req`) |
+| Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make regress` (`adapter_hang_*/retrain_acks`) |
+| A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make regress` (`adapter_hang_*/pm_drain*`) |
+| One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make regress` (`phy_pair_*_sbsweep`) |
+| A partner restart in a substate, back to ACTIVE | at most 3,281 (RF-control), 3,341 (Baseband-DFE) | 3,575, 3,635 (one training plus the resend period and two SBINIT exchanges) | `make regress` (`phy_pair_rfctl_sbrestart`, `phy_pair_bbdfe_sbsweep/restart`) |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
@@ -346,10 +350,7 @@ and do not fail `make test`.
     link loss.
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
-    reset). CI is far above its half-hour aim: `bash .ci/run` took 63 minutes from lint to the
-    end of `make test` on 8 cores shared with other runs (15,441 CPU-seconds), `make formal`
-    about a minute and `make mutants` 25 minutes in a separate run (4 jobs); the time on two
-    cores was not measured, and no `make regress` holds the long runs apart.
+    reset).
 15. Planted faults that survive their tests (`make mutants`; `dv/mutants/known.tsv` gives each
     reason): m20 (a fifth slot written into a 68-byte flit header: a write outside the
     12-bit slot map, which the language ignores; the netlists of the original and the mutated
@@ -384,16 +385,21 @@ and do not fail `make test`.
     link training section, not run). Credit fields of a replayed
     duplicate flit are dropped with it (the adapter section says why nothing waits on them).
 18. The sideband resend period is a fixed 1,024 cycles, not a register field. The training
-    sweeps use seed 1 only (the queue overflow seeds 1 and 2), fill a receive queue only in
+    sweeps use seed 1 only (the queue overflow seeds 1 and 2; `make regress` adds a seed, not
+    yet run), fill a receive queue only in
     MB_CAL, and reach MT_REPAIR only with an added bit-error fault.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. `phy_deskew_rfctl`, `restart_late` (known issue): a `deskew_start` that comes
-    `DESKEW_DEPTH - 2` or more words after the first marker of a search still running (the
-    deadline has not yet mapped the late lanes out) does not clear the deadline count, which
-    ends in the next cycle with every marker flag cleared by the start: every data lane is
-    mapped out and the deskew fails (the logical PHY section counts the deadline from the first
-    marker after the latest start). A restart up to `DESKEW_DEPTH - 3` words after the marker
-    (`restart_early`) aligns. The LTSM starts a deskew once per MT_DESKEW, so a training does
-    not reach this window unless MT_DESKEW is entered again within a few words.
+20. CI time. `make test` runs 161 of the suite's 386 runs (every folder, every known-issue
+    run, seed 1; `make regress` runs all 386 and new seeds, 731 in all; the new seeds have not
+    all been run). `taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 84
+    minutes (5,029 s from lint to formal: lint 110 s, core 14 s, elab 140 s, test 4,758 s,
+    formal 6 s; 8,342 CPU-seconds), within the requirements' 100 minutes but without coverage
+    yet, and `make test` alone is 79 minutes of it. Its CPU is almost all builds: 7,378 of
+    8,099 CPU-seconds (39 benches; the Baseband-DFE top bench 1,691 at `-O1`, each
+    RF-control top bench about 450, each bridge bench about 250) against 721 for the 161
+    runs, so fewer runs would not help; fewer or cheaper bench builds would. `make mutants` (25
+    minutes with 4 jobs on 8 cores) runs in `make regress`, not in `.ci/run`: on two cores it
+    would add roughly 50 minutes (estimated from that run, not measured), past the 100 with
+    coverage.
