@@ -25,6 +25,10 @@ Format       Flit bytes  Layout                                         CRC and 
                                                                         sequence numbers, no retry
 ===========  ==========  =============================================  ==========================
 
+Format codes (``fmt_e``: ``STATUS`` format field, ``LM_PARAM_RSP`` info[1:0]): ``FMT_RAW`` 0,
+``FMT_68`` 1, ``FMT_256`` 2. Format masks (``CTRL.FMT_MASK``, ``CAP0`` formats,
+``LM_PARAM_REQ`` info[2:0]): bit 0 Raw, bit 1 68B, bit 2 256B.
+
 Raw format has no error detection of any kind: a bit error on the lanes reaches the protocol
 layer unnoticed, a flit lost in a retrain is gone, and AXI requests and responses carried over
 Raw are as reliable as the lanes. Raw is for links whose bit error rate the system accepts as

@@ -11,7 +11,10 @@ States and substates
 --------------------
 
 The state encoding is ``dnb_pkg::ltsm_state_e``; its value is also the substate index in the
-training message opcodes. Every substate from SBINIT to LINKINIT is an *exchange substate*:
+training message opcodes and the ``STATUS`` LTSM state field. The codes: RESET 0, SBINIT 1,
+MB_PARAM 2, MB_CAL 3, MB_REPAIRCLK 4, MB_REPAIRVAL 5, MB_REVERSAL 6, MB_REPAIRMB 7,
+MT_SPEEDIDLE 8, MT_DESKEW 9, MT_DATATRAIN 10, MT_LINKSPEED 11, MT_REPAIR 12, LINKINIT 13,
+ACTIVE 14, RETRAIN 15, L1 16, L2 17, TRAINERROR 18. Every substate from SBINIT to LINKINIT is an *exchange substate*:
 
 1. On entry the LTSM sets up the PHY for the substate (patterns, compare, rate), clears the
    substate timer and sends the request ``{state, 0}`` when its own side is ready (below).

@@ -46,7 +46,8 @@ Offset      Register            Access  Fields (reset value)
 ``0x008``   ``CAP1``            RO      [7:0] retry depth, [15:8] outstanding, [27:16] credit
                                         slots, [31:28] deskew depth log2
 ``0x010``   ``CTRL``            RW      [0] LINK_EN (1), [1] IDLE_FILL (0), [3:2] RATE_CAP (max
-                                        rate), [4] HALF_WIDTH_CAP (0), [7:5] FMT_MASK (7)
+                                        rate), [4] HALF_WIDTH_CAP (0), [7:5] FMT_MASK (7: bit 5
+                                        Raw, 6 68B, 7 256B)
 ``0x014``   ``CMD``             W1P     [0] RETRAIN, [1] PM_L1, [2] PM_L2, [3] PM_EXIT
 ``0x018``   ``ARB``             RW      [15:0] ARB_WEIGHT: [3:0] REQ (3), [7:4] RSP (3),
                                         [11:8] STREAM (3), [15:12] credit return (0)

@@ -9,6 +9,8 @@
 // bit-serial loop has processed, from an all-zero register, the 8 bits of s (bit 7 first) and
 // then 8 * covered bytes zero bits (computed here bit by bit, once per format and number).
 // Flits are held in a vector of the widest flit (2,048 bits); byte b is bits [8b+7:8b].
+// Polynomials, covered bytes and flit sizes are the formats section's (dnb_spec_consts_pkg),
+// not the design's package.
 class tb_crc_model;
   localparam int unsigned MAX_BITS = 2048;
   typedef logic [MAX_BITS-1:0] flit_t;
@@ -16,8 +18,8 @@ class tb_crc_model;
   // Bytes of one flit of the format; Raw uses the configuration's layout (raw_bytes).
   static function int unsigned flit_bytes(dnb_pkg::fmt_e fmt, int unsigned raw_bytes);
     case (fmt)
-      dnb_pkg::FMT_256: return dnb_pkg::FLIT256_BYTES;
-      dnb_pkg::FMT_68:  return dnb_pkg::FLIT68_BYTES;
+      dnb_pkg::FMT_256: return 256;
+      dnb_pkg::FMT_68:  return 68;
       default:          return raw_bytes;
     endcase
   endfunction
@@ -25,8 +27,8 @@ class tb_crc_model;
   // Covered bytes, which are also the index of the first CRC byte; 0 in Raw.
   static function int unsigned covered_bytes(dnb_pkg::fmt_e fmt);
     case (fmt)
-      dnb_pkg::FMT_256: return dnb_pkg::CRC256_BYTE;
-      dnb_pkg::FMT_68:  return dnb_pkg::CRC68_BYTE;
+      dnb_pkg::FMT_256: return dnb_spec_consts_pkg::SPEC_CRC256_BYTE;
+      dnb_pkg::FMT_68:  return dnb_spec_consts_pkg::SPEC_CRC68_BYTE;
       default:          return 0;
     endcase
   endfunction
@@ -59,9 +61,11 @@ class tb_crc_model;
 
   // The CRC of the covered bytes of f in the format's polynomial.
   static function logic [31:0] compute(flit_t f, dnb_pkg::fmt_e fmt);
-    if (crc_bits(fmt) == 32) return compute_poly(f, covered_bytes(fmt), 32, dnb_pkg::CRC32_POLY);
+    if (crc_bits(fmt) == 32)
+      return compute_poly(f, covered_bytes(fmt), 32, dnb_spec_consts_pkg::SPEC_CRC32_POLY);
     if (crc_bits(fmt) == 16) begin
-      return compute_poly(f, covered_bytes(fmt), 16, {16'h0000, dnb_pkg::CRC16_POLY});
+      return
+          compute_poly(f, covered_bytes(fmt), 16, {16'h0000, dnb_spec_consts_pkg::SPEC_CRC16_POLY});
     end
     return '0;
   endfunction
@@ -82,8 +86,9 @@ class tb_crc_model;
     t = (w == 32) ? 1 : 0;
     if (seq_tbl_ok[t][s]) return seq_tbl[t][s];
     mask = (w == 32) ? 32'hFFFF_FFFF : 32'h0000_FFFF;
-    poly = (w == 32) ? dnb_pkg::CRC32_POLY : {16'h0000, dnb_pkg::CRC16_POLY};
-    crc  = '0;
+    poly = (w == 32) ? dnb_spec_consts_pkg::SPEC_CRC32_POLY :
+        {16'h0000, dnb_spec_consts_pkg::SPEC_CRC16_POLY};
+    crc = '0;
     for (int i = 7; i >= 0; i--) begin
       fb  = crc[w-1] ^ s[i];
       crc = (crc << 1) & mask;

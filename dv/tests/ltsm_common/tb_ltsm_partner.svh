@@ -122,8 +122,9 @@ class tb_ltsm_partner #(
   static function dnb_pkg::sb_msg_t train_msg(state_e s, bit rsp, logic [31:0] info,
                                               logic [63:0] data = '0, bit has_data = 0);
     dnb_pkg::sb_msg_t m = '0;
-    m.mclass = dnb_pkg::SBC_TRAIN;
-    m.opcode = dnb_pkg::sb_train_opcode(s, rsp);
+    m.mclass = dnb_pkg::sb_class_e'(dnb_spec_consts_pkg::SPEC_SBC_TRAIN);
+    m.opcode = rsp ? dnb_spec_consts_pkg::spec_train_rsp(5'(s)) :
+        dnb_spec_consts_pkg::spec_train_req(5'(s));
     m.info = info;
     m.data = data;
     m.has_data = has_data;
