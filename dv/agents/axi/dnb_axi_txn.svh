@@ -96,6 +96,16 @@ class dnb_axi_txn;
         qos == o.qos && region == o.region;
   endfunction
 
+  // o is this request as the partner may replay it (protocol section): unchanged, or for an
+  // exclusive read an ordinary read with the other fields equal (exclusive fallback).
+  function bit replayed_as(dnb_axi_txn o);
+    bit fields;
+    if (same_req(o)) return 1'b1;
+    fields = addr == o.addr && len == o.len && size == o.size && burst == o.burst;
+    fields = fields && cache == o.cache && prot == o.prot && qos == o.qos && region == o.region;
+    return fields && !is_write && !o.is_write && lock && !o.lock;
+  endfunction
+
   function string req_str();
     return $sformatf(
         "%s#%0d id=%0h addr=%0h len=%0d size=%0d burst=%0d",
