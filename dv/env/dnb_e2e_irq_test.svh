@@ -65,7 +65,7 @@ class dnb_e2e_irq_test #(
       for (int i = 7; i >= 0; i--) begin
         bit fb = c[7] ^ x[i];
         c = c << 1;
-        if (fb) c = c ^ 8'h07;
+        if (fb) c = c ^ dnb_spec_consts_pkg::SPEC_SB_CRC8_POLY;
       end
     end
     return c;
@@ -83,7 +83,7 @@ class dnb_e2e_irq_test #(
   endfunction
 
   // A packet without data: opcode, class and info, the check byte computed here.
-  function sb_packet_t sb_build(bit [7:0] opcode, dnb_pkg::sb_class_e mclass, bit [31:0] info);
+  function sb_packet_t sb_build(bit [7:0] opcode, logic [1:0] mclass, bit [31:0] info);
     sb_packet_t p;
     bit [63:0] h = '0;
     h[7:0] = opcode;
@@ -98,7 +98,7 @@ class dnb_e2e_irq_test #(
   endfunction
 
   // The first packet of class c with this opcode in the log of direction d (-1 if none).
-  function int sb_find(int unsigned d, dnb_pkg::sb_class_e c, bit [7:0] opcode);
+  function int sb_find(int unsigned d, logic [1:0] c, bit [7:0] opcode);
     foreach (sb_cfg[d].sent[i]) begin
       bit [63:0] h = sb_header(sb_cfg[d].sent[i]);
       if (h[9:8] == c && h[7:0] == opcode) return i;
@@ -321,13 +321,15 @@ class dnb_e2e_irq_test #(
       waited++;
     end
     wait_lclk(50);
-    i = sb_find(0, dnb_pkg::SBC_LINK, dnb_pkg::LM_PM_REQ);
+    i = sb_find(0, dnb_spec_consts_pkg::SPEC_SBC_LINK, dnb_spec_consts_pkg::SPEC_LM_PM_REQ);
     rpt.check(i >= 0 && sb_cfg[0].sent[i].dropped, $sformatf(
               "refused PM request: die A's LM_PM_REQ not sent and dropped (%0d packets logged)",
               sb_cfg[0].sent.size()
               ));
     t0 = lcyc;
-    sb_inject(1, sb_build(dnb_pkg::LM_PM_NAK, dnb_pkg::SBC_LINK, 32'h0), "LM_PM_NAK");
+    sb_inject(1, sb_build(
+              dnb_spec_consts_pkg::SPEC_LM_PM_NAK, dnb_spec_consts_pkg::SPEC_SBC_LINK, 32'h0),
+              "LM_PM_NAK");
     wait_int(0, "PM_NAK", 20000);
     rpt.info($sformatf("LM_PM_NAK: PM_NAK on die A within %0d cycles of the injection", lcyc - t0));
     first_check(0, dnb_pkg::ERR_PM_NAK, "LM_PM_NAK received");
@@ -403,7 +405,7 @@ class dnb_e2e_irq_test #(
     dup = 0;
     for (int k = 0; k < sb_cfg[1].sent.size(); k++) begin
       bit [63:0] h = sb_header(sb_cfg[1].sent[k]);
-      if (h[9:8] != dnb_pkg::SBC_TRAIN || h[0] != 1'b1) continue;
+      if (h[9:8] != dnb_spec_consts_pkg::SPEC_SBC_TRAIN || h[0] != 1'b1) continue;
       for (int j = 0; j < k; j++) begin
         if (sb_header(sb_cfg[1].sent[j]) == h) begin
           dup++;
@@ -427,8 +429,9 @@ class dnb_e2e_irq_test #(
               ));
     // Stale messages of that training, replayed to die A in ACTIVE.
     for (int m = 0; m < 2; m++) begin
-      op = (m == 0) ? {2'b00, dnb_pkg::LT_SBINIT, 1'b1} : {2'b00, dnb_pkg::LT_MT_DESKEW, 1'b0};
-      i  = sb_find(1, dnb_pkg::SBC_TRAIN, op);
+      op = (m == 0) ? dnb_spec_consts_pkg::spec_train_rsp(dnb_spec_consts_pkg::SPEC_LT_SBINIT) :
+          dnb_spec_consts_pkg::spec_train_req(dnb_spec_consts_pkg::SPEC_LT_MT_DESKEW);
+      i = sb_find(1, dnb_spec_consts_pkg::SPEC_SBC_TRAIN, op);
       rpt.check(i >= 0, $sformatf("die B sent no training message 0x%02h", op));
       if (i < 0) continue;
       clear_errors(0);

@@ -1,12 +1,13 @@
 // dnb_e2e_pm_test: power management L1 and L2 at the top (part of dnb_env_pkg). Die A sends
-// a burst of writes and, as soon as its retry buffer holds unacknowledged flits, writes
-// CMD.PM_L1: the test checks that the LSM stays in ACTIVE until the buffer is empty, and that
-// it was not empty at the request (the wait happened). Then both dies show L1 in STATUS
-// (LTSM and LSM, link up), CMD.PM_EXIT on die B (the partner of the requester) brings both
-// back to ACTIVE, and random traffic flows. Then L2 from die A the same way: STATUS shows L2
-// and the link down on both dies, INT_STATUS.LINK_DOWN is set, writes not yet delivered are
-// answered with SLVERR, CMD.PM_EXIT on both dies trains the link again, and traffic flows
-// after it.
+// a burst of writes and, as soon as it has unacknowledged flits, writes CMD.PM_L1: the test
+// checks that the LSM stays in ACTIVE until every flit is acknowledged, and that one was not
+// at the request (the wait happened). Unacknowledged flits are counted by the retry monitor
+// from the RDI flit logs alone (dnb_e2e_retry_mon), not from the design's retry buffer. Then
+// both dies show L1 in STATUS (LTSM and LSM, link up), CMD.PM_EXIT on die B (the partner of
+// the requester) brings both back to ACTIVE, and random traffic flows. Then L2 from die A
+// the same way: STATUS shows L2 and the link down on both dies, INT_STATUS.LINK_DOWN is set,
+// writes not yet delivered are answered with SLVERR, CMD.PM_EXIT on both dies trains the link
+// again, and traffic flows after it.
 class dnb_e2e_pm_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -23,7 +24,7 @@ class dnb_e2e_pm_test #(
     .USERW(USERW)
 );
   // Requests PM on die d after a burst of writes, waits for the LSM to leave ACTIVE and
-  // checks that it left only after the retry buffer was empty.
+  // checks that it left only after every flit it sent was acknowledged (retry monitor).
   task pm_enter(int unsigned d, bit l2, string what);
     longint unsigned t_req;
     longint unsigned t_empty;
@@ -33,7 +34,7 @@ class dnb_e2e_pm_test #(
     bit [31:0] st;
     for (int unsigned i = 0; i < 8; i++) env.mgr_drv[d].send(env.seq[d].next(1));
     waited = 0;
-    while (env.probe[d].retry_used == 0 && waited < 2000) begin
+    while (env.probe[d].mon_unacked == 0 && waited < 2000) begin
       wait_lclk(1);
       waited++;
     end
@@ -43,12 +44,12 @@ class dnb_e2e_pm_test #(
              ));
     wr(d, "CMD", l2 ? fval("CMD", "PM_L2", 1) : fval("CMD", "PM_L1", 1));
     t_req = lcyc;
-    used_at_req = env.probe[d].retry_used;
+    used_at_req = env.probe[d].mon_unacked;
     t_empty = 0;
     waited = 0;
     while (env.probe[d].lsm_state == dnb_pkg::LS_ACTIVE && waited < 100000) begin
-      if (env.probe[d].retry_used == 0 && t_empty == 0) t_empty = lcyc;
-      if (env.probe[d].retry_used != 0) t_empty = 0;
+      if (env.probe[d].mon_unacked == 0 && t_empty == 0) t_empty = lcyc;
+      if (env.probe[d].mon_unacked != 0) t_empty = 0;
       wait_lclk(1);
       waited++;
     end
@@ -56,12 +57,12 @@ class dnb_e2e_pm_test #(
     rpt.check(env.probe[d].lsm_state != dnb_pkg::LS_ACTIVE, $sformatf(
               "%s: die %0d still ACTIVE %0d cycles after the PM request", what, d, waited));
     rpt.check(used_at_req > 0, $sformatf(
-              "%s: the retry buffer was already empty at the request (nothing to wait for)", what));
+              "%s: every flit was acknowledged at the request (nothing to wait for)", what));
     rpt.check(t_empty != 0 && t_empty <= t_enter, $sformatf(
-              "%s: PM entry began with the retry buffer not empty", what));
+              "%s: PM entry began with flits unacknowledged", what));
     rpt.info($sformatf(
              {
-               "%s: request with %0d flits unacknowledged; buffer empty %0d cycles later, ",
+               "%s: request with %0d flits unacknowledged; all acknowledged %0d cycles later, ",
                "ACTIVE left %0d cycles after the request"
              },
              what,

@@ -20,6 +20,9 @@ interface dnb_e2e_probe_if (
   logic irq;  // the die's interrupt output (APB clock domain)
   logic [7:0] retry_used;  // unacknowledged flits in the retry buffer
   logic train_held;  // the LTSM holds a training message for a later state (partner ahead)
+  // The die's front-end interface at the top: its rate request and its PLL model's lock.
+  logic [1:0] fe_rate;
+  logic pll_lock;
   // FDI stream class, for the FDI-to-FDI latency of stream beats.
   logic fdi_tx_beat;  // a stream data item handshake on this die's FDI
   logic [4:0] fdi_rx_slots;  // stream data slots on this die's FDI receive side
@@ -28,4 +31,18 @@ interface dnb_e2e_probe_if (
   longint unsigned flit_tx;
   longint unsigned flit_rx;
   longint unsigned flit_rx_bad;
+  // Retry monitor (dnb_e2e_retry_mon), from the flit logs alone: naks this die accepted during
+  // a replay (the replay restarted), ack-carrying flits this die sent that arrived with a CRC
+  // error, replay starts this die sent, naks it received, flits this die sent that arrived
+  // with a CRC error (paired with their original), CRC errors of flits from this die that no
+  // sent flit pairs with, ack-carrying flits this die sent, DATA flits this die sent that no
+  // ack it received covers yet.
+  longint unsigned mon_nak_in_replay;
+  longint unsigned mon_ack_corrupt;
+  longint unsigned mon_replays;
+  longint unsigned mon_naks_rx;
+  longint unsigned mon_corrupt;
+  longint unsigned mon_unpaired;
+  longint unsigned mon_ack_sent;
+  int unsigned mon_unacked;
 endinterface

@@ -490,6 +490,8 @@ module tb_top_e2e #(
     assign probe.irq = irq[d];
     assign probe.retry_used = u_dut.csr.adp_retry_used;
     assign probe.train_held = u_dut.u_ltsm.head_hold;
+    assign probe.fe_rate = fe_rate[d];
+    assign probe.pll_lock = fe_pll_lock[d];
     assign probe.fdi_tx_beat = u_dut.fdi.tx_valid[dnb_pkg::CL_STR] &&
         u_dut.fdi.tx_ready[dnb_pkg::CL_STR] && !u_dut.fdi.tx_hdr[dnb_pkg::CL_STR];
     // rx_hdr marks header slots among rx_slot[0 .. rx_count-1] only; the bits above are not
@@ -510,7 +512,8 @@ module tb_top_e2e #(
     dnb_e2e_flit_mon #(
         .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
         .RAW_BYTES((CFG.FDI_BYTES == 256) ? 256 : 68),
-        .RX       (1'b0)
+        .RX       (1'b0),
+        .DIE      (d)
     ) u_flit_mon_tx (
         .clk_i      (lclk),
         .valid_i    (rdi_tx_xfer),
@@ -524,7 +527,8 @@ module tb_top_e2e #(
     dnb_e2e_flit_mon #(
         .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
         .RAW_BYTES((CFG.FDI_BYTES == 256) ? 256 : 68),
-        .RX       (1'b1)
+        .RX       (1'b1),
+        .DIE      (d)
     ) u_flit_mon_rx (
         .clk_i      (lclk),
         .valid_i    (u_dut.rdi.rx_valid),
@@ -536,6 +540,43 @@ module tb_top_e2e #(
         .bad_o      (probe.flit_rx_bad)
     );
   end
+
+  // Retry corner cases of both dies, from the flit monitors' logs alone.
+  longint unsigned mon_nak_in_replay[2];
+  longint unsigned mon_ack_corrupt[2];
+  longint unsigned mon_replays[2];
+  longint unsigned mon_naks_rx[2];
+  longint unsigned mon_corrupt[2];
+  longint unsigned mon_unpaired[2];
+  longint unsigned mon_ack_sent[2];
+  int unsigned mon_unacked[2];
+  dnb_e2e_retry_mon u_retry_mon (
+      .clk_i           (lclk),
+      .naks_in_replay_o(mon_nak_in_replay),
+      .ack_corrupt_o   (mon_ack_corrupt),
+      .replays_o       (mon_replays),
+      .naks_rx_o       (mon_naks_rx),
+      .corrupt_o       (mon_corrupt),
+      .unpaired_o      (mon_unpaired),
+      .ack_sent_o      (mon_ack_sent),
+      .unacked_o       (mon_unacked)
+  );
+  assign g_die[0].probe.mon_nak_in_replay = mon_nak_in_replay[0];
+  assign g_die[1].probe.mon_nak_in_replay = mon_nak_in_replay[1];
+  assign g_die[0].probe.mon_ack_corrupt = mon_ack_corrupt[0];
+  assign g_die[1].probe.mon_ack_corrupt = mon_ack_corrupt[1];
+  assign g_die[0].probe.mon_replays = mon_replays[0];
+  assign g_die[1].probe.mon_replays = mon_replays[1];
+  assign g_die[0].probe.mon_naks_rx = mon_naks_rx[0];
+  assign g_die[1].probe.mon_naks_rx = mon_naks_rx[1];
+  assign g_die[0].probe.mon_corrupt = mon_corrupt[0];
+  assign g_die[1].probe.mon_corrupt = mon_corrupt[1];
+  assign g_die[0].probe.mon_unpaired = mon_unpaired[0];
+  assign g_die[1].probe.mon_unpaired = mon_unpaired[1];
+  assign g_die[0].probe.mon_ack_sent = mon_ack_sent[0];
+  assign g_die[1].probe.mon_ack_sent = mon_ack_sent[1];
+  assign g_die[0].probe.mon_unacked = mon_unacked[0];
+  assign g_die[1].probe.mon_unacked = mon_unacked[1];
 
   // Front end and channel models between the dies.
   dnb_fe_pair #(
