@@ -1,9 +1,11 @@
 // dnb_e2e_degrade_test: width and rate degrade at the top (part of dnb_env_pkg). Channel A
 // to B has SPARES + 2 data lanes of module 0 stuck at zeros (more than the spares can replace,
-// fewer than half the lanes), and die A's CTRL offers rate 0 and the Raw format only, written
-// right after reset. The links must train at half width, rate 0, Raw format: both dies'
-// STATUS show it, and random traffic with backpressure is delivered intact (Raw has no CRC or
-// retry; the channel has no bit errors here).
+// fewer than half the lanes), and die A's CTRL offers rate 0 (RATE_CAP 0) and the Raw format
+// only (FMT_MASK with only the Raw bit, registers section), written right after reset. The
+// links must train at half width, rate 0, Raw format: both dies' STATUS show it (format code
+// and mask bit from the formats section's tables, dnb_spec_consts_pkg), and random traffic
+// with backpressure is delivered intact (Raw has no CRC or retry; the channel has no bit
+// errors here).
 class dnb_e2e_degrade_test #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -30,7 +32,7 @@ class dnb_e2e_degrade_test #(
     env.flush();
     ctrl.rst_n <= 1'b1;
     wr(0, "CTRL", fval("CTRL", "LINK_EN", 1) | fval("CTRL", "RATE_CAP", 0) | fval(
-       "CTRL", "FMT_MASK", 7));
+       "CTRL", "FMT_MASK", 32'(dnb_spec_consts_pkg::SPEC_FMT_MASK_RAW)));
     wait_links_up(400000, "degraded training", waited);
     for (int d = 0; d < 2; d++) begin
       rd(d, "STATUS", st);
@@ -43,6 +45,14 @@ class dnb_e2e_degrade_test #(
                 fget(
                     "STATUS", "RATE", st
                 )
+                ));
+      rpt.check(fget("STATUS", "FORMAT", st) == 32'(dnb_spec_consts_pkg::SPEC_FMT_RAW), $sformatf(
+                "die %0d STATUS.FORMAT %0d, expected Raw (%0d)",
+                d,
+                fget(
+                    "STATUS", "FORMAT", st
+                ),
+                dnb_spec_consts_pkg::SPEC_FMT_RAW
                 ));
     end
     traffic(n_bursts, "half width, rate 0, Raw");
