@@ -61,18 +61,25 @@ configurations, lane-accurate data                 ``top_e2e_*``
 Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew``
 mapped out (``DESKEW_DEPTH - 3`` words) on
 every lane, both directions
-Bit errors both ways: nak during replay,           ``top_faults_rf/biterr``
-corrupted flits that may carry acks, nothing lost
+Bit errors both ways: nak during replay,           ``top_faults_rf/biterr`` (counted by the
+corrupted flit that carried an ack, nothing lost   retry monitor ``dnb_e2e_retry_mon`` from
+                                                   the RDI flit logs; each count must be
+                                                   above zero)
 Stuck and crossed lanes repaired by spares; a      ``top_faults_rf/lanes``,
 lane dying in ACTIVE repaired by a retrain;        ``top_faults_rf/dead_lane``,
 reversed wiring; a lane failing right after        ``top_faults_rf/reversal``,
-reversal detect; half width, rate 0, Raw format    ``top_faults_rf/degrade``
+reversal detect; half width, rate 0, Raw format    ``top_faults_rf/degrade`` (``FMT_MASK``
+(read back in ``STATUS``)                          with the Raw bit only)
 Mixed pairs train to the lower rate and width      ``phy_pair_*/mixed``, ``ltsm_*``
 Sideband message ahead of the partner's state      ``ltsm_*/early``, ``phy_pair_*_faults``
                                                    (``early``, ``recover``),
-                                                   ``top_faults_rf/relock``
-Rate change waits for PLL relock                   ``ltsm_*/speed``, the die monitor of
-                                                   ``phy_pair_*``, ``top_faults_rf/relock``
+                                                   ``top_faults_rf/relock`` (from the
+                                                   sideband link model's packet records)
+Rate change waits for PLL relock; rate step-down   ``ltsm_*/speed``, the die monitor of
+at the top                                         ``phy_pair_*``, ``top_faults_rf/relock``
+                                                   (each die's own PLL lock; after reset
+                                                   and in a step-down that bit errors at
+                                                   the trained rate force)
 Lane failing right after reversal detect; lane     ``ltsm_*/lanefail``,
 repair; retrain returns within 4,000 cycles        ``phy_pair_*/lanefail``,
                                                    ``phy_pair_*/retrain``
@@ -110,8 +117,10 @@ PM entry only with the retry buffer empty; PM      ``top_regs_rf/pm`` (L1 and L2
 request with flits unacknowledged; L1 and L2       with flits unacknowledged, the wait
 entry, exit, traffic after, status in registers    measured; exit; traffic after),
                                                    ``top_regs_rf/pm_busy`` (both dies ask
-                                                   under traffic), assertion
+                                                   under traffic; unacknowledged flits
+                                                   counted by the retry monitor), assertion
                                                    ``a_pm_entry_empty`` of ``dnb_lsm_chk``
+                                                   (from the design's retry buffer state)
 Register map: reset values, read-write,            ``regs_map`` (register block, both
 read-only, write-only, ``PSLVERR`` on unmapped     configurations, against the IP-XACT
 offsets and partial writes                         descriptions), ``top_regs_rf/regs`` (both
@@ -233,9 +242,15 @@ byte-stream data checks; such a pair that cannot
 link (no usable width, no locked clock on the
 link modules) fails with ``ERR_TRAIN_FAIL`` first
 Device model of different word widths              ``phy_fe_convert``
-Exclusive pairs through two dies against an        ``prot_exclusive``
+Exclusive pairs through two dies against an        ``prot_exclusive`` (``directed``)
 exclusive monitor (EXOKAY, OKAY after a
 competing write)
+Exclusive fallback: with both pins held by IDs     ``prot_exclusive`` (``fallback``)
+streaming ordinary writes and reads, a third ID's
+exclusive read reaches the partner as an ordinary
+read (ARLOCK 0) within ``EXCL_WAIT`` cycles plus
+the forward latency, answered OKAY; the reads
+behind it and the streams answered
 BREADY held low under single-beat writes;          ``prot_bready_hold``, ``prot_stale_rsp``
 reads answered after the link came back
 A stream packet cut by a link loss closed by an    ``prot_stream_loss``
@@ -398,6 +413,38 @@ Baseband-DFE as well). m27 is proved equivalent by eqy (``equiv.sh``). For sever
 drive the line.
 
 
+Planted bench faults
+--------------------
+
+The rows of ``dv/mutants/bench_faults.tsv`` are deliberate test bugs in the benches, not the
+RTL: each prevents the event a corner-case check needs, or adds a second error of another kind
+to a run listed as a known issue. ``dv/mutants/bench_faults.sh`` applies all rows to one copy of
+the tree, where each is active only with its plusarg ``+bench_fault_<id>`` (the product has
+no such switch), and runs each row's run with its plusarg: the run must FAIL (a PASS would be a
+check that passes without its event, an XFAIL a known-issue rule that hides another error). A
+build error or a time-out is no catch. Command:
+``BUILD_LOCK=<lock file> dv/mutants/bench_faults.sh`` (one top-level build of the copy).
+No row has been run on this revision (the copy's builds were not done); the result column
+says what was run.
+
+=====  ==============================  ==================================================  =========
+Row    Run                             Fault                                               Result
+=====  ==============================  ==================================================  =========
+b1     ``top_faults_rf/biterr``        no bit error on a die's flits within 400 cycles of  not run
+                                       its replay start: no nak during a replay
+b2     ``top_faults_rf/biterr``        no bit error on a die's flits within 60 cycles of   not run
+                                       an ack-carrying flit it sent
+b3     ``top_faults_rf/relock``        die A's PLL keeps its lock through the rate change  not run
+                                       after reset (no relock at die A)
+b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (no          not run
+                                       step-down, no relock in it)
+b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         not run
+                                       request not ahead of die B's state)
+b6     ``prot_domain_reset``           the known-issue run with a second error (2,000      not run
+                                       whole stream packets expected after the reset)
+=====  ==============================  ==================================================  =========
+
+
 Cover points
 ------------
 
@@ -410,7 +457,7 @@ errors; transmit credit levels per class (empty, below a quarter of the pool, be
 quarters, below the pool, full). Each bin is reached by some run of the top-level folders
 (the format bins need both configurations: 256B exists only at Baseband-DFE). Flit kinds
 received and nak during replay are not covergroup bins: ``top_faults_rf/biterr`` counts and
-checks the nak during replay. Verilator's covergroup results are read from its coverage data
+checks the nak during replay and the corrupted ack-carrying flit (retry monitor). Verilator's covergroup results are read from its coverage data
 file; collection and a coverage target are not built yet.
 
 What is not tested here
