@@ -217,10 +217,143 @@ module tb_prot_exclusive;
     read_back(d, 8'd12, w, s);
   endtask
 
+  // Exclusive fallback (protocol section, tracker: exclusive fallback), from die d: IDs 1 and 2
+  // take the two pins with exclusive reads that the partner's SoC answers slowly, and from
+  // then on stream ordinary writes (which keep hitting their pinned write tags, so neither pin
+  // is ever free) and ordinary reads. ID 3's exclusive read then finds no pin: it must reach the
+  // partner's manager port as an ordinary read (ARLOCK 0) within EXCL_WAIT cycles plus the
+  // forward latency of the reads measured before it (twice their maximum, plus 16), and be
+  // answered OKAY on every beat. An ordinary read of ID 4 sent behind it, and every streamed
+  // request, must be answered (nothing stays blocked behind the waiting read).
+  localparam int unsigned EXCL_WAIT = 1024;  // the protocol section's bound, AXI cycles
+  bit fb_on = 1'b0;  // the fallback phase watches die fb_die
+  int unsigned fb_die;
+  bit fb_streaming = 1'b0;  // IDs 1 and 2 stream
+  bit fb_measuring;  // forward latencies of reads are measured
+  bit [MAX_ADDR_BITS-1:0] fb_base;
+  bit [MAX_ADDR_BITS-1:0] fb_z_addr;  // address of ID 3's exclusive read
+  longint unsigned fb_fwd_max;  // AR forward latency of the reads before ID 3's
+  longint unsigned fb_ar_cyc[bit [MAX_ADDR_BITS-1:0]];  // AR handshakes at die fb_die
+  longint unsigned fb_z_sent;
+  longint unsigned fb_z_fwd;
+  bit fb_z_lock;
+  bit fb_z_seen;
+  bit fb_z_done;
+  bit fb_z_resp_bad;
+  int unsigned fb_z_beats;
+  int unsigned fb_n;
+
+  // AR handshakes at die fb_die and at the partner's manager port; R beats of ID 3.
+  always @(posedge u_bench.aclk) begin
+    if (fb_on) begin
+      automatic int unsigned d = fb_die;
+      if (u_bench.env.s_vif[d].ar_valid && u_bench.env.s_vif[d].ar_ready) begin
+        fb_ar_cyc[u_bench.env.s_vif[d].ar_addr] = u_bench.acyc;
+        if (u_bench.env.s_vif[d].ar_addr == fb_z_addr) fb_z_sent = u_bench.acyc;
+      end
+      if (u_bench.env.sub[1-d].vif.ar_valid && u_bench.env.sub[1-d].vif.ar_ready) begin
+        automatic bit [MAX_ADDR_BITS-1:0] a = u_bench.env.sub[1-d].vif.ar_addr;
+        if (a == fb_z_addr) begin
+          fb_z_seen = 1'b1;
+          fb_z_lock = u_bench.env.sub[1-d].vif.ar_lock;
+          fb_z_fwd  = u_bench.acyc - fb_z_sent;
+        end else if (fb_measuring && fb_ar_cyc.exists(a)) begin
+          if (u_bench.acyc - fb_ar_cyc[a] > fb_fwd_max) fb_fwd_max = u_bench.acyc - fb_ar_cyc[a];
+        end
+      end
+      if (u_bench.env.s_vif[d].r_valid && u_bench.env.s_vif[d].r_ready &&
+          u_bench.env.s_vif[d].r_id == 3) begin
+        fb_z_beats++;
+        if (u_bench.env.s_vif[d].r_resp != RESP_OKAY) fb_z_resp_bad = 1'b1;
+        if (u_bench.env.s_vif[d].r_last) fb_z_done = 1'b1;
+      end
+    end
+  end
+
+  // IDs 1 and 2: ordinary writes and reads while fb_streaming, a few queued at a time.
+  always @(posedge u_bench.aclk) begin
+    if (fb_streaming && u_bench.env.mgr[fb_die].pending() < 6) begin
+      automatic bit [MAX_ID_BITS-1:0] id = MAX_ID_BITS'(1 + (fb_n % 2));
+      automatic bit [MAX_ADDR_BITS-1:0] a = fb_base + 48'h100 * (fb_n % 8) + 48'h1000 * id;
+      automatic dnb_axi_seq seq = u_bench.env.seq[fb_die];
+      u_bench.env.mgr[fb_die].send(seq.make(1'b1, id, a, 8'd1, 3'd7, BURST_INCR));
+      if (fb_n % 3 == 0)
+        u_bench.env.mgr[fb_die].send(seq.make(1'b0, id, a, 8'd0, 3'd7, BURST_INCR));
+      fb_n++;
+    end
+  end
+
+  task automatic fallback(int d);
+    dnb_axi_seq seq = u_bench.env.seq[d];
+    dnb_axi_txn t;
+    bit ok;
+    fb_die = d;
+    fb_base = (MAX_ADDR_BITS'(d) << 32) + 48'hC000;
+    fb_z_addr = fb_base + 48'h3000;
+    fb_fwd_max = 0;
+    fb_ar_cyc.delete();
+    fb_z_sent = 0;
+    fb_z_fwd = 0;
+    fb_z_lock = 1'b1;
+    fb_z_seen = 1'b0;
+    fb_z_done = 1'b0;
+    fb_z_resp_bad = 1'b0;
+    fb_z_beats = 0;
+    fb_n = 0;
+    fb_measuring = 1'b1;
+    u_bench.env.sk[1-d].rsp_delay_max = 40;
+    fb_on = 1'b1;
+    // The pins: exclusive reads of IDs 1 and 2, then the streams behind them.
+    for (int i = 1; i <= 2; i++) begin
+      t = seq.make(1'b0, 8'(i), fb_base + 48'h1000 * i + 48'h800, 8'd0, 3'd7, BURST_INCR);
+      t.lock = 1'b1;
+      u_bench.env.mgr[d].send(t);
+    end
+    fb_streaming = 1'b1;
+    repeat (600) @(posedge u_bench.aclk);
+    fb_measuring = 1'b0;
+    // ID 3's exclusive read, and an ordinary read of ID 4 behind it.
+    t = seq.make(1'b0, 8'd3, fb_z_addr, 8'd0, 3'd7, BURST_INCR);
+    t.lock = 1'b1;
+    u_bench.env.mgr[d].send(t);
+    u_bench.env.mgr[d].send(seq.make(1'b0, 8'd4, fb_base + 48'h3800, 8'd0, 3'd7, BURST_INCR));
+    for (int c = 0; c < 8 * EXCL_WAIT && !fb_z_done; c++) @(posedge u_bench.aclk);
+    fb_streaming = 1'b0;
+    rpt.check(fb_fwd_max != 0, $sformatf("die %0d fallback: no read forward latency measured", d));
+    rpt.check(fb_z_seen && fb_z_done, $sformatf(
+              "die %0d fallback: ID 3's exclusive read not sent or not answered within %0d cycles",
+              d,
+              8 * EXCL_WAIT
+              ));
+    rpt.check(!fb_z_lock, $sformatf(
+              "die %0d fallback: ID 3's read reached the partner with ARLOCK 1 (no fallback)", d));
+    rpt.check(fb_z_fwd <= EXCL_WAIT + 2 * fb_fwd_max + 16, $sformatf(
+              "die %0d fallback: ID 3's read at the partner %0d cycles after its AR, bound %0d",
+              d,
+              fb_z_fwd,
+              EXCL_WAIT + 2 * fb_fwd_max + 16
+              ));
+    rpt.check(
+        fb_z_beats == 1 && !fb_z_resp_bad, $sformatf(
+        "die %0d fallback: ID 3's read answered with %0d beats, not 1 beat OKAY", d, fb_z_beats));
+    rpt.info($sformatf(
+             "die %0d fallback: ID 3's read forwarded after %0d cycles (reads before: at most %0d)",
+             d,
+             fb_z_fwd,
+             fb_fwd_max
+             ));
+    u_bench.wait_quiet(200000, ok);
+    rpt.check(ok, $sformatf("die %0d fallback: not every request answered afterwards", d));
+    fb_on = 1'b0;
+    u_bench.env.sk[1-d].rsp_delay_max = 6;
+  endtask
+
   initial begin
     bit ok;
     int unsigned ok_before;
     rpt = new("prot_exclusive");
+    fb_on = 1'b0;
+    fb_streaming = 1'b0;
     n_exokay = 0;
     n_okay = 0;
     u_bench.wait_ready();
@@ -233,6 +366,15 @@ module tb_prot_exclusive;
       u_bench.env.sk[d].ready_pct = 80;
       u_bench.env.sk[d].rsp_delay_max = 6;
       u_bench.env.sk[d].err_pct = 0;
+    end
+    if ($test$plusargs("fallback")) begin
+      for (int d = 0; d < 2; d++) fallback(d);
+      u_bench.env.final_check();
+      u_bench.u_loop.rpt.summary();
+      rpt.summary();
+      u_bench.done = 1'b1;
+      dnb_dv_report::final_report("prot_exclusive");
+      $finish;
     end
     for (int d = 0; d < 2; d++) directed(d);
     rpt.check(n_exokay != 0 && n_okay != 0, $sformatf(

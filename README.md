@@ -344,3 +344,9 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
+20. `prot_exclusive/fallback` (known issue): the bench is meant to hold both pins busy (IDs 1
+    and 2 streaming ordinary writes and reads behind their exclusive reads) so that ID 3's
+    exclusive read must fall back to an ordinary read within `EXCL_WAIT`; on seeds 1 and 2 a
+    pin was free 26 to 28 cycles after ID 3's AR, the read went out exclusive (ARLOCK 1) and
+    the fallback was not reached. The bench must keep the pinned tags busy (an exclusive read
+    still outstanding when its ID's writes start, longer partner response delays).
