@@ -424,8 +424,13 @@ no such switch), and runs each row's run with its plusarg: the run must FAIL (a 
 check that passes without its event, an XFAIL a known-issue rule that hides another error). A
 build error or a time-out is no catch. Command:
 ``BUILD_LOCK=<lock file> dv/mutants/bench_faults.sh`` (one top-level build of the copy).
-No row has been run on this revision (the copy's builds were not done); the result column
-says what was run.
+Rows b1 to b5 have not been run on this revision (their copy's top-level build was not done).
+Row b6 was run by hand in the copy made by the script (``RUN_ID`` of its build, the row's
+plusarg added to the copy's ``test.cfg`` ARGS, ``dv/bin/run_test.sh prot_domain_reset``): both
+seeds XFAIL, so the row is missed. The known failure's assertion stops the simulation at
+670 us, before the planted check runs: a known-issue run that stops at its known error
+cannot show a later error of another kind. A planted error placed before the known failure
+would test the rule; such a row is not written yet.
 
 =====  ==============================  ==================================================  =========
 Row    Run                             Fault                                               Result
@@ -440,8 +445,8 @@ b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (n
                                        step-down, no relock in it)
 b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         not run
                                        request not ahead of die B's state)
-b6     ``prot_domain_reset``           the known-issue run with a second error (2,000      not run
-                                       whole stream packets expected after the reset)
+b6     ``prot_domain_reset``           the known-issue run with a second error (2,000      missed
+                                       whole stream packets expected after the reset)      (XFAIL)
 =====  ==============================  ==================================================  =========
 
 

@@ -8,7 +8,7 @@
 # is not a catch. The copy's runs without any plusarg are the baseline and must not FAIL
 # other than as the product's.
 # Columns: id, file, old text, new text ("\n" for a line break), test folder, run label
-# (empty: all runs), what the fault does.
+# ("-": all runs), what the fault does.
 # Prints one line per row, CAUGHT or MISSED with the run's verdicts, and "N caught, N missed";
 # exit status 1 when a row is missed or cannot be applied. BUILD_DIR (default
 # build/bench_faults) holds the copy; BUILD_LOCK=<file> takes that lock around each build of a
@@ -45,6 +45,7 @@ run_id="bf$$"
 while IFS=$'\t' read -r id file old new test label what; do
   case "$id" in "#"* | "") continue ;; esac
   if [ -n "${BENCH_FAULT_ROWS:-}" ] && [[ " $BENCH_FAULT_ROWS " != *" $id "* ]]; then continue; fi
+  [ "$label" = "-" ] && label=""
   # The row's plusarg goes into the copy's test.cfg ARGS (not part of the build key).
   cfg="$copy/dv/tests/$test/test.cfg"
   cp "$cfg" "$cfg.orig"
@@ -58,13 +59,15 @@ while IFS=$'\t' read -r id file old new test label what; do
     >"$out/$id.txt" 2>&1
   mv "$cfg.orig" "$cfg"
   verdicts="$(grep -E "^(PASS|FAIL|XFAIL|XPASS) " "$out/$id.txt" | cut -d' ' -f1-3 | tr '\n' ';')"
-  if grep -q -E "^(PASS|XFAIL) " "$out/$id.txt" || ! grep -q "^FAIL " "$out/$id.txt" ||
+  # Caught only when a run ran and failed: a missing run, a build error or a time-out is not.
+  if grep -q -E "^(PASS|XFAIL) " "$out/$id.txt" || ! grep -q -E "^FAIL .* seed=" "$out/$id.txt" ||
     grep -q -e "build error" -e "rc=124" "$out/$id.txt"; then
     echo "MISSED $id ($what): $verdicts"
     missed=$((missed + 1))
   else
     echo "CAUGHT $id ($what): $verdicts"
-    grep -h -E "^ERROR" "$copy/build/tests/$test"/run*"${label}"*.log 2>/dev/null |
+    logs=("$copy/build/tests/$test"/run*"${label}"*.log)
+    grep -h -E "^ERROR|known issue listed" "$out/$id.txt" "${logs[@]}" 2>/dev/null |
       sort -u | head -n 4 | sed 's/^/  /'
     caught=$((caught + 1))
   fi
