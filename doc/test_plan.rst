@@ -61,18 +61,25 @@ configurations, lane-accurate data                 ``top_e2e_*``
 Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew``
 mapped out (``DESKEW_DEPTH - 3`` words) on
 every lane, both directions
-Bit errors both ways: nak during replay,           ``top_faults_rf/biterr``
-corrupted flits that may carry acks, nothing lost
+Bit errors both ways: nak during replay,           ``top_faults_rf/biterr`` (counted by the
+corrupted flit that carried an ack, nothing lost   retry monitor ``dnb_e2e_retry_mon`` from
+                                                   the RDI flit logs; each count must be
+                                                   above zero)
 Stuck and crossed lanes repaired by spares; a      ``top_faults_rf/lanes``,
 lane dying in ACTIVE repaired by a retrain;        ``top_faults_rf/dead_lane``,
 reversed wiring; a lane failing right after        ``top_faults_rf/reversal``,
-reversal detect; half width, rate 0, Raw format    ``top_faults_rf/degrade``
+reversal detect; half width, rate 0, Raw format    ``top_faults_rf/degrade`` (``FMT_MASK``
+(read back in ``STATUS``)                          with the Raw bit only)
 Mixed pairs train to the lower rate and width      ``phy_pair_*/mixed``, ``ltsm_*``
 Sideband message ahead of the partner's state      ``ltsm_*/early``, ``phy_pair_*_faults``
                                                    (``early``, ``recover``),
-                                                   ``top_faults_rf/relock``
-Rate change waits for PLL relock                   ``ltsm_*/speed``, the die monitor of
-                                                   ``phy_pair_*``, ``top_faults_rf/relock``
+                                                   ``top_faults_rf/relock`` (from the
+                                                   sideband link model's packet records)
+Rate change waits for PLL relock; rate step-down   ``ltsm_*/speed``, the die monitor of
+at the top                                         ``phy_pair_*``, ``top_faults_rf/relock``
+                                                   (each die's own PLL lock; after reset
+                                                   and in a step-down that bit errors at
+                                                   the trained rate force)
 Lane failing right after reversal detect; lane     ``ltsm_*/lanefail``,
 repair; retrain returns within 4,000 cycles        ``phy_pair_*/lanefail``,
                                                    ``phy_pair_*/retrain``
@@ -117,8 +124,10 @@ PM entry only with the retry buffer empty; PM      ``top_regs_rf/pm`` (L1 and L2
 request with flits unacknowledged; L1 and L2       with flits unacknowledged, the wait
 entry, exit, traffic after, status in registers    measured; exit; traffic after),
                                                    ``top_regs_rf/pm_busy`` (both dies ask
-                                                   under traffic), assertion
+                                                   under traffic; unacknowledged flits
+                                                   counted by the retry monitor), assertion
                                                    ``a_pm_entry_empty`` of ``dnb_lsm_chk``
+                                                   (from the design's retry buffer state)
 Register map: reset values, read-write,            ``regs_map`` (register block, both
 read-only, write-only, ``PSLVERR`` on unmapped     configurations, against the IP-XACT
 offsets and partial writes                         descriptions), ``top_regs_rf/regs`` (both
@@ -267,9 +276,15 @@ byte-stream data checks; such a pair that cannot
 link (no usable width, no locked clock on the
 link modules) fails with ``ERR_TRAIN_FAIL`` first
 Device model of different word widths              ``phy_fe_convert``
-Exclusive pairs through two dies against an        ``prot_exclusive``
+Exclusive pairs through two dies against an        ``prot_exclusive`` (``directed``)
 exclusive monitor (EXOKAY, OKAY after a
 competing write)
+Exclusive fallback: with both pins held by IDs     ``prot_exclusive`` (``fallback``)
+streaming ordinary writes and reads, a third ID's
+exclusive read reaches the partner as an ordinary
+read (ARLOCK 0) within ``EXCL_WAIT`` cycles plus
+the forward latency, answered OKAY; the reads
+behind it and the streams answered
 BREADY held low under single-beat writes;          ``prot_bready_hold``, ``prot_stale_rsp``
 reads answered after the link came back
 A stream packet cut by a link loss closed by an    ``prot_stream_loss``
@@ -449,8 +464,8 @@ instantiates the file but does not drive the line; the ``extra.tsv`` tests drive
 Coverage
 --------
 
-``make coverage`` reports the coverage of the suite's own runs, not of a second suite: CI runs
-``COVERAGE=1 make test``, which builds every bench with Verilator's ``--coverage-line
+``make coverage`` reports the coverage of the suite's own runs, not of a second suite: it runs
+``make test``'s runs with ``COVERAGE=1``, which builds every bench with Verilator's ``--coverage-line
 --coverage-expr --coverage-user`` (a build of its own, apart from the uninstrumented one) and
 lets every run write its own data file (``run_<label>_seed<n>.dat`` next to its log); then
 ``make coverage`` (``dv/coverage/report.py``) merges the files with ``verilator_coverage``
@@ -475,6 +490,43 @@ combination of a condition's terms that decides its value). Toggle coverage is n
   property; each must be reached, except those listed as known, each with its reason
   (README, known issues), which fail the target once reached. A point of the data that the
   list does not name fails it too.
+
+Planted bench faults
+--------------------
+
+The rows of ``dv/mutants/bench_faults.tsv`` are deliberate test bugs in the benches, not the
+RTL: each prevents the event a corner-case check needs, or adds a second error of another kind
+to a run listed as a known issue. ``dv/mutants/bench_faults.sh`` applies all rows to one copy of
+the tree, where each is active only with its plusarg ``+bench_fault_<id>`` (the product has
+no such switch), and runs each row's run with its plusarg: the run must FAIL (a PASS would be a
+check that passes without its event, an XFAIL a known-issue rule that hides another error). A
+build error or a time-out is no catch. Command:
+``BUILD_LOCK=<lock file> dv/mutants/bench_faults.sh`` (one top-level build of the copy).
+Rows b1 to b5 have not been run on this revision (their copy's top-level build was not done).
+Row b6 was run by hand in the copy made by the script (``RUN_ID`` of its build, the row's
+plusarg added to the copy's ``test.cfg`` ARGS, ``dv/bin/run_test.sh prot_domain_reset``): both
+seeds XFAIL, so the row is missed. The known failure's assertion stops the simulation at
+670 us, before the planted check runs: a known-issue run that stops at its known error
+cannot show a later error of another kind. A planted error placed before the known failure
+would test the rule; such a row is not written yet.
+
+=====  ==============================  ==================================================  =========
+Row    Run                             Fault                                               Result
+=====  ==============================  ==================================================  =========
+b1     ``top_faults_rf/biterr``        no bit error on a die's flits within 400 cycles of  not run
+                                       its replay start: no nak during a replay
+b2     ``top_faults_rf/biterr``        no bit error on a die's flits within 60 cycles of   not run
+                                       an ack-carrying flit it sent
+b3     ``top_faults_rf/relock``        die A's PLL keeps its lock through the rate change  not run
+                                       after reset (no relock at die A)
+b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (no          not run
+                                       step-down, no relock in it)
+b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         not run
+                                       request not ahead of die B's state)
+b6     ``prot_domain_reset``           the known-issue run with a second error (2,000      missed
+                                       whole stream packets expected after the reset)      (XFAIL)
+=====  ==============================  ==================================================  =========
+
 
 Cover points
 ------------
@@ -503,6 +555,8 @@ refusal is not a bin of the top-level covergroups): a partner that refuses L1
 past the substate timeout and left by reset to a new bring-up (``pm_l2``), and the
 MT_LINKSPEED failure at the lowest rate (``speed_fail``); the PHY pair bench
 (``phy_pair_rfctl_hard/vlddeskew``) a valid lane failing during the deskew search.
+Flit kinds received and nak during replay are not covergroup bins: ``top_faults_rf/biterr``
+counts and checks the nak during replay and the corrupted ack-carrying flit (retry monitor).
 
 What is not tested here
 -----------------------

@@ -403,3 +403,9 @@ and do not fail `make test`.
     minutes with 4 jobs on 8 cores) runs in `make regress`, not in `.ci/run`: on two cores it
     would add roughly 50 minutes (estimated from that run, not measured), past the 100 with
     coverage.
+21. `prot_exclusive/fallback` (known issue): the bench is meant to hold both pins busy (IDs 1
+    and 2 streaming ordinary writes and reads behind their exclusive reads) so that ID 3's
+    exclusive read must fall back to an ordinary read within `EXCL_WAIT`; on seeds 1 and 2 a
+    pin was free 26 to 28 cycles after ID 3's AR, the read went out exclusive (ARLOCK 1) and
+    the fallback was not reached. The bench must keep the pinned tags busy (an exclusive read
+    still outstanding when its ID's writes start, longer partner response delays).
