@@ -342,8 +342,10 @@ module dnb_phy_deskew #(
     end
   end
 
+  // A start clears the count in its own cycle: the marker flags it clears are gone in the next,
+  // so a count left running would end a search restarted close to its deadline at once.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || (state_q != DS_SEARCH) || !any_seen_q) begin
+    if (!rst_ni || deskew_start_i || (state_q != DS_SEARCH) || !any_seen_q) begin
       tmo_q <= '0;
     end else if (rx_word_valid_i[0] && (tmo_q != TmoWords)) begin
       tmo_q <= tmo_q + 1'b1;
