@@ -243,8 +243,8 @@ valid lane, lost and corrupted training            ``phy_pair_4x16``
 messages, partner restart, RDI latency on a
 repaired link; 4 x 16 lanes
 Receive deskew alone: skews up to DESKEW_DEPTH-3   ``phy_deskew_rfctl`` (``skew``,
-words align in lock-step, a lane beyond is         ``restart_early``; ``restart_late`` is a
-mapped out; a search restarted before or after     known issue)
+words align in lock-step, a lane beyond is         ``restart_early``, ``restart_late``)
+mapped out; a search restarted before or after
 its deadline aligns from the new markers
 Lost, corrupted or repeated training message:      ``phy_pair_rfctl_sbsweep``,
 each request and response of either die once,      ``phy_pair_bbdfe_sbsweep`` (fewer
