@@ -38,6 +38,13 @@ module dnb_prot_tracker_rec_chk #(
   int unsigned ref_rem[N];  // per tag: beats the oldest read still owes
   int unsigned ref_beats[N][$];  // per tag: beats of each read, oldest first
   logic [N-1:0] used_q;  // records in use
+  // The model starts at the first reset: before it the tracker's registers hold their random
+  // power-up values, which no list describes.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     int unsigned t;
@@ -50,7 +57,7 @@ module dnb_prot_tracker_rec_chk #(
         ref_beats[i].delete();
         rem[i] = 0;
       end
-    end else begin
+    end else if (reset_seen) begin
       for (int unsigned i = 0; i < N; i++) begin
         if (ref_rec[i].size() != int'(rd_cnt_q[i]))
           $error(
