@@ -398,7 +398,7 @@ lines, m32 to m35 were drawn in their place):
 Row    File (class)                          Fault                           Result
 =====  ====================================  ==============================  =======================
 m01    ltsm/dnb_ltsm_rate.sv (ctrl)          invert condition                killed
-m02    phy/dnb_phy_deskew.sv (data)          1'b0 -> 1'b1                    killed (phy_deskew_rfctl)
+m02    phy/dnb_phy_deskew.sv (data)          1'b0 -> 1'b1                    survived (equivalent?) 
 m03    regs/dnb_regs_file.sv (ctrl)          && -> ||                        killed
 m04    adapter/dnb_lsm.sv (data)             invert condition                killed
 m05    prot_rx/dnb_prot_rx_req.sv (ctrl)     drop && term                    killed
@@ -444,7 +444,11 @@ restarted ``DESKEW_DEPTH - 3`` words after a marker maps every lane out), m14 an
 partner's LM_ACTIVE_RSP; FLIT_TX one above the flits sent), m24 by
 ``adapter_hang_rfctl/pm_alone`` (an LM_PM_ACK with no LM_PM_REQ to answer), m32 by
 ``phy_pair_rfctl_repair/clkdead`` (the repaired clock lost again: TRAINERROR). Expected counts
-of a whole run: 28 killed, 2 survived (known issues), 1 equivalent. These counts are not
+of a whole run before the deadline-count fix: 28 killed, 2 survived (known issues), 1
+equivalent. The fix (a deskew start clears the deadline count in its own cycle) makes m02
+equivalent by reasoning (``known.tsv``): run alone after it, m02 survives
+``phy_pair_rfctl/basic`` and ``phy_deskew_rfctl/restart_early``, so the expected counts are 27
+killed, 3 survived (known issues: m02, m20, m31), 1 equivalent. These counts are not
 measured by the target: a whole run on this revision's tables, on a machine shared with
 other builds (load about 40 on 8 cores), had passed 9 of its 10 baselines after 45 minutes
 and was stopped before any row finished. Half of the drawn rows are control (15) and half

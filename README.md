@@ -359,10 +359,13 @@ and do not fail `make test`.
     of the transmit bridge (an AW handed to the tracker only while the AW header FIFO is
     empty: 4 KB writes carry one AW per 32 or 128 beats, so no throughput figure with a target
     drops; the specification states no AW acceptance rate and no target for short bursts).
-    None is waived; m27 is proved equivalent by eqy. m02, m14, m22, m24 and m32 are killed by
-    the tests listed for them in `dv/mutants/extra.tsv` (`phy_deskew_rfctl/restart_early`,
-    `adapter_hang_rfctl/rsp_late` and `pm_alone`, `phy_pair_rfctl_repair/clkdead`), each
-    shown on its row alone (`MUTANT_ROWS`); a whole `make mutants` run of this revision was
+    m02 (the deskew's any-marker flag set by a start) survives again since the deadline-count
+    fix of this revision (a start clears the count in its own cycle), which makes it
+    equivalent by reasoning (`dv/mutants/known.tsv`), not proved by eqy; before that fix
+    `phy_deskew_rfctl/restart_early` killed it. None is waived; m27 is proved equivalent by
+    eqy. m14, m22, m24 and m32 are killed by the tests listed for them in
+    `dv/mutants/extra.tsv` (`adapter_hang_rfctl/rsp_late` and `pm_alone`,
+    `phy_pair_rfctl_repair/clkdead`), each shown on its row alone (`MUTANT_ROWS`); a whole `make mutants` run of this revision was
     stopped unfinished on the shared machine, so its counts are not measured (test plan,
     mutant section). m06, m12, m15 and
     m16 left the table when this revision rewrote their lines; m32 to m35 were drawn in their
