@@ -7,12 +7,12 @@ SV_FILES := $(shell git ls-files '*.sv' '*.svh' 2>/dev/null)
 VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs regs test elab perf \
-  core clean formal mutants
+.PHONY: all lint lint-verilator lint-slang lint-format lint-sw lint-regs lint-syn-tops regs \
+  test elab perf core clean formal mutants
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-sw lint-regs
+lint: lint-verilator lint-slang lint-format lint-sw lint-regs lint-syn-tops
 
 lint-verilator:
 	@for c in $(CONFIGS); do \
@@ -27,6 +27,19 @@ lint-slang:
 	  slang --quiet -f rtl/dnb_rtl.f -f dv/chk/dnb_chk.f --top dnb_d2d_top -G CONFIG=\"$$c\" \
 	    || exit 1; \
 	done
+
+# The units' synthesis tops for make pnr (syn/pnr/syn_tops.f): generated files up to date, and
+# each linted by both front ends in both configurations (lint/verilator_syn_tops.vlt: a top
+# leaves the interface signals outside its unit's modports unused).
+SYN_TOPS := $(basename $(notdir $(shell grep -v '^//' syn/pnr/syn_tops.f 2>/dev/null)))
+lint-syn-tops:
+	@python3 syn/pnr/gen_syn_top.py --check --all
+	@for t in $(SYN_TOPS); do for c in $(CONFIGS); do \
+	  echo "lint: $$t CONFIG=$$c"; \
+	  verilator --lint-only -Wall --timing lint/verilator_waivers.vlt lint/verilator_syn_tops.vlt \
+	    -f rtl/dnb_rtl.f -f syn/pnr/syn_tops.f --top-module $$t -GCONFIG=\"$$c\" || exit 1; \
+	  slang --quiet -f rtl/dnb_rtl.f -f syn/pnr/syn_tops.f --top $$t -G CONFIG=\"$$c\" || exit 1; \
+	done; done
 
 # --verify only reports the files that would change (with --inplace it takes many files and
 # still writes nothing).
@@ -174,3 +187,60 @@ pnr:
 	    RUN_LOG_NAME_STEM=corners run > /dev/null 2>&1 \
 	    || { echo "corner timing failed for $$u (see $$d/corners.log)"; bad=1; }; \
 	done; python3 syn/pnr/report.py $(PNR_DIR) $(PNR_UNITS) && exit $$bad
+
+# netlist-test (not in CI): RF-control's synthesized netlist of the whole design (make synth
+# SYNTH_CONFIGS=RFCTL; NETLIST names another) with the platform's standard-cell models.
+# 1. Icarus, from X: dv/netlist/tb_netlist_reset.sv, every control output known after reset
+#    (the platform's *RVT*.v models and empty.v; macro models driving X after a cycle without
+#    a read).
+# 2. Verilator: tb_top_e2e with the netlist in place of the RTL top (dv/netlist/dnb_d2d_top.sv,
+#    the RTL top's header around the netlist), one run of the mixed
+#    test (NETLIST_ARGS), with the platform's combinational models, its flow's dff.v and the
+#    project's models of the other sequential cells it uses (dv/netlist, dv/models/tech); the
+#    macro models hold their read data while not read, as the integration section requires of
+#    the macros (NETLIST_VDEFS=+define+DNB_MACRO_X_UNREAD drives X instead).
+NETLIST ?= $(SYNTH_DIR)/results/asap7/dnb_d2d/RFCTL/1_2_yosys.v
+NL_DIR := $(abspath $(BUILD))/netlist
+NL_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NL_MACROS := $(wildcard dv/models/tech/fake*.sv)
+NETLIST_ARGS ?= +test=mixed +bursts=12 +seed=1
+NETLIST_VDEFS ?=
+
+.PHONY: netlist-test netlist-reset netlist-e2e
+netlist-test: netlist-reset netlist-e2e
+
+$(NL_DIR)/dnb_d2d_top_netlist.v: $(NETLIST)
+	@mkdir -p $(NL_DIR)
+	@sed 's/^module dnb_d2d_top(/module dnb_d2d_top_netlist(/' $< > $@
+	@grep -q '^module dnb_d2d_top_netlist(' $@ || { echo "netlist-test: no dnb_d2d_top in $<"; \
+	  rm -f $@; exit 1; }
+
+netlist-reset: $(NL_DIR)/dnb_d2d_top_netlist.v
+	@echo "netlist-test: Icarus, RF-control netlist from X"
+	@iverilog -g2012 -DDNB_MACRO_X_UNREAD -o $(NL_DIR)/reset.vvp -s tb_netlist_reset \
+	  $(wildcard $(NL_CELLS)/*RVT*.v) $(NL_CELLS)/empty.v $(NL_MACROS) $< \
+	  dv/netlist/tb_netlist_reset.sv > $(NL_DIR)/reset_build.log 2>&1 \
+	  || { cat $(NL_DIR)/reset_build.log; exit 1; }
+	@! grep -i "warning: port" $(NL_DIR)/reset_build.log
+	@vvp -n $(NL_DIR)/reset.vvp > $(NL_DIR)/reset.log 2>&1; tail -3 $(NL_DIR)/reset.log
+	@grep -q "^TEST PASSED" $(NL_DIR)/reset.log && ! grep -q "TEST FAILED" $(NL_DIR)/reset.log
+
+netlist-e2e: $(NL_DIR)/dnb_d2d_top_netlist.v
+	@echo "netlist-test: Verilator, tb_top_e2e with the RF-control netlist"
+	@{ echo "-f rtl/pkg/pkg.f"; echo "-f rtl/if/if.f"; echo "-f dv/common/dnb_dv.f"; \
+	  echo "-f dv/agents/axi/axi_agents.f"; echo "-f dv/models/fe/dnb_fe.f"; \
+	  for f in AO INVBUF OA SIMPLE; do ls $(NL_CELLS)/asap7sc7p5t_$${f}_RVT_*.v; done; \
+	  echo "$(NL_CELLS)/dff.v"; echo "$(NL_CELLS)/empty.v"; \
+	  echo "dv/models/tech/ICGx1_ASAP7_75t_R.sv"; echo "dv/netlist/DFFHQx4_ASAP7_75t_R.sv"; \
+	  echo "$(NL_MACROS)" | tr ' ' '\n'; echo "$(NL_DIR)/dnb_d2d_top_netlist.v"; \
+	  echo "dv/netlist/dnb_d2d_top.sv"; \
+	  grep -v -e '^//' -e 'dnb_env_bind.sv' dv/env/env.f; } > $(NL_DIR)/files.f
+	@/usr/bin/time -v -o $(NL_DIR)/e2e_build.time verilator --binary --timing --assert \
+	  -j $(or $(VERILATOR_JOBS),2) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  --x-assign unique --x-initial unique -Irtl/pkg -Irtl/if --top-module tb_top_e2e -GCONFIG=\"RFCTL\" \
+	  $(NETLIST_VDEFS) -Mdir $(NL_DIR)/obj -f $(NL_DIR)/files.f > $(NL_DIR)/e2e_build.log 2>&1 \
+	  || { tail -30 $(NL_DIR)/e2e_build.log; exit 1; }
+	@/usr/bin/time -v -o $(NL_DIR)/e2e_run.time $(NL_DIR)/obj/Vtb_top_e2e +verilator+rand+reset+2 \
+	  +verilator+seed+1 $(NETLIST_ARGS) > $(NL_DIR)/e2e.log 2>&1; tail -5 $(NL_DIR)/e2e.log
+	@grep -q "TEST PASSED" $(NL_DIR)/e2e.log && ! grep -q -e "TEST FAILED" -e "%Error" \
+	  $(NL_DIR)/e2e.log
