@@ -292,8 +292,9 @@ those of an idle machine:
   final report and the per-corner timing (``syn/pnr/corners.tcl``) were still running when
   the session ended, so its slow- and fast-corner slacks after routing are not measured.
 * ``regs``: placed and through clock tree synthesis; at the slow corner the flow's repair
-  left setup violations on 4 endpoints, worst -1,060 ps, TNS -4,239 ps: every one a crossing
-  path from a port of the other clock's domain into the first flop of a synchronizer, e.g.
+  left setup violations on 4 endpoints, worst -1,060 ps, TNS -4,239 ps. The worst is a
+  crossing path from a port of the other clock's domain into the first flop of a
+  synchronizer (the other three were not traced; the TNS suggests the same kind): from
   ``prst_ni`` (APB domain, input delay 3,000 ps: 30% of the 10,000 ps period) into
   ``u_regs.u_apb.u_sync.u_sync_abort.sync_q[0]``, bounded by the crossing bound of 2,000 ps:
   an input delay above the bound cannot be met by any logic. Inside the design that port is

@@ -249,13 +249,15 @@ and do not fail `make test`.
 3. AXI to AXI latency is 27 cycles (`make perf`), within the target of 32 and above the aim
    of 26.
 4. Area and timing are not signed off. `make pnr` (RF-control unit by unit) has not passed:
-   in its one run, under a heavily loaded machine, the LTSM placed and met timing through
-   clock tree synthesis and its routing was not finished; the register block misses setup by
-   -1,060 ps at the slow corner on crossing paths from a port of the other clock's domain into a
+   in its one run, under a heavily loaded machine, the LTSM placed, met timing through clock
+   tree synthesis and routed with no router DRC violation, its timing after routing not
+   measured; the register block misses setup by -1,060 ps at the slow corner after clock tree
+   synthesis, worst on a crossing path from a port of the other clock's domain into a
    synchronizer (the 30% port delay of the 100 MHz APB clock, 3,000 ps, exceeds the 2,000 ps
-   crossing bound; a constraint question, not a logic path, not changed here); the sideband
-   controller, tracker, transmit bridge and PHY were not run; the adapter and receive bridge
-   are past 40,000 cells and are not laid out (implementation section, "Layout").
+   crossing bound: a constraint question, not a logic path; not changed here) and its routing
+   did not finish; the sideband controller, tracker, transmit bridge and PHY were not run; the
+   adapter and receive bridge are past 40,000 cells and are not laid out (implementation
+   section, "Layout").
    `make netlist-test` has not run: the RF-control synthesis it needs did not finish in the
    session. `make synth` at RF-control
    on this revision's RTL: positive setup slack on every clock before placement (worst +538 ps,
