@@ -289,8 +289,11 @@ those of an idle machine:
   slow corner after clock tree synthesis (the flow's repair found none), routed with no
   router DRC violation (523 after the first detailed-routing iteration, 0 after the sixth) and
   no antenna violation; detailed routing took 55 minutes and 4.3 GB at its peak. The flow's
-  final report and the per-corner timing (``syn/pnr/corners.tcl``) were still running when
-  the session ended, so its slow- and fast-corner slacks after routing are not measured.
+  final report on the routed unit (extracted parasitics, both corners ``WC`` and ``BC``
+  together): 3,115 standard cells, 383 um2, 43% utilization, worst setup slack +244 ps,
+  worst hold slack +45 ps, no violating endpoint. The per-corner split
+  (``syn/pnr/corners.tcl``), the routing check and ``syn/pnr/report.py``'s table were not
+  run to the end in the session, so the unit has not passed ``make pnr`` as a target.
 * ``regs``: placed and through clock tree synthesis; at the slow corner the flow's repair
   left setup violations on 4 endpoints, worst -1,060 ps, TNS -4,239 ps. The worst is a
   crossing path from a port of the other clock's domain into the first flop of a
