@@ -288,12 +288,19 @@ those of an idle machine:
   and tap cells, 42% utilization after placement): placed, no setup or hold violation at the
   slow corner after clock tree synthesis (the flow's repair found none), routed with no
   router DRC violation (523 after the first detailed-routing iteration, 0 after the sixth) and
-  no antenna violation; detailed routing took 55 minutes and 4.3 GB at its peak. The flow's
-  final report on the routed unit (extracted parasitics, both corners ``WC`` and ``BC``
-  together): 3,115 standard cells, 383 um2, 43% utilization, worst setup slack +244 ps,
-  worst hold slack +45 ps, no violating endpoint. The per-corner split
-  (``syn/pnr/corners.tcl``), the routing check and ``syn/pnr/report.py``'s table were not
-  run to the end in the session, so the unit has not passed ``make pnr`` as a target.
+  no antenna violation; detailed routing took 55 minutes and 4.3 GB at its peak. ``syn/pnr/report.py`` on it
+  (the flow run with ``DNB_UNIT=ltsm`` to ``finish``, then ``syn/pnr/corners.tcl``, the two
+  steps of ``make pnr``, started by hand):
+
+  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  =====  ======
+  Unit  Cells  Macros  um2   Util    WNS WC  TNS WC   Hold    WNS BC  TNS BC   Hold  DRC  Unrouted  Time   Memory
+                                                      WC                       BC
+  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  =====  ======
+  ltsm  3,115  0       383   43%     +244    0        +91     +526    0        +45   0    0         1:52   4.4 GB
+  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  =====  ======
+
+  Slacks in ps; no endpoint violates setup or hold; 2,979 signal nets, all routed. Run time
+  (h:mm) and peak memory of the flow run (``/usr/bin/time -v``).
 * ``regs``: placed and through clock tree synthesis; at the slow corner the flow's repair
   left setup violations on 4 endpoints, worst -1,060 ps, TNS -4,239 ps. The worst is a
   crossing path from a port of the other clock's domain into the first flop of a

@@ -249,10 +249,9 @@ and do not fail `make test`.
 3. AXI to AXI latency is 27 cycles (`make perf`), within the target of 32 and above the aim
    of 26.
 4. Area and timing are not signed off. `make pnr` (RF-control unit by unit) has not passed:
-   in its one run, under a heavily loaded machine, the LTSM placed, met timing through clock
-   tree synthesis and routed with no router DRC violation, worst slack after routing +244 ps setup and
-   +45 ps hold over both corners (the flow's final report; the per-corner script and the
-   report table were not run to the end); the register block misses setup by -1,060 ps at the slow corner after clock tree
+   in its one run, under a heavily loaded machine, the LTSM routed with no router DRC
+   violation and no unrouted net, setup and hold positive at both corners (WC +244/+91 ps,
+   BC +526/+45 ps; `syn/pnr/report.py` passes on it); the register block misses setup by -1,060 ps at the slow corner after clock tree
    synthesis, worst on a crossing path from a port of the other clock's domain into a
    synchronizer (the 30% port delay of the 100 MHz APB clock, 3,000 ps, exceeds the 2,000 ps
    crossing bound: a constraint question, not a logic path; not changed here) and its routing
