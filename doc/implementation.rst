@@ -288,8 +288,8 @@ those of an idle machine:
   and tap cells, 42% utilization after placement): placed, no setup or hold violation at the
   slow corner after clock tree synthesis (the flow's repair found none), routed with no
   router DRC violation (523 after the first detailed-routing iteration, 0 after the sixth) and
-  no antenna violation; detailed routing took 55 minutes and 4.3 GB at its peak. ``syn/pnr/report.py`` on it
-  (the flow run with ``DNB_UNIT=ltsm`` to ``finish``, then ``syn/pnr/corners.tcl``, the two
+  no antenna violation; detailed routing took 55 minutes and 4.3 GB at its peak.
+  ``syn/pnr/report.py`` on it (the flow run with ``DNB_UNIT=ltsm`` to ``finish``, then ``syn/pnr/corners.tcl``, the two
   steps of ``make pnr``, started by hand):
 
   ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  =====  ======
