@@ -321,10 +321,14 @@ those of an idle machine:
   notes' figure of 60,000 cells, more than the development machine has free beside a
   synthesis.
 
-The netlist test (``make netlist-test``) was not run in this session: the whole-design
-synthesis of RF-control it needs (``make synth SYNTH_CONFIGS=RFCTL``, started at the
-beginning of the session) had mapped 9 of its 11 kept modules after two hours under the
-machine's load. ``make netlist-test`` runs, on that netlist: (1) Icarus from X
+The netlist test (``make netlist-test``) did not complete in this session. The whole-design
+synthesis of RF-control it needs (``make synth SYNTH_CONFIGS=RFCTL``, started at the beginning
+of the session on commit 91d8c1b) took 1 hour 54 minutes under the machine's load and gave the
+figures of the README (203,672 cells, 117 macros; every clock positive before placement). On
+its netlist the Icarus build of step (1) below succeeded with no port-width warning; its
+simulation was still running (0.75 GB) when the session ended, and step (2), the Verilator
+build, was not started.
+``make netlist-test`` runs, on that netlist: (1) Icarus from X
 (``dv/netlist/tb_netlist_reset.sv``): the platform's ``*RVT*.v`` cell models and ``empty.v``,
 the macro models driving X after a cycle without a read, all inputs known, the four resets
 held for 16 APB cycles and released, then for 2,000 link cycles every control output of the
