@@ -325,9 +325,13 @@ The netlist test (``make netlist-test``) did not complete in this session. The w
 synthesis of RF-control it needs (``make synth SYNTH_CONFIGS=RFCTL``, started at the beginning
 of the session on commit 91d8c1b) took 1 hour 54 minutes under the machine's load and gave the
 figures of the README (203,672 cells, 117 macros; every clock positive before placement). On
-its netlist the Icarus build of step (1) below succeeded with no port-width warning; its
-simulation was still running (0.75 GB) when the session ended, and step (2), the Verilator
-build, was not started.
+its netlist step (1) below ran once and failed: every valid, ready, enable, rate,
+equalization, interrupt and APB response output was known from the first cycle after reset,
+but ``s_axi_rlast``, ``m_axi_wlast`` and ``m_axis_tlast`` stayed X for all 2,000 cycles (each
+is its channel's payload, X while its valid is low: the output registers behind them hold data
+and are not reset). That run also left ``s_axi_awready`` and ``s_axi_wready`` out of the check
+(the bench's count of the control bits was two short; corrected since, not rerun). Step (2),
+the Verilator build, was not started.
 ``make netlist-test`` runs, on that netlist: (1) Icarus from X
 (``dv/netlist/tb_netlist_reset.sv``): the platform's ``*RVT*.v`` cell models and ``empty.v``,
 the macro models driving X after a cycle without a read, all inputs known, the four resets

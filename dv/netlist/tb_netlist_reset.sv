@@ -59,7 +59,7 @@ module tb_netlist_reset;
   wire fe_sb_tx_valid_o;
 
   // The control outputs as one vector, and their names for the failure message.
-  localparam int unsigned NCTRL = 20 + 4 * M + 4 * M + 2;
+  localparam int unsigned NCTRL = 20 + 2 * M + 2 + 8 * M;
   wire [NCTRL-1:0] ctrl_outs = {
     s_axi_awready,
     s_axi_wready,

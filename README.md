@@ -259,8 +259,10 @@ and do not fail `make test`.
    adapter and receive bridge are past 40,000 cells and are not laid out (implementation
    section, "Layout").
    `make netlist-test` has not passed: the RF-control synthesis it needs took 1 h 54 min
-   here; the Icarus build on its netlist succeeded, its simulation from X did not finish in
-   the session and the Verilator end-to-end build was not started. `make synth` at RF-control
+   here; from X in Icarus every valid, ready and enable output left reset known, but
+   `s_axi_rlast`, `m_axi_wlast` and `m_axis_tlast` stay X while their valid is low (payload
+   registers without reset), which fails the test as written; the Verilator end-to-end
+   build was not started. `make synth` at RF-control
    on this revision's RTL: positive setup slack on every clock before placement (worst +538 ps,
    link clock, in the registers), but two units are over the specification's 40,000 standard
    cells per unit: the adapter (65,554; its datapath matched to the 16-byte RDI is not built)
