@@ -330,7 +330,8 @@ equalization, interrupt and APB response output was known from the first cycle a
 but ``s_axi_rlast``, ``m_axi_wlast`` and ``m_axis_tlast`` stayed X for all 2,000 cycles (each
 is its channel's payload, X while its valid is low: the output registers behind them hold data
 and are not reset). That run also left ``s_axi_awready`` and ``s_axi_wready`` out of the check
-(the bench's count of the control bits was two short; corrected since, not rerun). Step (2),
+(the bench's count of the control bits was two short); rerun with the count corrected, the
+same three bits and no other were unknown. Step (2),
 the Verilator build, was not started.
 ``make netlist-test`` runs, on that netlist: (1) Icarus from X
 (``dv/netlist/tb_netlist_reset.sv``): the platform's ``*RVT*.v`` cell models and ``empty.v``,
