@@ -1,5 +1,5 @@
 # OpenROAD-flow-scripts settings for laying out one unit of RF-control alone (make pnr), from
-# its synthesis top dnb_<unit>_syn_top (syn/pnr/gen_syn_top.py) and syn/pnr/dnb_unit.sdc:
+# its synthesis top dnb_<unit>_syn_top (rtl/<unit folder>) and syn/pnr/dnb_unit.sdc:
 #   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=syn/pnr/config.mk DNB_ROOT=<repo> \
 #        DNB_UNIT=<unit> finish
 # RF-control whole is past 40,000 cells, so the requirements' layout goes unit by unit from
