@@ -30,6 +30,7 @@ module dnb_prot_tracker_syn_top #(
     output logic trk_rd_alloc_ready,
     output logic trk_rd_alloc_done,
     output logic [TRK_TW-1:0] trk_rd_alloc_tag,
+    output logic trk_rd_alloc_excl,
     output logic [TRK_IDW-1:0] trk_wr_done_id,
     output logic [TRK_IDW-1:0] trk_rd_beat_id,
     output logic trk_rd_beat_last,
@@ -62,6 +63,7 @@ module dnb_prot_tracker_syn_top #(
   assign trk_rd_alloc_ready = trk.rd_alloc_ready;
   assign trk_rd_alloc_done = trk.rd_alloc_done;
   assign trk_rd_alloc_tag = trk.rd_alloc_tag;
+  assign trk_rd_alloc_excl = trk.rd_alloc_excl;
   assign trk_wr_done_id = trk.wr_done_id;
   assign trk_rd_beat_id = trk.rd_beat_id;
   assign trk_rd_beat_last = trk.rd_beat_last;

@@ -101,6 +101,7 @@ module dnb_prot_tx_syn_top #(
     input logic trk_rd_alloc_ready,
     input logic trk_rd_alloc_done,
     input logic [TRK_TW-1:0] trk_rd_alloc_tag,
+    input logic trk_rd_alloc_excl,
     input logic live_i,
     input logic hold_i,
     output logic w_open_o,
@@ -197,6 +198,7 @@ module dnb_prot_tx_syn_top #(
   assign trk.rd_alloc_ready = trk_rd_alloc_ready;
   assign trk.rd_alloc_done = trk_rd_alloc_done;
   assign trk.rd_alloc_tag = trk_rd_alloc_tag;
+  assign trk.rd_alloc_excl = trk_rd_alloc_excl;
 
   dnb_prot_tx #(
       .CFG(CFG)
