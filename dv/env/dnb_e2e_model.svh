@@ -353,7 +353,7 @@ class dnb_e2e_model;
   endfunction
 
   // ---- source subordinate port: responses ----
-  function void src_b(int unsigned id, bit [1:0] resp);
+  virtual function void src_b(int unsigned id, bit [1:0] resp);
     dnb_axi_txn s;
     n_b++;
     if (!wr_open.exists(id) || wr_open[id].size() == 0) begin
@@ -389,7 +389,8 @@ class dnb_e2e_model;
     end
   endfunction
 
-  function void src_r(int unsigned id, bit [MAX_DATA_BITS-1:0] data, bit [1:0] resp, bit last);
+  virtual function void src_r(int unsigned id, bit [MAX_DATA_BITS-1:0] data, bit [1:0] resp,
+                              bit last);
     dnb_axi_txn s;
     int unsigned k;
     bit [MAX_DATA_BITS-1:0] m;
@@ -513,7 +514,7 @@ class dnb_e2e_model;
   endfunction
 
   // ---- stream ----
-  function void src_stream(dnb_axis_beat b);
+  virtual function void src_stream(dnb_axis_beat b);
     s_q.push_back(b);
   endfunction
 
@@ -529,7 +530,7 @@ class dnb_e2e_model;
     return all;
   endfunction
 
-  function void dst_stream(dnb_axis_beat d, output longint unsigned sent_at);
+  virtual function void dst_stream(dnb_axis_beat d, output longint unsigned sent_at);
     dnb_axis_beat s;
     bit [MAX_STRB_BITS-1:0] k;
     n_s++;

@@ -7,6 +7,7 @@ package dnb_env_pkg;
   import dnb_reg_pkg::*;
 
   `include "dnb_e2e_model.svh"
+  `include "dnb_e2e_campaign_model.svh"
   `include "dnb_e2e_scoreboard.svh"
   `include "dnb_e2e_cov.svh"
   `include "dnb_e2e_env.svh"
@@ -41,5 +42,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_ready_dep_test.svh"
   `include "dnb_e2e_excl_test.svh"
   `include "dnb_e2e_starve_test.svh"
+  `include "dnb_e2e_fault.svh"
+  `include "dnb_e2e_campaign_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage
