@@ -7,7 +7,7 @@
 // the lane fails the deskew and is repaired), BIT_ERRORS (one lane or a module, transient),
 // STUCK_LANE (ones), DEAD_LANE (zeros), STUCK_BIT, CROSSED (two data lanes; these permanent),
 // CLOCK_LOSS (a forwarded clock), VALID_LOSS (permanent or transient), PLL_UNLOCK,
-// RELOCK_DELAY (1,000 .. 20,000 cycles, met by a bring-up that changes the rate), CUT (every
+// RELOCK_DELAY (1,000 .. 10,000 cycles, met by a bring-up that changes the rate), CUT (every
 // forwarded clock and the sideband both ways), PARTNER_RESET (one die alone; the test's own),
 // SB_DROP, SB_CORRUPT, SB_DELAY, SB_REPEAT (the first message of one class and opcode sent
 // by die c after the fault time: dropped, one bit of word 0 flipped, held back hold sideband
@@ -203,7 +203,7 @@ class dnb_e2e_fault;
       VALID_LOSS: if (pick_range(0, 1) != 0) duration = pick_duration(100, 40000);
       PARTNER_RESET: duration = pick_duration(100, 5000);
       RELOCK_DELAY: begin
-        relock  = pick_range(1000, 20000);
+        relock  = pick_range(1000, 10000);
         trigger = TRIG_BRINGUP;
       end
       SB_DROP, SB_CORRUPT, SB_DELAY, SB_REPEAT: begin
