@@ -33,9 +33,10 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 ``top_e2e_bb`` (Baseband-DFE: traffic, link drops with 64 writes and 64 reads outstanding,
 ``perf``), ``top_e2e_rf`` (RF-control: traffic on three seeds, AXI clock at 500, 487 and
 250 MHz), ``top_regs_rf`` (registers, interrupts, counters, remote access, PM),
-``top_faults_rf`` (faults of the device models), and ``top_axi_rf`` and ``top_axi_bb`` (SoC
-behaviours AXI4 permits, exclusive pairs, partial-flit starvation; they share the builds of
-``top_e2e_rf`` and ``top_e2e_bb``). Unless a run says otherwise the AXI clock runs
+``top_faults_rf`` (faults of the device models), ``top_axi_rf`` and ``top_axi_bb`` (SoC
+behaviours AXI4 permits, exclusive pairs, partial-flit starvation) and ``top_campaign_rf`` and
+``top_campaign_bb`` (the fault campaign below); these four share the builds of ``top_e2e_rf``
+and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
 ``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
@@ -270,7 +271,75 @@ latency of the performance section, on an idle
 link and under the stream
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
+No hang under any single fault or any legal AXI    ``top_campaign_rf`` (4 seeds),
+behaviour: one random fault of the catalog per     ``top_campaign_bb`` (2 seeds); more
+seed, at a random time under random traffic both   seeds for ``make regress``
+ways, random CTRL timers and SoC behaviour;
+nothing lost or duplicated, one response per
+request, the link back in ACTIVE and the traffic
+drained within the bounds below (fault campaign)
 =================================================  ========================================
+
+Fault campaign
+~~~~~~~~~~~~~~
+
+``dnb_e2e_campaign_test`` (``+test=campaign``) runs one seed as: random SoC knobs of both dies;
+reset and training (``t_train``, measured); ``TRAIN_TMO`` 20,000 (the test length of the link
+training section's timers) and per die a random ``PARTIAL_FLIT_TIMEOUT`` of 1 to 255, a
+``REPLAY_TIMEOUT`` of 256 to 65,535 and a ``CREDIT_TIMEOUT`` of 1 to 1,023 (log-uniform; the
+register fields reach 65,535, but, by reasoning and not measured, a ``CREDIT_TIMEOUT`` far
+above 1,000 would starve 68-byte flit traffic, whose only credit return is the timed CTRL
+flit, so far that the run's traffic no longer fits the watchdog, and a ``REPLAY_TIMEOUT`` below
+the ack round trip replays flits before their acks can come); a warm-up of ``V`` writes, ``V`` reads and ``V/4`` stream packets per
+die (``+bursts=V``; time ``t_warm``); the fault phase with the same volume again, one fault
+starting at a random time up to ``t_warm/2`` cycles into it; then ``V/2`` of each with every
+loss rule off, which must be delivered intact.
+
+Catalog (``dnb_e2e_fault``): a lane skew of 1 to ``DESKEW_DEPTH + 2`` words on one lane, bit
+errors on one lane or a whole module (rate 1e-5 to 1e-2), a lane stuck at ones or dead (zeros),
+one bit of a lane stuck, two data lanes crossed (these permanent), a forwarded-clock loss, a
+valid lane stuck (permanent or transient), a PLL unlock, a PLL relock delay of 1,000 to 10,000
+cycles met by a bring-up (a relock longer than ``TRAIN_TMO`` could never finish MB_CAL: link
+training section, timers), a channel cut (every forwarded clock and the sideband both ways), a
+reset of one die alone, and one sideband message of any class and opcode dropped, corrupted
+(one bit of word 0), held back up to 3,000 sideband cycles or delivered twice. Transient faults
+last 100 to 40,000 cycles (a die reset 100 to 5,000). A sideband fault comes with the operation
+that sends its message: a retrain (``CMD.RETRAIN``), a bring-up (``CMD.PM_L2``, then
+``CMD.PM_EXIT`` on both dies) or a remote register access; a quarter of the other faults start
+in a training substate of such a retrain or bring-up. SoC behaviour (AXI permits all of it):
+ready and valid rates, response delays of up to 64 cycles and reordering across IDs, R
+interleaving, RREADY waiting for BVALID or BREADY for RVALID, ARREADY waiting for the write data,
+and, during the fault phase, BREADY, RREADY, TREADY or every request ready of one die held low
+for stretches of up to 5,000 cycles.
+
+Checks: the reference model checks every delivery and response; a link drop (``link_up`` of
+either die falls) opens a loss window that closes once both links are up again and every request
+taken before that has been answered. Only a request taken while the window was open may get
+SLVERR (protocol section, link loss), and only a stream beat sent while it was open, or a later
+beat of a packet open at its close up to its TLAST, may be lost; a beat that arrives is the
+oldest one expected, and abort beats are taken. Bounds, in link cycles:
+
+* back in ACTIVE (LTSM, LSM and ``link_up`` of both dies) by ``t_end + R`` with
+  ``R = 3 TRAIN_TMO + 3 t_train + 2 x 1,200 + 4 REPLAY_TIMEOUT + 2 relock + 6 hold``, where
+  ``t_end`` is the end of the fault (its removal; for a permanent fault its start; for a sideband
+  fault the end of its operation), 1,200 the cost of one lost training message (link training
+  section), ``relock`` the relock delay of the fault and ``hold`` the sideband hold in sideband
+  cycles: a training that fails costs ``TRAIN_TMO`` in its substate and ``TRAIN_TMO`` in
+  TRAINERROR, and a bring-up's PM entry may wait one drain of ``TRAIN_TMO``;
+* every request answered and every stream beat delivered or lost by ``t_back + 2 t_warm +
+  16 CREDIT_TIMEOUT + 4 REPLAY_TIMEOUT + 20,000``, where ``t_back`` is the last return to
+  ACTIVE: the rest of the phase's traffic, a periodic credit resend (adapter section) and a
+  timed replay;
+* a sideband fault has hit its message.
+
+The log prints the SoC knobs, the timers, the fault with its parameters and time (``FAULT at
+cycle``) and ``MEASURED top_campaign <config> <fault> recovery_cycles <n> bound <b>
+drain_cycles <n> bound <b>``.
+
+``t_train`` is the fault-free training of the same run, the baseline of every training the
+fault causes. Status: the campaign's classes pass Verilator's lint of the top bench in both
+configurations; no seed has yet run through the top bench on this revision (README, known
+issues).
 
 Formal proofs
 -------------

@@ -344,3 +344,11 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
+20. The random single-fault campaign (`top_campaign_rf`: 4 seeds, `top_campaign_bb`: 2 seeds;
+    `REGRESS_SEEDS` lists 40 and 10 for `make regress`; test plan, fault campaign) is in the
+    suite but has not been run on this revision: its classes pass Verilator's lint of the top
+    bench in both configurations, but no seed has run through the top bench, so its results,
+    and any hang it finds, are not known yet. Its timer
+    draws are narrower than the register fields (`REPLAY_TIMEOUT` from 256, `CREDIT_TIMEOUT`
+    up to 1,023, the reasons in the test plan), and it does not use L1 as a fault's
+    operation.
