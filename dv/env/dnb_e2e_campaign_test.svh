@@ -289,6 +289,9 @@ class dnb_e2e_campaign_test #(
                  rr_err,
                  rdata
                  ));
+        // Without its message hit, the access must succeed.
+        rpt.check(!rr_err || fault.sb_hit(sb_cfg),
+                  "remote access ended with an error, its message not hit");
         if (!rr_err && !fault.rr_write) begin
           rpt.check(rdata == 32'h444E_4231, $sformatf("remote read of ID gave 0x%08h", rdata));
         end
