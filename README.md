@@ -432,3 +432,11 @@ and do not fail `make test`.
     pin was free 26 to 28 cycles after ID 3's AR, the read went out exclusive (ARLOCK 1) and
     the fallback was not reached. The bench must keep the pinned tags busy (an exclusive read
     still outstanding when its ID's writes start, longer partner response delays).
+22. The random single-fault campaign (`top_campaign_rf`: 4 seeds, `top_campaign_bb`: 2 seeds;
+    `REGRESS_SEEDS` lists 40 and 10 for `make regress`; test plan, fault campaign) is in the
+    suite but has not been run on this revision: its classes pass Verilator's lint of the top
+    bench in both configurations, but no seed has run through the top bench, so its results,
+    and any hang it finds, are not known yet. Its timer
+    draws are narrower than the register fields (`REPLAY_TIMEOUT` from 256, `CREDIT_TIMEOUT`
+    up to 1,023, the reasons in the test plan), and it does not use L1 as a fault's
+    operation.
