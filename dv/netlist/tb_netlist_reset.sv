@@ -6,7 +6,8 @@
 // From the first link-clock cycle after the release every control output of the top level
 // (the valids, readies, enables, rates, equalization, interrupt and APB response outputs of
 // the integration section's port table) must be 0 or 1 at every falling lclk edge for
-// CHECK_CYCLES cycles; the first unknown one fails the test by name.
+// CHECK_CYCLES cycles, and each LAST flag (payload, qualified by its valid) whenever its valid
+// is 1; an unknown bit fails the test.
 `timescale 1ns / 1ps
 module tb_netlist_reset;
   localparam int unsigned CHECK_CYCLES = 2000;
@@ -37,6 +38,7 @@ module tb_netlist_reset;
   wire s_axi_bvalid;
   wire s_axi_arready;
   wire s_axi_rvalid;
+  // Payload flags, checked while their valid is high.
   wire s_axi_rlast;
   wire m_axi_awvalid;
   wire m_axi_wvalid;
@@ -59,23 +61,20 @@ module tb_netlist_reset;
   wire fe_sb_tx_valid_o;
 
   // The control outputs as one vector, and their names for the failure message.
-  localparam int unsigned NCTRL = 20 + 2 * M + 2 + 8 * M;
+  localparam int unsigned NCTRL = 17 + 2 * M + 2 + 8 * M;
   wire [NCTRL-1:0] ctrl_outs = {
     s_axi_awready,
     s_axi_wready,
     s_axi_bvalid,
     s_axi_arready,
     s_axi_rvalid,
-    s_axi_rlast,
     m_axi_awvalid,
     m_axi_wvalid,
-    m_axi_wlast,
     m_axi_bready,
     m_axi_arvalid,
     m_axi_rready,
     s_axis_tready,
     m_axis_tvalid,
-    m_axis_tlast,
     pready,
     pslverr,
     irq_o,
@@ -238,6 +237,12 @@ module tb_netlist_reset;
             $display("ERROR: control output bit %0d unknown %0d cycles after reset", b, c);
           unknown++;
         end
+      end
+      if ((s_axi_rvalid === 1'b1 && s_axi_rlast !== 1'b0 && s_axi_rlast !== 1'b1) ||
+          (m_axi_wvalid === 1'b1 && m_axi_wlast !== 1'b0 && m_axi_wlast !== 1'b1) ||
+          (m_axis_tvalid === 1'b1 && m_axis_tlast !== 1'b0 && m_axis_tlast !== 1'b1)) begin
+        if (unknown < 10) $display("ERROR: a LAST flag unknown with its valid high, cycle %0d", c);
+        unknown++;
       end
     end
     if (unknown == 0) begin

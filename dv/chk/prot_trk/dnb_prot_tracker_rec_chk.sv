@@ -40,7 +40,11 @@ module dnb_prot_tracker_rec_chk #(
   logic [N-1:0] used_q;  // records in use
   // The model starts at the first reset: before it the tracker's registers hold their random
   // power-up values, which no list describes.
-  bit reset_seen = 1'b0;
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
 
   always @(posedge clk_i) begin
     if (!rst_ni) reset_seen <= 1'b1;
