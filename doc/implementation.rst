@@ -326,27 +326,26 @@ those of an idle machine:
   notes' figure of 60,000 cells, more than the development machine has free beside a
   synthesis.
 
-The netlist test (``make netlist-test``) did not complete in this session. The whole-design
-synthesis of RF-control it needs (``make synth SYNTH_CONFIGS=RFCTL``, started at the beginning
-of the session on commit 91d8c1b) took 1 hour 54 minutes under the machine's load and gave the
-figures of the README (203,672 cells, 117 macros; every clock positive before placement). On
-its netlist step (1) below ran once and failed: every valid, ready, enable, rate,
-equalization, interrupt and APB response output was known from the first cycle after reset,
-but ``s_axi_rlast``, ``m_axi_wlast`` and ``m_axis_tlast`` stayed X for all 2,000 cycles (each
-is its channel's payload, X while its valid is low: the output registers behind them hold data
-and are not reset). That run also left ``s_axi_awready`` and ``s_axi_wready`` out of the check
-(the bench's count of the control bits was two short); rerun with the count corrected, the
-same three bits and no other were unknown. Step (2),
-the Verilator build, was not started.
+The netlist test (``make netlist-test``) has not passed as a whole. The whole-design synthesis
+of RF-control it needs (``make synth SYNTH_CONFIGS=RFCTL`` on commit 91d8c1b, the revision
+before this one's RTL changes) took 1 hour 54 minutes under the machine's load and gave the
+figures of the README (203,672 cells, 117 macros; every clock positive before placement).
+Step (1) below on that netlist: the first run checked the LAST flags as control outputs and
+failed on them (``s_axi_rlast``, ``m_axi_wlast`` and ``m_axis_tlast`` stay X while their
+valid is low: they are payload, held in data registers without reset); with the integration
+section's rule (a LAST flag is payload, qualified by its valid; the bench checks it known
+whenever its valid is 1) it passes: 29 control output bits known for 2,000 link cycles after
+reset (Icarus run by hand with the target's command, ``TEST PASSED``). Step (2), the Verilator
+build, was not run. No netlist of this revision's RTL was simulated.
 ``make netlist-test`` runs, on that netlist: (1) Icarus from X
 (``dv/netlist/tb_netlist_reset.sv``): the platform's ``*RVT*.v`` cell models and ``empty.v``,
 the macro models driving X after a cycle without a read, all inputs known, the four resets
 held for 16 APB cycles and released, then for 2,000 link cycles every control output of the
 top level known: ``s_axi_awready``, ``s_axi_wready``, ``s_axi_bvalid``, ``s_axi_arready``,
-``s_axi_rvalid``, ``s_axi_rlast``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``,
-``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``, ``s_axis_tready``, ``m_axis_tvalid``,
-``m_axis_tlast``, ``pready``, ``pslverr``, ``irq_o``, ``fe_tx_word_valid_o``, ``fe_tx_en_o``,
-``fe_rx_clk_trk_o``, ``fe_rate_o``, ``fe_tx_eq_o``, ``fe_rx_eq_o``, ``fe_sb_tx_valid_o``; (2)
+``s_axi_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``,
+``m_axi_rready``, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr``, ``irq_o``, ``fe_tx_word_valid_o``, ``fe_tx_en_o``,
+``fe_rx_clk_trk_o``, ``fe_rate_o``, ``fe_tx_eq_o``, ``fe_rx_eq_o``, ``fe_sb_tx_valid_o``, and
+``s_axi_rlast``, ``m_axi_wlast`` and ``m_axis_tlast`` whenever their valid is 1; (2)
 Verilator: ``tb_top_e2e`` with the netlist in place of the RTL top (``dv/netlist/dnb_d2d_top.sv``
 has the RTL top's ports around the netlist and rebuilds the bench's probes from the kept unit
 ports), the mixed test (training, AXI writes and reads and stream traffic in both directions

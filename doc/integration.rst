@@ -99,7 +99,13 @@ Resets
 ------
 
 Each reset input goes through ``dnb_reset_sync`` in its own domain. At power-up assert all four
-resets together for at least 8 cycles of the slowest clock (APB or sideband, 100 MHz). All
+resets together for at least 8 cycles of the slowest clock (APB or sideband, 100 MHz). From
+the first cycle after the release every control output of the port table is 0 or 1: the
+valids and readies, ``fe_tx_en_o``, ``fe_tx_word_valid_o``, ``fe_sb_tx_valid_o``,
+``fe_rx_clk_trk_o``, ``fe_rate_o``, the equalization outputs, ``pready``, ``pslverr`` and
+``irq_o``. Payload outputs (data, strobes, IDs, addresses, user, keep, the LAST flags and the
+lane words) are defined only while their valid is 1; their registers are datapath registers
+without reset (``make netlist-test`` checks both rules on the synthesized netlist). All
 state resets synchronously: the clocks must run during reset. The two dies of a link are
 reset independently: a die reset alone is a link drop for its partner, whose outstanding
 requests must complete with SLVERR and whose LTSM must train again with the reset die
