@@ -272,11 +272,12 @@ and do not fail `make test`.
    did not finish; the sideband controller, tracker, transmit bridge and PHY were not run; the
    adapter and receive bridge are past 40,000 cells and are not laid out (implementation
    section, "Layout").
-   `make netlist-test` has not passed: the RF-control synthesis it needs took 1 h 54 min
-   here; from X in Icarus every valid, ready and enable output left reset known, but
-   `s_axi_rlast`, `m_axi_wlast` and `m_axis_tlast` stay X while their valid is low (payload
-   registers without reset), which fails the test as written; the Verilator end-to-end
-   build was not started. `make synth` at RF-control
+   `make netlist-test` has not passed as a whole: on the RF-control netlist of commit 91d8c1b
+   (`make synth`, 1 h 54 min here) its Icarus step passes: from X, every control output of
+   the integration section's list known for 2,000 link cycles after reset, and the LAST
+   flags known whenever their valid is 1 (they are payload: data registers without reset;
+   the first run, which counted them as control outputs, failed on them); the Verilator
+   end-to-end step was not run, and no netlist of this revision's RTL was simulated. `make synth` at RF-control
    on this revision's RTL: positive setup slack on every clock before placement (worst +538 ps,
    link clock, in the registers), but two units are over the specification's 40,000 standard
    cells per unit: the adapter (65,554; its datapath matched to the 16-byte RDI is not built)
@@ -304,15 +305,17 @@ and do not fail `make test`.
    95.1 / 85.0%, ltsm 98.9 / 95.9 / 92.6%, sideband 95.2 / 93.8 / 91.4%, common 100 / 100 /
    97.7% (`make coverage COV_TESTS=<that suite's folder>`). The `ltsm_rfctl` bench alone
    raised `rtl/ltsm` from 83.8 / 76.5% to 92.7 / 86.2% with its new runs (the same report on
-   that folder's data only). Not reached by a new test yet: the L1 refusal branch (its run,
-   `ltsm_rfctl/pm_refuse`, is a known issue and writes no data), the receive bridge's dead-burst
+   that folder's data only). Not reached by a new test yet: the receive bridge's dead-burst
    countdown after the link returns, staggered PM requests at the adapter and stream credits
    empty or low at Baseband-DFE (not checked here: their benches did not run). The instrumentation's cost, `ltsm_rfctl` bench, same sources built
    one after the other: build 54.8 CPU-s plain, 76.4 with line and covergroup coverage
    (x1.39), 86.9 with expressions as well (x1.59); one run (`timeout`) 0.26 against 0.55 CPU-s
    (x2.1). The top-level bench's factor was not measured (its uninstrumented build did not
-   finish in 55 minutes). CI now runs the suite instrumented (`COVERAGE=1 make test`, then
-   `make coverage`), which at these factors adds well over half to `make test`'s CPU time.
+   finish in 55 minutes). `make coverage` is not in `.ci/run` but in `make regress`: it builds
+   make test's benches a second time, instrumented, and `make test`'s CPU time is 91% builds
+   (item 20), so CI would not fit a two-core machine with it. `ltsm_rfctl/pm_refuse` (the L1
+   refusal branch) passes since the LTSM fix of this revision and has not been measured in a
+   coverage run.
    `make formal` does not prove the RAM-backed
    `dnb_sync_fifo`, an asynchronous FIFO reset under traffic, or the retry buffer in the
    256-byte format; the retry buffer's property is not run in Verilator.
@@ -325,8 +328,9 @@ and do not fail `make test`.
    format carries the `seq` field, which RF-control does not have, and the CRC covers the
    sequence number, so only a transmitter that writes a wrong field gives it; no
    Baseband-DFE test rewrites a flit and its CRC at the RDI to inject one. PM_NAK sent by a
-   partner: a die refuses PM entry only when its drain times out (adapter section; no control
-   bit refuses PM), shown at the adapter (`adapter_hang_*/pm_drain_partner`); at the top
+   partner: a die refuses PM entry when its drain times out or `CTRL.PM_DENY` is set (adapter
+   section), shown at the adapter (`adapter_hang_*/pm_drain_partner`,
+   `adapter_hang_rfctl/pm_deny`), not at the top; at the top
    `top_regs_rf/irq` raises PM_NAK by the local PM time-out and by an `LM_PM_NAK` that the
    sideband model delivers (a packet the bench builds), and SB_STALE by old training messages
    the sideband model replays in ACTIVE.
@@ -360,14 +364,15 @@ and do not fail `make test`.
     its list, was not seen again on seeds 1 to 24.
 13. An exclusive read of an ID without a pin waits at most `EXCL_WAIT` (1,024) AXI cycles
     for one and is then sent as an ordinary read, `ARLOCK` 0, answered OKAY (protocol section,
-    exclusive fallback), so an ID that keeps a pin busy (its ordinary writes hitting the pinned
-    tag) makes other IDs' exclusive sequences fail after that wait instead of stalling every
-    read. The tracker's checker asserts the bound; no test of this revision reaches it
-    (`prot_exclusive`, both seeds, reports 0 fallbacks), so the fallback path
-    itself is not yet exercised by a test in the suite. The other waits of exclusive
-    requests (an exclusive read of an ID holding a pin, an exclusive write) have no bound of
-    their own: they end with the responses to requests already sent, or with the drain after a
-    link loss.
+    exclusive fallback), so an ID that keeps a pin busy makes other IDs' exclusive sequences
+    fail after that wait instead of stalling every read. The tracker's checker asserts the
+    bound, but no passing test reaches the fallback: `prot_exclusive` (directed) and
+    `top_axi_*/excl` report 0 fallbacks, and `prot_exclusive/fallback`, written to reach it,
+    is a known-issue run: its bench does not keep both pins busy (on seeds 1 and 2 a pin was
+    free 26 to 28 cycles after ID 3's AR, which went out exclusive), so its fallback checks
+    fail. The other waits of exclusive requests (an exclusive read of an ID holding a pin, an
+    exclusive write) end with the responses to requests already sent, or with the drain after
+    a link loss. `EXCL_WAIT` is a package constant, not a register field.
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
     reset).
@@ -426,13 +431,7 @@ and do not fail `make test`.
     minutes with 4 jobs on 8 cores) runs in `make regress`, not in `.ci/run`: on two cores it
     would add roughly 50 minutes (estimated from that run, not measured), past the 100 with
     coverage.
-21. `prot_exclusive/fallback` (known issue): the bench is meant to hold both pins busy (IDs 1
-    and 2 streaming ordinary writes and reads behind their exclusive reads) so that ID 3's
-    exclusive read must fall back to an ordinary read within `EXCL_WAIT`; on seeds 1 and 2 a
-    pin was free 26 to 28 cycles after ID 3's AR, the read went out exclusive (ARLOCK 1) and
-    the fallback was not reached. The bench must keep the pinned tags busy (an exclusive read
-    still outstanding when its ID's writes start, longer partner response delays).
-22. The random single-fault campaign (`top_campaign_rf`: 4 seeds, `top_campaign_bb`: 2 seeds;
+21. The random single-fault campaign (`top_campaign_rf`: 4 seeds, `top_campaign_bb`: 2 seeds;
     `REGRESS_SEEDS` lists 40 and 10 for `make regress`; test plan, fault campaign) is in the
     suite but has not been run on this revision: its classes pass Verilator's lint of the top
     bench in both configurations, but no seed has run through the top bench, so its results,
