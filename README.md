@@ -104,8 +104,9 @@ Synthesize and time on ASAP7 (not in CI; OpenROAD-flow-scripts in `$FLOW_HOME`):
 
 ## Features that work
 
-What the tests of `make test` show (names are the folders of `dv/tests`; the test plan in
-`doc/test_plan.rst` maps every feature to its tests):
+What the tests show (names are the folders of `dv/tests`; `make test` runs a part of each
+folder's runs and `make regress` all of them; the test plan in `doc/test_plan.rst` maps every
+feature to its tests):
 
 - Both configurations lint, pass Yosys elaboration, train to ACTIVE through the device models
   and carry random AXI4 writes, reads and stream packets in both directions with
@@ -174,7 +175,16 @@ What the tests of `make test` show (names are the folders of `dv/tests`; the tes
   a replay (one die's last flits all duplicates, `REPLAY_TIMEOUT` 0: both retry buffers empty
   within the adapter section's bound); a PM drain that cannot finish ending in ERR_PM_NAK on
   both dies with `LM_PM_NAK` to a waiting partner; L1 and L2 requests meeting at every offset;
-  CTRL flits with a bad stack ID or a reserved slot type left to the retry receiver.
+  CTRL flits with a bad stack ID or a reserved slot type left to the retry receiver; the
+  transmit path held in reset until the partner's LM_ACTIVE_RSP, with FLIT_TX counting
+  exactly the flits sent (`rsp_late`); no LM_PM_ACK without a request to answer
+  (`pm_alone`); PM entry refused by `CTRL.PM_DENY` with LM_PM_NAK (`pm_deny`), a lost
+  LM_PM_ACK ending the L1/L2 request step in a retrain after `TRAIN_TIMEOUT/2`
+  (`pm_ack_lost`), an L2 request in L1 refused (`pm_l2_in_l1`); RF-control's registered-ready
+  stage between the packer and the retry transmitter in every RF-control adapter bench.
+- Deskew restarts (`phy_deskew_rfctl`): a search restarted before or after its alignment
+  deadline aligns from the new markers; an L1 exchange the partner refuses keeps the link
+  ACTIVE (`ltsm_rfctl/pm_refuse`).
 - Training-message recovery (`phy_pair_rfctl_sbsweep`, `phy_pair_bbdfe_sbsweep`,
   `phy_pair_rfctl_sbrestart`, `phy_pair_rfctl_sblinkreset`, `phy_pair_rfctl_sbqueue`,
   `phy_pair_rfctl_sbrate`): every training request and response dropped, corrupted and
