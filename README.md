@@ -247,7 +247,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | A partner restart in a substate, back to ACTIVE | at most 3,281 (RF-control), 3,341 (Baseband-DFE) | 3,575, 3,635 (one training plus the resend period and two SBINIT exchanges) | `make regress` (`phy_pair_rfctl_sbrestart`, `phy_pair_bbdfe_sbsweep/restart`) |
 | A link-domain reset alone of 3 link cycles in six training states, back to ACTIVE | at most 3,283 (RF-control) | 3,605 (bench bound: one training plus the resend period and two SBINIT exchanges) | `make regress` (`phy_pair_rfctl_sblinkreset`) |
 | PM refused by `CTRL.PM_DENY`: request to the requester's FDI ready again; a lost LM_PM_ACK: request to the retrain (`TRAIN_TIMEOUT` 2,000) | 110 to 120; 1,001 | -; `TRAIN_TIMEOUT/2` + 2 (adapter section) | `make regress` (`adapter_hang_rfctl/pm_deny`, `pm_ack_lost`) |
-| RF-control netlist (commit 91d8c1b) from X in Icarus: control outputs known after reset | 29 of 29 bits for 2,000 link cycles; LAST flags known whenever their valid is 1 | all | `make netlist-test` (its Icarus step, run alone) |
+| RF-control netlist (commit 91d8c1b) from X in Icarus: control outputs known after reset | 29 of 29 bits for 2,000 link cycles; LAST flags known whenever their valid is 1 | all | `make netlist-test` (its Icarus step's commands, run by hand) |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
