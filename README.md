@@ -121,7 +121,11 @@ feature to its tests):
   crossed lanes, reversed wiring with a lane failing after reversal detect, a lane dying in
   ACTIVE, a retrain with a rate change and PLL relock, a channel cut and a partner reset
   (also with every request taken by the partner's SoC and its responses held: `cut_held`,
-  `partner_reset_held`), width and rate degrade.
+  `partner_reset_held`), width and rate degrade, the link degraded to the Raw format
+  (`degrade`); a nak accepted during a replay and a corrupted ack-carrying flit, counted by
+  a retry monitor from the flits each die sent and received (`biterr`: 1 and 11 on seed 1);
+  each die's training wait for its own PLL lock after reset and after a forced rate step-down
+  (`relock`).
 - Registers at the top and alone (`regs_map`, `top_regs_rf`): the register file against the
   IP-XACT description generated from the SystemRDL map (offsets, reset values, access types,
   PSLVERR on every unmapped offset), remote register access while training, remote access
@@ -452,3 +456,14 @@ and do not fail `make test`.
     draws are narrower than the register fields (`REPLAY_TIMEOUT` from 256, `CREDIT_TIMEOUT`
     up to 1,023, the reasons in the test plan), and it does not use L1 as a fault's
     operation.
+
+22. Checks of the top-level bench that still lean on the design: the flit monitors frame
+    flits by the design's link state and trained format; the early-message assertions and
+    the PM-entry assertion (`a_pm_entry_empty`) use design state; many dv files still take
+    expected values from `dnb_pkg` (the retyped `dnb_spec_consts_pkg` serves the CRC model,
+    the LTSM partner, the flit monitor and the interrupt test; the format codes, format-mask
+    bits and LTSM state codes it has were added to the specification from `dnb_pkg`, so they
+    are not independent). `top_faults_rf/biterr` meets its nak-during-replay count with 1 on
+    seed 1 (a thin margin). The planted bench faults (test plan) b1 to b5 have not been run;
+    b6, a second error planted in a known-issue run, was missed: the known failure stops the
+    simulation before the planted check runs.
