@@ -459,6 +459,7 @@ module tb_top_e2e #(
         .DEST_BITS (DESTW),
         .USER_BITS (USERW),
         .CHECK_KEEP(1'b1),
+        .ABORT_OK  (1'b1),
         .NAME      (d == 0 ? "A.m_axis" : "B.m_axis")
     ) u_chk_m_axis (
         .clk_i  (aclk),

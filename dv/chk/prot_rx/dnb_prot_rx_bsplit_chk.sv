@@ -127,11 +127,21 @@ module dnb_prot_rx_bsplit_chk #(
   // The staged B slots: the queue writes b_stage_q, checked through the B queue's order below.
   // B order: a checker-side queue of the expected B's (tag, BRESP) in arrival order.
   logic [TW+1:0] exp_q[$];
+  // The model starts at the first reset: before it the queue holds random power-up values.
+  logic reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       exp_q.delete();
-    end else begin
+    end else if (reset_seen) begin
       if (b_valid_o && b_ready_i) begin
         if (exp_q.size() == 0) begin
           $error("dnb_prot_rx_bsplit: B left the queue with none received");

@@ -448,15 +448,21 @@ and do not fail `make test`.
     minutes with 4 jobs on 8 cores) runs in `make regress`, not in `.ci/run`: on two cores it
     would add roughly 50 minutes (estimated from that run, not measured), past the 100 with
     coverage.
-21. The random single-fault campaign (`top_campaign_rf`: 4 seeds, `top_campaign_bb`: 2 seeds;
-    `REGRESS_SEEDS` lists 40 and 10 for `make regress`; test plan, fault campaign) is in the
-    suite but has not been run on this revision: its classes pass Verilator's lint of the top
-    bench in both configurations, but no seed has run through the top bench, so its results,
-    and any hang it finds, are not known yet. Its timer
-    draws are narrower than the register fields (`REPLAY_TIMEOUT` from 256, `CREDIT_TIMEOUT`
-    up to 1,023, the reasons in the test plan), and it does not use L1 as a fault's
-    operation.
-
+21. The random single-fault campaign (`top_campaign_rf`, `top_campaign_bb`; test plan, fault
+    campaign) found a hang: seed 3 at RF-control (`top_campaign_rf_seed3`, a known-issue run)
+    resets die A alone for 1,550 cycles while it retrains (MT_SPEEDIDLE); both links return
+    to ACTIVE 9,734 cycles after the fault, but 10 writes and 8 reads that die B's
+    subordinate port had taken are never answered (neither sent on nor answered with SLVERR)
+    and the port takes no new request for 400,000 cycles (not traced). Seeds 1, 2 and 4 at
+    RF-control pass (a stuck bit, bit errors, a corrupted sideband message; recovery and
+    drain within the test plan's bounds); on their first run seed 3 also stopped on the top
+    bench's stream checker, which did not accept the protocol section's abort beat (fixed in
+    the bench), and seed 4 on a bridge checker that compared its model before the first
+    reset (fixed, as in the tracker's record checker). `make test` runs seeds 1 and 2 at
+    RF-control and seed 1 at Baseband-DFE, `make regress` 39 and 10 more; the Baseband-DFE
+    seeds ran only in the CI run. Its timer draws are narrower than the register fields
+    (`REPLAY_TIMEOUT` from 256, `CREDIT_TIMEOUT` up to 1,023, the reasons in the test plan),
+    and it does not use L1 as a fault's operation.
 22. Checks of the top-level bench that still lean on the design: the flit monitors frame
     flits by the design's link state and trained format; the early-message assertions and
     the PM-entry assertion (`a_pm_entry_empty`) use design state; many dv files still take
