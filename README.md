@@ -436,18 +436,23 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. CI time. `make test` runs 161 of the suite's 386 runs (every folder, every known-issue
-    run, seed 1; `make regress` runs all 386 and new seeds, 731 in all; the new seeds have not
-    all been run). `taskset -c 0,1 bash .ci/run` on a clean clone with an empty HOME took 84
-    minutes (5,029 s from lint to formal: lint 110 s, core 14 s, elab 140 s, test 4,758 s,
-    formal 6 s; 8,342 CPU-seconds), within the requirements' 100 minutes but without coverage
-    yet, and `make test` alone is 79 minutes of it. Its CPU is almost all builds: 7,378 of
-    8,099 CPU-seconds (39 benches; the Baseband-DFE top bench 1,691 at `-O1`, each
-    RF-control top bench about 450, each bridge bench about 250) against 721 for the 161
-    runs, so fewer runs would not help; fewer or cheaper bench builds would. `make mutants` (25
-    minutes with 4 jobs on 8 cores) runs in `make regress`, not in `.ci/run`: on two cores it
-    would add roughly 50 minutes (estimated from that run, not measured), past the 100 with
-    coverage.
+20. CI time. `make test` runs 183 of the suite's runs (every folder, every known-issue run,
+    mostly seed 1); `make regress` all of them with more seeds (over 730; most new seeds not
+    yet run). `bash .ci/run` on a clean clone with an empty HOME, 8 cores shared with a
+    synthesis and two test builds, on this revision before its last bench fixes: lint 247 s,
+    core 18 s, elab 124 s, `make test` 1,636 s (8,898 CPU-seconds: builds 7,972, runs 926; 178
+    passed, 1 failed, 4 known-issue runs; the failure, `top_campaign_bb` seed 1, was the top
+    bench's stream checker refusing the protocol section's abort beat, fixed after), so `make
+    formal` did not run in it (run alone on the final tree: 8 proved, 0 not proved).
+    `taskset -c 0,1 bash .ci/run` took 84 minutes on an earlier revision of this work (the
+    runner's split only; 5,029 s: lint 110 s, core 14 s, elab 140 s, test 4,758 s, formal
+    6 s; 8,342 CPU-seconds); the final tree's two-core time was not measured: its CPU time
+    (about 9,600 CPU-seconds with lint's synthesis-top checks) puts it near the requirements'
+    100 minutes. `make test`'s CPU is 90% builds (39 benches; the Baseband-DFE top bench about
+    1,550 to 1,700 at `-O1`, each RF-control top bench about 470, each bridge bench about
+    250), so fewer runs would not help; fewer or cheaper bench builds would. `make coverage`
+    and `make mutants` (25 minutes with 4 jobs on 8 cores) run in `make regress`, not in
+    `.ci/run`: with them CI would not fit a two-core machine.
 21. The random single-fault campaign (`top_campaign_rf`, `top_campaign_bb`; test plan, fault
     campaign) found a hang: seed 3 at RF-control (`top_campaign_rf_seed3`, a known-issue run)
     resets die A alone for 1,550 cycles while it retrains (MT_SPEEDIDLE); both links return
