@@ -436,7 +436,7 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. CI time. `make test` runs 183 of the suite's runs (every folder, every known-issue run,
+20. CI time. `make test` runs 184 of the suite's runs (every folder, every known-issue run,
     mostly seed 1); `make regress` all of them with more seeds (over 730; most new seeds not
     yet run). `bash .ci/run` on a clean clone with an empty HOME, 8 cores shared with a
     synthesis and two test builds, on this revision before its last bench fixes: lint 247 s,
