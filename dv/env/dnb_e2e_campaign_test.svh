@@ -473,13 +473,13 @@ class dnb_e2e_campaign_test #(
              t_back - t_start,
              r_bound,
              t_quiet,
-             t_quiet - t_back,
+             (t_quiet > t_back) ? t_quiet - t_back : 64'd0,
              d_bound,
              n_drops
              ));
     $display("MEASURED top_campaign %s %s recovery_cycles %0d bound %0d drain_cycles %0d bound %0d",
              cfg_name, fault.kind.name(), left_active ? t_back - t_start : 0,
-             r_bound + t_end - t_start, t_quiet - t_back, d_bound);
+             r_bound + t_end - t_start, (t_quiet > t_back) ? t_quiet - t_back : 64'd0, d_bound);
     // Final phase: no SoC holds, no losses allowed.
     for (int d = 0; d < 2; d++) begin
       env.mgr_knobs[d].b_ready_hold = 0;

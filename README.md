@@ -463,9 +463,11 @@ and do not fail `make test`.
     drain within the test plan's bounds); on their first run seed 3 also stopped on the top
     bench's stream checker, which did not accept the protocol section's abort beat (fixed in
     the bench), and seed 4 on a bridge checker that compared its model before the first
-    reset (fixed, as in the tracker's record checker). `make test` runs seeds 1 and 2 at
-    RF-control and seed 1 at Baseband-DFE, `make regress` 39 and 10 more; the Baseband-DFE
-    seeds ran only in the CI run. Its timer draws are narrower than the register fields
+    reset (fixed, as in the tracker's record checker). Baseband-DFE seeds 1 and 2
+    pass with those fixes (a forwarded-clock loss for 8,337 cycles, both dies through
+    TRAINERROR; a partner reset; seed 1 failed on the abort-beat rule before the fix). `make
+    test` runs seeds 1 and 2 at RF-control and seed 1 at Baseband-DFE, `make regress` the
+    others of 40 and 10. Its timer draws are narrower than the register fields
     (`REPLAY_TIMEOUT` from 256, `CREDIT_TIMEOUT` up to 1,023, the reasons in the test plan),
     and it does not use L1 as a fault's operation.
 22. Checks of the top-level bench that still lean on the design: the flit monitors frame
