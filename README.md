@@ -305,7 +305,8 @@ and do not fail `make test`.
    area changes (1,552,550 cells, 387 macros, 4.3 GB peak, 3 hours 43 minutes of synthesis):
    every clock positive but three units below +300 ps before placement (adapter +171 ps,
    tracker +195 ps, PHY transmit half +258 ps; not traced or fixed), and the design as it is
-   now has not been synthesized at Baseband-DFE; the mixed-pair
+   now has not been synthesized at Baseband-DFE (a run on 91d8c1b, started in the background
+   here, was still in synthesis after 3 hours on the loaded machine and gave no figures); the mixed-pair
    muxes of the logical PHY (only built at 16-bit lane words) are untimed. OpenSTA does not
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
