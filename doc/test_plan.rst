@@ -320,9 +320,10 @@ latency of the performance section, on an idle
 link and under the stream
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
-No hang under any single fault or any legal AXI    ``top_campaign_rf`` (4 seeds),
+No hang under any single fault or any legal AXI    ``top_campaign_rf`` (seeds 1, 2, 4),
 behaviour: one random fault of the catalog per     ``top_campaign_bb`` (2 seeds); more
-seed, at a random time under random traffic both   seeds for ``make regress``
+seed, at a random time under random traffic both   seeds for ``make regress``;
+                                                   ``top_campaign_rf_seed3`` (known issue)
 ways, random CTRL timers and SoC behaviour;
 nothing lost or duplicated, one response per
 request, the link back in ACTIVE and the traffic
@@ -386,9 +387,11 @@ cycle``) and ``MEASURED top_campaign <config> <fault> recovery_cycles <n> bound 
 drain_cycles <n> bound <b>``.
 
 ``t_train`` is the fault-free training of the same run, the baseline of every training the
-fault causes. Status: the campaign's classes pass Verilator's lint of the top bench in both
-configurations; no seed has yet run through the top bench on this revision (README, known
-issues).
+fault causes. Status: RF-control seeds 1, 2 and 4 and Baseband-DFE seeds 1 and 2 pass;
+RF-control seed 3 finds a hang (a partner reset during a retrain leaves requests that die B's
+subordinate port took unanswered) and runs as the known-issue folder
+``top_campaign_rf_seed3`` (README, known issues); the seeds that only ``make regress`` lists
+have not been run.
 
 Formal proofs
 -------------
