@@ -317,9 +317,9 @@ those of an idle machine:
   clock-to-output and one gate. Every other path meets timing (the worst lclk path inside the
   unit +533 ps from ``sb_rx_msg`` to ``sb_rx_ready``). Not fixed: the constraint would have to
   change (a reset port's input delay as its source flop's, or the crossing bound taken from
-  the port), which is not done here.  Its detailed routing had not finished when the session ended.
-* ``sb_ctrl``, ``prot_tracker``, ``prot_tx``, ``phy``: not run in this session (the machine's
-  load left no time for them after the two above).
+  the port), which is not done here. Its detailed routing was stopped unfinished.
+* ``sb_ctrl``, ``prot_tracker``, ``prot_tx``, ``phy``: not run yet (the machine's load left no
+  time for them after the two above).
 * ``adapter`` (65,554 cells) and ``prot_rx`` (43,437 cells at the last ``make synth``): not laid
   out. Both are past 40,000 cells, so the requirements' unit-by-unit layout does not apply to
   them (implementation target 1, below); the adapter would also take about 18 GB at the tool
