@@ -439,21 +439,18 @@ and do not fail `make test`.
     them).
 20. CI time. `make test` runs 184 of the suite's runs (every folder, every known-issue run,
     mostly seed 1); `make regress` all of them with more seeds (over 730; most new seeds not
-    yet run). `bash .ci/run` on a clean clone with an empty HOME, 8 cores shared with a
-    synthesis and two test builds, on this revision before its last bench fixes: lint 247 s,
-    core 18 s, elab 124 s, `make test` 1,636 s (8,898 CPU-seconds: builds 7,972, runs 926; 178
-    passed, 1 failed, 4 known-issue runs; the failure, `top_campaign_bb` seed 1, was the top
-    bench's stream checker refusing the protocol section's abort beat, fixed after), so `make
-    formal` did not run in it (run alone on the final tree: 8 proved, 0 not proved).
-    `taskset -c 0,1 bash .ci/run` took 84 minutes on an earlier revision of this work (the
-    runner's split only; 5,029 s: lint 110 s, core 14 s, elab 140 s, test 4,758 s, formal
-    6 s; 8,342 CPU-seconds); the final tree's two-core time was not measured: its CPU time
-    (about 9,600 CPU-seconds with lint's synthesis-top checks) puts it near the requirements'
-    100 minutes. `make test`'s CPU is 90% builds (39 benches; the Baseband-DFE top bench about
-    1,550 to 1,700 at `-O1`, each RF-control top bench about 470, each bridge bench about
-    250), so fewer runs would not help; fewer or cheaper bench builds would. `make coverage`
-    and `make mutants` (25 minutes with 4 jobs on 8 cores) run in `make regress`, not in
-    `.ci/run`: with them CI would not fit a two-core machine.
+    yet run). `bash .ci/run` on a clean clone of this revision's tests with an empty HOME, 8
+    cores: 30 minutes (1,801 s: lint 190 s, core 14 s, elab 121 s, test 1,472 s, formal 5 s;
+    9,238 CPU-seconds), passing (179 passed, 5 known-issue runs, 8 proofs). `taskset -c 0,1
+    bash .ci/run` took 84 minutes on an earlier revision of this work (the runner's split
+    only; 5,029 s: lint 110 s, core 14 s, elab 140 s, test 4,758 s, formal 6 s; 8,342
+    CPU-seconds); this revision's two-core time was not measured: its CPU time puts it near
+    the requirements' 100 minutes. `make test`'s CPU is 90% builds (7,908 of 8,878
+    CPU-seconds over 39 benches; the Baseband-DFE top bench about 1,550 at `-O1`, each
+    RF-control top bench about 470, each bridge bench about 250), so fewer runs would not
+    help; fewer or cheaper bench builds would. `make coverage` and `make mutants` (25 minutes
+    with 4 jobs on 8 cores) run in `make regress`, not in `.ci/run`: with them CI would not
+    fit a two-core machine.
 21. The random single-fault campaign (`top_campaign_rf`, `top_campaign_bb`; test plan, fault
     campaign) found a hang: seed 3 at RF-control (`top_campaign_rf_seed3`, a known-issue run)
     resets die A alone for 1,550 cycles while it retrains (MT_SPEEDIDLE); both links return
