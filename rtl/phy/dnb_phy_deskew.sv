@@ -126,8 +126,8 @@ module dnb_phy_deskew #(
 
   assign outside_pass = (state_q == DS_SEARCH) || (state_q == DS_ALIGNED);
   // Back to PASS: every FIFO is emptied in the same cycle, so PASS starts with equal counts.
-  // Only a SEARCH is abandoned: ALIGNED keeps its lock-step reads (a one-cycle mainband off
-  // between L1 and ACTIVE, when the partner refuses L1, must not lose the alignment).
+  // Only a SEARCH is abandoned: ALIGNED keeps its lock-step reads while the mainband is off
+  // (a refused L1 does not turn it off: the LTSM keeps data mode then).
   assign to_pass = mb_off_i && (state_q == DS_SEARCH) && !deskew_start_i;
 
   // Lock-step read: every FIFO in use holds a word. A lane that has not seen its marker is

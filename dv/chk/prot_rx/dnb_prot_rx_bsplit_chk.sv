@@ -127,7 +127,8 @@ module dnb_prot_rx_bsplit_chk #(
   // The staged B slots: the queue writes b_stage_q, checked through the B queue's order below.
   // B order: a checker-side queue of the expected B's (tag, BRESP) in arrival order.
   logic [TW+1:0] exp_q[$];
-  // The model starts at the first reset: before it the queue holds random power-up values.
+  // The model starts at the first reset: before it the B queue's registers hold random
+  // power-up values.
   logic reset_seen;
 
   initial begin
