@@ -60,7 +60,7 @@ filesets:
       - rtl/adapter/dnb_flit_unpacker.sv
       - rtl/adapter/dnb_lsm.sv
       - rtl/adapter/dnb_retry_rx.sv
-      - rtl/adapter/dnb_flit_stage.sv
+      - rtl/adapter/dnb_flit_fill.sv
       - rtl/adapter/dnb_crc_gen.sv
       - rtl/adapter/dnb_crc_check.sv
       - rtl/adapter/dnb_flit_packer.sv

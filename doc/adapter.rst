@@ -9,8 +9,8 @@ Unit                        Function
 ``dnb_flit_packer``         weighted arbitration among the REQ, RSP and STREAM classes and credit
                             return; slot packing into 256-byte or 68-byte flits (Raw uses the same
                             layouts); partial-flit timeout; CTRL and IDLE flit requests
-``dnb_flit_stage``          registered-ready stage between the packer and the retry transmitter
-                            (narrower than 256-byte datapath only, below)
+``dnb_flit_fill``           the packer's datapath where a flit spans several RDI chunks
+                            (RF-control): per-class item FIFOs, flit register filled over cycles
 ``dnb_retry_tx``            sequence numbers, ack fields, CTRL flits (ack, nak, replay start,
                             credits), retry buffer writes, go-back-N replay, replay timer, replay
                             counter and escalation, backpressure to the packer
@@ -35,21 +35,16 @@ unpacker's stage registers) are ``dnb_tech_reg_en`` (common cells section): in s
 plain flops on a clock gated by the load enable, as the library has no enable flop. Control
 state keeps its synchronous reset.
 
-Transmit path: FDI -> packer -> (``dnb_flit_if``) -> [stage] -> retry TX (seq, ack fields,
-CRC gen, buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
+Transmit path: FDI -> packer -> (``dnb_flit_if``) -> retry TX (seq, ack fields, CRC gen,
+buffer write, replay mux, CTRL insert) -> (``dnb_flit_if``) -> TX gearbox -> RDI.
 
-Registered-ready stage (``dnb_flit_stage``, at RF-control, or wherever the flit datapath is
-narrower than 256 bytes): a ``dnb_skid_buffer`` (common cells section) between the packer and
-the retry transmitter, so that the packer's ready is a flop and no path runs from the PHY's
-ready through the TX gearbox, the CRC generator and the retry transmitter's source select
-into the packer's arbiter. It costs one cycle of latency. At 256-byte flits (Baseband-DFE)
-the packer drives the retry transmitter directly, because that cycle is not in the
-FDI-to-FDI latency budget of the performance section. The stage counts the DATA flits it
-holds, and the packer's idle report to the LSM includes them (a DATA flit in the stage is not
-drained; CTRL and IDLE flits do not count). The transmit path's reset empties it.
-Assertions (``dnb_flit_stage_chk``): at most two DATA flits held, a held DATA flit only with
-the output valid, nothing taken during the reset and empty after it, a DATA flit leaving only
-when counted.
+Ready path into the packer: at 256-byte flits (Baseband-DFE) the packer loads its flit
+register in the cycle its flit is taken, which the one-flit-per-cycle rate needs. Where a flit
+spans several RDI chunks (RF-control) the packer's flit register is free only in the cycle
+after its flit was taken, so the retry transmitter's ``ready`` (and through it the CRC
+generator's, the TX gearbox's and the PHY's) reaches only the flit register's valid flag and
+no arbitration, slot move or enable; the flit rate that leaves (one per 3 to 5 cycles) is
+above the link's one per 4.25 cycles for beat items (below).
 Receive path: RDI -> RX gearbox -> (``dnb_flit_if``) -> CRC check -> retry RX -> unpacker -> FDI.
 The unpacker works alongside the CRC check: in the check's first stage it registers the slot-map
 decode and per-class prefix counts (the slots themselves are in the check's stage-1 flit
@@ -71,12 +66,18 @@ reject decode of its own and must not have one that rejects more than the rule.
 Flit packer and arbiter
 -----------------------
 
+The packer has two datapaths, chosen by the configuration from one source. Where the RDI chunk
+holds a flit (Baseband-DFE: 256-byte flits on 256-byte chunks) it builds one flit per cycle
+from slot buffers (below). Where a flit spans several RDI chunks (RF-control: a 68-byte flit
+on 16-byte chunks, 4.25 link cycles per flit) it fills the flit register over several cycles
+(``dnb_flit_fill``, "Datapath over several cycles", below). Arbitration, emission conditions,
+credit return and the flit layout are the same in both.
+
 Per class the packer holds a slot buffer (``dnb_slot_buffer``, ``max(3*BEAT_SLOTS,
 2*(BEAT_SLOTS+L))`` slots, ``L`` the lead header slots a beat item of the class carries at
 most, ``class_lead_slots_cfg``: ``1 + strb_slots`` for REQ (3 at Baseband-DFE, 2 at
 RF-control), 1 for RSP and STREAM (interfaces section, FDI); three beats, and at least two of
-the class's largest items; 24 slots per class at Baseband-DFE, 8 for REQ and 6 for RSP and
-STREAM at RF-control) that accepts one FDI item per cycle (``tx_ready`` is high when the
+the class's largest items; 24 slots per class at Baseband-DFE) that accepts one FDI item per cycle (``tx_ready`` is high when the
 buffer has room for the class's largest item, from its registered occupancy, and the LSM does
 not stop the packer). Each cycle it
 may emit one flit (``FLIT_SLOTS`` = 15 slots in 256B format, 4 in 68B; Raw uses the
@@ -107,6 +108,50 @@ counting only cycles in which the flit register can move (empty, or ``out.ready`
 While a full flit's slots wait and the retry path is ready, no cycle goes without a flit: at
 Baseband-DFE one 256-byte flit per link clock.
 
+Datapath over several cycles (``dnb_flit_fill``, where a flit spans several RDI chunks). Per
+class a FIFO (``dnb_sync_fifo``) of 2 whole FDI items, each stored as received (header flag,
+lead count, the class's ``L`` lead slots and the beat's data slots); ``tx_ready`` is "FIFO
+not full", from its registered count. The class's slot count (the slots in its FIFO not yet
+moved) is a register. A flit starts when the flit register is free (empty, or its flit is
+taken by ``out.ready`` in that cycle): the weighted arbiter picks among the classes whose
+registered count is not zero and whose destination's emission condition holds, and the
+credit-return request, exactly as above (a due return without a DATA flit ready sends a CTRL
+flit; else an IDLE flit with ``CTRL.IDLE_FILL``); the emission condition's slot sum is the
+registered counts of the destination's classes (no bypass: an item accepted in cycle ``t`` is
+counted from ``t+1``). A CTRL or IDLE flit is complete in its first cycle. A DATA flit is
+filled 2 slots per cycle (at most the rest of the head item and the room in the flit) from the
+head item of one class, starting at slot 0: the granted class while it has slots, then the
+other class of the same destination (REQ and RSP) while the first has none; a class's slots
+always leave in FIFO order, and an item may continue in the next flit. The flit is closed
+(``out.valid``) in the cycle its last slot is written: when it is full, or when its
+destination has no slot left after the move and its emission condition holds (partial-flit
+timeout, drain, timeout 0). A flit started because the destination had slots for a whole flit
+fills up; one started on the timeout or the drain closes once the destination has no slot
+left. While a partial flit waits (the drain ended) its destination's age runs, so it closes
+within ``CTRL.PARTIAL_FLIT_TIMEOUT`` cycles. The destination's partial-flit age is cleared
+when a DATA flit of it closes. Each flit slot is a 128-bit register loaded only when a slot is
+moved into it; the slot-map types are registered per slot, and a slot past the fill reads as
+zero on ``out`` (masked by its empty type), so no slot register is cleared. The data path is a
+select of the head item's next two slots by the registered offset (at most ``L`` + 2 inputs per
+slot), a class select by the source class, and per flit slot a 2:1 select by the registered
+fill position: no rotator, no per-slot ring. The flit register is presented on
+``dnb_flit_if`` to the retry transmitter.
+
+Rate and latency of this datapath: 2 slots per cycle while filling, a new flit started in the
+cycle after the previous one is taken (ready path, above), so a full flit of beat items (2, 3
+or 4 slots each) leaves every 3 or 4 cycles, faster than the 4.25 cycles a 68-byte flit takes
+on the 16-byte RDI; a flit of four header items (one slot each) takes 5. An FDI item accepted
+in cycle ``t`` is in the FIFO and counted at ``t+1``, moved into the flit register at ``t+1``
+at the earliest (in it at ``t+2``); the flit is offered when it closes. The packer's share of
+the FDI-to-FDI latency is therefore 2 cycles here (1 with the slot buffers), plus the cycles a
+partial flit waits for its emission condition.
+
+Partial-flit bound of this datapath: as above, except that a flit takes up to ``FLIT_SLOTS``
+counted cycles to fill (one slot per cycle when the items are header slots), so the arbitration
+wait ``A`` is in flits of up to ``FLIT_SLOTS`` (4) cycles; ``dnb_flit_packer_chk`` asserts
+``T`` + 4 x (sum over all four requesters of (weight + 1) + 6) counted cycles, with slots in a
+flit under construction counted as buffered.
+
 Credit return: in 256B format every DATA flit carries one class's cumulative released count in
 its header (rotating REQ, RSP, STREAM). A CTRL flit with all three counts is requested when a
 count has changed and has not been sent for ``CTRL.CREDIT_TIMEOUT`` cycles (68B and Raw formats
@@ -131,8 +176,7 @@ budget). The slot buffer is a ring with read and write pointers: its view of the
 the write pointer, and the arbitration result (late in the cycle) only moves the read pointer,
 so no wide register is shifted or enabled by it. The ring is stored as rows of ``BANKS``
 banks, ``BANKS`` the smallest divisor of the depth that is at least the largest item and the
-view (24 banks of one row at Baseband-DFE; at RF-control 4 banks of 2 rows for REQ, 6 banks
-of one row for RSP and STREAM), so consecutive
+view (24 banks of one row at Baseband-DFE), so consecutive
 slots of the stream always lie in distinct banks: each bank receives at most one slot of an
 item and gives at most one slot to the view. Each bank selects its slot of the accepted item
 by its offset from the write bank (an AND-OR over the item's slots); it offers its buffered
@@ -161,6 +205,15 @@ empty slots zero, CTRL and IDLE slot maps empty, a DATA flit not empty, reserved
 zero); the partial-flit bound above per destination (counted in the checker from the class
 occupancies and the flits leaving, with the run's ``CTRL.PARTIAL_FLIT_TIMEOUT`` and
 ``CTRL.ARB_WEIGHT``); slot buffer occupancy, room and take bounds and pointer consistency.
+Where the flit is filled over several cycles the slot ownership and allocation checks apply to
+each cycle's move, and ``dnb_flit_fill_chk`` adds: the flit register never filled and offered
+at once; the fill within the flit's slots; a move of 1 or 2 slots, from one class, into the
+slots from the fill position on, only while a DATA flit is started or filled; each head item's
+moved slots below its size, its remaining slots within the class's count, a count of zero
+exactly with an empty FIFO; a partial flit closed only with its destination's emission
+condition and nothing of it left; an offered DATA flit's slots filled from slot 0 without a
+gap; one kind of flit started at a time; an item taken only with room and with at most the
+class's ``L`` lead slots. The item FIFOs carry the common FIFO checker (``dnb_sync_fifo_chk``).
 
 Retry engine
 ------------
@@ -361,20 +414,19 @@ XOR-reduces each slice of the flit into a partial CRC, stage 2 XORs the partials
   flit without sequence number).
 * Checker: 512-bit slices (4 partials at 252 bytes, 2 at 66 bytes; a tree of at most 512
   inputs per bit, from the RX register). Stage 2 (XOR of the partials and the received field)
-  is combinational into ``syndrome`` and ``bad`` and leaves most of its cycle to the retry
-  receiver's decision and the unpacker's output enables that follow it. ``syndrome`` is the
-  computed CRC XOR the received CRC field (zero-extended to 32 bits at 68 bytes; zero in Raw),
-  ``frame_bad`` is the RX gearbox's framing mark, and ``bad`` is ``frame_bad`` or a non-zero
-  syndrome, the check of a flit without sequence number. The retry receiver uses
-  ``syndrome`` and ``frame_bad``. Latency 1 cycle to the stage-1 register, ``syndrome`` and
-  ``bad`` in that cycle.
+  is combinational into ``syndrome`` and leaves most of its cycle to the retry receiver's
+  decision and the unpacker's output enables that follow it. ``syndrome`` is the computed CRC
+  XOR the received CRC field (zero-extended to 32 bits at 68 bytes; zero in Raw), and
+  ``frame_bad`` is the RX gearbox's framing mark. The verdict is the retry receiver's
+  (``syndrome`` against the sequence term it expects, and ``frame_bad``), so the checker's
+  ``bad`` is not computed and is 0. Latency 1 cycle to the stage-1 register, ``syndrome`` in
+  that cycle.
 
 Assertions (``dnb_crc_gen_chk``, ``dnb_crc_check_chk``, bound from ``dnb_adapter_bind``): the
 generator's output valid/ready hold, its ``in.ready`` rule from the stage-1 occupancy, at most
 two flits inside and each passing stage 1, no sequence term for a flit without sequence
 number, Raw flits unchanged; the checker's output exactly one cycle after its input, ``bad``
-equal to the framing mark or a non-zero syndrome, no syndrome in Raw and none wider than the
-CRC-16 at 68 bytes.
+0, no syndrome or framing mark in Raw and no syndrome wider than the CRC-16 at 68 bytes.
 
 TX and RX gearboxes
 -------------------
@@ -664,9 +716,9 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   and ``seq_en_i`` (with ``in``). The generator fills the CRC bytes of the format with
   ``CRC(bytes) ^ SEQ_TERM(seq_i)`` when ``seq_en_i``, else ``CRC(bytes)`` (Raw: passes the
   flit unchanged) with 2 cycles of latency. The checker has one register stage: ``out`` is its
-  stage-1 register (flit, fmt, ``frame_bad``) and ``out.syndrome`` and ``out.bad`` are
-  computed combinationally from it in that cycle (stage 2 of the CRC is combinational into its
-  user, the retry receiver). Raw: ``syndrome``, ``frame_bad`` and ``bad`` are 0.
+  stage-1 register (flit, fmt, ``frame_bad``) and ``out.syndrome`` is computed
+  combinationally from it in that cycle (stage 2 of the CRC is combinational into its user,
+  the retry receiver); ``out.bad`` is 0. Raw: ``syndrome`` and ``frame_bad`` are 0.
 ``dnb_retry_rx``
   ``chk`` (``dnb_flit_if.dst``, from ``dnb_crc_check.out``: flit, ``syndrome``,
   ``frame_bad``); ``dec`` (``dnb_rxdec_if.retry_rx``: ``valid``, ``deliver``, ``reject``);
@@ -705,11 +757,15 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``fdi`` (transmit and ``cred_released`` signals), ``out`` (``dnb_flit_if.src``), weights,
   timeouts, ``fmt_i``, ``idle_fill_i``, ``stop_i`` (level from the LSM: take no FDI item,
   drain), ``link_reset_i`` (level: the transmit path reset), ``idle_o`` (no slot buffered and
-  no DATA flit in the flit register). Latency 1 cycle.
-``dnb_flit_stage``
-  ``in`` (``dnb_flit_if.dst``, from the packer), ``out`` (``dnb_flit_if.src``, to the retry
-  transmitter), ``flush_i`` (level: the transmit path's reset), ``data_held_o`` (a DATA flit
-  is held, for the LSM's drain). Latency 1 cycle.
+  no DATA flit in the flit register, none being filled). Latency 1 cycle with the slot
+  buffers; 2 cycles to the flit register where a flit spans several RDI chunks
+  (``dnb_flit_fill``).
+``dnb_flit_fill``
+  the accepted items of the three classes, ``ready_o`` (FIFO not full), ``occ_o`` (registered
+  slot counts), ``start_ok_o`` and the packer's start (``start_data_i`` with the granted
+  class, ``start_ctrl_i`` with the credit slot, ``start_idle_i``), ``dst_go_i`` (emission
+  condition per destination), ``out`` (``dnb_flit_if.src``); status ``close_dst_o`` (a DATA
+  flit of the destination closed: its partial-flit age restarts), ``build_dst_o``, ``data_o``.
 ``dnb_slot_buffer``
   one class's ring of slots (depth above) in banks: the accepted item, ``place_i`` (the
   class's start slot in the flit), ``view_o``/``view_hdr_o`` (the first ``FLIT_SLOTS`` slots
@@ -742,7 +798,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   The assertions of ``dnb_adapter_chk`` watch the FDI credit counts: each ``cred_partner``
   count moves forward only, by at most the partner's pool of its class per change, while
   ``link_up`` is high. Latency at
-  256-byte flits on 256-byte chunks (no registered-ready stage): FDI item to RDI chunk 3
+  256-byte flits on 256-byte chunks: FDI item to RDI chunk 3
   cycles (packer 1, retry
   transmitter 2, TX gearbox 0), RDI chunk to ``rx_slot`` 2 cycles (RX gearbox 0, unpacker 2),
   the adapter's share of the latency budget (performance section).

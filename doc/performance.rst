@@ -111,7 +111,7 @@ direction that rotates to the class (every third flit), and the 512-slot pools a
 cycles of the full link. At RF-control (68-byte flits) the only carrier is a CTRL flit, sent
 once a changed count has waited ``CTRL.CREDIT_TIMEOUT`` (64 at reset) cycles: FDI to FDI is
 about 25 cycles there (a 68-byte flit spans 4.25 chunks of 16 bytes at each gearbox, and the
-registered-ready stage before the retry transmitter adds one), so the round trip is about
+packer fills its flit register over cycles: adapter section), so the round trip is about
 1 + 25 + 2 + 64 + 25 + 2 = 119 cycles, in which the link carries 0.94 slots per cycle, 112
 slots. ``CREDIT_SLOTS`` is therefore 128 at RF-control (the next power of
 two), so that one class alone fills the link; a larger ``CTRL.CREDIT_TIMEOUT`` needs a larger

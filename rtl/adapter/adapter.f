@@ -9,7 +9,7 @@ rtl/adapter/dnb_rx_gearbox.sv
 rtl/adapter/dnb_flit_unpacker.sv
 rtl/adapter/dnb_lsm.sv
 rtl/adapter/dnb_retry_rx.sv
-rtl/adapter/dnb_flit_stage.sv
+rtl/adapter/dnb_flit_fill.sv
 // Level 1: units built on level 0.
 rtl/adapter/dnb_crc_gen.sv
 rtl/adapter/dnb_crc_check.sv

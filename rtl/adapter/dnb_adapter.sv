@@ -7,10 +7,10 @@
 //   link-management sideband messages, link_up and the link resets of both paths. Raw format
 //   passes the CRC and retry units unchanged.
 // Latency (256-byte flits on 256-byte chunks): FDI item to RDI chunk 3 cycles (packer flit
-//   register 1, retry transmitter stage 1 and its output register 2, TX gearbox bypass 0; a
-//   narrower datapath adds the registered-ready stage before the retry transmitter, 1); RDI
-//   chunk to fdi.rx_slot 2 cycles (RX gearbox bypass 0, unpacker stages 1 and 2 beside CRC
-//   check stage 1 and the retry receiver's decision).
+//   register 1, retry transmitter stage 1 and its output register 2, TX gearbox bypass 0; where
+//   a flit spans several RDI chunks the packer takes 2 cycles to its flit register and offers
+//   the flit when it closes); RDI chunk to fdi.rx_slot 2 cycles (RX gearbox bypass 0,
+//   unpacker stages 1 and 2 beside CRC check stage 1 and the retry receiver's decision).
 // Handshakes: FDI transmit valid/ready, FDI receive without backpressure, RDI transmit
 //   valid/ready, RDI receive without backpressure, sideband queues valid/ready.
 // Reset: synchronous, active low. The receive path is also held in reset while link_up is low;
@@ -45,8 +45,7 @@ module dnb_adapter #(
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
-  dnb_flit_if #(.CFG(CFG)) pack_flit ();  // packer to the stage (or the retry transmitter)
-  dnb_flit_if #(.CFG(CFG)) rtx_flit ();  // to the retry transmitter
+  dnb_flit_if #(.CFG(CFG)) rtx_flit ();  // packer to the retry transmitter
   dnb_flit_if #(.CFG(CFG)) tx_flit ();  // retry transmitter to TX gearbox
   dnb_flit_if #(.CFG(CFG)) rx_flit ();  // RX gearbox to CRC check
   dnb_flit_if #(.CFG(CFG)) unp_flit ();  // the same flits to the unpacker
@@ -73,8 +72,6 @@ module dnb_adapter #(
   logic                             replay_all;
   logic                             retrain;
   logic                             packer_idle;
-  logic                             tx_idle;
-  logic                             stage_data;
   logic                             retry_empty;
   logic [dnb_cfg_pkg::SEQ_BITS-1:0] retry_used;
   logic                             escalate;
@@ -94,7 +91,7 @@ module dnb_adapter #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .fdi              (fdi_int),
-      .out              (pack_flit),
+      .out              (rtx_flit),
       .arb_weight_i     (csr.ctrl.arb_weight),
       .partial_timeout_i(csr.ctrl.partial_flit_timeout),
       .credit_timeout_i (csr.ctrl.credit_timeout),
@@ -104,37 +101,6 @@ module dnb_adapter #(
       .link_reset_i     (tx_reset),
       .idle_o           (packer_idle)
   );
-
-  // Registered-ready stage between the packer and the retry transmitter where the flit
-  // datapath is narrower than the 256-byte flit: it cuts the path from the PHY's ready through
-  // the TX gearbox, CRC generator and retry transmitter into the packer's arbiter, at one
-  // cycle of latency. At 256-byte flits that cycle would exceed the FDI-to-FDI latency
-  // target (performance section), so the packer drives the retry transmitter directly there.
-  localparam bit TxStage = (CFG.FDI_BYTES != 256);
-
-  if (TxStage) begin : g_tx_stage
-    dnb_flit_stage #(
-        .CFG(CFG)
-    ) u_tx_stage (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (tx_reset),
-        .in         (pack_flit),
-        .out        (rtx_flit),
-        .data_held_o(stage_data)
-    );
-  end else begin : g_tx_direct
-    assign rtx_flit.valid  = pack_flit.valid;
-    assign rtx_flit.flit   = pack_flit.flit;
-    assign rtx_flit.fmt    = pack_flit.fmt;
-    assign rtx_flit.bad    = pack_flit.bad;
-    assign rtx_flit.replay = pack_flit.replay;
-    assign pack_flit.ready = rtx_flit.ready;
-    assign stage_data      = 1'b0;
-  end
-
-  // The link state manager's drain: no slot or DATA flit in the packer or the stage.
-  assign tx_idle = packer_idle && !stage_data;
 
   dnb_retry_tx #(
       .CFG(CFG)
@@ -253,7 +219,7 @@ module dnb_adapter #(
       .prot_reset_i  (prot_reset_i),
       .retry_empty_i (retry_empty),
       .escalate_i    (escalate),
-      .tx_idle_i     (tx_idle),
+      .tx_idle_i     (packer_idle),
       .state_o       (csr.lsm_state),
       .fmt_o         (fmt),
       .link_up_o     (link_up),

@@ -5,13 +5,14 @@
 //   of bytes 0..65 with bytes 66..67 (68-byte format), into out.syndrome (zero-extended; zero
 //   in Raw). The syndrome of a good flit is zero without sequence number and SEQ_TERM(seq) for
 //   a DATA flit: the retry receiver compares it with the term of the number it expects.
-//   out.frame_bad is the RX gearbox's framing mark; out.bad is frame_bad or a non-zero
-//   syndrome (the check of a flit without sequence number). Raw flits are never bad.
+//   out.frame_bad is the RX gearbox's framing mark. The verdict is the retry receiver's (the
+//   syndrome against its sequence term), so out.bad is not computed here and is 0. Raw flits
+//   have neither syndrome nor framing mark.
 // Pipeline: stage 1 registers the flit, its format and one partial CRC per 512-bit slice
 //   (an XOR tree of at most 512 inputs per bit); out presents that register. Stage 2 (XOR of
-//   the 4 partials and the received field) is combinational into out.syndrome and out.bad in
-//   the same cycle, for the retry receiver's decision.
-// Latency: 1 cycle from in to out.valid/flit; syndrome and bad in that cycle. One flit per
+//   the 4 partials and the received field) is combinational into out.syndrome in the same
+//   cycle, for the retry receiver's decision.
+// Latency: 1 cycle from in to out.valid/flit; syndrome in that cycle. One flit per
 //   cycle.
 // Handshakes: receive side, no backpressure: in.ready is tied high and out.ready is ignored.
 // Reset: synchronous; stage 1 empty. The data registers are not reset.
@@ -163,6 +164,6 @@ module dnb_crc_check #(
   assign out.replay    = 1'b0;
   assign out.frame_bad = (s1_fmt_q != FMT_RAW) && s1_bad_q;
   assign out.syndrome  = syndrome;
-  assign out.bad       = (s1_fmt_q != FMT_RAW) && (s1_bad_q || (syndrome != '0));
+  assign out.bad       = 1'b0;
 
 endmodule

@@ -1,21 +1,23 @@
 // dnb_flit_packer: flit packer and arbiter of the adapter's transmit path.
 //
-// Function: per class (REQ, RSP, STREAM) a dnb_slot_buffer of 3 beats (at least two of the
-//   class's largest items) takes one FDI item per cycle (a header, or a beat with its lead
-//   slots). A dnb_wrr_arbiter over the classes with slots and the credit-return request picks,
-//   per flit, the class that fills the flit first; the next classes in index order fill the
-//   rest, so one flit may carry slots of all three classes. A DATA flit goes out when it is
-//   full, when the buffered slots have waited PARTIAL_FLIT_TIMEOUT cycles since they arrived
-//   or since the last DATA flit (0: at once), or while stop_i drains the buffers. A credit-
-//   return grant, or a due return with no DATA flit ready, sends a CTRL flit with all three
-//   released counts; a return is due when a changed count has waited credit_timeout_i cycles,
-//   or when a count has not been sent for 16 x credit_timeout_i + 15 cycles (periodic resend:
-//   CTRL flits are not replayed). With nothing else to send and idle_fill_i an IDLE flit goes
-//   out. 256B: each DATA flit header carries one class's count, rotating REQ, RSP, STREAM.
-// Latency: 1 cycle: an FDI item accepted in cycle t is in the flit register in cycle t+1 (the
-//   allocation and the slot mux work on this cycle's items; an item meeting an empty buffer
-//   bypasses it). One flit per cycle while out.ready is high and a full flit's slots wait.
-// Handshakes: fdi.tx_ready[c]: room for a whole beat (registered occupancy), stop_i and
+// Function: a dnb_wrr_arbiter over the classes (REQ, RSP, STREAM) with slots and the credit-
+//   return request picks, per flit, the class that fills the flit first; the next classes of
+//   its destination fill the rest. A DATA flit goes out when it is full, when the buffered
+//   slots have waited PARTIAL_FLIT_TIMEOUT cycles since they arrived or since the last DATA
+//   flit (0: at once), or while stop_i drains the buffers. A credit-return grant, or a due
+//   return with no DATA flit ready, sends a CTRL flit with all three released counts; a return
+//   is due when a changed count has waited credit_timeout_i cycles, or when a count has not
+//   been sent for 16 x credit_timeout_i + 15 cycles (periodic resend: CTRL flits are not
+//   replayed). With nothing else to send and idle_fill_i an IDLE flit goes out. 256B: each
+//   DATA flit header carries one class's count, rotating REQ, RSP, STREAM.
+// Datapath, by configuration: a flit per cycle (the RDI chunk holds a flit): per class a
+//   dnb_slot_buffer of 3 beats with FDI bypass, the allocation of all classes in one cycle;
+//   else (the flit spans several RDI chunks) dnb_flit_fill: per class a FIFO of whole items,
+//   the flit register filled a few slots per cycle, arbitration per flit from registered
+//   counts.
+// Latency: slot buffers 1 cycle (an item accepted in cycle t is in the flit register at t+1);
+//   dnb_flit_fill 2 cycles to the flit register, the flit offered when it closes.
+// Handshakes: fdi.tx_ready[c]: room for a whole item (registered occupancy), stop_i and
 //   link_reset_i low. out is valid/ready from the flit register (no seq, ack fields or CRC).
 // Reset: synchronous; link_reset_i also empties the buffers, flit register and credit state.
 module dnb_flit_packer #(
@@ -49,16 +51,23 @@ module dnb_flit_packer #(
   localparam int unsigned FS = flit_slots(CFG);
   localparam int unsigned BS = beat_slots(CFG);
   localparam int unsigned FLIT_BITS = 8 * flit_max_bytes(CFG);
-  // Width of slot counts and positions: that of dnb_slot_buffer's count ports (occupancy,
+  // Width of slot counts and positions: that of the class buffers' count ports (occupancy,
   // available slots, take, place), which hold a class buffer's depth and two classes'
   // available slots (checked below).
-  localparam int unsigned CW = 6;
+  localparam int unsigned CW = SLOT_CNT_BITS;
   localparam int unsigned NREQ = NCL + 1;  // three classes and credit return
   localparam int unsigned CRED_REQ = NCL;  // requester index of credit return
   localparam bit HAS256 = fmt256_supported(CFG);
   localparam int unsigned H256_BITS = 8 * H256_BYTES;
   localparam int unsigned H68_BITS = 8 * H68_BYTES;
   localparam int unsigned TYPE_BITS = 3;
+
+  // The flit spans several RDI chunks (68-byte flits on a narrower RDI): the flit register is
+  // filled over several cycles (dnb_flit_fill) instead of one flit per cycle.
+  localparam bit Narrow = !HAS256 && (rdi_bytes(CFG) < flit_max_bytes(CFG));
+  localparam int unsigned NDST = 2;
+  localparam int unsigned DST_MM = 0;  // memory-mapped AXI: REQ and RSP
+  localparam int unsigned DST_STR = 1;  // AXI4-Stream: STREAM
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -75,59 +84,25 @@ module dnb_flit_packer #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Class slot buffers
+  // Class buffers (in the datapath branch below): accepted items, registered occupancy
   // ---------------------------------------------------------------------------------------
-  logic [NCL-1:0]                 item_acc;
-  logic [NCL-1:0]                 buf_ready;
-  logic [NCL-1:0][FS-1:0][SB-1:0] view;
-  logic [NCL-1:0][FS-1:0]         view_hdr;
-  logic [NCL-1:0][CW-1:0]         start;  // first flit slot of each class (allocation, below)
-  logic [NCL-1:0][CW-1:0]         avail_raw;
-  logic [NCL-1:0][CW-1:0]         avail;
-  logic [NCL-1:0][CW-1:0]         take;
-  logic [NCL-1:0][CW-1:0]         occ;
-  logic [ CW-1:0]                 fs_eff;
-  logic                           lay256;  // 256-byte layout (256B or Raw at 256-byte datapath)
+  logic [ NCL-1:0]         item_acc;
+  logic [ NCL-1:0]         buf_ready;
+  logic [ NCL-1:0][CW-1:0] occ;  // registered slots buffered per class
+  logic [ NCL-1:0][CW-1:0] cnt;  // slots given by each class: to this flit, or this cycle
+  logic [ NCL-1:0][FS-1:0] mine;  // flit slots filled by each class
+  logic                    alloc_valid;  // cnt and mine describe slots moved this cycle
+  logic [NDST-1:0]         build_dst;  // a flit under construction holds the destination's
+  logic                    data_held;  // a DATA flit in the flit register
+  logic [  CW-1:0]         fs_eff;
+  logic                    lay256;  // 256-byte layout (256B or Raw at 256-byte datapath)
 
   assign lay256 = HAS256 && (fmt_i != FMT_68);
   assign fs_eff = lay256 ? CW'(FS) : CW'(SLOTS68);
 
-  for (genvar c = 0; c < NCL; c++) begin : g_class
-    // Lead header slots of the class's beat items in this configuration (interfaces section,
-    // FDI: REQ an AW and its WS slots, RSP and STREAM one). The buffer holds three beats, and
-    // at least two of the class's largest items (a beat led by LS header slots).
-    localparam int unsigned LS = class_lead_slots_cfg(CFG, c);
-    localparam int unsigned DEPTH = (3 * BS > 2 * (BS + LS)) ? 3 * BS : 2 * (BS + LS);
-
+  for (genvar c = 0; c < NCL; c++) begin : g_ready
     assign fdi.tx_ready[c] = buf_ready[c] && !stop_i && !link_reset_i;
     assign item_acc[c]     = fdi.tx_valid[c] && fdi.tx_ready[c];
-
-    // Lead slots above LS are never used by the class (asserted on the FDI) and not read
-    // (lint waiver).
-    dnb_slot_buffer #(
-        .DEPTH     (DEPTH),
-        .BEAT_SLOTS(BS),
-        .VIEW_SLOTS(FS),
-        .LEAD_SLOTS(LS)
-    ) u_slot_buffer (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .flush_i          (link_reset_i),
-        .item_valid_i     (item_acc[c]),
-        .item_hdr_i       (fdi.tx_hdr[c]),
-        .item_data_i      (fdi.tx_data[c]),
-        .item_lead_count_i(fdi.tx_lead_count[c]),
-        .item_lead_i      (fdi.tx_lead[c][LS-1:0]),
-        .ready_o          (buf_ready[c]),
-        .place_i          (start[c]),
-        .view_o           (view[c]),
-        .view_hdr_o       (view_hdr[c]),
-        .avail_o          (avail_raw[c]),
-        .take_i           (take[c]),
-        .occ_o            (occ[c])
-    );
-
-    assign avail[c] = (avail_raw[c] > fs_eff) ? fs_eff : avail_raw[c];
   end
 
   // ---------------------------------------------------------------------------------------
@@ -138,9 +113,6 @@ module dnb_flit_packer #(
   // mixes them, so the emission condition and the partial-flit age are per destination. A
   // flit of one destination never clears the other's age: a lone item of one destination
   // leaves within the timeout (plus the arbitration wait) however busy the other is.
-  localparam int unsigned NDST = 2;
-  localparam int unsigned DST_MM = 0;  // memory-mapped AXI: REQ and RSP
-  localparam int unsigned DST_STR = 1;  // AXI4-Stream: STREAM
   localparam int unsigned AGE_BITS = $bits(partial_timeout_i);
   localparam logic [AGE_BITS-1:0] AGE_MAX = '1;
 
@@ -156,11 +128,11 @@ module dnb_flit_packer #(
   logic [NDST-1:0][      CW-1:0] dst_sum;
   logic [NDST-1:0]               dst_go;
 
-  assign dst_buffered[DST_MM]  = (occ[CL_REQ] != '0) || (occ[CL_RSP] != '0);
-  assign dst_buffered[DST_STR] = (occ[CL_STR] != '0);
+  // Slots of a destination: buffered, or in a flit still being filled (dnb_flit_fill).
+  // dst_sum (the slots a flit of the destination could take now) comes from the datapath.
+  assign dst_buffered[DST_MM]  = (occ[CL_REQ] != '0) || (occ[CL_RSP] != '0) || build_dst[DST_MM];
+  assign dst_buffered[DST_STR] = (occ[CL_STR] != '0) || build_dst[DST_STR];
   assign any_buffered          = |dst_buffered;
-  assign dst_sum[DST_MM]       = avail[CL_REQ] + avail[CL_RSP];
-  assign dst_sum[DST_STR]      = avail[CL_STR];
 
   for (genvar d = 0; d < NDST; d++) begin : g_dst
     assign dst_expired[d] = (partial_timeout_i == '0) ||
@@ -264,10 +236,11 @@ module dnb_flit_packer #(
   logic                 grant_cred;
   logic                 send_ctrl;
 
-  // A class has slots when its buffer holds some or an item arrives (avail != 0, without
-  // waiting for the addition).
+  // A class has slots when its buffer holds some or (slot buffers, with their bypass) an item
+  // arrives (avail != 0, without waiting for the addition); dnb_flit_fill takes the
+  // registered count only.
   for (genvar c = 0; c < NCL; c++) begin : g_req
-    assign arb_req[c] = ((occ[c] != '0) || item_acc[c]) && dst_go[dst_of(c)];
+    assign arb_req[c] = ((occ[c] != '0) || (!Narrow && item_acc[c])) && dst_go[dst_of(c)];
   end
   assign arb_req[CRED_REQ] = cred_due;
 
@@ -288,112 +261,15 @@ module dnb_flit_packer #(
       .grant_idx_o(arb_idx)
   );
 
-  assign grant_data        = data_go && (arb_grant[NCL-1:0] != '0);
-  assign grant_cred        = data_go && arb_grant[CRED_REQ];
-  assign send_ctrl         = grant_cred || (!data_go && cred_due);
-  assign out_free          = !out.valid || out.ready;
-  assign load              = out_free && !link_reset_i && (grant_data || send_ctrl || idle_fill_i);
-  assign load_data         = load && grant_data;
-  assign load_ctrl         = load && send_ctrl;
-  // The destination of a DATA flit is that of its first class (the grant).
-  assign dst_load[DST_MM]  = load_data && (arb_idx != 2'(CL_STR));
-  assign dst_load[DST_STR] = load_data && (arb_idx == 2'(CL_STR));
+  assign grant_data = data_go && (arb_grant[NCL-1:0] != '0);
+  assign grant_cred = data_go && arb_grant[CRED_REQ];
+  assign send_ctrl  = grant_cred || (!data_go && cred_due);
+  assign load       = out_free && !link_reset_i && (grant_data || send_ctrl || idle_fill_i);
+  assign load_data  = load && grant_data;
+  assign load_ctrl  = load && send_ctrl;
 
-  // ---------------------------------------------------------------------------------------
-  // Slot allocation: the granted class first, then the next classes in index order
-  // ---------------------------------------------------------------------------------------
-  // The allocation is computed for each of the three possible first classes in parallel with
-  // the arbiter, and the grant selects one of them: the chain of small additions and minima
-  // does not wait for the arbitration.
-  logic [NCL-1:0][NCL-1:0][CW-1:0] cnt_rot;  // [first class][class]: slots given
-  logic [NCL-1:0][NCL-1:0][CW-1:0] start_rot;  // [first class][class]: first flit slot
-  logic [NCL-1:0][ CW-1:0]         cnt;  // slots given by class c
-  logic [NCL-1:0][NCL-1:0][FS-1:0] mine_rot;  // [first class][class]: flit slots owned
-  logic [NCL-1:0][ FS-1:0]         mine;  // flit slots owned by class c
-
-  for (genvar r = 0; r < NCL; r++) begin : g_rot
-    localparam int unsigned C0 = r;
-    localparam int unsigned C1 = (r + 1) % NCL;
-    localparam int unsigned C2 = (r + 2) % NCL;
-    // Only classes of the first class's destination share its flit.
-    localparam bit Same1 = (dst_of(C1) == dst_of(C0));
-    localparam bit Same2 = (dst_of(C2) == dst_of(C0));
-    logic [CW-1:0] cp0;
-    logic [CW-1:0] cp1;
-    logic [CW-1:0] cp2;
-
-    assign cp0 = avail[C0];
-    if (Same1) begin : g_same1
-      logic [CW-1:0] room1;
-      assign room1 = fs_eff - cp0;
-      assign cp1   = (avail[C1] > room1) ? room1 : avail[C1];
-    end else begin : g_other1
-      assign cp1 = '0;
-    end
-    if (Same2) begin : g_same2
-      logic [CW-1:0] room2;
-      assign room2 = fs_eff - cp0 - cp1;
-      assign cp2   = (avail[C2] > room2) ? room2 : avail[C2];
-    end else begin : g_other2
-      assign cp2 = '0;
-    end
-
-    assign cnt_rot[r][C0]   = cp0;
-    assign cnt_rot[r][C1]   = cp1;
-    assign cnt_rot[r][C2]   = cp2;
-    assign start_rot[r][C0] = '0;
-    assign start_rot[r][C1] = cp0;
-    assign start_rot[r][C2] = cp0 + cp1;
-
-    // Flit slots owned by each class in this order: [0, cp0), [cp0, cp0+cp1), then cp2 more.
-    for (genvar k = 0; k < FS; k++) begin : g_own
-      assign mine_rot[r][C0][k] = (CW'(k) < cp0);
-      assign mine_rot[r][C1][k] = (CW'(k) >= cp0) && (CW'(k) < cp0 + cp1);
-      assign mine_rot[r][C2][k] = (CW'(k) >= cp0 + cp1) && (CW'(k) < cp0 + cp1 + cp2);
-    end
-  end
-
-  assign cnt   = (arb_idx < 2'(NCL)) ? cnt_rot[arb_idx] : '0;
-  assign start = (arb_idx < 2'(NCL)) ? start_rot[arb_idx] : '0;
-  assign mine  = (arb_idx < 2'(NCL)) ? mine_rot[arb_idx] : '0;
-
-  for (genvar c = 0; c < NCL; c++) begin : g_take
-    assign take[c] = load_data ? cnt[c] : '0;
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Slot mux: each class's view, placed at its start slot by the slot buffer's rotation
-  // ---------------------------------------------------------------------------------------
-  logic [FS-1:0][       SB-1:0] slots;
-  logic [FS-1:0][TYPE_BITS-1:0] types;
-
-  // Slot types: class c gives 2c+1 for a header slot and 2c+2 for a data slot.
-  always_comb begin
-    slots = '0;
-    types = '0;
-    for (int unsigned k = 0; k < FS; k++) begin
-      for (int unsigned c = 0; c < NCL; c++) begin
-        if (mine[c][k]) begin
-          slots[k] = slots[k] | view[c][k];
-          types[k] = types[k] | TYPE_BITS'(2 * c + (view_hdr[c][k] ? 1 : 2));
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------
-  // Flit assembly
-  // ---------------------------------------------------------------------------------------
-  logic       [   FLIT_BITS-1:0]         flit_d;
-  logic       [   FLIT_BITS-1:0]         flit_q;
-  logic                                  valid_q;
-  logic                                  data_q;  // the flit register holds a DATA flit
-  logic       [          FS-1:0][SB-1:0] body;
-  logic       [FS*TYPE_BITS-1:0]         slot_map;
-  flit_kind_e                            kind;
-  ctrl_slot_t                            ctrl_slot;
-  h256_t                                 h256;
-  h68_t                                  h68;
+  // The credit fields of a CTRL flit: the three released counts.
+  ctrl_slot_t ctrl_slot;
 
   always_comb begin
     ctrl_slot            = '0;
@@ -403,87 +279,282 @@ module dnb_flit_packer #(
     ctrl_slot.cred_str   = fdi.cred_released[CL_STR];
   end
 
-  always_comb begin
-    kind     = FK_IDLE;
-    body     = '0;
-    slot_map = '0;
-    if (load_data) begin
-      kind     = FK_DATA;
-      body     = slots;
-      slot_map = types;
-    end else if (load_ctrl) begin
-      kind    = FK_CTRL;
-      body[0] = ctrl_slot;
-    end
-  end
+  // ---------------------------------------------------------------------------------------
+  // Datapath
+  // ---------------------------------------------------------------------------------------
+  if (!Narrow) begin : g_wide
+    // ---------------------------------------------------------------------------------------
+    // Class slot buffers
+    // ---------------------------------------------------------------------------------------
+    logic [NCL-1:0][FS-1:0][SB-1:0] view;
+    logic [NCL-1:0][FS-1:0]         view_hdr;
+    logic [NCL-1:0][CW-1:0]         start;  // first flit slot of each class (allocation, below)
+    logic [NCL-1:0][CW-1:0]         avail_raw;
+    logic [NCL-1:0][CW-1:0]         avail;
+    logic [NCL-1:0][CW-1:0]         take;
 
-  always_comb begin
-    h256            = '0;
-    h256.kind       = kind;
-    h256.proto_id   = load_data && (arb_idx == CL_STR);
-    h256.cred_class = CL_NONE;
-    if (load_data && hdr_cred) begin
-      h256.cred_class = rot_q;
-      h256.cred_count = fdi.cred_released[rot_q];
-    end
-    for (int unsigned k = 0; k < FS && k < SLOTS256; k++) begin
-      h256.slot_map[TYPE_BITS*k+:TYPE_BITS] = slot_map[TYPE_BITS*k+:TYPE_BITS];
-    end
-  end
+    for (genvar c = 0; c < NCL; c++) begin : g_class
+      // Lead header slots of the class's beat items in this configuration (interfaces section,
+      // FDI: REQ an AW and its WS slots, RSP and STREAM one). The buffer holds three beats, and
+      // at least two of the class's largest items (a beat led by LS header slots).
+      localparam int unsigned LS = class_lead_slots_cfg(CFG, c);
+      localparam int unsigned DEPTH = (3 * BS > 2 * (BS + LS)) ? 3 * BS : 2 * (BS + LS);
 
-  always_comb begin
-    h68          = '0;
-    h68.kind     = kind;
-    h68.proto_id = load_data && (arb_idx == CL_STR);
-    for (int unsigned k = 0; k < SLOTS68; k++) begin
-      h68.slot_map[TYPE_BITS*k+:TYPE_BITS] = slot_map[TYPE_BITS*k+:TYPE_BITS];
-    end
-  end
+      // Lead slots above LS are never used by the class (asserted on the FDI) and not read
+      // (lint waiver).
+      dnb_slot_buffer #(
+          .DEPTH     (DEPTH),
+          .BEAT_SLOTS(BS),
+          .VIEW_SLOTS(FS),
+          .LEAD_SLOTS(LS)
+      ) u_slot_buffer (
+          .clk_i            (clk_i),
+          .rst_ni           (rst_ni),
+          .flush_i          (link_reset_i),
+          .item_valid_i     (item_acc[c]),
+          .item_hdr_i       (fdi.tx_hdr[c]),
+          .item_data_i      (fdi.tx_data[c]),
+          .item_lead_count_i(fdi.tx_lead_count[c]),
+          .item_lead_i      (fdi.tx_lead[c][LS-1:0]),
+          .ready_o          (buf_ready[c]),
+          .place_i          (start[c]),
+          .view_o           (view[c]),
+          .view_hdr_o       (view_hdr[c]),
+          .avail_o          (avail_raw[c]),
+          .take_i           (take[c]),
+          .occ_o            (occ[c])
+      );
 
-  always_comb begin
-    flit_d = '0;
-    if (lay256) begin
-      flit_d[H256_BITS-1:0] = h256;
+      assign avail[c] = (avail_raw[c] > fs_eff) ? fs_eff : avail_raw[c];
+    end
+
+    // ---------------------------------------------------------------------------------------
+    // Slot allocation: the granted class first, then the next classes in index order
+    // ---------------------------------------------------------------------------------------
+    // The allocation is computed for each of the three possible first classes in parallel with
+    // the arbiter, and the grant selects one of them: the chain of small additions and minima
+    // does not wait for the arbitration.
+    logic [NCL-1:0][NCL-1:0][CW-1:0] cnt_rot;  // [first class][class]: slots given
+    logic [NCL-1:0][NCL-1:0][CW-1:0] start_rot;  // [first class][class]: first flit slot
+    logic [NCL-1:0][NCL-1:0][FS-1:0] mine_rot;  // [first class][class]: flit slots owned
+
+    for (genvar r = 0; r < NCL; r++) begin : g_rot
+      localparam int unsigned C0 = r;
+      localparam int unsigned C1 = (r + 1) % NCL;
+      localparam int unsigned C2 = (r + 2) % NCL;
+      // Only classes of the first class's destination share its flit.
+      localparam bit Same1 = (dst_of(C1) == dst_of(C0));
+      localparam bit Same2 = (dst_of(C2) == dst_of(C0));
+      logic [CW-1:0] cp0;
+      logic [CW-1:0] cp1;
+      logic [CW-1:0] cp2;
+
+      assign cp0 = avail[C0];
+      if (Same1) begin : g_same1
+        logic [CW-1:0] room1;
+        assign room1 = fs_eff - cp0;
+        assign cp1   = (avail[C1] > room1) ? room1 : avail[C1];
+      end else begin : g_other1
+        assign cp1 = '0;
+      end
+      if (Same2) begin : g_same2
+        logic [CW-1:0] room2;
+        assign room2 = fs_eff - cp0 - cp1;
+        assign cp2   = (avail[C2] > room2) ? room2 : avail[C2];
+      end else begin : g_other2
+        assign cp2 = '0;
+      end
+
+      assign cnt_rot[r][C0]   = cp0;
+      assign cnt_rot[r][C1]   = cp1;
+      assign cnt_rot[r][C2]   = cp2;
+      assign start_rot[r][C0] = '0;
+      assign start_rot[r][C1] = cp0;
+      assign start_rot[r][C2] = cp0 + cp1;
+
+      // Flit slots owned by each class in this order: [0, cp0), [cp0, cp0+cp1), then cp2 more.
+      for (genvar k = 0; k < FS; k++) begin : g_own
+        assign mine_rot[r][C0][k] = (CW'(k) < cp0);
+        assign mine_rot[r][C1][k] = (CW'(k) >= cp0) && (CW'(k) < cp0 + cp1);
+        assign mine_rot[r][C2][k] = (CW'(k) >= cp0 + cp1) && (CW'(k) < cp0 + cp1 + cp2);
+      end
+    end
+
+    assign cnt   = (arb_idx < 2'(NCL)) ? cnt_rot[arb_idx] : '0;
+    assign start = (arb_idx < 2'(NCL)) ? start_rot[arb_idx] : '0;
+    assign mine  = (arb_idx < 2'(NCL)) ? mine_rot[arb_idx] : '0;
+
+    for (genvar c = 0; c < NCL; c++) begin : g_take
+      assign take[c] = load_data ? cnt[c] : '0;
+    end
+
+    // ---------------------------------------------------------------------------------------
+    // Slot mux: each class's view, placed at its start slot by the slot buffer's rotation
+    // ---------------------------------------------------------------------------------------
+    logic [FS-1:0][       SB-1:0] slots;
+    logic [FS-1:0][TYPE_BITS-1:0] types;
+
+    // Slot types: class c gives 2c+1 for a header slot and 2c+2 for a data slot.
+    always_comb begin
+      slots = '0;
+      types = '0;
       for (int unsigned k = 0; k < FS; k++) begin
-        flit_d[H256_BITS+SB*k+:SB] = body[k];
+        for (int unsigned c = 0; c < NCL; c++) begin
+          if (mine[c][k]) begin
+            slots[k] = slots[k] | view[c][k];
+            types[k] = types[k] | TYPE_BITS'(2 * c + (view_hdr[c][k] ? 1 : 2));
+          end
+        end
       end
-    end else begin
-      flit_d[H68_BITS-1:0] = h68;
+    end
+
+    // ---------------------------------------------------------------------------------------
+    // Flit assembly
+    // ---------------------------------------------------------------------------------------
+    logic       [   FLIT_BITS-1:0]         flit_d;
+    logic       [   FLIT_BITS-1:0]         flit_q;
+    logic                                  valid_q;
+    logic                                  data_q;  // the flit register holds a DATA flit
+    logic       [          FS-1:0][SB-1:0] body;
+    logic       [FS*TYPE_BITS-1:0]         slot_map;
+    flit_kind_e                            kind;
+    h256_t                                 h256;
+    h68_t                                  h68;
+
+    always_comb begin
+      kind     = FK_IDLE;
+      body     = '0;
+      slot_map = '0;
+      if (load_data) begin
+        kind     = FK_DATA;
+        body     = slots;
+        slot_map = types;
+      end else if (load_ctrl) begin
+        kind    = FK_CTRL;
+        body[0] = ctrl_slot;
+      end
+    end
+
+    always_comb begin
+      h256            = '0;
+      h256.kind       = kind;
+      h256.proto_id   = load_data && (arb_idx == CL_STR);
+      h256.cred_class = CL_NONE;
+      if (load_data && hdr_cred) begin
+        h256.cred_class = rot_q;
+        h256.cred_count = fdi.cred_released[rot_q];
+      end
+      for (int unsigned k = 0; k < FS && k < SLOTS256; k++) begin
+        h256.slot_map[TYPE_BITS*k+:TYPE_BITS] = slot_map[TYPE_BITS*k+:TYPE_BITS];
+      end
+    end
+
+    always_comb begin
+      h68          = '0;
+      h68.kind     = kind;
+      h68.proto_id = load_data && (arb_idx == CL_STR);
       for (int unsigned k = 0; k < SLOTS68; k++) begin
-        flit_d[H68_BITS+SB*k+:SB] = body[k];
+        h68.slot_map[TYPE_BITS*k+:TYPE_BITS] = slot_map[TYPE_BITS*k+:TYPE_BITS];
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || link_reset_i) begin
-      valid_q <= 1'b0;
-      data_q  <= 1'b0;
-    end else if (out_free) begin
-      valid_q <= load;
-      data_q  <= load_data;
+    always_comb begin
+      flit_d = '0;
+      if (lay256) begin
+        flit_d[H256_BITS-1:0] = h256;
+        for (int unsigned k = 0; k < FS; k++) begin
+          flit_d[H256_BITS+SB*k+:SB] = body[k];
+        end
+      end else begin
+        flit_d[H68_BITS-1:0] = h68;
+        for (int unsigned k = 0; k < SLOTS68; k++) begin
+          flit_d[H68_BITS+SB*k+:SB] = body[k];
+        end
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || link_reset_i) begin
+        valid_q <= 1'b0;
+        data_q  <= 1'b0;
+      end else if (out_free) begin
+        valid_q <= load;
+        data_q  <= load_data;
+      end
+    end
+
+    // The flit register: a datapath register with a load enable (a gated clock in synthesis),
+    // so the late load reaches one clock gate instead of every bit's multiplexer.
+    dnb_tech_reg_en #(
+        .WIDTH(FLIT_BITS)
+    ) u_flit_reg (
+        .clk_i(clk_i),
+        .en_i (load),
+        .d_i  (flit_d),
+        .q_o  (flit_q)
+    );
+
+    assign out_free    = !out.valid || out.ready;
+    assign alloc_valid = load_data;
+    assign build_dst   = '0;
+    assign data_held   = data_q;
+    assign dst_sum[DST_MM]  = avail[CL_REQ] + avail[CL_RSP];
+    assign dst_sum[DST_STR] = avail[CL_STR];
+    // The destination of a DATA flit is that of its first class (the grant).
+    assign dst_load[DST_MM]  = load_data && (arb_idx != 2'(CL_STR));
+    assign dst_load[DST_STR] = load_data && (arb_idx == 2'(CL_STR));
+
+    assign out.valid  = valid_q;
+    assign out.flit   = flit_q;
+    assign out.fmt    = fmt_i;
+    assign out.bad    = 1'b0;
+    assign out.replay = 1'b0;
+  end else begin : g_narrow
+    // ---------------------------------------------------------------------------------------
+    // The flit spans several RDI chunks: whole items per class, the flit filled over cycles
+    // ---------------------------------------------------------------------------------------
+    logic start_ok;
+
+    // Lead slots above the class's count are never used (asserted on the FDI) and not stored.
+    dnb_flit_fill #(
+        .CFG(CFG)
+    ) u_fill (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .flush_i          (link_reset_i),
+        .item_valid_i     (item_acc),
+        .item_hdr_i       (fdi.tx_hdr),
+        .item_data_i      (fdi.tx_data),
+        .item_lead_count_i(fdi.tx_lead_count),
+        .item_lead_i      (fdi.tx_lead),
+        .ready_o          (buf_ready),
+        .occ_o            (occ),
+        .start_ok_o       (start_ok),
+        .start_data_i     (load_data),
+        .start_cls_i      (arb_idx),
+        .start_ctrl_i     (load_ctrl),
+        .start_idle_i     (load && !load_data && !load_ctrl),
+        .ctrl_slot_i      (ctrl_slot),
+        .dst_go_i         (dst_go),
+        .out              (out),
+        .fmt_i            (fmt_i),
+        .close_dst_o      (dst_load),
+        .build_dst_o      (build_dst),
+        .data_o           (data_held),
+        .move_cnt_o       (cnt),
+        .move_mine_o      (mine)
+    );
+
+    // A flit starts when the flit register is empty or its flit is taken; the slots the
+    // flit can take are the registered counts (an item accepted now is counted next cycle).
+    assign out_free         = start_ok;
+    assign alloc_valid      = (cnt != '0);
+    assign dst_sum[DST_MM]  = occ[CL_REQ] + occ[CL_RSP];
+    assign dst_sum[DST_STR] = occ[CL_STR];
   end
-
-  // The flit register: a datapath register with a load enable (a gated clock in synthesis),
-  // so the late load reaches one clock gate instead of every bit's multiplexer.
-  dnb_tech_reg_en #(
-      .WIDTH(FLIT_BITS)
-  ) u_flit_reg (
-      .clk_i(clk_i),
-      .en_i (load),
-      .d_i  (flit_d),
-      .q_o  (flit_q)
-  );
-
-  assign out.valid  = valid_q;
-  assign out.flit   = flit_q;
-  assign out.fmt    = fmt_i;
-  assign out.bad    = 1'b0;
-  assign out.replay = 1'b0;
 
   // IDLE and CTRL flits do not count: with IDLE fill on, an IDLE flit is always waiting, and
   // the power-management drain only needs every DATA flit handed to the retry transmitter.
-  assign idle_o = !any_buffered && !data_q;
+  assign idle_o = !any_buffered && !data_held;
 
 endmodule

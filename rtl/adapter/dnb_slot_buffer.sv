@@ -26,7 +26,7 @@ module dnb_slot_buffer #(
     localparam int unsigned ML         = LEAD_SLOTS,
     localparam int unsigned LW         = dnb_pkg::LEAD_COUNT_BITS,
     localparam int unsigned ITEM_SLOTS = BEAT_SLOTS + ML,
-    localparam int unsigned CW         = 6
+    localparam int unsigned CW         = dnb_pkg::SLOT_CNT_BITS
 ) (
     // Clock and reset
     input  logic                          clk_i,
@@ -82,7 +82,7 @@ module dnb_slot_buffer #(
     $error("dnb_slot_buffer: LEAD_SLOTS must be 1 to MAX_LEAD_SLOTS");
   end
   if (DEPTH + ITEM_SLOTS >= (1 << CW)) begin : g_chk_cw
-    $error("dnb_slot_buffer: DEPTH + ITEM_SLOTS must fit the 6-bit slot counts");
+    $error("dnb_slot_buffer: DEPTH + ITEM_SLOTS must fit the SLOT_CNT_BITS-bit slot counts");
   end
 
   localparam logic [CW-1:0] ReadyMax = CW'(DEPTH - ITEM_SLOTS);

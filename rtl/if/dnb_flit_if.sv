@@ -3,8 +3,8 @@
 //  - flit: FLIT_MAX_BYTES bytes; a 68-byte flit sits in the low 68 bytes, upper bytes zero.
 //  - fmt: the format in force (dnb_pkg::fmt_e), constant while the link is ACTIVE.
 //  - bad: receive side only. From the RX gearbox: the framing mark (a flit was lost before this
-//    one). From the CRC checker: the framing mark or a non-zero syndrome (the check of a flit
-//    without sequence number). Never passed to the unpacker.
+//    one). From the CRC checker: 0 (the retry receiver judges frame_bad and syndrome). Never
+//    passed to the unpacker.
 //  - frame_bad, syndrome: CRC checker output only: the framing mark, and the computed CRC XOR
 //    the received CRC field (zero-extended at 68 bytes, zero in Raw), which the retry receiver
 //    compares with the sequence term of a DATA flit. Unused elsewhere.

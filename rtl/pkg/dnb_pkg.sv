@@ -232,6 +232,10 @@ package dnb_pkg;
   localparam int unsigned MAX_LEAD_SLOTS = 3;
   localparam int unsigned LEAD_COUNT_BITS = 2;
 
+  // Slot counts and positions in the flit packer's class buffers (occupancy, available slots,
+  // take, place): a buffer's depth plus an item, and two classes' available slots.
+  localparam int unsigned SLOT_CNT_BITS = 6;
+
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;

@@ -2,8 +2,8 @@
 // repository root. Needs rtl/adapter/adapter.f first.
 // Level 0: checkers (input-only modules).
 dv/chk/adapter/dnb_slot_buffer_chk.sv
-dv/chk/adapter/dnb_flit_stage_chk.sv
 dv/chk/adapter/dnb_flit_packer_chk.sv
+dv/chk/adapter/dnb_flit_fill_chk.sv
 dv/chk/adapter/dnb_flit_unpacker_chk.sv
 dv/chk/adapter/dnb_tx_gearbox_chk.sv
 dv/chk/adapter/dnb_rx_gearbox_chk.sv

@@ -1,4 +1,4 @@
-// dnb_adapter_bind: binds the checkers of the adapter's packer, slot buffers, unpacker,
+// dnb_adapter_bind: binds the checkers of the adapter's packer, slot buffers, flit fill, unpacker,
 // gearboxes, link state manager, CRC units and the adapter top into every instance of those
 // units (the retry engine's checkers are bound from dnb_retry_bind).
 //
@@ -46,12 +46,53 @@ module dnb_adapter_bind;
       .out_ready        (out.ready),
       .out_flit         (out.flit),
       .arb_grant        (arb_grant),
-      .load_data        (load_data),
+      .alloc_valid      (alloc_valid),
       .cnt              (cnt),
       .mine             (mine),
       .partial_timeout_i(partial_timeout_i),
       .arb_weight_i     (arb_weight_i),
-      .occ              (occ)
+      .occ              (occ),
+      .build_dst        (build_dst)
+  );
+
+  bind dnb_flit_fill dnb_flit_fill_chk #(
+      .CFG       (CFG),
+      .NCL       (NCL),
+      .FS        (FS),
+      .CW        (CW),
+      .FW        (FW),
+      .FILL_SLOTS(FILL_SLOTS)
+  ) u_dnb_flit_fill_chk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_i),
+      .item_valid_i     (item_valid_i),
+      .item_hdr_i       (item_hdr_i),
+      .item_lead_count_i(item_lead_count_i),
+      .ready_o          (ready_o),
+      .valid_q          (valid_q),
+      .build_q          (build_q),
+      .fill_q           (fill_q),
+      .base             (base),
+      .moving           (moving),
+      .n                (n),
+      .close            (close),
+      .dst              (dst),
+      .dst_go_i         (dst_go_i),
+      .left             (left),
+      .fill_next        (fill_next),
+      .start_ok_o       (start_ok_o),
+      .start_ctrl_i     (start_ctrl_i),
+      .start_idle_i     (start_idle_i),
+      .start_data_i     (start_data_i),
+      .occ_q            (occ_q),
+      .rem              (rem),
+      .hofs             (hofs),
+      .head_slots       (head_slots),
+      .move_cnt_o       (move_cnt_o),
+      .move_mine_o      (move_mine_o),
+      .kind_q           (kind_q),
+      .type_q           (type_q)
   );
 
   bind dnb_flit_unpacker dnb_flit_unpacker_chk #(
@@ -137,20 +178,6 @@ module dnb_adapter_bind;
       .sb_tx_valid   (sb_tx.valid),
       .sb_tx_ready   (sb_tx.ready),
       .sb_tx_msg     (sb_tx.msg)
-  );
-
-  bind dnb_flit_stage dnb_flit_stage_chk #(
-      .HeldBits(HeldBits)
-  ) u_dnb_flit_stage_chk (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
-      .in_valid   (in.valid),
-      .in_ready   (in.ready),
-      .out_valid  (out.valid),
-      .out_take   (out_take),
-      .out_is_data(out_is_data),
-      .held_q     (held_q)
   );
 
   bind dnb_adapter dnb_adapter_chk u_dnb_adapter_chk (

@@ -1,7 +1,7 @@
 // dnb_crc_check_chk: assertions for dnb_crc_check, bound from dnb_adapter_bind.
 //
-// Checks: out.valid exactly one cycle after in.valid (no backpressure, no loss); bad is the
-//   framing mark or a non-zero syndrome; a Raw flit has no syndrome and is never bad; at
+// Checks: out.valid exactly one cycle after in.valid (no backpressure, no loss); bad is 0
+//   (the verdict is the retry receiver's); a Raw flit has no syndrome and no framing mark; at
 //   68 bytes the syndrome fits the 16-bit CRC; outputs are never unknown after reset.
 // Latency and handshakes: none; input-only module.
 module dnb_crc_check_chk (
@@ -21,14 +21,13 @@ module dnb_crc_check_chk (
   else $error("dnb_crc_check: out.valid not one cycle after in.valid");
 
   a_bad_rule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid |-> out_bad == (out_frame_bad || (out_syndrome != '0)))
-  else $error("dnb_crc_check: bad is not the framing mark or a non-zero syndrome");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> !out_bad)
+  else $error("dnb_crc_check: bad set (the check leaves the verdict to the retry receiver)");
 
   a_raw_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid && (out_fmt == dnb_pkg::FMT_RAW) |-> !out_bad && (out_syndrome == '0))
-  else $error("dnb_crc_check: a Raw flit with a syndrome or marked bad");
+    out_valid && (out_fmt == dnb_pkg::FMT_RAW) |-> !out_frame_bad && (out_syndrome == '0))
+  else $error("dnb_crc_check: a Raw flit with a syndrome or a framing mark");
 
   a_syndrome16 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

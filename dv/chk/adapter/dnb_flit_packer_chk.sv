@@ -8,9 +8,11 @@
 //   empty slot is all zero, CTRL and IDLE flits have an empty slot map, a DATA flit has at
 //   least one slot, no PDS kind, reserved header bits and bytes past a 68-byte flit zero,
 //   stack ID 0, protocol ID 1 exactly on DATA flits of stream slots, no mixed destinations);
-//   bounded partial-flit wait: per destination, slots buffered for more than
-//   partial_timeout_i + one arbiter round + 2 cycles in which the output can move, without a
-//   DATA flit of that destination leaving, are an error (adapter section, partial-flit bound).
+//   bounded partial-flit wait: per destination, slots buffered (or in a flit still being
+//   filled) for more than partial_timeout_i + one arbiter round + 2 flits, counted in cycles
+//   in which the output can move, without a DATA flit of that destination leaving, are an
+//   error (adapter section, partial-flit bound; a flit counts FLIT_SLOTS cycles where it is
+//   filled over several cycles). Where it is, cnt and mine are each cycle's move.
 // Latency and handshakes: none; input-only module.
 module dnb_flit_packer_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -18,7 +20,7 @@ module dnb_flit_packer_chk #(
     localparam int unsigned           FS       = dnb_cfg_pkg::flit_slots(CFG),
     localparam int unsigned           BeatBits = CFG.AXI_DATA_BITS,
     localparam int unsigned           FlitBits = 8 * dnb_cfg_pkg::flit_max_bytes(CFG),
-    localparam int unsigned           CW       = 6
+    localparam int unsigned           CW       = dnb_pkg::SLOT_CNT_BITS
 ) (
     // Clock, reset and link control of the checked packer
     input logic                              clk_i,
@@ -38,13 +40,15 @@ module dnb_flit_packer_chk #(
     input logic [FlitBits-1:0]               out_flit,
     // Arbitration and allocation
     input logic [       NCL:0]               arb_grant,
-    input logic                              load_data,
+    input logic                              alloc_valid,
     input logic [     NCL-1:0][      CW-1:0] cnt,
     input logic [     NCL-1:0][      FS-1:0] mine,
     // Partial-flit bound: control values and class buffer occupancies
     input logic [         7:0]               partial_timeout_i,
     input logic [        15:0]               arb_weight_i,
-    input logic [     NCL-1:0][      CW-1:0] occ
+    input logic [     NCL-1:0][      CW-1:0] occ,
+    // A flit under construction holds the destination's slots (multi-cycle fill)
+    input logic [         1:0]               build_dst
 );
   import dnb_pkg::*;
 
@@ -91,7 +95,7 @@ module dnb_flit_packer_chk #(
 
   for (genvar k = 0; k < FS; k++) begin : g_own
     a_slot_owner_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) load_data |-> $onehot0(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid |-> $onehot0(
         {mine[2][k], mine[1][k], mine[0][k]}
     ))
     else $error("dnb_flit_packer: flit slot %0d given to more than one class", k);
@@ -99,7 +103,7 @@ module dnb_flit_packer_chk #(
 
   a_alloc_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    load_data |-> (7'(cnt[0]) + 7'(cnt[1]) + 7'(cnt[2]) <= 7'(fs_eff)) &&
+    alloc_valid |-> (7'(cnt[0]) + 7'(cnt[1]) + 7'(cnt[2]) <= 7'(fs_eff)) &&
                   (7'(cnt[0]) + 7'(cnt[1]) + 7'(cnt[2]) != 7'd0))
   else $error("dnb_flit_packer: slots allocated outside 1 .. the flit's slot count");
 
@@ -172,15 +176,27 @@ module dnb_flit_packer_chk #(
   logic out_moves;
   logic out_data;
 
+  // Where the flit is filled over several cycles (the flit spans several RDI chunks), each
+  // flit of the round takes up to FillCycles counted cycles (one slot per cycle at worst).
+  localparam int unsigned FillCycles = (dnb_cfg_pkg::fmt256_supported(
+      CFG
+  ) || (dnb_cfg_pkg::rdi_bytes(
+      CFG
+  ) >= dnb_cfg_pkg::flit_max_bytes(
+      CFG
+  ))) ? 1 : FS;
+
   always_comb begin
-    wait_bound = 32'(partial_timeout_i) + 2 + (NCL + 1);
+    int unsigned flits;
+    flits = 2 + (NCL + 1);
     for (int unsigned r = 0; r <= NCL; r++) begin
-      wait_bound = wait_bound + 32'(arb_weight_i[4*r+:4]) + 1;
+      flits = flits + 32'(arb_weight_i[4*r+:4]) + 1;
     end
+    wait_bound = 32'(partial_timeout_i) + FillCycles * flits;
   end
 
-  assign dst_buf[0]      = (occ[CL_REQ] != '0) || (occ[CL_RSP] != '0);
-  assign dst_buf[DstStr] = (occ[CL_STR] != '0);
+  assign dst_buf[0]      = (occ[CL_REQ] != '0) || (occ[CL_RSP] != '0) || build_dst[0];
+  assign dst_buf[DstStr] = (occ[CL_STR] != '0) || build_dst[DstStr];
   assign out_moves       = !out_valid || out_ready;
   assign out_data        = out_valid && out_ready && (out_flit[KindLsb+:2] == FK_DATA);
   assign dst_out[0]      = out_data && !out_flit[ProtoIdBit];

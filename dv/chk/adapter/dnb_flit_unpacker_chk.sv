@@ -33,18 +33,21 @@ module dnb_flit_unpacker_chk #(
     input logic                   nak_q
 );
 
-  logic [7:0] s1_total;
-  logic [7:0] rx_total;
+  // Slots of all classes of one flit: at most NCL x FLIT_SLOTS, with room for a wrong sum.
+  localparam int unsigned TotalBits = $clog2(NCL * FS + 1) + 1;
 
-  assign s1_total = 8'(s1_cnt_q[0]) + 8'(s1_cnt_q[1]) + 8'(s1_cnt_q[2]);
-  assign rx_total = 8'(rx_count[0]) + 8'(rx_count[1]) + 8'(rx_count[2]);
+  logic [TotalBits-1:0] s1_total;
+  logic [TotalBits-1:0] rx_total;
+
+  assign s1_total = TotalBits'(s1_cnt_q[0]) + TotalBits'(s1_cnt_q[1]) + TotalBits'(s1_cnt_q[2]);
+  assign rx_total = TotalBits'(rx_count[0]) + TotalBits'(rx_count[1]) + TotalBits'(rx_count[2]);
 
   a_dec_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid == s1_valid_q)
   else $error("dnb_flit_unpacker: retry decision not aligned with stage 1");
 
   a_rx_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_total <= 8'(FS))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rx_total <= TotalBits'(FS))
   else $error("dnb_flit_unpacker: %0d slots delivered in one cycle", rx_total);
 
   a_rx_only_delivered :

@@ -8,7 +8,7 @@
 // Latency and handshakes: none; input-only module.
 module dnb_slot_buffer_chk #(
     parameter int unsigned DEPTH = 24,
-    parameter int unsigned CW    = 6,
+    parameter int unsigned CW    = dnb_pkg::SLOT_CNT_BITS,
     parameter int unsigned PW    = 5,
     parameter int unsigned LEAD_SLOTS = 3,
     parameter int unsigned LW    = 2

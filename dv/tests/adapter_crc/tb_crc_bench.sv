@@ -13,9 +13,10 @@
 // must fail; Raw: bad must stay 0); the generated flits with a sequence number, unchanged (the
 // syndrome must be SEQ_TERM of their number) and with one bit flipped (it must not be). Every
 // checker output's syndrome is the model's (computed CRC XOR received field; 0 in Raw), and
-// frame_bad is the input's framing mark (set on random flits; 0 in Raw), with bad = frame_bad
-// or a non-zero syndrome. out is checked exactly 1 cycle after in (stage-1 register, syndrome
-// and bad combinational from it) with the flit and format unchanged.
+// frame_bad is the input's framing mark (set on random flits; 0 in Raw), and bad is 0 (the
+// verdict, the syndrome against the sequence term, is the retry receiver's). out is checked
+// exactly 1 cycle after in (stage-1 register, syndrome combinational from it) with the flit
+// and format unchanged.
 module tb_crc_bench #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG    = dnb_cfg_pkg::DNB_CFG_BBDFE,
     parameter string                 NAME   = "bbdfe",
@@ -268,14 +269,10 @@ module tb_crc_bench #(
                     ));
           rpt.check(to_max(chk_out.flit) == e.flit, "checker out.flit differs from in.flit");
           rpt.check(chk_out.fmt == e.fmt, "checker out.fmt differs from in.fmt");
-          rpt.check(chk_out.bad == e.bad, $sformatf(
-                    "checker (%s) bad=%0b, expected %0b (frame_bad %0b, syndrome %h), flit %h",
+          rpt.check(!chk_out.bad, $sformatf(
+                    "checker (%s) bad=%0b, expected 0 (the verdict is the retry receiver's)",
                     e.fmt.name(),
-                    chk_out.bad,
-                    e.bad,
-                    e.frame_bad,
-                    e.syndrome,
-                    e.flit[FLIT_BITS-1:0]
+                    chk_out.bad
                     ));
           rpt.check(32'(chk_out.syndrome) == e.syndrome, $sformatf(
                     "checker (%s) syndrome %h, the reference model gives %h",
