@@ -55,4 +55,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_axi.sv" -match "*'wf
    checker's occupancy rule; the design works on the row and bank fields. */
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_slot_buffer.sv" -match "*'rd_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_slot_buffer.sv" -match "*'wr_q'*"
+/* The packer's allocation flag, its slot ownership where the flit is filled over several
+   cycles (the slot mux reads it only with the slot buffers), and the flit fill's head item
+   offsets and sizes feed only the bound checkers (dnb_flit_packer_chk, dnb_flit_fill_chk). */
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_flit_packer.sv" -match "*'alloc_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_flit_packer.sv" -match "*'mine'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_flit_fill.sv" -match "*'hofs'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/adapter/dnb_flit_fill.sv" -match "*'head_slots'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/prot_tx/dnb_prot_tx_group.sv" -match "*'desc_in_ready'*"
