@@ -107,9 +107,9 @@ module tb_lb_hang_bench #(
     assign side[d].adp_cnt        = csr.adp_cnt;
 
     // Packer output (probe of the partial-flit bound).
-    assign probe[d].pack_valid    = u_adapter.pack_flit.valid;
-    assign probe[d].pack_ready    = u_adapter.pack_flit.ready;
-    assign probe[d].pack_flit     = 2048'(u_adapter.pack_flit.flit);
+    assign probe[d].pack_valid    = u_adapter.rtx_flit.valid;
+    assign probe[d].pack_ready    = u_adapter.rtx_flit.ready;
+    assign probe[d].pack_flit     = 2048'(u_adapter.rtx_flit.flit);
 
     dnb_adapter #(
         .CFG(CFGD)
