@@ -48,8 +48,8 @@ above the link's one per 4.25 cycles for beat items (below).
 Receive path: RDI -> RX gearbox -> (``dnb_flit_if``) -> CRC check -> retry RX -> unpacker -> FDI.
 The unpacker works alongside the CRC check: in the check's first stage it registers the slot-map
 decode and per-class prefix counts (the slots themselves are in the check's stage-1 flit
-register), in the second the slots with their classes, from which a log-depth compaction
-network per class (below) puts them on ``rx_slot``, and its outputs are gated
+register), in the second the slots with their classes, from which a compaction per class
+(below) puts them on ``rx_slot``, and its outputs are gated
 by the retry RX decision made in that same cycle (deliver, drop as bad, drop as rejected, drop
 as duplicate), so a flit is on ``rx_slot`` two cycles after the RX gearbox presents it.
 
@@ -740,8 +740,11 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   compaction onto ``rx_slot`` and ``rx_hdr`` is combinational from that register (a register
   of ``FLIT_SLOTS`` slots instead of ``3 x FLIT_SLOTS`` compacted ones; the network's levels,
   selected by register bits only, are the delay ahead of the protocol RX bridge's pool
-  write). The compaction is a network of ``ceil(log2(FLIT_SLOTS))``
-  stages per class (4 at Baseband-DFE, 2 at RF-control): in stage ``s`` every slot of the
+  write). At 4 slots per flit (RF-control) output ``j`` of a class selects directly the slot
+  ``k >= j`` of the class whose move is ``k - j`` (an AND-OR of at most 4 slots per bit, by
+  register bits only), fewer cells than the network's 2 levels of 4 places. At 15 slots per
+  flit (Baseband-DFE) the compaction is a network of ``ceil(log2(FLIT_SLOTS))``
+  stages per class (4): in stage ``s`` every slot of the
   class whose move has bit ``s`` set moves ``2^s`` places to the front. With the move bits
   taken from the lowest up no two slots meet in one place, so each place takes the slot
   ``2^s`` behind it or keeps its own (an AND-OR of two per bit), and a place that receives no

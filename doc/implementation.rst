@@ -82,7 +82,9 @@ particular:
   queue of ``OUTSTANDING`` entries, as AW (protocol section, RX bridge); the response handler's
   B and R keep their skid buffers, since their take feeds the tracker's completion in the same
   cycle.
-* The retry buffer at RF-control (16 x 544) takes three 64 x 256 macros.
+* The retry buffer at RF-control (16 x 544) takes three 64 x 256 macros, 18% of their bits; a
+  geometry that the flit fills (128-bit words, several per flit) would need the retry
+  transmitter to write and read a flit over several cycles, and is not built.
 
 Measured
 --------
@@ -141,10 +143,25 @@ Against the previous revision's run (297,423 cells whole, 119 macros, 43,123 flo
   (100 bytes at RF-control instead of 152), an RX gearbox ring of whole-chunk rows read through
   a row rotator, and the unpacker's compaction after its stage-2 register.
 
-Not yet in any synthesis run: the REQ slot buffer sized for ``1 + strb_slots`` lead slots
-(8 slots in 4 banks at RF-control instead of 10 in 5) and the registered-ready stage between
-the packer and the retry transmitter at RF-control (two 68-byte flit registers and their
-control; adapter section). Their cells and slack are unmeasured.
+The adapter alone at RF-control, from its synthesis top ``dnb_adapter_syn_top`` with the
+stock flow's synthesis step (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+DNB_UNIT=adapter synth``: flat, the unit's SDC, ``synth_stat`` of the run), standard cells and
+macros:
+
+========================================================  ======  =====  ======  ======
+Revision                                                  Cells   Flops  Clock   um2
+                                                                         gates
+========================================================  ======  =====  ======  ======
+Slot buffers, flit per cycle, registered-ready stage      63,872  8,700  37      13,315
+Flit register filled over cycles (``dnb_flit_fill``)      44,170  7,649  24      11,092
+The same and the unpacker's direct select (this design)   42,958  7,653  24      11,018
+========================================================  ======  =====  ======  ======
+
+Each count includes the retry buffer's 3 macros, the area their 4,550 um2. The first row is
+the revision before the RF-control datapath of the adapter section (packer and arbiter:
+"Datapath over several cycles"; unpacker: direct select at 4 slots per flit); the whole
+design's rows above are of an earlier revision. No timing was read from these runs. The
+adapter stays over the specification's 40,000 cells per unit (target 1, below).
 
 Breakdowns before these changes, ``make synth SYNTH_CONFIGS=RFCTL`` on commit 23a65b4 with a
 unit's submodules added to the keep list for that run (``DNB_KEEP_ADAPTER=1`` for the adapter;
@@ -365,9 +382,14 @@ Against the targets
    under the requirements' condition. Attempts on the adapter: its slot buffers rebuilt with
    banks and a log-depth rotator, the unpacker's compaction as a log-depth network and the
    gearbox shifter narrowed (118,657 to 95,121 cells); then the enables on gated clocks and
-   the structure changes above (95,121 to 66,027). Getting under 40,000 needs a packer that
-   builds a flit over several cycles (at RF-control the FDI takes about one slot per cycle),
-   which changes the packer's latency in the adapter section; not done.
+   the structure changes above (95,121 to 66,027). Then the packer that fills its flit over
+   several cycles at RF-control, without slot buffers, rotators or the registered-ready stage,
+   and the unpacker's direct select: the adapter alone from its synthesis top went from 63,872
+   to 42,958 cells (table above), still over 40,000: missed. Beside the packer's item FIFOs and
+   fill datapath, the rest is the flit-wide pipeline (the retry transmitter's stage-1 and output
+   registers with the CRC generator, the CRC check's register, both gearboxes' accumulators and
+   shifters, the unpacker's two stages), each built for one 68-byte flit per cycle while the
+   RDI carries 16 bytes; working those at chunk granularity is not done.
 2. Met on the revision before the area changes (4.3 GB peak, 3 hours 43 minutes of
    synthesis); not measured on this design.
 3. Met at RF-control (worst +402 ps, link clock, at 500 MHz). At Baseband-DFE positive on

@@ -5,8 +5,9 @@
 //   within its class (the slots of other classes before it, from parallel prefix counts), and
 //   the ack and credit fields of the 256B header (DATA flits) or of CTRL slot 0. Stage 2
 //   (aligned with CRC stage 2 and the retry receiver's decision) registers the slots with
-//   their classes and moves, from which a log-depth network compacts each class's slots in
-//   slot order onto fdi.rx_slot and rx_hdr;
+//   their classes and moves, from which each class's slots are compacted in slot order onto
+//   fdi.rx_slot and rx_hdr (a direct select per output at up to 4 slots per flit, else a
+//   log-depth network);
 //   it registers rx_count, the partner's credit counts (fdi.cred_partner) and the partner's
 //   ack or nak (a one-cycle pulse onto ack) only when dec.deliver is high for the flit
 //   (rx_count is zero otherwise; the slot register loads regardless). The retry receiver alone
@@ -272,56 +273,78 @@ module dnb_flit_unpacker #(
       .q_o  ({s2_slot_q, s2_cls_q, s2_hdr_q, s2_move_q})
   );
 
-  // Compaction: output j of class c is the slot of class c at position j. Per class a
-  // log-depth network of CS stages: in stage s every slot of the class whose move (the
+  // Compaction: output j of class c is the slot of class c at position j. With few slots
+  // per flit a direct select per output (below); otherwise per class a log-depth network of
+  // CS stages: in stage s every slot of the class whose move (the
   // slots of other classes before it) has bit s set moves 2^s places towards the front. Taking
   // the move bits from the lowest up, no two slots ever meet in one place, so each place
   // takes the slot from 2^s places behind or keeps its own (an AND-OR of two per bit); a
   // place that receives no slot of the class is zero.
   localparam int unsigned CS = (FS > 1) ? $clog2(FS) : 1;
+  // Up to this many slots per flit each output selects its slot directly from the slots at
+  // and behind it (at most FS inputs, AND-OR by register bits), fewer cells than the network.
+  localparam int unsigned DIRECT_MAX_SLOTS = 4;
 
-  for (genvar c = 0; c < NCL; c++) begin : g_cmp
-    logic [CS:0][FS-1:0][SB-1:0] net_slot;
-    logic [CS:0][FS-1:0]         net_hdr;
-    logic [CS:0][FS-1:0]         net_valid;
-    logic [CS:0][FS-1:0][IW-1:0] net_move;
-
-    for (genvar k = 0; k < FS; k++) begin : g_in
-      assign net_valid[0][k] = (s2_cls_q[k] == 2'(c));
-      assign net_slot[0][k]  = s2_slot_q[k];
-      assign net_hdr[0][k]   = s2_hdr_q[k];
-      assign net_move[0][k]  = s2_move_q[k];
-    end
-
-    for (genvar s = 0; s < CS; s++) begin : g_stage
-      for (genvar p = 0; p < FS; p++) begin : g_place
-        logic from_up;
-        logic stay;
-
-        if (p + (1 << s) < FS) begin : g_up
-          localparam int unsigned Up = p + (1 << s);
-          assign from_up = net_valid[s][Up] && net_move[s][Up][s];
-          assign net_slot[s+1][p] = ({SB{from_up}} & net_slot[s][Up]) |
-                                    ({SB{stay}} & net_slot[s][p]);
-          assign net_hdr[s+1][p] = (from_up && net_hdr[s][Up]) || (stay && net_hdr[s][p]);
-          assign net_move[s+1][p] = from_up ? net_move[s][Up] : net_move[s][p];
-        end else begin : g_last
-          assign from_up          = 1'b0;
-          assign net_slot[s+1][p] = {SB{stay}} & net_slot[s][p];
-          assign net_hdr[s+1][p]  = stay && net_hdr[s][p];
-          assign net_move[s+1][p] = net_move[s][p];
+  if (FS <= DIRECT_MAX_SLOTS) begin : g_direct
+    for (genvar c = 0; c < NCL; c++) begin : g_cmp
+      for (genvar j = 0; j < FS; j++) begin : g_out
+        always_comb begin
+          cmp_slot[c][j] = '0;
+          cmp_hdr[c][j]  = 1'b0;
+          for (int unsigned k = j; k < FS; k++) begin
+            // Slot k is the class's slot j when it moves k - j places to the front.
+            if ((s2_cls_q[k] == 2'(c)) && (s2_move_q[k] == IW'(k - j))) begin
+              cmp_slot[c][j] = cmp_slot[c][j] | s2_slot_q[k];
+              cmp_hdr[c][j]  = cmp_hdr[c][j] | s2_hdr_q[k];
+            end
+          end
         end
-        assign stay = net_valid[s][p] && !net_move[s][p][s];
-        assign net_valid[s+1][p] = from_up || stay;
       end
     end
+  end else begin : g_network
+    for (genvar c = 0; c < NCL; c++) begin : g_cmp
+      logic [CS:0][FS-1:0][SB-1:0] net_slot;
+      logic [CS:0][FS-1:0]         net_hdr;
+      logic [CS:0][FS-1:0]         net_valid;
+      logic [CS:0][FS-1:0][IW-1:0] net_move;
 
-    assign cmp_slot[c] = net_slot[CS];
-    assign cmp_hdr[c]  = net_hdr[CS];
+      for (genvar k = 0; k < FS; k++) begin : g_in
+        assign net_valid[0][k] = (s2_cls_q[k] == 2'(c));
+        assign net_slot[0][k]  = s2_slot_q[k];
+        assign net_hdr[0][k]   = s2_hdr_q[k];
+        assign net_move[0][k]  = s2_move_q[k];
+      end
 
-    // The last stage's valid flags and moves are not needed: an empty place is zero already.
-    logic unused_net;
-    assign unused_net = ^{net_valid[CS], net_move[CS]};
+      for (genvar s = 0; s < CS; s++) begin : g_stage
+        for (genvar p = 0; p < FS; p++) begin : g_place
+          logic from_up;
+          logic stay;
+
+          if (p + (1 << s) < FS) begin : g_up
+            localparam int unsigned Up = p + (1 << s);
+            assign from_up = net_valid[s][Up] && net_move[s][Up][s];
+            assign net_slot[s+1][p] = ({SB{from_up}} & net_slot[s][Up]) |
+                                      ({SB{stay}} & net_slot[s][p]);
+            assign net_hdr[s+1][p] = (from_up && net_hdr[s][Up]) || (stay && net_hdr[s][p]);
+            assign net_move[s+1][p] = from_up ? net_move[s][Up] : net_move[s][p];
+          end else begin : g_last
+            assign from_up          = 1'b0;
+            assign net_slot[s+1][p] = {SB{stay}} & net_slot[s][p];
+            assign net_hdr[s+1][p]  = stay && net_hdr[s][p];
+            assign net_move[s+1][p] = net_move[s][p];
+          end
+          assign stay = net_valid[s][p] && !net_move[s][p][s];
+          assign net_valid[s+1][p] = from_up || stay;
+        end
+      end
+
+      assign cmp_slot[c] = net_slot[CS];
+      assign cmp_hdr[c]  = net_hdr[CS];
+
+      // The last stage's valid flags and moves are not needed: an empty place is zero already.
+      logic unused_net;
+      assign unused_net = ^{net_valid[CS], net_move[CS]};
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -297,7 +297,11 @@ and do not fail `make test`.
    end-to-end step was not run, and no netlist of this revision's RTL was simulated. `make synth` at RF-control
    on this revision's RTL: positive setup slack on every clock before placement (worst +538 ps,
    link clock, in the registers), but two units are over the specification's 40,000 standard
-   cells per unit: the adapter (65,554; its datapath matched to the 16-byte RDI is not built)
+   cells per unit: the adapter (65,554 in that run; alone from its synthesis top with the
+   flow's synthesis step, `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+   DNB_UNIT=adapter synth`, 63,872 on that revision and 42,958 on this one, whose packer fills
+   its flit over several cycles at RF-control: still over 40,000, the flit-wide pipeline of the
+   retry transmitter, CRC units, gearboxes and unpacker not being matched to the 16-byte RDI)
    and the receive bridge (43,437, was 37,747: the B split stage, B queue and crossing FIFO and
    the AR queue of this revision); the whole design is 203,672 cells, 117 of them macros,
    against the 40,000 aim (implementation section; its tables are of the earlier revision). At Baseband-DFE the flow accepts
