@@ -148,6 +148,13 @@ Cycle  Register
 
 Total: 14 cycles, the target, with no margin. Skew in the channel adds the skew in words.
 
+At RF-control (68-byte flits on 16-byte chunks; no target of its own) a stream beat's FDI-to-FDI
+latency on an idle link measures 22 cycles (``top_e2e_rf/repair_latency``, before and after
+the repairing retrain, ``make test``); with the slot-buffer packer and the registered-ready
+stage it measured 21. The packer takes an item into its FIFO and then into the flit register
+(2 cycles instead of 1, adapter section), and the flit goes to the retry transmitter without the
+stage's cycle; the rest is the gearboxes' chunk cadence (a 68-byte flit spans 4.25 chunks).
+
 AXI to AXI, stream beat, in link cycles (the AXI clock at the same frequency, offset in
 phase); each line is one register on the beat's path (the first beat of a group, which carries
 its ``SH`` header as its lead slot). The transmit side's lines follow the registers of

@@ -184,8 +184,8 @@ feature to its tests):
   exactly the flits sent (`rsp_late`); no LM_PM_ACK without a request to answer
   (`pm_alone`); PM entry refused by `CTRL.PM_DENY` with LM_PM_NAK (`pm_deny`), a lost
   LM_PM_ACK ending the L1/L2 request step in a retrain after `TRAIN_TIMEOUT/2`
-  (`pm_ack_lost`), an L2 request in L1 refused (`pm_l2_in_l1`); RF-control's registered-ready
-  stage between the packer and the retry transmitter in every RF-control adapter bench.
+  (`pm_ack_lost`), an L2 request in L1 refused (`pm_l2_in_l1`); RF-control's packer filling
+  its flit register over several cycles in every RF-control adapter bench.
 - Deskew restarts (`phy_deskew_rfctl`): a search restarted before or after its alignment
   deadline aligns from the new markers; an L1 exchange the partner refuses keeps the link
   ACTIVE (`ltsm_rfctl/pm_refuse`).
@@ -229,7 +229,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
 | Throughput cost of one corrupted flit in 10,000 (19 CRC errors in 60,765 cycles) | 0.47% (0.995 against 1.000 beats per cycle; W beats in flight 61 to 101 and 30 to 101 over the window) | at most 3% | `make perf` |
-| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 20 / 20 (every beat, seeds 1 to 3; RF-control on the revision before the registered-ready stage, which adds a cycle: not re-measured) | 14 (Baseband-DFE), unchanged by the repair | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
+| Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 22 / 22 (every beat, seed 1; 21 / 21 with the slot-buffer packer and its registered-ready stage) | 14 (Baseband-DFE), unchanged by the repair | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make regress` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
 | Back to ACTIVE after a dead spare, a forwarded-clock loss, a dropped or corrupted training message, a partner restart | 1,056 to 2,404 | 4,000 | `make regress` (`phy_pair_*_hard`, `phy_pair_rfctl_repair`) |
@@ -244,7 +244,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Worst setup slack before placement, slow corner, RF-control, same revision | +538 ps (500 MHz link clock, in the registers; adapter +591 ps); AXI clock +557 ps (tracker); crossing paths +1,358 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
 | A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make regress` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
-| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 49 (RF-control, with the registered-ready stage: one cycle and one more flit queued) | 40, 112 (adapter section's bound) | `make regress` (`adapter_hang_*/starve_req`) |
+| Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 38 (RF-control, seed 1) | 40, 112 (adapter section's bound) | `make regress` (`adapter_hang_*/starve_req`) |
 | Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make regress` (`adapter_hang_*/retrain_acks`) |
 | A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make regress` (`adapter_hang_*/pm_drain*`) |
 | One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make regress` (`phy_pair_*_sbsweep`) |
