@@ -139,6 +139,26 @@ class dnb_e2e_test_factory #(
         dnb_e2e_campaign_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "clk_repair": begin
+        dnb_e2e_clk_repair_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "skew_over": begin
+        dnb_e2e_skew_over_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "seq": begin
+        dnb_e2e_seq_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "knobs": begin
+        dnb_e2e_knobs_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "raw_retrain_str": begin
+        dnb_e2e_raw_retrain_str_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

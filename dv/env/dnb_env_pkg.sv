@@ -44,5 +44,10 @@ package dnb_env_pkg;
   `include "dnb_e2e_starve_test.svh"
   `include "dnb_e2e_fault.svh"
   `include "dnb_e2e_campaign_test.svh"
+  `include "dnb_e2e_clk_repair_test.svh"
+  `include "dnb_e2e_skew_over_test.svh"
+  `include "dnb_e2e_seq_test.svh"
+  `include "dnb_e2e_knobs_test.svh"
+  `include "dnb_e2e_raw_retrain_str_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage

@@ -3,7 +3,9 @@
 // AXI4-Stream and APB agents on both dies (dnb_env_pkg), AXI4 and AXI4-Stream protocol
 // checkers on every port (each also checks that nothing is left outstanding at the end), the
 // FDI checker bound into both adapters (dnb_env_bind), the probes of the covergroups and the
-// flit monitors on each die's RDI (dnb_e2e_flit_mon).
+// flit monitors on each die's RDI (dnb_e2e_flit_mon). Each die's fe_rx_clk_trk_o (clock repair)
+// drives the channel model that feeds it; a rewrite monitor per die (dnb_e2e_rdi_rewrite) can
+// force a rewritten flit onto the die's RDI receive data when a test asks for it.
 // CONFIG selects the shipped configuration ("BBDFE" or "RFCTL"); +test=<name> selects the test
 // (dnb_e2e_test_factory).
 // Clocks, both dies sharing them: periods in ps from +lclk_ps= (2000: 500 MHz), +aclk_ps=
@@ -123,6 +125,7 @@ module tb_top_e2e #(
   logic [1:0][   M*W-1:0] fe_rx_vld;
   logic [1:0][   M*W-1:0] fe_rx_trk;
   logic [1:0][     M-1:0] fe_rx_clk_lock;
+  logic [1:0][     M-1:0] fe_rx_clk_trk;
   logic [1:0][       1:0] fe_rate;
   logic [1:0]             fe_pll_lock;
   logic [1:0][   M*4-1:0] fe_tx_eq;
@@ -325,6 +328,7 @@ module tb_top_e2e #(
         .fe_rx_vld_i       (fe_rx_vld[d]),
         .fe_rx_trk_i       (fe_rx_trk[d]),
         .fe_rx_clk_lock_i  (fe_rx_clk_lock[d]),
+        .fe_rx_clk_trk_o   (fe_rx_clk_trk[d]),
         .fe_rate_o         (fe_rate[d]),
         .fe_pll_lock_i     (fe_pll_lock[d]),
         .fe_tx_eq_o        (fe_tx_eq[d]),
@@ -540,6 +544,28 @@ module tb_top_e2e #(
         .flits_o    (probe.flit_rx),
         .bad_o      (probe.flit_rx_bad)
     );
+
+    // RDI receive rewrite (dnb_e2e_rdi_rewrite): when a test asks for it, one chunk forced
+    // onto the die's RDI receive data with the rewritten flit, from the falling edge before
+    // the rising edge that takes it to the next falling edge.
+    logic                                     rdi_rw_force;
+    logic [8*dnb_cfg_pkg::rdi_bytes(CFG)-1:0] rdi_rw_data;
+    dnb_e2e_rdi_rewrite #(
+        .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
+        .DIE      (d)
+    ) u_rdi_rewrite (
+        .clk_i     (lclk),
+        .rx_valid_i(u_dut.rdi.rx_valid),
+        .rx_data_i (u_dut.rdi.rx_data),
+        .active_i  (lsm_active),
+        .fmt_i     (u_dut.csr.adp_fmt),
+        .force_o   (rdi_rw_force),
+        .data_o    (rdi_rw_data)
+    );
+    always @(rdi_rw_force) begin
+      if (rdi_rw_force) force u_dut.rdi.rx_data = rdi_rw_data;
+      else release u_dut.rdi.rx_data;
+    end
   end
 
   // Retry corner cases of both dies, from the flit monitors' logs alone.
@@ -597,6 +623,7 @@ module tb_top_e2e #(
       .a_rx_vld_o       (fe_rx_vld[0]),
       .a_rx_trk_o       (fe_rx_trk[0]),
       .a_rx_clk_lock_o  (fe_rx_clk_lock[0]),
+      .a_rx_clk_trk_i   (fe_rx_clk_trk[0]),
       .a_rate_i         (fe_rate[0]),
       .a_pll_lock_o     (fe_pll_lock[0]),
       .a_tx_eq_i        (fe_tx_eq[0]),
@@ -615,6 +642,7 @@ module tb_top_e2e #(
       .b_rx_vld_o       (fe_rx_vld[1]),
       .b_rx_trk_o       (fe_rx_trk[1]),
       .b_rx_clk_lock_o  (fe_rx_clk_lock[1]),
+      .b_rx_clk_trk_i   (fe_rx_clk_trk[1]),
       .b_rate_i         (fe_rate[1]),
       .b_pll_lock_o     (fe_pll_lock[1]),
       .b_tx_eq_i        (fe_tx_eq[1]),
