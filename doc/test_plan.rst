@@ -33,10 +33,11 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 ``top_e2e_bb`` (Baseband-DFE: traffic, link drops with 64 writes and 64 reads outstanding,
 ``perf``), ``top_e2e_rf`` (RF-control: traffic on three seeds, AXI clock at 500, 487 and
 250 MHz), ``top_regs_rf`` (registers, interrupts, counters, remote access, PM),
-``top_faults_rf`` (faults of the device models), ``top_axi_rf`` and ``top_axi_bb`` (SoC
-behaviours AXI4 permits, exclusive pairs, partial-flit starvation) and ``top_campaign_rf`` and
-``top_campaign_bb`` (the fault campaign below); these four share the builds of ``top_e2e_rf``
-and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
+``top_faults_rf`` (faults of the device models), ``top_faults_bb`` (Baseband-DFE: skew, clock
+repair, the SEQ error, register settings of the packer, a Raw retrain with streams),
+``top_axi_rf`` and ``top_axi_bb`` (SoC behaviours AXI4 permits, exclusive pairs, partial-flit
+starvation) and ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below); these
+share the builds of ``top_e2e_rf`` and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
 ``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
@@ -59,9 +60,28 @@ Packing in Raw, 68B and 256B, PDS, one 256-byte    ``adapter_loopback_bbdfe``,
 flit per cycle with no bubble                      ``adapter_loopback_rfctl``
 Training to ACTIVE at full width, both             ``phy_pair_bbdfe``, ``phy_pair_rfctl``,
 configurations, lane-accurate data                 ``top_e2e_*``
-Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew``
-mapped out (``DESKEW_DEPTH - 3`` words) on
+Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew`` (5 words),
+mapped out (``DESKEW_DEPTH - 3`` words) on         ``top_faults_bb/skew`` (13 words)
 every lane, both directions
+One data lane beyond the tolerated skew (one,      ``top_faults_rf/skew_over`` (one word:
+two or four words): mapped out at the alignment    known issue, the lane is kept),
+deadline and repaired by a spare, training         ``top_faults_rf/skew_over2``,
+completes on the rest at full width and the top    ``top_faults_rf/skew_over4``,
+rate, LANE_FAIL shows that lane alone, traffic     ``top_faults_bb/skew_over``,
+intact                                             ``top_faults_bb/skew_over2``
+Clock repair at the top: one module's forwarded    ``top_faults_rf/clk_repair``,
+clock lost for good, on the active link (link      ``top_faults_rf/clk_repair_reset``,
+health retrains, MT_SPEEDIDLE repairs it) or       ``top_faults_bb/clk_repair`` (each die's
+before training (MB_REPAIRCLK): the module's       ``fe_rx_clk_trk_o`` drives the channel
+clock taken from its track lane, back in ACTIVE    model; ``MEASURED top_clk_repair``)
+within 4,000 cycles with the link kept up, no
+TRAINERROR, no lane failed, traffic intact
+Packer settings other than the reset values under  ``top_e2e_rf/knobs``,
+mixed traffic: ``CTRL.IDLE_FILL`` (idle flits      ``top_faults_bb/knobs``
+fill a quiet link to 90% of the lanes, below half
+without it), arbiter weights, non-zero
+``PARTIAL_FLIT_TIMEOUT``, read back, traffic
+intact
 Bit errors both ways: nak during replay,           ``top_faults_rf/biterr`` (counted by the
 corrupted flit that carried an ack, nothing lost   retry monitor ``dnb_e2e_retry_mon`` from
                                                    the RDI flit logs; each count must be
@@ -111,6 +131,10 @@ Raw retrain under AXI traffic: link_up falls on    ``top_e2e_rf/raw_retrain`` (t
 both dies, every request answered once (SLVERR
 if the drop lost it), LINK_DOWN and AXI_LINKLOSS
 raised, the link back in Raw, traffic resumes
+The same with stream packets both ways in flight   ``top_e2e_rf/raw_retrain_str``,
+at the drop: stream beats lost only inside the     ``top_faults_bb/raw_retrain_str``
+loss window, in order, nothing duplicated (the
+fault campaign's reference model)
 FDI-to-FDI latency of a stream beat on a link      ``top_e2e_bb/repair_latency`` (the 14
 repaired by a retrain (a stuck lane onto a         cycles are stated for Baseband-DFE),
 spare: LANE_FAIL shows that lane only, full width  ``top_e2e_rf/repair_latency`` (three
@@ -147,10 +171,13 @@ training responses dropped silently                a TKEEP hole, PM_NAK by a los
                                                    ``top_regs_rf/irq_train_fail``
                                                    (TRAIN_FAIL),
                                                    ``top_faults_rf/cut``,
-                                                   ``top_faults_rf/dead_lane``. Not raised at
-                                                   the top: SEQ (RF-control has no 256-byte
-                                                   format, whose ``seq`` field it needs, and
-                                                   no Baseband-DFE test rewrites a flit), a
+                                                   ``top_faults_rf/dead_lane``,
+                                                   ``top_faults_bb/seq`` (SEQ: DATA flits
+                                                   rewritten at die B's RDI with a wrong
+                                                   ``seq`` field and a CRC that matches,
+                                                   computed from the formats section; code 2
+                                                   in ERR_FIRST, CNT_SEQ_ERR, one replay
+                                                   each). Not raised at the top: a
                                                    PROTO from a flit or message the RX side
                                                    cannot take (only a faulty partner sends
                                                    one; ``adapter_retry_reject``), and a
@@ -227,7 +254,7 @@ RDI
 PM entries asked by one die alone: the asking die  ``adapter_hang_rfctl/pm_alone``
 sends no LM_PM_ACK; every LM_PM_ACK or LM_PM_NAK
 answers a received LM_PM_REQ
-CTRL.PM_DENY: the partner's request answered      ``adapter_hang_rfctl/pm_deny``
+CTRL.PM_DENY: the partner's request answered       ``adapter_hang_rfctl/pm_deny``
 LM_PM_NAK at once (no drain), the requester gives
 up with ERR_PM_NAK and its FDI opens again; a
 local request refused with ERR_PM_NAK

@@ -125,7 +125,14 @@ feature to its tests):
   (`degrade`); a nak accepted during a replay and a corrupted ack-carrying flit, counted by
   a retry monitor from the flits each die sent and received (`biterr`: 1 and 11 on seed 1);
   each die's training wait for its own PLL lock after reset and after a forced rate step-down
-  (`relock`).
+  (`relock`); clock repair at the top: one module's forwarded clock lost for good on the
+  active link or before training, taken from the track lane through each die's
+  `fe_rx_clk_trk_o`, back in ACTIVE with the link kept up (`clk_repair`: 2,227 cycles on seed
+  1, `clk_repair_reset`); a data lane two or four words beyond the tolerated skew mapped out
+  and repaired by a spare (`skew_over2`, `skew_over4`; one word beyond is a known issue).
+  Register settings of the packer other than the reset values under mixed traffic
+  (`top_e2e_rf/knobs`: `CTRL.IDLE_FILL` fills a quiet link with idle flits, 470 of 470.6
+  flits per 2,000 cycles, arbiter weights, non-zero `PARTIAL_FLIT_TIMEOUT`).
 - Registers at the top and alone (`regs_map`, `top_regs_rf`): the register file against the
   IP-XACT description generated from the SystemRDL map (offsets, reset values, access types,
   PSLVERR on every unmapped offset), remote register access while training, remote access
@@ -344,8 +351,13 @@ and do not fail `make test`.
    pattern leaves MB_REVERSAL by the substate timeout (logical PHY section, limitations).
 7. Two interrupt causes are not raised by a design fault at the top. SEQ: only the 256-byte
    format carries the `seq` field, which RF-control does not have, and the CRC covers the
-   sequence number, so only a transmitter that writes a wrong field gives it; no
-   Baseband-DFE test rewrites a flit and its CRC at the RDI to inject one. PM_NAK sent by a
+   sequence number, so only a transmitter that writes a wrong field gives it;
+   `top_faults_bb/seq` rewrites DATA flits at die B's RDI with a wrong `seq` field and a CRC
+   that matches (computed by the bench from the formats section) and checks ERR_FIRST's SEQ
+   code, INT_STATUS.SEQ, irq, CNT_SEQ_ERR and the replays, but it has not run: the
+   Baseband-DFE bench's build of this revision was killed by the machine's out-of-memory
+   killer (two 2 GB compiler processes on a shared machine with no memory left), so no
+   Baseband-DFE run of this revision's new tests exists. PM_NAK sent by a
    partner: a die refuses PM entry when its drain times out or `CTRL.PM_DENY` is set (adapter
    section), shown at the adapter (`adapter_hang_*/pm_drain_partner`,
    `adapter_hang_rfctl/pm_deny`), not at the top; at the top
@@ -365,8 +377,13 @@ and do not fail `make test`.
    SoC and the responses held (`+soc_hold`) the drop passes in both configurations:
    `top_e2e_bb/cut_held` and `partner_reset_held` (64 writes and 64 reads outstanding at die
    A, 128 SLVERR), `top_faults_rf/cut_held` and `partner_reset_held` (8 and 8).
-9. A Raw-format retrain under AXI traffic is tested at RF-control only (`top_e2e_rf/raw_retrain`),
-   with no stream traffic during the drop.
+9. A Raw-format retrain under AXI and stream traffic (stream beats in flight at the drop,
+   lossy only inside the loss window, checked by the fault campaign's reference model) is
+   `top_e2e_rf/raw_retrain_str` and `top_faults_bb/raw_retrain_str`; the Baseband-DFE run has
+   not run (item 7: build killed), and the RF-control run passed only on the bench-fault
+   copy's build (below) after a bench fix: its first runs opened the loss window after the
+   APB write of CMD.RETRAIN returned, later than the drop, and so reported the drop's
+   SLVERR answers and write beats completed with zero strobes as errors.
 10. The logical PHY keeps two LFSR banks per direction although a lane never uses both at
     once: the training pattern's LFSRs (one per physical lane, after the lane map, seeded by
     physical lane) and the scramblers (one per logical lane, before the map, seeded by logical
@@ -475,6 +492,16 @@ and do not fail `make test`.
     the LTSM partner, the flit monitor and the interrupt test; the format codes, format-mask
     bits and LTSM state codes it has were added to the specification from `dnb_pkg`, so they
     are not independent). `top_faults_rf/biterr` meets its nak-during-replay count with 1 on
-    seed 1 (a thin margin). The planted bench faults (test plan) b1 to b5 have not been run;
-    b6, a second error planted in a known-issue run, was missed: the known failure stops the
-    simulation before the planted check runs.
+    seed 1 (a thin margin). The RDI rewrite of `top_faults_bb/seq` picks its flit by the
+    design's link state and trained format. Planted bench faults: see the test plan's table
+    (results there).
+23. A data lane one word beyond the tolerated skew (`DESKEW_DEPTH - 2` words behind the
+    earliest lane) is not mapped out: `top_faults_rf/skew_over` (known issue) trains with
+    lane 9 of module 0 six words late at RF-control, LANE_FAIL reads 0 and the traffic is
+    delivered intact. The logical PHY section (receive, alignment deadline) maps out every
+    lane without its marker `DESKEW_DEPTH - 3` words after the first marker; the deskew's
+    count (`dnb_phy_deskew`: marker flag, count start, decision, each registered) acts one
+    word later, so the design tolerates one word more than the section states. Two and four
+    words beyond are mapped out and repaired by a spare (`skew_over2`, `skew_over4`). The
+    deskew unit test places its late lane `DESKEW_DEPTH` words late and does not reach this
+    boundary. Whether the section or the count changes is open; not changed here (no RTL).
