@@ -604,14 +604,11 @@ the tree, where each is active only with its plusarg ``+bench_fault_<id>`` (the 
 no such switch), and runs each row's run with its plusarg: the run must FAIL (a PASS would be a
 check that passes without its event, an XFAIL a known-issue rule that hides another error). A
 build error or a time-out is no catch. Command:
-``BUILD_LOCK=<lock file> dv/mutants/bench_faults.sh`` (one top-level build of the copy).
-Rows b1 to b5 have not been run on this revision (their copy's top-level build was not done).
-Row b6 was run by hand in the copy made by the script (``RUN_ID`` of its build, the row's
-plusarg added to the copy's ``test.cfg`` ARGS, ``dv/bin/run_test.sh prot_domain_reset``): both
-seeds XFAIL, so the row is missed. The known failure's assertion stops the simulation at
-670 us, before the planted check runs: a known-issue run that stops at its known error
-cannot show a later error of another kind. A planted error placed before the known failure
-would test the rule; such a row is not written yet.
+``BUILD_LOCK=<lock file> dv/mutants/bench_faults.sh`` (one top-level build of the copy per
+configuration; ``BENCH_FAULT_ROWS`` selects rows). Row b6 plants its error before the known
+failure, whose assertion stops the simulation: a planted error placed after it would never be
+reached, and the run could not show the rule. Results of the last run of each row (the
+script's ``CAUGHT`` or ``MISSED`` line):
 
 =====  ==============================  ==================================================  =========
 Row    Run                             Fault                                               Result
@@ -626,9 +623,32 @@ b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (n
                                        step-down, no relock in it)
 b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         not run
                                        request not ahead of die B's state)
-b6     ``prot_domain_reset``           the known-issue run with a second error (2,000      missed
-                                       whole stream packets expected after the reset)      (XFAIL)
+b6     ``prot_domain_reset``           the known-issue run with a second error before its  caught
+                                       known failure (1,000 of die 0's requests in flight  (FAIL,
+                                       expected before the reset)                          both
+                                                                                           seeds)
+b7     ``top_faults_rf/clk_repair``    die B's ``fe_rx_clk_trk_o`` not connected to the    not run
+                                       front-end model: no clock repair
+b8     ``top_faults_rf/                the track lane's clock fails with the forwarded     not run
+       clk_repair_reset``              clock: nothing to repair onto
+b9     ``top_faults_rf/skew_over2``    the lane meant beyond the tolerated skew gets the   not run
+                                       limit: no lane to map out
+b10    ``top_faults_bb/seq``           the rewrite keeps the ``seq`` field: no flit with   not run
+                                       a wrong sequence field
+b11    ``top_faults_bb/seq``           the rewrite keeps the old CRC field: a CRC error,   not run
+                                       not a SEQ error
+b12    ``top_e2e_rf/knobs``            ``CTRL.IDLE_FILL`` never written: no idle flits     not run
+b13    ``top_faults_bb/                no stream packet queued around the retrain: no      not run
+       raw_retrain_str``               stream beat in flight at the drop
 =====  ==============================  ==================================================  =========
+
+Rows b10, b11 and b13 need the Baseband-DFE build of the copy, which has not been made
+(the Baseband-DFE bench's build did not complete on the shared machine: out of memory).
+The first run of rows b1 to b5 and b7 to b12 stopped at a build error of the copy: row b4's
+new text ended its line with a comment and so commented out the rest of the condition; the
+row now puts its comment on a line of its own. The run after that fix had not finished its
+RF-control build of the copy when this table was last written (the machine had no free
+memory), so those rows are not run.
 
 
 Cover points
