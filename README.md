@@ -128,8 +128,8 @@ feature to its tests):
   (`relock`); clock repair at the top: one module's forwarded clock lost for good on the
   active link or before training, taken from the track lane through each die's
   `fe_rx_clk_trk_o`, back in ACTIVE with the link kept up (`clk_repair`: 2,227 cycles on seed
-  1); a data lane four words beyond the tolerated skew mapped out and repaired by a spare
-  (`skew_over4`; one word beyond is a known issue, item 23).
+  1); a data lane two or four words beyond the tolerated skew mapped out and repaired by a
+  spare (`skew_over2`, `skew_over4`; one word beyond is a known issue, item 23).
   Register settings of the packer other than the reset values under mixed traffic
   (`top_e2e_rf/knobs`: `CTRL.IDLE_FILL` fills a quiet link with idle flits, 470 of 470.6
   flits per 2,000 cycles, arbiter weights, non-zero `PARTIAL_FLIT_TIMEOUT`).
@@ -386,8 +386,7 @@ and do not fail `make test`.
    drop's SLVERR answers and write beats completed with zero strobes as errors. The fix opens
    it at the first fall of either die's link_up. `top_faults_rf/clk_repair_reset` (the clock
    lost before training) likewise failed on a bench fault (a TRAINERROR check that sampled
-   the LTSM state before the first reset), fixed but not run again; `top_faults_rf/skew_over2`
-   has not run.
+   the LTSM state before the first reset), fixed but not run again.
 10. The logical PHY keeps two LFSR banks per direction although a lane never uses both at
     once: the training pattern's LFSRs (one per physical lane, after the lane map, seeded by
     physical lane) and the scramblers (one per logical lane, before the map, seeded by logical
