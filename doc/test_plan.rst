@@ -613,31 +613,31 @@ script's ``CAUGHT`` or ``MISSED`` line):
 =====  ==============================  ==================================================  =========
 Row    Run                             Fault                                               Result
 =====  ==============================  ==================================================  =========
-b1     ``top_faults_rf/biterr``        no bit error on a die's flits within 400 cycles of  not run
+b1     ``top_faults_rf/biterr``        no bit error on a die's flits within 400 cycles of  caught
                                        its replay start: no nak during a replay
-b2     ``top_faults_rf/biterr``        no bit error on a die's flits within 60 cycles of   not run
+b2     ``top_faults_rf/biterr``        no bit error on a die's flits within 60 cycles of   caught
                                        an ack-carrying flit it sent
-b3     ``top_faults_rf/relock``        die A's PLL keeps its lock through the rate change  not run
+b3     ``top_faults_rf/relock``        die A's PLL keeps its lock through the rate change  caught
                                        after reset (no relock at die A)
-b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (no          not run
+b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (no          caught
                                        step-down, no relock in it)
-b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         not run
+b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         caught
                                        request not ahead of die B's state)
 b6     ``prot_domain_reset``           the known-issue run with a second error before its  caught
                                        known failure (1,000 of die 0's requests in flight  (FAIL,
                                        expected before the reset)                          both
                                                                                            seeds)
-b7     ``top_faults_rf/clk_repair``    die B's ``fe_rx_clk_trk_o`` not connected to the    not run
+b7     ``top_faults_rf/clk_repair``    die B's ``fe_rx_clk_trk_o`` not connected to the    caught
                                        front-end model: no clock repair
-b8     ``top_faults_rf/                the track lane's clock fails with the forwarded     not run
+b8     ``top_faults_rf/                the track lane's clock fails with the forwarded     caught
        clk_repair_reset``              clock: nothing to repair onto
-b9     ``top_faults_rf/skew_over2``    the lane meant beyond the tolerated skew gets the   not run
+b9     ``top_faults_rf/skew_over2``    the lane meant beyond the tolerated skew gets the   caught
                                        limit: no lane to map out
 b10    ``top_faults_bb/seq``           the rewrite keeps the ``seq`` field: no flit with   not run
                                        a wrong sequence field
 b11    ``top_faults_bb/seq``           the rewrite keeps the old CRC field: a CRC error,   not run
                                        not a SEQ error
-b12    ``top_e2e_rf/knobs``            ``CTRL.IDLE_FILL`` never written: no idle flits     not run
+b12    ``top_e2e_rf/knobs``            ``CTRL.IDLE_FILL`` never written: no idle flits     caught
 b13    ``top_faults_bb/                no stream packet queued around the retrain: no      not run
        raw_retrain_str``               stream beat in flight at the drop
 =====  ==============================  ==================================================  =========
@@ -646,9 +646,16 @@ Rows b10, b11 and b13 need the Baseband-DFE build of the copy, which has not bee
 (the Baseband-DFE bench's build did not complete on the shared machine: out of memory).
 The first run of rows b1 to b5 and b7 to b12 stopped at a build error of the copy: row b4's
 new text ended its line with a comment and so commented out the rest of the condition; the
-row now puts its comment on a line of its own. The run after that fix had not finished its
-RF-control build of the copy when this table was last written (the machine had no free
-memory), so those rows are not run.
+row now puts its comment on a line of its own. After that fix:
+``BENCH_FAULT_ROWS="b1 b2 b3 b4 b5 b7 b8 b9 b12" dv/mutants/bench_faults.sh`` gave 9 caught,
+0 missed (each run FAIL on the check its fault prevents: b1 no nak accepted during a replay;
+b2 no corrupted ack-carrying flit; b3 die A left MB_CAL and MT_SPEEDIDLE before its PLL
+relocked; b4 STATUS.RATE 1 after the step-down, no relock in MT_SPEEDIDLE; b5 die A's RETRAIN
+request not ahead of die B's state; b7 not back in ACTIVE 200,000 cycles after the clock
+loss, then TRAINERROR; b8 TRAINERROR, links not up; b9 LANE_FAIL 0 where the lane was
+expected; b12 CTRL.IDLE_FILL not set, on three seeds), and
+``BENCH_FAULT_ROWS="b6" dv/mutants/bench_faults.sh`` caught b6 on both seeds (the run's log
+has the planted error and the known tracker failure after it: FAIL, not XFAIL).
 
 
 Cover points

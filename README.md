@@ -379,14 +379,18 @@ and do not fail `make test`.
    A, 128 SLVERR), `top_faults_rf/cut_held` and `partner_reset_held` (8 and 8).
 9. A Raw-format retrain under AXI and stream traffic (stream beats in flight at the drop,
    lossy only inside the loss window, checked by the fault campaign's reference model) is
-   `top_e2e_rf/raw_retrain_str` and `top_faults_bb/raw_retrain_str`, neither passed yet: the
-   Baseband-DFE run has not run (item 7: build killed), and the RF-control runs (seeds 1 to 3)
-   failed on a bench fault, fixed since but not run again: the test opened the loss window
-   after the APB write of CMD.RETRAIN returned, later than the drop, and so reported the
-   drop's SLVERR answers and write beats completed with zero strobes as errors. The fix opens
-   it at the first fall of either die's link_up. `top_faults_rf/clk_repair_reset` (the clock
-   lost before training) likewise failed on a bench fault (a TRAINERROR check that sampled
-   the LTSM state before the first reset), fixed but not run again.
+   `top_e2e_rf/raw_retrain_str` and `top_faults_bb/raw_retrain_str`. The Baseband-DFE run has
+   not run (item 7: build killed). The RF-control runs first failed on a bench fault (the loss
+   window opened after the APB write of CMD.RETRAIN returned, later than the drop, so the
+   drop's SLVERR answers and zero-strobe write beats counted as errors); with the window
+   opened at the first fall of either die's link_up they pass on seeds 1 to 3 (15 to 18 of
+   die A's requests outstanding and 44 to 47 stream beats in flight each way at the drop; 171
+   to 290 beats lost inside the window, no SLVERR after it), run on the build of the planted
+   bench faults' copy without any fault's plusarg, not on a build of the tree itself; the
+   test bounds neither the beats lost nor the window's length.
+   `top_faults_rf/clk_repair_reset` likewise failed first on a bench fault (a TRAINERROR check
+   that sampled the LTSM state before the first reset) and passes after the fix, on that same
+   copy's build.
 10. The logical PHY keeps two LFSR banks per direction although a lane never uses both at
     once: the training pattern's LFSRs (one per physical lane, after the lane map, seeded by
     physical lane) and the scramblers (one per logical lane, before the map, seeded by logical
@@ -496,8 +500,9 @@ and do not fail `make test`.
     bits and LTSM state codes it has were added to the specification from `dnb_pkg`, so they
     are not independent). `top_faults_rf/biterr` meets its nak-during-replay count with 1 on
     seed 1 (a thin margin). The RDI rewrite of `top_faults_bb/seq` picks its flit by the
-    design's link state and trained format. Planted bench faults: see the test plan's table
-    (results there).
+    design's link state and trained format. Planted bench faults (test plan): b1 to b9 and
+    b12 caught (b6 now plants its error before the known failure); b10, b11 and b13 need the
+    Baseband-DFE build of the copy and have not run.
 23. A data lane one word beyond the tolerated skew (`DESKEW_DEPTH - 2` words behind the
     earliest lane) is not mapped out: `top_faults_rf/skew_over` (known issue) trains with
     lane 9 of module 0 six words late at RF-control, LANE_FAIL reads 0 and the traffic is
