@@ -33,10 +33,11 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 ``top_e2e_bb`` (Baseband-DFE: traffic, link drops with 64 writes and 64 reads outstanding,
 ``perf``), ``top_e2e_rf`` (RF-control: traffic on three seeds, AXI clock at 500, 487 and
 250 MHz), ``top_regs_rf`` (registers, interrupts, counters, remote access, PM),
-``top_faults_rf`` (faults of the device models), ``top_axi_rf`` and ``top_axi_bb`` (SoC
-behaviours AXI4 permits, exclusive pairs, partial-flit starvation) and ``top_campaign_rf`` and
-``top_campaign_bb`` (the fault campaign below); these four share the builds of ``top_e2e_rf``
-and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
+``top_faults_rf`` (faults of the device models), ``top_faults_bb`` (Baseband-DFE: skew, clock
+repair, the SEQ error, register settings of the packer, a Raw retrain with streams),
+``top_axi_rf`` and ``top_axi_bb`` (SoC behaviours AXI4 permits, exclusive pairs, partial-flit
+starvation) and ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below); these
+share the builds of ``top_e2e_rf`` and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
 ``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
@@ -59,9 +60,28 @@ Packing in Raw, 68B and 256B, PDS, one 256-byte    ``adapter_loopback_bbdfe``,
 flit per cycle with no bubble                      ``adapter_loopback_rfctl``
 Training to ACTIVE at full width, both             ``phy_pair_bbdfe``, ``phy_pair_rfctl``,
 configurations, lane-accurate data                 ``top_e2e_*``
-Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew``
-mapped out (``DESKEW_DEPTH - 3`` words) on
+Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew`` (5 words),
+mapped out (``DESKEW_DEPTH - 3`` words) on         ``top_faults_bb/skew`` (13 words)
 every lane, both directions
+One data lane beyond the tolerated skew (one,      ``top_faults_rf/skew_over`` (one word:
+two or four words): mapped out at the alignment    known issue, the lane is kept),
+deadline and repaired by a spare, training         ``top_faults_rf/skew_over2``,
+completes on the rest at full width and the top    ``top_faults_rf/skew_over4``,
+rate, LANE_FAIL shows that lane alone, traffic     ``top_faults_bb/skew_over``,
+intact                                             ``top_faults_bb/skew_over2``
+Clock repair at the top: one module's forwarded    ``top_faults_rf/clk_repair``,
+clock lost for good, on the active link (link      ``top_faults_rf/clk_repair_reset``,
+health retrains, MT_SPEEDIDLE repairs it) or       ``top_faults_bb/clk_repair`` (each die's
+before training (MB_REPAIRCLK): the module's       ``fe_rx_clk_trk_o`` drives the channel
+clock taken from its track lane, back in ACTIVE    model; ``MEASURED top_clk_repair``)
+within 4,000 cycles with the link kept up, no
+TRAINERROR, no lane failed, traffic intact
+Packer settings other than the reset values under  ``top_e2e_rf/knobs``,
+mixed traffic: ``CTRL.IDLE_FILL`` (idle flits      ``top_faults_bb/knobs``
+fill a quiet link to 90% of the lanes, below half
+without it), arbiter weights, non-zero
+``PARTIAL_FLIT_TIMEOUT``, read back, traffic
+intact
 Bit errors both ways: nak during replay,           ``top_faults_rf/biterr`` (counted by the
 corrupted flit that carried an ack, nothing lost   retry monitor ``dnb_e2e_retry_mon`` from
                                                    the RDI flit logs; each count must be
@@ -111,6 +131,10 @@ Raw retrain under AXI traffic: link_up falls on    ``top_e2e_rf/raw_retrain`` (t
 both dies, every request answered once (SLVERR
 if the drop lost it), LINK_DOWN and AXI_LINKLOSS
 raised, the link back in Raw, traffic resumes
+The same with stream packets both ways in flight   ``top_e2e_rf/raw_retrain_str``,
+at the drop: stream beats lost only inside the     ``top_faults_bb/raw_retrain_str``
+loss window, in order, nothing duplicated (the
+fault campaign's reference model)
 FDI-to-FDI latency of a stream beat on a link      ``top_e2e_bb/repair_latency`` (the 14
 repaired by a retrain (a stuck lane onto a         cycles are stated for Baseband-DFE),
 spare: LANE_FAIL shows that lane only, full width  ``top_e2e_rf/repair_latency`` (three
@@ -147,10 +171,13 @@ training responses dropped silently                a TKEEP hole, PM_NAK by a los
                                                    ``top_regs_rf/irq_train_fail``
                                                    (TRAIN_FAIL),
                                                    ``top_faults_rf/cut``,
-                                                   ``top_faults_rf/dead_lane``. Not raised at
-                                                   the top: SEQ (RF-control has no 256-byte
-                                                   format, whose ``seq`` field it needs, and
-                                                   no Baseband-DFE test rewrites a flit), a
+                                                   ``top_faults_rf/dead_lane``,
+                                                   ``top_faults_bb/seq`` (SEQ: DATA flits
+                                                   rewritten at die B's RDI with a wrong
+                                                   ``seq`` field and a CRC that matches,
+                                                   computed from the formats section; code 2
+                                                   in ERR_FIRST, CNT_SEQ_ERR, one replay
+                                                   each). Not raised at the top: a
                                                    PROTO from a flit or message the RX side
                                                    cannot take (only a faulty partner sends
                                                    one; ``adapter_retry_reject``), and a
@@ -227,7 +254,7 @@ RDI
 PM entries asked by one die alone: the asking die  ``adapter_hang_rfctl/pm_alone``
 sends no LM_PM_ACK; every LM_PM_ACK or LM_PM_NAK
 answers a received LM_PM_REQ
-CTRL.PM_DENY: the partner's request answered      ``adapter_hang_rfctl/pm_deny``
+CTRL.PM_DENY: the partner's request answered       ``adapter_hang_rfctl/pm_deny``
 LM_PM_NAK at once (no drain), the requester gives
 up with ERR_PM_NAK and its FDI opens again; a
 local request refused with ERR_PM_NAK
@@ -577,31 +604,58 @@ the tree, where each is active only with its plusarg ``+bench_fault_<id>`` (the 
 no such switch), and runs each row's run with its plusarg: the run must FAIL (a PASS would be a
 check that passes without its event, an XFAIL a known-issue rule that hides another error). A
 build error or a time-out is no catch. Command:
-``BUILD_LOCK=<lock file> dv/mutants/bench_faults.sh`` (one top-level build of the copy).
-Rows b1 to b5 have not been run on this revision (their copy's top-level build was not done).
-Row b6 was run by hand in the copy made by the script (``RUN_ID`` of its build, the row's
-plusarg added to the copy's ``test.cfg`` ARGS, ``dv/bin/run_test.sh prot_domain_reset``): both
-seeds XFAIL, so the row is missed. The known failure's assertion stops the simulation at
-670 us, before the planted check runs: a known-issue run that stops at its known error
-cannot show a later error of another kind. A planted error placed before the known failure
-would test the rule; such a row is not written yet.
+``BUILD_LOCK=<lock file> dv/mutants/bench_faults.sh`` (one top-level build of the copy per
+configuration; ``BENCH_FAULT_ROWS`` selects rows). Row b6 plants its error before the known
+failure, whose assertion stops the simulation: a planted error placed after it would never be
+reached, and the run could not show the rule. Results of the last run of each row (the
+script's ``CAUGHT`` or ``MISSED`` line):
 
 =====  ==============================  ==================================================  =========
 Row    Run                             Fault                                               Result
 =====  ==============================  ==================================================  =========
-b1     ``top_faults_rf/biterr``        no bit error on a die's flits within 400 cycles of  not run
+b1     ``top_faults_rf/biterr``        no bit error on a die's flits within 400 cycles of  caught
                                        its replay start: no nak during a replay
-b2     ``top_faults_rf/biterr``        no bit error on a die's flits within 60 cycles of   not run
+b2     ``top_faults_rf/biterr``        no bit error on a die's flits within 60 cycles of   caught
                                        an ack-carrying flit it sent
-b3     ``top_faults_rf/relock``        die A's PLL keeps its lock through the rate change  not run
+b3     ``top_faults_rf/relock``        die A's PLL keeps its lock through the rate change  caught
                                        after reset (no relock at die A)
-b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (no          not run
+b4     ``top_faults_rf/relock``        no bit errors in the step-down retrain (no          caught
                                        step-down, no relock in it)
-b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         not run
+b5     ``top_faults_rf/relock``        die B requests the retrain (die A's RETRAIN         caught
                                        request not ahead of die B's state)
-b6     ``prot_domain_reset``           the known-issue run with a second error (2,000      missed
-                                       whole stream packets expected after the reset)      (XFAIL)
+b6     ``prot_domain_reset``           the known-issue run with a second error before its  caught
+                                       known failure (1,000 of die 0's requests in flight  (FAIL,
+                                       expected before the reset)                          both
+                                                                                           seeds)
+b7     ``top_faults_rf/clk_repair``    die B's ``fe_rx_clk_trk_o`` not connected to the    caught
+                                       front-end model: no clock repair
+b8     ``top_faults_rf/                the track lane's clock fails with the forwarded     caught
+       clk_repair_reset``              clock: nothing to repair onto
+b9     ``top_faults_rf/skew_over2``    the lane meant beyond the tolerated skew gets the   caught
+                                       limit: no lane to map out
+b10    ``top_faults_bb/seq``           the rewrite keeps the ``seq`` field: no flit with   not run
+                                       a wrong sequence field
+b11    ``top_faults_bb/seq``           the rewrite keeps the old CRC field: a CRC error,   not run
+                                       not a SEQ error
+b12    ``top_e2e_rf/knobs``            ``CTRL.IDLE_FILL`` never written: no idle flits     caught
+b13    ``top_faults_bb/                no stream packet queued around the retrain: no      not run
+       raw_retrain_str``               stream beat in flight at the drop
 =====  ==============================  ==================================================  =========
+
+Rows b10, b11 and b13 need the Baseband-DFE build of the copy, which has not been made
+(the Baseband-DFE bench's build did not complete on the shared machine: out of memory).
+The first run of rows b1 to b5 and b7 to b12 stopped at a build error of the copy: row b4's
+new text ended its line with a comment and so commented out the rest of the condition; the
+row now puts its comment on a line of its own. After that fix:
+``BENCH_FAULT_ROWS="b1 b2 b3 b4 b5 b7 b8 b9 b12" dv/mutants/bench_faults.sh`` gave 9 caught,
+0 missed (each run FAIL on the check its fault prevents: b1 no nak accepted during a replay;
+b2 no corrupted ack-carrying flit; b3 die A left MB_CAL and MT_SPEEDIDLE before its PLL
+relocked; b4 STATUS.RATE 1 after the step-down, no relock in MT_SPEEDIDLE; b5 die A's RETRAIN
+request not ahead of die B's state; b7 not back in ACTIVE 200,000 cycles after the clock
+loss, then TRAINERROR; b8 TRAINERROR, links not up; b9 LANE_FAIL 0 where the lane was
+expected; b12 CTRL.IDLE_FILL not set, on three seeds), and
+``BENCH_FAULT_ROWS="b6" dv/mutants/bench_faults.sh`` caught b6 on both seeds (the run's log
+has the planted error and the known tracker failure after it: FAIL, not XFAIL).
 
 
 Cover points
