@@ -312,6 +312,20 @@ tags beside a fourth ID's ordinary reads: EXOKAY
 reads, EXOKAY or OKAY writes, the partner's
 memory as each outcome says, at least one pair
 succeeding, everything answered
+SoC behaviours AXI4 permits, both ways: each       ``top_axi_rf/soc``,
+die's manager-port SoC answers SLVERR and          ``top_axi_rf/soc_dense``,
+DECERR in address windows chosen per run (a        ``top_axi_bb/soc``
+read across a window's edge mixes OKAY and
+error beats), interleaves R beats of different
+IDs and delays responses so that other IDs'
+overtake them; the subordinate-port SoC mixes
+FIXED bursts (aligned and unaligned) and
+exclusive pairs into random traffic. Every
+response code at both dies as the reference
+model predicts from the windows and its model
+of the exclusive monitors, every request
+answered once, same-ID order, each behaviour
+seen at least once
 A lone AR and a lone B behind saturated stream     ``top_axi_rf/starve``,
 traffic of the same direction with                 ``top_axi_bb/starve``
 ``PARTIAL_FLIT_TIMEOUT`` 8: AXI-to-AXI latency

@@ -27,6 +27,18 @@
 //  - stream beats arrive in order with TDATA (kept bytes), TDEST and TUSER unchanged, TLAST,
 //    and TKEEP all ones, or on a TLAST beat the first bytes when the source TKEEP was
 //    contiguous from byte 0 (any other pattern is carried as all ones).
+// Response codes (predict_rsp, set by a test): each request's response is predicted when it
+// reaches the destination, from the destination SoC's error windows (err_map: the bench's
+// configuration of that SoC, dnb_axi_err_map, whose rules the prediction retypes) and from a
+// model of the SoC's exclusive monitors, one per destination ID (the tag), after the AMBA AXI
+// rules for exclusive accesses: an exclusive read (LOCK as it arrived) with no beat in a window
+// gets EXOKAY on every beat and sets its ID's monitor to the bytes it covers; an exclusive write
+// outside the windows gets EXOKAY and writes only while its ID's monitor holds exactly its
+// bytes, else OKAY and writes nothing; every write that writes a byte clears every monitor
+// holding it. The destination's answer and the source's response are both checked against
+// the prediction (so a response given to another request of the same ID shows). Requests
+// that reach the destination in one cycle are taken reads first, as the SoC model does (the
+// scoreboard's order). The prediction assumes no reset of the destination SoC.
 // The model only predicts; dnb_e2e_scoreboard feeds it from the monitors and counts checks.
 class dnb_e2e_model;
   string name;
@@ -75,6 +87,17 @@ class dnb_e2e_model;
   int unsigned n_early;  // writes that reached the destination before their source completed
   int unsigned n_lost;  // writes lost on their way at a link loss
   int unsigned serial;
+  // Response prediction (see the header).
+  bit predict_rsp;
+  dnb_axi_err_map err_map;  // the destination SoC's error windows (null: none)
+  bit [MAX_ADDR_BITS-1:0] xm_lo[int unsigned];  // destination ID -> bytes its monitor holds
+  bit [MAX_ADDR_BITS-1:0] xm_hi[int unsigned];
+  bit [1:0] exp_b[int unsigned];  // serial -> predicted BRESP
+  bit [1:0] exp_r[int unsigned][$];  // serial -> predicted RRESP per beat
+  int unsigned n_resp[4];  // responses at the source by code: B per write, R per beat
+  int unsigned n_rlast;  // R beats with RLAST at the source
+  int unsigned n_rsp_checked;  // source responses checked against a prediction (B or R beat)
+  int unsigned n_overtake;  // responses that passed an older unanswered request of another ID
 
   function new(string n, int unsigned bus_bytes_i, dnb_dv_pkg::dnb_dv_report r);
     name = n;
@@ -90,6 +113,12 @@ class dnb_e2e_model;
     n_early = 0;
     n_lost = 0;
     serial = 0;
+    predict_rsp = 0;
+    err_map = null;
+    n_resp = '{0, 0, 0, 0};
+    n_rlast = 0;
+    n_rsp_checked = 0;
+    n_overtake = 0;
   endfunction
 
   // Everything in flight is forgotten (both dies were reset).
@@ -113,6 +142,10 @@ class dnb_e2e_model;
     b_seen.delete();
     b_resp.delete();
     s_q.delete();
+    xm_lo.delete();
+    xm_hi.delete();
+    exp_b.delete();
+    exp_r.delete();
     link_lost = 0;
   endfunction
 
@@ -234,11 +267,13 @@ class dnb_e2e_model;
   endfunction
 
   function void dst_write(dnb_axi_txn d);
-    dnb_axi_txn  s;
-    int unsigned tag;
-    int          j;
-    int          n_ahead;
-    tag = int'(d.id);
+    dnb_axi_txn        s;
+    int unsigned       tag;
+    int                j;
+    int                n_ahead;
+    bit          [1:0] code;
+    tag  = int'(d.id);
+    code = predict_rsp ? predict_write(d) : RESP_OKAY;
     if (link_lost) begin
       // Requests arrive in the source's order: the first waiting source write with d's fields
       // is d, and every write ahead of it was lost with the link (never arrives; the source
@@ -289,11 +324,14 @@ class dnb_e2e_model;
     end
     check_tag(1, tag, int'(s.id));
     wr_at_tag[tag].push_back(s);
+    if (predict_rsp) exp_b[s.serial] = code;
   endfunction
 
   function void dst_read(dnb_axi_txn d);
     dnb_axi_txn  s;
     int unsigned tag;
+    bit    [1:0] codes[$];
+    if (predict_rsp) predict_read(d, codes);
     // Dropped requests that never arrived (flushed at the link loss) are skipped.
     while (rd_to_dst.size() != 0 && dropped.exists(
         rd_to_dst[0].serial
@@ -318,6 +356,95 @@ class dnb_e2e_model;
     end
     check_tag(0, tag, int'(s.id));
     rd_at_tag[tag].push_back(s);
+    if (predict_rsp) exp_r[s.serial] = codes;
+  endfunction
+
+  // ---- response prediction (see the header) ----
+  function bit [1:0] window_code(bit [MAX_ADDR_BITS-1:0] a);
+    return (err_map == null) ? RESP_OKAY : err_map.code_at(a);
+  endfunction
+
+  // Bytes an exclusive access covers: LEN+1 beats of SIZE from its address aligned to the total.
+  function void excl_bytes(dnb_axi_txn d, output bit [MAX_ADDR_BITS-1:0] lo,
+                           output bit [MAX_ADDR_BITS-1:0] hi);
+    bit [MAX_ADDR_BITS-1:0] total = MAX_ADDR_BITS'(d.beats()) << d.size;
+    lo = d.addr & ~(total - 1);
+    hi = lo + total - 1;
+  endfunction
+
+  // Per-beat RRESP of a read as it reached the destination; an exclusive one may set a monitor.
+  function void predict_read(dnb_axi_txn d, output bit [1:0] codes[$]);
+    bit in_win = 0;
+    bit [1:0] plain = RESP_OKAY;
+    bit [MAX_ADDR_BITS-1:0] lo;
+    bit [MAX_ADDR_BITS-1:0] hi;
+    codes.delete();
+    for (int unsigned k = 0; k < d.beats(); k++) begin
+      codes.push_back(window_code(d.beat_addr(k)));
+      if (codes[k] != RESP_OKAY) in_win = 1;
+    end
+    if (d.lock && !in_win) begin
+      plain = RESP_EXOKAY;
+      excl_bytes(d, lo, hi);
+      xm_lo[int'(d.id)] = lo;
+      xm_hi[int'(d.id)] = hi;
+    end
+    foreach (codes[k]) if (codes[k] == RESP_OKAY) codes[k] = plain;
+  endfunction
+
+  // BRESP of a write as it reached the destination, and its effect on the monitors.
+  function bit [1:0] predict_write(dnb_axi_txn d);
+    bit [1:0] w = RESP_OKAY;
+    bit [MAX_ADDR_BITS-1:0] lo;
+    bit [MAX_ADDR_BITS-1:0] hi;
+    int unsigned tag = int'(d.id);
+    for (int unsigned k = 0; k < d.beats(); k++) begin
+      bit [1:0] c = window_code(d.beat_addr(k));
+      if (c == RESP_DECERR) w = RESP_DECERR;
+      else if (c == RESP_SLVERR && w == RESP_OKAY) w = RESP_SLVERR;
+    end
+    if (w != RESP_OKAY) return w;
+    if (!d.lock) begin
+      monitors_written(d);
+      return RESP_OKAY;
+    end
+    excl_bytes(d, lo, hi);
+    if (xm_lo.exists(tag) && xm_lo[tag] == lo && xm_hi[tag] == hi) begin
+      monitors_written(d);
+      return RESP_EXOKAY;
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // A write d writes its strobed bytes: every monitor holding one of them is cleared.
+  function void monitors_written(dnb_axi_txn d);
+    int unsigned hit[$];
+    if (xm_lo.size() == 0) return;
+    for (int unsigned k = 0; k < d.beats(); k++) begin
+      bit [MAX_ADDR_BITS-1:0] base = d.beat_addr(k) & ~MAX_ADDR_BITS'(bus_bytes - 1);
+      for (int unsigned b = 0; b < bus_bytes; b++) begin
+        if (!d.strb[k][b]) continue;
+        foreach (xm_lo[i]) begin
+          if (base + MAX_ADDR_BITS'(b) >= xm_lo[i] && base + MAX_ADDR_BITS'(b) <= xm_hi[i]) begin
+            hit.push_back(i);
+          end
+        end
+      end
+    end
+    foreach (hit[i]) begin
+      xm_lo.delete(hit[i]);
+      xm_hi.delete(hit[i]);
+    end
+  endfunction
+
+  // The response of request s of ID id passes an older unanswered request of another ID.
+  function void count_overtake(ref dnb_axi_txn q[int unsigned][$], int unsigned id, dnb_axi_txn s);
+    foreach (q[i]) begin
+      if (i != id && q[i].size() != 0 && q[i][0].serial < s.serial) begin
+        n_overtake++;
+        return;
+      end
+    end
   endfunction
 
   // ---- destination manager port: responses from the destination SoC ----
@@ -335,6 +462,16 @@ class dnb_e2e_model;
     s = wr_at_tag[tag].pop_front();
     b_seen[s.serial] = 1;
     b_resp[s.serial] = resp;
+    if (exp_b.exists(s.serial)) begin
+      rpt.check(resp == exp_b[s.serial], $sformatf(
+                "%s: the destination SoC answered %s (tag %0d) with BRESP %0d, predicted %0d",
+                name,
+                s.req_str(),
+                tag,
+                resp,
+                exp_b[s.serial]
+                ));
+    end
   endfunction
 
   function void dst_r(int unsigned tag, bit [MAX_DATA_BITS-1:0] data, bit [1:0] resp, bit last);
@@ -348,6 +485,18 @@ class dnb_e2e_model;
       return;
     end
     s = rd_at_tag[tag][0];
+    if (exp_r.exists(s.serial) && rd_resp[s.serial].size() < exp_r[s.serial].size()) begin
+      rpt.check(resp == exp_r[s.serial][rd_resp[s.serial].size()], $sformatf(
+                "%s: the destination SoC answered %s (tag %0d) beat %0d with RRESP %0d, %s %0d",
+                name,
+                s.req_str(),
+                tag,
+                rd_resp[s.serial].size(),
+                resp,
+                "predicted",
+                exp_r[s.serial][rd_resp[s.serial].size()]
+                ));
+    end
     rd_data[s.serial].push_back(data);
     rd_resp[s.serial].push_back(resp);
     if (rd_data[s.serial].size() == s.beats()) void'(rd_at_tag[tag].pop_front());
@@ -362,6 +511,14 @@ class dnb_e2e_model;
       return;
     end
     s = wr_open[id].pop_front();
+    n_resp[resp]++;
+    count_overtake(wr_open, id, s);
+    if (exp_b.exists(s.serial) && !(link_lost && resp == RESP_SLVERR)) begin
+      rpt.check(resp == exp_b[s.serial], $sformatf(
+                "%s: B of %s is %0d, predicted %0d", name, s.req_str(), resp, exp_b[s.serial]));
+      n_rsp_checked++;
+    end
+    exp_b.delete(s.serial);
     if (b_seen.exists(s.serial) && link_lost && resp == RESP_SLVERR) begin
       // The destination's answer was lost with the link: SLVERR instead.
       n_slverr++;
@@ -395,6 +552,7 @@ class dnb_e2e_model;
     dnb_axi_txn s;
     int unsigned k;
     bit [MAX_DATA_BITS-1:0] m;
+    bit predicted;
     n_r++;
     if (!rd_open.exists(id) || rd_open[id].size() == 0) begin
       rpt.error($sformatf("%s: R beat for ID %0h with no read outstanding", name, id));
@@ -402,6 +560,21 @@ class dnb_e2e_model;
     end
     s = rd_open[id][0];
     k = rd_src_beat.exists(id) ? rd_src_beat[id] : 0;
+    n_resp[resp]++;
+    if (last) n_rlast++;
+    if (k == 0) count_overtake(rd_open, id, s);
+    predicted = exp_r.exists(s.serial) && k < exp_r[s.serial].size();
+    if (predicted && !(link_lost && resp == RESP_SLVERR)) begin
+      rpt.check(resp == exp_r[s.serial][k], $sformatf(
+                "%s: RRESP %0d of %s beat %0d, predicted %0d",
+                name,
+                resp,
+                s.req_str(),
+                k,
+                exp_r[s.serial][k]
+                ));
+      n_rsp_checked++;
+    end
     rpt.check(last == (k + 1 == s.beats()), $sformatf(
               "%s: RLAST=%0b on beat %0d of %s", name, last, k, s.req_str()));
     if (k < rd_data[s.serial].size() && link_lost && resp == RESP_SLVERR) begin
@@ -436,6 +609,7 @@ class dnb_e2e_model;
       rd_data.delete(s.serial);
       rd_resp.delete(s.serial);
       rd_cut.delete(s.serial);
+      exp_r.delete(s.serial);
     end else begin
       rd_src_beat[id] = k + 1;
     end

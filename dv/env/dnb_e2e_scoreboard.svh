@@ -62,8 +62,10 @@ class dnb_e2e_scoreboard #(
     longint unsigned sent_at;
     while (src_sub.wr_q.size() != 0) model.src_write(src_sub.wr_q.pop_front());
     while (src_sub.ar_q.size() != 0) model.src_read(src_sub.ar_q.pop_front());
-    while (dst_mgr.wr_q.size() != 0) model.dst_write(dst_mgr.wr_q.pop_front());
+    // Reads before writes: the destination SoC model takes an AR before the writes completed
+    // in the same cycle (the order the model's exclusive-monitor prediction follows).
     while (dst_mgr.ar_q.size() != 0) model.dst_read(dst_mgr.ar_q.pop_front());
+    while (dst_mgr.wr_q.size() != 0) model.dst_write(dst_mgr.wr_q.pop_front());
     while (dst_mgr.b_q.size() != 0) begin
       t = dst_mgr.b_q.pop_front();
       model.dst_b(int'(t.id), t.resp[0]);

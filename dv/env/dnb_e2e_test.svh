@@ -50,8 +50,10 @@ class dnb_e2e_test #(
   longint unsigned fdi_lat_max;
   longint unsigned fdi_lat_min;
   int unsigned fdi_lat_n;
+  dnb_e2e_soc_cfg soc;  // SoC behaviours of the run (+soc_* plusargs; off by default)
 
   function new();
+    soc = new();
     lcyc = 0;
     crc_errs = 0;
     expect_traffic = 1;
@@ -435,6 +437,12 @@ class dnb_e2e_test #(
     join_none
     env.apb[0].idle();
     env.apb[1].idle();
+    soc.read_plusargs();
+    if (soc.any()) begin
+      soc.apply(env.mgr_knobs, env.sub_knobs, '{env.sb[1].model, env.sb[0].model}, DW / 8);
+      for (int d = 0; d < 2; d++) env.sub_drv[d].err_map = soc.err_map[d];
+      rpt.info(soc.str());
+    end
     env.run();
     body();
     rpt.info(env.sb[0].summary());

@@ -135,6 +135,10 @@ class dnb_e2e_test_factory #(
         dnb_e2e_starve_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "soc": begin
+        dnb_e2e_soc_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       "campaign": begin
         dnb_e2e_campaign_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;

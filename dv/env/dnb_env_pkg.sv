@@ -8,6 +8,7 @@ package dnb_env_pkg;
 
   `include "dnb_e2e_model.svh"
   `include "dnb_e2e_campaign_model.svh"
+  `include "dnb_e2e_soc_cfg.svh"
   `include "dnb_e2e_scoreboard.svh"
   `include "dnb_e2e_cov.svh"
   `include "dnb_e2e_env.svh"
@@ -42,6 +43,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_ready_dep_test.svh"
   `include "dnb_e2e_excl_test.svh"
   `include "dnb_e2e_starve_test.svh"
+  `include "dnb_e2e_soc_test.svh"
   `include "dnb_e2e_fault.svh"
   `include "dnb_e2e_campaign_test.svh"
   `include "dnb_e2e_test_factory.svh"

@@ -1,5 +1,6 @@
 // dnb_axi_agent_pkg: class-based AXI4 and AXI4-Stream agents (plain classes, no UVM).
 // Transactions: dnb_axi_txn (a burst), dnb_axis_beat. Generators: dnb_axi_seq, dnb_axis_seq.
+// Configuration: dnb_axi_knobs, dnb_axi_err_map (error windows of a subordinate).
 // AXI4: dnb_axi_mgr_driver (manager), dnb_axi_sub_driver (subordinate with dnb_axi_mem),
 // dnb_axi_monitor. AXI4-Stream: dnb_axis_src_driver, dnb_axis_sink_driver, dnb_axis_monitor.
 // Drivers and monitors take a virtual dnb_axi_vif / dnb_axis_vif; each has cycle() (one rising
@@ -24,6 +25,7 @@ package dnb_axi_agent_pkg;
   `include "dnb_axi_knobs.svh"
   `include "dnb_axi_seq.svh"
   `include "dnb_axi_mem.svh"
+  `include "dnb_axi_err_map.svh"
   `include "dnb_axi_mgr_driver.svh"
   `include "dnb_axi_sub_driver.svh"
   `include "dnb_axi_monitor.svh"

@@ -6,6 +6,7 @@ class dnb_axi_knobs;
   int unsigned max_len = 15;  // longest INCR burst LEN
   int unsigned wrap_pct = 20;  // bursts that are WRAP
   int unsigned fixed_pct = 0;  // bursts that are FIXED
+  int unsigned fixed_unaligned_pct = 0;  // FIXED bursts with an unaligned start address
   int unsigned narrow_pct = 25;  // bursts with SIZE below the bus width
   int unsigned unaligned_pct = 20;  // INCR bursts with an unaligned start address
   int unsigned sparse_pct = 20;  // W beats with random strobes inside their lanes
@@ -28,6 +29,8 @@ class dnb_axi_knobs;
   // Subordinate responses
   int unsigned rsp_delay_max = 8;  // cycles a response waits at least 0, at most this
   int unsigned err_pct = 0;  // responses SLVERR
+  int unsigned rsp_stall_pct = 0;  // responses that wait up to rsp_stall_max cycles more
+  int unsigned rsp_stall_max = 0;
   int unsigned r_interleave_pct = 0;  // R beats that switch to another ready ID
   bit excl_support = 1;  // the subordinate has an exclusive access monitor per ID
   // ARREADY low while a write whose AW was taken still waits for its last W beat

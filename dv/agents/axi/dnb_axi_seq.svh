@@ -1,7 +1,8 @@
 // dnb_axi_seq: random AXI4 burst generator (part of dnb_axi_agent_pkg). Every burst it makes is
 // legal AMBA AXI4: WRAP with 2, 4, 8 or 16 beats at an address aligned to SIZE, INCR inside
-// one 4 KB page, SIZE up to the bus width, strobes only inside each beat's byte lanes. Data
-// and strobes are filled with $urandom (randomize() is kept off this path).
+// one 4 KB page, FIXED of at most 16 beats (aligned to SIZE, or unaligned for
+// knobs.fixed_unaligned_pct of them), SIZE up to the bus width, strobes only inside each beat's
+// byte lanes. Data and strobes are filled with $urandom (randomize() is kept off this path).
 // Exclusive accesses follow the restrictions of the AMBA AXI protocol specification (exclusive
 // accesses section): knobs.lock_pct of the reads are exclusive INCR bursts of at most 16 beats
 // and 128 bytes, a power of two bytes in all, at an address aligned to that total; the ID's
@@ -126,7 +127,10 @@ class dnb_axi_seq;
     end else if (pct(knobs.fixed_pct) != 0) begin
       burst = BURST_FIXED;
       len   = 8'($urandom_range(knobs.max_len < 15 ? knobs.max_len : 15));
-      addr  = addr & ~MAX_ADDR_BITS'(nb - 1);
+      // AXI4 allows an unaligned FIXED burst: every beat uses the start address's lanes.
+      if (knobs.fixed_unaligned_pct == 0 || pct(knobs.fixed_unaligned_pct) == 0) begin
+        addr = addr & ~MAX_ADDR_BITS'(nb - 1);
+      end
     end else begin
       burst = BURST_INCR;
       if (pct(knobs.unaligned_pct) == 0) addr = addr & ~MAX_ADDR_BITS'(nb - 1);

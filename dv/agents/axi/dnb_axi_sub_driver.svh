@@ -6,7 +6,11 @@
 // taken; its data is read from the memory beat by beat as it is sent. Responses of one ID
 // leave in request order; among IDs with a response ready one is picked at random, and with
 // knobs.r_interleave_pct an R burst may be paused for another ID's. knobs.err_pct of the
-// responses are SLVERR (an exclusive write answered SLVERR writes nothing).
+// responses are SLVERR (an exclusive write answered SLVERR writes nothing). With an error map
+// (err_map, dnb_axi_err_map) a read beat in one of its windows gets the window's response and a
+// write into one gets SLVERR or DECERR and writes nothing (an exclusive read with a beat in a
+// window sets no monitor, and its other beats get OKAY). With knobs.rsp_stall_pct a response
+// waits up to knobs.rsp_stall_max cycles more, so that responses of other IDs overtake it.
 // Exclusive accesses (AMBA AXI protocol specification, exclusive accesses section), with
 // knobs.excl_support: one monitor per ID. An exclusive read, when its AR is taken, sets its
 // ID's monitor to the bytes it covers (address aligned to the total, LEN+1 beats of SIZE) and
@@ -35,6 +39,7 @@ class dnb_axi_sub_driver #(
   vif_t vif;
   dnb_axi_knobs knobs;
   dnb_axi_mem mem;
+  dnb_axi_err_map err_map;  // error windows (null: none)
   longint unsigned cyc;
   dnb_axi_txn aw_q[$];  // AWs waiting for their W beats, in order
   bit [MAX_DATA_BITS-1:0] wd_q[$];  // W beats not yet matched to an AW
@@ -70,6 +75,37 @@ class dnb_axi_sub_driver #(
     hold_until = 0;
     n_excl_ok = 0;
     n_excl_fail = 0;
+    err_map = null;
+  endfunction
+
+  // Response of a write from the error windows: DECERR when a transfer address lies in a DECERR
+  // window, else SLVERR when one lies in an SLVERR window, else OKAY.
+  function bit [1:0] write_window(dnb_axi_txn t);
+    bit [1:0] w = RESP_OKAY;
+    if (err_map == null) return RESP_OKAY;
+    for (int unsigned k = 0; k < t.beats(); k++) begin
+      bit [1:0] c = err_map.code_at(t.beat_addr(k));
+      if (c == RESP_DECERR || (c == RESP_SLVERR && w == RESP_OKAY)) w = c;
+    end
+    return w;
+  endfunction
+
+  // A beat of the read lies in an error window.
+  function bit read_in_window(dnb_axi_txn t);
+    if (err_map == null) return 0;
+    for (int unsigned k = 0; k < t.beats(); k++) begin
+      if (err_map.code_at(t.beat_addr(k)) != RESP_OKAY) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Cycle from which a response taken in this cycle may leave.
+  function longint unsigned due();
+    longint unsigned at = cyc + longint'($urandom_range(knobs.rsp_delay_max));
+    if (knobs.rsp_stall_pct != 0 && dnb_axi_seq::pct(knobs.rsp_stall_pct) != 0) begin
+      at += longint'($urandom_range(knobs.rsp_stall_max));
+    end
+    return at;
   endfunction
 
   // Byte range of an exclusive access (its address is aligned to the total by the rules).
@@ -117,6 +153,8 @@ class dnb_axi_sub_driver #(
     bit [MAX_ADDR_BITS-1:0] hi;
     int unsigned id = int'(t.id);
     bit err = 1'(dnb_axi_seq::pct(knobs.err_pct));
+    bit [1:0] w = write_window(t);
+    if (w != RESP_OKAY) return w;
     if (!(t.lock && knobs.excl_support)) begin
       commit_write(t);
       return err ? RESP_SLVERR : RESP_OKAY;
@@ -137,7 +175,7 @@ class dnb_axi_sub_driver #(
     bit [MAX_ADDR_BITS-1:0] lo;
     bit [MAX_ADDR_BITS-1:0] hi;
     if (dnb_axi_seq::pct(knobs.err_pct) != 0) return RESP_SLVERR;
-    if (!(t.lock && knobs.excl_support)) return RESP_OKAY;
+    if (!(t.lock && knobs.excl_support) || read_in_window(t)) return RESP_OKAY;
     excl_range(t, lo, hi);
     mon_lo[int'(t.id)] = lo;
     mon_hi[int'(t.id)] = hi;
@@ -177,6 +215,7 @@ class dnb_axi_sub_driver #(
 
   function void sample_req();
     dnb_axi_txn t;
+    bit [1:0] rd_resp;
     if (vif.aw_valid && vif.aw_ready) begin
       t = new();
       t.is_write = 1;
@@ -203,8 +242,15 @@ class dnb_axi_sub_driver #(
       t.burst = vif.ar_burst;
       t.lock = vif.ar_lock;
       t.serial = n_rd++;
-      t.t_start = cyc + longint'($urandom_range(knobs.rsp_delay_max));
-      t.resp.push_back(start_read(t));
+      t.t_start = due();
+      rd_resp = start_read(t);
+      t.resp.push_back(rd_resp);
+      // Per-beat responses: a beat in an error window gets the window's.
+      for (int unsigned k = 0; err_map != null && k < t.beats(); k++) begin
+        bit [1:0] c = err_map.code_at(t.beat_addr(k));
+        if (k != 0) t.resp.push_back(rd_resp);
+        if (c != RESP_OKAY) t.resp[k] = c;
+      end
       r_q[int'(t.id)].push_back(t);
     end
     // A write whose beats are all in is written and answered.
@@ -214,7 +260,7 @@ class dnb_axi_sub_driver #(
         t.data.push_back(wd_q.pop_front());
         t.strb.push_back(ws_q.pop_front());
       end
-      t.t_start = cyc + longint'($urandom_range(knobs.rsp_delay_max));
+      t.t_start = due();
       t.resp.push_back(finish_write(t));
       b_q[int'(t.id)].push_back(t);
     end
@@ -289,7 +335,7 @@ class dnb_axi_sub_driver #(
     vif.r_valid <= 1'b1;
     vif.r_id <= IDW'(t.id);
     vif.r_data <= DW'(mem.read_beat(t, k, SB));
-    vif.r_resp <= t.resp[0];
+    vif.r_resp <= (k < t.resp.size()) ? t.resp[k] : t.resp[0];
     vif.r_last <= (k + 1 == t.beats());
     r_busy = 1;
   endfunction

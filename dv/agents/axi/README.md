@@ -11,9 +11,10 @@ Danube-D2D. File list: `axi_agents.f` (interfaces, connection modules, the packa
 | `dnb_axis_vif_conn_src.sv`, `dnb_axis_vif_conn_dst.sv` | the same for streams (the agent is the source, or the sink) |
 | `dnb_axi_txn.svh` | a burst: request fields, beats, responses; beat addresses and byte lanes by the AXI4 rules |
 | `dnb_axi_knobs.svh` | traffic shape and timing settings |
-| `dnb_axi_seq.svh` | random legal bursts: INCR in one 4 KB page, WRAP of 2/4/8/16 beats aligned to SIZE, FIXED, all sizes, unaligned starts, sparse strobes inside the lanes, IDs; exclusive reads within the exclusive-access restrictions and exclusive writes that complete a pending pair |
+| `dnb_axi_seq.svh` | random legal bursts: INCR in one 4 KB page, WRAP of 2/4/8/16 beats aligned to SIZE, FIXED (aligned, or unaligned at `fixed_unaligned_pct`), all sizes, unaligned starts, sparse strobes inside the lanes, IDs; exclusive reads within the exclusive-access restrictions and exclusive writes that complete a pending pair |
 | `dnb_axi_mgr_driver.svh` | manager: AW/W/AR with valid gaps, W not waiting for AWREADY (optionally before AW), outstanding limit, random or held-low BREADY/RREADY, RREADY waiting for a BVALID or BREADY for an RVALID (response dependencies AXI4 allows), an exclusive write held until its read part has completed, `flush()` for a reset of its domain |
-| `dnb_axi_sub_driver.svh`, `dnb_axi_mem.svh` | subordinate with a byte memory: random readies, W before AW accepted, response delay, per-ID order with random order across IDs, R interleaving across IDs, SLVERR injection, a hold of all responses, ARREADY waiting for the last W beat of a write taken on AW; an exclusive access monitor per ID (EXOKAY or OKAY by the AXI rules, a failed exclusive write leaves memory unchanged), `local_write()` for another manager of the memory, `flush()` |
+| `dnb_axi_sub_driver.svh`, `dnb_axi_mem.svh` | subordinate with a byte memory: random readies, W before AW accepted, response delay and longer stalls of some responses (`rsp_stall_pct`, `rsp_stall_max`), per-ID order with random order across IDs, R interleaving across IDs, SLVERR injection, SLVERR and DECERR address windows (`err_map`), a hold of all responses, ARREADY waiting for the last W beat of a write taken on AW; an exclusive access monitor per ID (EXOKAY or OKAY by the AXI rules, a failed exclusive write leaves memory unchanged), `local_write()` for another manager of the memory, `flush()` |
+| `dnb_axi_err_map.svh` | SLVERR and DECERR address windows of a subordinate (bench configuration, also read by a reference model): a read beat in a window gets its response, a write into one gets DECERR or SLVERR and writes nothing; random placement per run |
 | `dnb_axi_monitor.svh` | complete write requests, B, AR and R beats into queues; W beat counts for throughput |
 | `dnb_axis_beat.svh`, `dnb_axis_seq.svh` | stream beats and random packets (TDEST, TUSER, short TLAST beats, optional unsupported TKEEP) |
 | `dnb_axis_src_driver.svh`, `dnb_axis_sink_driver.svh`, `dnb_axis_monitor.svh` | stream source with valid gaps, sink with random TREADY, monitor |
