@@ -173,7 +173,13 @@ feature to its tests):
   credit; AR leaves through a queue of `OUTSTANDING` entries: protocol section); exclusive
   pairs of three IDs beside a stream of ordinary reads; a lone AR and a lone B behind a
   saturated stream with `CTRL.PARTIAL_FLIT_TIMEOUT` 8 and 32, within the bound the adapter
-  section gives.
+  section gives; random traffic both ways against SoC models that answer SLVERR and DECERR in
+  address windows chosen per run (a read across a window's edge mixes OKAY and error beats),
+  interleave R beats of different IDs and hold some responses so that other IDs' overtake
+  them, with FIXED bursts (aligned and unaligned) and exclusive pairs in the random traffic:
+  every response code at both dies as the reference model predicts it from the windows and
+  its model of the exclusive monitors, every request answered once (`top_axi_rf/soc`,
+  `soc_dense`; the `+soc_*` plusargs set these behaviours in any top-level run).
 - Adapter waits that end (`adapter_hang_rfctl`, `adapter_hang_bbdfe`): one partial-flit age
   per destination (a lone REQ or RSP item behind a stream item every cycle); acks that survive
   a replay (one die's last flits all duplicates, `REPLAY_TIMEOUT` 0: both retry buffers empty
@@ -477,4 +483,13 @@ and do not fail `make test`.
     are not independent). `top_faults_rf/biterr` meets its nak-during-replay count with 1 on
     seed 1 (a thin margin). The planted bench faults (test plan) b1 to b5 have not been run;
     b6, a second error planted in a known-issue run, was missed: the known failure stops the
-    simulation before the planted check runs.
+    simulation before the planted check runs.23. The response-code prediction of the top-level SoC behaviours (`+soc_*`, `top_axi_*/soc`):
+    the model of the exclusive monitors and the SoC model's monitor are retyped from one
+    reading of the AMBA AXI rules, so a misreading shared by both would not show; a B carries
+    no data, so two writes of one ID answered out of order show only when their codes differ;
+    error windows are aligned to the bus width (at least 64 bytes), so no transfer is split
+    by a window's edge; the prediction is on only where a `+soc_*` setting is given (the
+    `soc` runs), and assumes neither a reset of the destination SoC nor a link loss (the
+    campaign's and link-loss tests' SoC models answer no error). The specification's protocol
+    section does not yet say that an R group also ends where RRESP changes (the R header
+    carries one response; the transmit bridge's group splits there, which `soc` exercises).
