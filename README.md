@@ -493,3 +493,9 @@ and do not fail `make test`.
     campaign's and link-loss tests' SoC models answer no error). The specification's protocol
     section does not yet say that an R group also ends where RRESP changes (the R header
     carries one response; the transmit bridge's group splits there, which `soc` exercises).
+24. `tb_top_e2e` on seeds 5 and 8 (not in any `test.cfg`): the receive-pool checker
+    (`dnb_prot_rx_pool_chk`, its `check_item` report) fails at 1 ns, before the first reset has
+    reached the bridges, from the random initial state (seen with `+test=soc` and
+    `+test=mixed`, also on the revision before the SoC behaviours); its model is not held
+    until the first reset as the bench's assertions are. Seeds 1 to 4, 6, 7, 9 and 10 of
+    `soc` and `soc_dense` pass.
