@@ -179,7 +179,7 @@ feature to its tests):
   them, with FIXED bursts (aligned and unaligned) and exclusive pairs in the random traffic:
   every response code at both dies as the reference model predicts it from the windows and
   its model of the exclusive monitors, every request answered once (`top_axi_rf/soc`,
-  `soc_dense`; the `+soc_*` plusargs set these behaviours in any top-level run).
+  `soc_dense`, `top_axi_bb/soc`; the `+soc_*` plusargs set these behaviours in any top-level run).
 - Adapter waits that end (`adapter_hang_rfctl`, `adapter_hang_bbdfe`): one partial-flit age
   per destination (a lone REQ or RSP item behind a stream item every cycle); acks that survive
   a replay (one die's last flits all duplicates, `REPLAY_TIMEOUT` 0: both retry buffers empty
