@@ -180,7 +180,13 @@ feature to its tests):
   credit; AR leaves through a queue of `OUTSTANDING` entries: protocol section); exclusive
   pairs of three IDs beside a stream of ordinary reads; a lone AR and a lone B behind a
   saturated stream with `CTRL.PARTIAL_FLIT_TIMEOUT` 8 and 32, within the bound the adapter
-  section gives.
+  section gives; random traffic both ways against SoC models that answer SLVERR and DECERR in
+  address windows chosen per run (a read across a window's edge mixes OKAY and error beats),
+  interleave R beats of different IDs and hold some responses so that other IDs' overtake
+  them, with FIXED bursts (aligned and unaligned) and exclusive pairs in the random traffic:
+  every response code at both dies as the reference model predicts it from the windows and
+  its model of the exclusive monitors, every request answered once (`top_axi_rf/soc`,
+  `soc_dense`, `top_axi_bb/soc`; the `+soc_*` plusargs set these behaviours in any top-level run).
 - Adapter waits that end (`adapter_hang_rfctl`, `adapter_hang_bbdfe`): one partial-flit age
   per destination (a lone REQ or RSP item behind a stream item every cycle); acks that survive
   a replay (one die's last flits all duplicates, `REPLAY_TIMEOUT` 0: both retry buffers empty
@@ -517,3 +523,19 @@ and do not fail `make test`.
     words beyond are mapped out and repaired by a spare (`skew_over2`, `skew_over4`). The
     deskew unit test places its late lane `DESKEW_DEPTH` words late and does not reach this
     boundary. Whether the section or the count changes is open; not changed here (no RTL).
+24. The response-code prediction of the top-level SoC behaviours (`+soc_*`, `top_axi_*/soc`):
+    the model of the exclusive monitors and the SoC model's monitor are retyped from one
+    reading of the AMBA AXI rules, so a misreading shared by both would not show; a B carries
+    no data, so two writes of one ID answered out of order show only when their codes differ;
+    error windows are aligned to the bus width (at least 64 bytes), so no transfer is split
+    by a window's edge; the prediction is on only where a `+soc_*` setting is given (the
+    `soc` runs), and assumes neither a reset of the destination SoC nor a link loss (the
+    campaign's and link-loss tests' SoC models answer no error). The specification's protocol
+    section does not yet say that an R group also ends where RRESP changes (the R header
+    carries one response; the transmit bridge's group splits there, which `soc` exercises).
+25. `tb_top_e2e` on seeds 5 and 8 (not in any `test.cfg`): the receive-pool checker
+    (`dnb_prot_rx_pool_chk`, its `check_item` report) fails at 1 ns, before the first reset has
+    reached the bridges, from the random initial state (seen with `+test=soc` and
+    `+test=mixed`, also on the revision before the SoC behaviours); its model is not held
+    until the first reset as the bench's assertions are. Seeds 1 to 4, 6, 7, 9 and 10 of
+    `soc` and `soc_dense` pass.
