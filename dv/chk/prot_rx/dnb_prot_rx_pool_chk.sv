@@ -126,14 +126,22 @@ module dnb_prot_rx_pool_chk #(
   // The freed-slot count is compared before this edge's item: both then count the items that
   // left up to two cycles ago (the count's register).
   bit link_up_q;
+  // The model starts at the first reset: before it the pool's registers hold random power-up
+  // values.
+  bit reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
 
   // One rising edge of the model (a function: its queue updates are blocking by design).
   function automatic void step();
     if (!rst_ni) begin
+      reset_seen = 1'b1;
       stream_q.delete();
       taken_q = '0;
       n_items = 0;
-    end else begin
+    end else if (reset_seen) begin
       if (link_up_i && link_up_q && (cred_released_o != taken_q)) begin
         $error("dnb_prot_rx_pool: cred_released_o %0d, items took %0d slots", cred_released_o,
                taken_q);
