@@ -239,22 +239,28 @@ Anything else          stale: dropped, ``ERR_SB_STALE`` logged. This includes ev
 =====================  ======================================================================
 
 Lost and corrupted messages: the sideband drops a bad packet (``ERR_SB_PACKET``). The LTSM
-sends its request again every 1,024 link cycles (the resend period, several sideband round
-trips) while the partner's response is missing (in SBINIT also while the partner's request is
-missing), and answers every repeated request with its response again (for the current state,
-or for the previous one as above). No queue head can keep such a repeat away: a request of a
+sends its request again ``R`` + 2 link cycles after it last sent it, ``R`` being the *resend
+period* ``TRAIN_RESEND.RESEND_PERIOD`` (registers section; reset value 1,024, several sideband
+round trips; the 2 cycles are the repeat timer's registered decision), while the partner's
+response is missing (in SBINIT also while the partner's request is missing), and answers every
+repeated request with its response again (for the current state, or for the previous one as
+above). A period of 0 sends no repeat: a lost message then ends in the substate timeout. A
+period shorter than one exchange sends repeats in a fault-free training as well, which are
+harmless duplicates (below). No queue head can keep such a repeat away: a request of a
 later state is held only once this die has the partner's request and response, and popped and
 remembered while one of them is missing. So one lost or corrupted request or response of any
 substate costs at most the resend period plus one exchange of that state (request and
-response, about 150 link cycles with the test bench's sideband delay), about 1,200 link cycles
-in all, instead of a TRAINERROR; duplicates are harmless because a request is idempotent in
-its state and a response of another state is dropped. A lost SBINIT response is answered the
-same way (the first SBINIT request in MB_PARAM is a repeat); should the repeated response be
-lost as well, the next SBINIT request is a restart, which costs one more resend period and an
-SBINIT exchange. A partner that restarts while this die trains costs at most one resend period
-and two SBINIT exchanges more than a training. These bounds are derived from the design; no
-make target measures them yet. A lost TRAINERROR message is not repeated: the partner then
-reaches TRAINERROR through its own timeout.
+response, about 150 link cycles with the test bench's sideband delay): ``R`` + 176 link cycles
+in all, 1,200 at the reset value, instead of a TRAINERROR; duplicates are harmless because a
+request is idempotent in its state and a response of another state is dropped. A lost SBINIT
+response is answered the same way (the first SBINIT request in MB_PARAM is a repeat); should
+the repeated response be lost as well, the next SBINIT request is a restart, which costs one
+more resend period and an SBINIT exchange. A partner that restarts while this die trains costs
+at most one resend period and two SBINIT exchanges more than a training. These bounds are
+derived from the design; the training sweeps of the test plan measure the first at the reset
+value and at a period of 256 (``phy_pair_*_sbsweep``, ``make test`` and ``make regress``),
+the LTSM bench the period itself (``ltsm_*/resend*``). A lost TRAINERROR message is not
+repeated: the partner then reaches TRAINERROR through its own timeout.
 
 The training order is the encoding order from SBINIT to LINKINIT, with MT_SPEEDIDLE to
 MT_REPAIR forming a loop: within MBTRAIN a message for MT_SPEEDIDLE is "after" the current
@@ -290,7 +296,10 @@ Timers
 All timers count link clock cycles and are set by registers with short test-length values:
 ``train_timeout`` (per substate, reset value 200,000 cycles = 400 us), ``relock_time``
 (minimum PLL relock wait after a rate change, reset value 1,000 cycles, and ``pll_lock`` must
-be high as well), ``pattern_words`` (training pattern length, reset value 256 words). Tests use
+be high as well), ``pattern_words`` (training pattern length, reset value 256 words),
+``resend_period`` (request repeat, ``TRAIN_RESEND``, reset value 1,024 cycles, above; a down
+counter as the others, loaded at every request sent and whenever no repeat is waited for).
+Tests use
 ``train_timeout`` = 20,000, ``relock_time`` = 64 and ``pattern_words`` = 64. The substate timer
 restarts on every state change; the relock timer restarts on every state change and in the
 first cycle of MB_CAL and MT_SPEEDIDLE, when the rate is put on ``fe.rate``. Both count down
@@ -316,7 +325,7 @@ File                    Function
 ``dnb_ltsm_rate``       agreed rate and width, current rate, width and reversal, relock wait
 ``dnb_ltsm_lanes``      failed-lane masks, repair and width decisions
 ``dnb_ltsm_clk``        forwarded-clock lock wait and clock repair (track lane)
-``dnb_ltsm_timer``      programmable down counter (substate timeout, relock wait)
+``dnb_ltsm_timer``      programmable down counter (substate timeout, relock wait, request repeat)
 ======================  =====================================================================
 
 Assertions (``dnb_ltsm_chk``, bound by ``dnb_ltsm_bind``): legal state and one state group at

@@ -63,6 +63,13 @@ Offset      Register            Access  Fields (reset value)
                                         counted from the start (send and wait); the access
                                         ends once the cycles waited reach it or exceed it
 ``0x038``   ``EQ``              RW      [3:0] TX_EQ_PRESET (0), [7:4] RX_EQ_PRESET (0)
+``0x03C``   ``TRAIN_RESEND``    RW      [15:0] RESEND_PERIOD (1024): training request repeat
+                                        period in link cycles; while the partner's response
+                                        of an exchange substate is missing the LTSM sends
+                                        its request again ``RESEND_PERIOD`` + 2 cycles after
+                                        the last one (link training section, lost and
+                                        corrupted messages); 0 sends no repeat. A new value
+                                        applies from the next request sent
 ``0x040``   ``STATUS``          RO      [4:0] LTSM state, [7:5] LSM state, [9:8] rate, [10] half
                                         width, [12:11] format, [13] link up, [17:14] reversed
                                         per module (this die's transmitter drives the lanes

@@ -47,7 +47,8 @@ Structure
   faster than packets arrive (a packet takes at least 3 ``sbclk`` cycles); the engine's hold
   is thus emptied before the next packet completes.
 * Recovery of a lost or corrupted training message is the LTSM's: it repeats its request
-  every 1,024 link cycles while the partner's response is missing and answers a repeated
+  every resend period (``TRAIN_RESEND``, 1,024 link cycles after reset, plus 2) while the
+  partner's response is missing and answers a repeated
   request with its response again (link training section), so one lost message of a substate
   costs at most the resend period plus one exchange of that state instead of a training
   timeout. The sideband itself has no acknowledgement.

@@ -190,6 +190,12 @@ extern "C" {
 #define DNB_REGS__EQ__RX_EQ_PRESET_bw 4
 #define DNB_REGS__EQ__RX_EQ_PRESET_reset 0x0
 
+// reg - dnb_regs::TRAIN_RESEND
+#define DNB_REGS__TRAIN_RESEND__RESEND_PERIOD_bm 0xffff
+#define DNB_REGS__TRAIN_RESEND__RESEND_PERIOD_bp 0
+#define DNB_REGS__TRAIN_RESEND__RESEND_PERIOD_bw 16
+#define DNB_REGS__TRAIN_RESEND__RESEND_PERIOD_reset 0x400
+
 // reg - dnb_regs::STATUS
 #define DNB_REGS__STATUS__LTSM_STATE_bm 0x1f
 #define DNB_REGS__STATUS__LTSM_STATE_bp 0
@@ -505,7 +511,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PATTERN;
     uint32_t SB_TMO;
     uint32_t EQ;
-    uint8_t RESERVED_3c_3f[0x4];
+    uint32_t TRAIN_RESEND;
     uint32_t STATUS;
     uint32_t OUTSTANDING;
     uint32_t LANE_FAIL;

@@ -290,6 +290,7 @@ module dnb_ltsm #(
       .early_req_i         (early_req_evt),
       .early_state_i       (head_state),
       .te_idle_i           (te_idle_evt),
+      .resend_period_i     (csr.ctrl.resend_period),
       .armed_i             (armed),
       .cmp_words_i         (phy.cmp_words),
       .pattern_words_i     (csr.ctrl.pattern_words),

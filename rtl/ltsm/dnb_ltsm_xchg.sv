@@ -4,7 +4,8 @@
 // Function: per exchange substate (SBINIT..LINKINIT, RETRAIN, L1, L2) it keeps the exchange
 //   flags, cleared on every state change, and the local work condition (local_ok_o for one
 //   cycle, with the result the response reports). The request {state, 0} is loaded one cycle
-//   after entry and again every ResendCycles cycles while the partner's response is missing;
+//   after entry and again resend_period_i + 2 cycles after each load while the partner's
+//   response is missing (no repeat with a zero period);
 //   the response {state, 1} once the request has gone, the partner's request has arrived and
 //   the local work is done (one per module, with that module's lane mask, in MB_REPAIRMB and
 //   MT_DATATRAIN), and again for every repeated request; the responses of the previous state
@@ -41,6 +42,8 @@ module dnb_ltsm_xchg #(
     input  logic                          early_req_i,
     input  dnb_pkg::ltsm_state_e          early_state_i,
     input  logic                          te_idle_i,
+    // Request repeat period (CTRL-type register field; 0: no repeat)
+    input  logic                 [  15:0] resend_period_i,
     // Local results: pattern compare and deskew (armed: results belong to this substate)
     input  logic                          armed_i,
     // Modules the link uses, minus one: one lane mask response per link module
@@ -97,10 +100,7 @@ module dnb_ltsm_xchg #(
   // A lane mask travels in data[63:0] and info[31:16] of a response: at most 80 lanes.
   localparam int unsigned MaskMsgBits = 80;
   localparam int unsigned ExitDelay = 3;  // cycles from exchange done to the branch
-  // Request repeat period while the partner's response is missing: several sideband round
-  // trips (about 150 link cycles each), far below any training timeout.
-  localparam int unsigned ResendCycles = 1024;
-  localparam int unsigned ResendBits = $clog2(ResendCycles + 1);
+  localparam int unsigned ResendBits = 16;  // width of the repeat period field
   localparam logic [1:0] ModulesM1 = 2'(M - 1);
   localparam logic Lanes64 = (CFG.LANES == 64);
   localparam logic [7:0] Spares = 8'(CFG.SPARES);
@@ -145,7 +145,10 @@ module dnb_ltsm_xchg #(
   logic                            load_te;
   logic                            load_rep;
   logic                            te_sent_q;
-  logic          [ ResendBits-1:0] resend_q;
+  logic                            resend_clear;
+  logic                            resend_expired;
+  logic                            resend_on_q;
+  logic          [ ResendBits-1:0] resend_count;
   logic                            resend_wait;
   logic                            resend_due;
   logic                            req_again_q;
@@ -253,21 +256,40 @@ module dnb_ltsm_xchg #(
   end
 
   // Request repeat: while the request has gone and the partner's response is missing, the
-  // request goes again every ResendCycles cycles (a lost or corrupted request or response is
-  // recovered; the partner answers a repeated request with its response again). In SBINIT
-  // also while the partner's request is missing: a partner in MB_PARAM that took this die's
-  // SBINIT request for a repeat (this die restarted) answers it with its response only, and
-  // the next request is a restart there.
-  assign resend_due  = (32'(resend_q) == ResendCycles);
-  assign resend_wait = !part_rsp_done || ((state_i == LT_SBINIT) && !part_req_q);
+  // request goes again resend_period_i + 2 cycles after its last load (a lost or corrupted
+  // request or response is recovered; the partner answers a repeated request with its
+  // response again). In SBINIT also while the partner's request is missing: a partner in
+  // MB_PARAM that took this die's SBINIT request for a repeat (this die restarted) answers it
+  // with its response only, and the next request is a restart there. The timer restarts on
+  // every load and whenever no repeat is waited for, so a changed period takes effect at the
+  // next load; a zero period (resend_on_q low, registered) sends no repeat, and a lost
+  // message then ends in the substate timeout.
+  assign resend_wait  = !part_rsp_done || ((state_i == LT_SBINIT) && !part_req_q);
+  assign resend_clear = state_chg_i || !in_xchg || !req_sent_q || !resend_wait || load_req;
+  assign resend_due   = resend_expired && resend_on_q && !resend_clear;
+
+  dnb_ltsm_timer #(
+      .WIDTH(ResendBits)
+  ) u_resend_timer (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (resend_clear),
+      .limit_i  (resend_period_i),
+      .expired_o(resend_expired),
+      .count_o  (resend_count)
+  );
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || state_chg_i || !in_xchg || !req_sent_q || !resend_wait || load_req) begin
-      resend_q <= '0;
-    end else if (!resend_due) begin
-      resend_q <= resend_q + 1'b1;
+    if (!rst_ni) begin
+      resend_on_q <= 1'b0;
+    end else begin
+      resend_on_q <= (resend_period_i != '0);
     end
   end
+
+  // Read by the bound checker only.
+  logic unused_resend_count;
+  assign unused_resend_count = ^resend_count;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || state_chg_i || load_req) begin

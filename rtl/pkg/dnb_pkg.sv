@@ -493,6 +493,7 @@ package dnb_pkg;
     logic [15:0] credit_timeout;        // cycles an unsent credit return may wait
     logic [23:0] train_timeout;         // per training substate, in link clock cycles
     logic [23:0] relock_time;           // minimum wait after a rate change
+    logic [15:0] resend_period;         // training request repeat period (0: no repeat)
     logic [15:0] pattern_words;         // training pattern length in lane words
     logic [7:0]  pattern_err_max;       // errors per lane tolerated in a pattern check
     logic [15:0] sb_timeout;            // remote register access timeout (link cycles)

@@ -124,6 +124,13 @@ addrmap dnb_regs #(
   } SB_TMO @ 0x034;
 
   reg {
+    desc = "Training message resend period: while the partner's response of an exchange
+            substate is missing, the LTSM sends its request again RESEND_PERIOD link cycles
+            after the last one (plus two cycles of registered decision); 0 sends no repeat.";
+    field { sw = rw; hw = r; } RESEND_PERIOD[15:0] = 1024;
+  } TRAIN_RESEND @ 0x03C;
+
+  reg {
     desc = "Equalization presets.";
     field { sw = rw; hw = r; } TX_EQ_PRESET[3:0] = 0;
     field { sw = rw; hw = r; } RX_EQ_PRESET[7:4] = 0;

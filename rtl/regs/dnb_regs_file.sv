@@ -96,6 +96,7 @@ module dnb_regs_file #(
   logic [31:0] relock_q;
   logic [31:0] pattern_q;
   logic [31:0] sb_tmo_q;
+  logic [31:0] train_resend_q;
   logic [31:0] eq_q;
   logic [31:0] lane_fail_sel_q;
   logic [31:0] lane_sel_q;
@@ -123,6 +124,7 @@ module dnb_regs_file #(
       relock_q        <= RELOCK_RESET;
       pattern_q       <= PATTERN_RESET;
       sb_tmo_q        <= SB_TMO_RESET;
+      train_resend_q  <= TRAIN_RESEND_RESET;
       eq_q            <= 32'd0;
       lane_fail_sel_q <= 32'd0;
       lane_sel_q      <= 32'd0;
@@ -141,6 +143,9 @@ module dnb_regs_file #(
       if (wr_at(RELOCK_OFFSET, wr_ok, acc_req.addr)) relock_q <= acc_req.wdata & RELOCK_WMASK;
       if (wr_at(PATTERN_OFFSET, wr_ok, acc_req.addr)) pattern_q <= acc_req.wdata & PATTERN_WMASK;
       if (wr_at(SB_TMO_OFFSET, wr_ok, acc_req.addr)) sb_tmo_q <= acc_req.wdata & SB_TMO_WMASK;
+      if (wr_at(TRAIN_RESEND_OFFSET, wr_ok, acc_req.addr)) begin
+        train_resend_q <= acc_req.wdata & TRAIN_RESEND_WMASK;
+      end
       if (wr_at(EQ_OFFSET, wr_ok, acc_req.addr)) eq_q <= acc_req.wdata & EQ_WMASK;
       if (wr_at(LANE_FAIL_SEL_OFFSET, wr_ok, acc_req.addr)) begin
         lane_fail_sel_q <= acc_req.wdata & LANE_FAIL_SEL_WMASK;
@@ -217,6 +222,8 @@ module dnb_regs_file #(
     csr.ctrl.train_timeout =
         train_tmo_q[TRAIN_TMO_TRAIN_TIMEOUT_LSB+:TRAIN_TMO_TRAIN_TIMEOUT_WIDTH];
     csr.ctrl.relock_time = relock_q[RELOCK_RELOCK_TIME_LSB+:RELOCK_RELOCK_TIME_WIDTH];
+    csr.ctrl.resend_period =
+        train_resend_q[TRAIN_RESEND_RESEND_PERIOD_LSB+:TRAIN_RESEND_RESEND_PERIOD_WIDTH];
     csr.ctrl.pattern_words = pattern_q[PATTERN_PATTERN_WORDS_LSB+:PATTERN_PATTERN_WORDS_WIDTH];
     csr.ctrl.pattern_err_max =
         pattern_q[PATTERN_PATTERN_ERR_MAX_LSB+:PATTERN_PATTERN_ERR_MAX_WIDTH];
@@ -470,6 +477,7 @@ module dnb_regs_file #(
       RELOCK_OFFSET: rdata = relock_q;
       PATTERN_OFFSET: rdata = pattern_q;
       SB_TMO_OFFSET: rdata = sb_tmo_q;
+      TRAIN_RESEND_OFFSET: rdata = train_resend_q;
       EQ_OFFSET: rdata = eq_q;
       STATUS_OFFSET: rdata = status;
       OUTSTANDING_OFFSET: rdata = outstanding;

@@ -161,6 +161,12 @@ package dnb_regs_map_pkg;
   localparam int unsigned EQ_RX_EQ_PRESET_WIDTH = 4;
   localparam logic [31:0] EQ_RX_EQ_PRESET_RESET = 32'h00000000;
 
+  // TRAIN_RESEND
+  localparam logic [11:0] TRAIN_RESEND_OFFSET = 12'h03C;
+  localparam int unsigned TRAIN_RESEND_RESEND_PERIOD_LSB = 0;
+  localparam int unsigned TRAIN_RESEND_RESEND_PERIOD_WIDTH = 16;
+  localparam logic [31:0] TRAIN_RESEND_RESEND_PERIOD_RESET = 32'h00000400;
+
   // STATUS
   localparam logic [11:0] STATUS_OFFSET = 12'h040;
   localparam int unsigned STATUS_LTSM_STATE_LSB = 0;

@@ -119,6 +119,14 @@ package dnb_regs_pkg;
   localparam logic [31:0] SB_TMO_RESET = fput(
       SB_TMO_SB_TIMEOUT_LSB, SB_TMO_SB_TIMEOUT_WIDTH, SB_TMO_SB_TIMEOUT_RESET
   );
+  localparam logic [31:0] TRAIN_RESEND_WMASK = fmask(
+      TRAIN_RESEND_RESEND_PERIOD_LSB, TRAIN_RESEND_RESEND_PERIOD_WIDTH
+  );
+  localparam logic [31:0] TRAIN_RESEND_RESET = fput(
+      TRAIN_RESEND_RESEND_PERIOD_LSB,
+      TRAIN_RESEND_RESEND_PERIOD_WIDTH,
+      TRAIN_RESEND_RESEND_PERIOD_RESET
+  );
   localparam logic [31:0] EQ_WMASK = fmask(
       EQ_TX_EQ_PRESET_LSB, EQ_TX_EQ_PRESET_WIDTH
   ) | fmask(

@@ -74,6 +74,7 @@ class tb_phy_mixed_env #(
     c.replay_max = 4;
     c.train_timeout = 24'd20000;
     c.relock_time = 24'd64;
+    c.resend_period = 16'd1024;
     c.pattern_words = 16'd64;
     c.pattern_err_max = 8'd0;
     c.sb_timeout = 16'd4096;
