@@ -1,7 +1,7 @@
 // LTSM tests in the shipped configuration CONFIG ("BBDFE" or "RFCTL"): dnb_ltsm against the
 // partner die model and the logical PHY model.
 // The scenario is chosen with +test=NAME (basic, early, stale, timeout, width, speed,
-// lanefail, partner_te, speed_fail, pm, pm_refuse, pm_l2; classes tb_ltsm_test_* of
+// lanefail, partner_te, speed_fail, pm, pm_refuse, pm_l2, resend; classes tb_ltsm_test_* of
 // dv/tests/ltsm_common, whose headers say what each checks). Prints TEST PASSED only if
 // every check passed.
 module tb_ltsm #(
@@ -81,6 +81,11 @@ module tb_ltsm #(
       end
       "pm_l2": begin
         tb_ltsm_pkg::tb_ltsm_test_pm_l2 #(CFG) tt;
+        tt = new(u_bench.env);
+        t  = tt;
+      end
+      "resend": begin
+        tb_ltsm_pkg::tb_ltsm_test_resend #(CFG) tt;
         tt = new(u_bench.env);
         t  = tt;
       end

@@ -18,5 +18,6 @@ package tb_ltsm_pkg;
   `include "tb_ltsm_test_pm.svh"
   `include "tb_ltsm_test_pm_refuse.svh"
   `include "tb_ltsm_test_pm_l2.svh"
+  `include "tb_ltsm_test_resend.svh"
 
 endpackage
