@@ -249,10 +249,18 @@ mapped out; a search restarted before or after
 its deadline aligns from the new markers
 Lost, corrupted or repeated training message:      ``phy_pair_rfctl_sbsweep``,
 each request and response of either die once,      ``phy_pair_bbdfe_sbsweep`` (fewer
-in each substate SBINIT .. LINKINIT and            points); ``MEASURED`` extra cycles
-MT_REPAIR; ACTIVE with no TRAINERROR within the
-resend period plus one exchange of the
-fault-free training
+in each substate SBINIT .. LINKINIT and            points); ``MEASURED`` extra cycles;
+MT_REPAIR; ACTIVE with no TRAINERROR within the    ``phy_pair_rfctl_sbsweep/short``
+resend period plus one exchange of the             (resend period 256)
+fault-free training, at the resend period's reset
+value and at 256; each die's ERR_SB_PACKET events
+and CNT_SB_ERR increments equal to the packets the
+bench corrupted towards it
+Training request repeat at the TRAIN_RESEND        ``ltsm_rfctl/resend``, ``resend_short``,
+period: every repeat of a request the partner      ``resend_off``,
+does not answer exactly RESEND_PERIOD + 2 cycles   ``ltsm_bbdfe/resend_short``
+after the last, at the reset value (1,024) and at
+200; none at 0; the substate timeout after them
 Partner restart in each state SBINIT .. ACTIVE     ``phy_pair_rfctl_sbrestart``,
 (either die restarts): both back in ACTIVE         ``phy_pair_bbdfe_sbsweep/restart``
 within one training plus the resend period and
@@ -264,9 +272,11 @@ ACTIVE: the sideband controller restarts on both
 clocks, both back in ACTIVE within the restart
 bound
 Training receive queue overflowed by a burst of    ``phy_pair_rfctl_sbqueue``
-held requests: each drop counted (ERR_SB_PACKET,
-CNT_SB_ERR), queue handshake kept, training
-completes
+held requests in MB_CAL and in MT_DATATRAIN (with  (``mbcal``, ``mtdatatrain``)
+corrupted packets between them): each drop and
+bad packet counted (ERR_SB_PACKET, CNT_SB_ERR)
+exactly against the bench's count, queue
+handshake kept, training completes
 Rate step with the partner entering                ``phy_pair_rfctl_sbrate``
 MT_SPEEDIDLE late (its MT_LINKSPEED response
 held): no clock repair on healthy forwarded

@@ -31,16 +31,18 @@ class tb_pair_sb_spec;
   localparam int unsigned NUM_ST = 19;
   // Header fields (formats section, sideband packets).
   localparam logic [1:0] SBC_TRAIN = 2'd0;
-  // Timing (link training section, lost and corrupted messages; sideband section, latency):
-  // the request is sent again every RESEND_CYCLES link cycles while the partner's response is
-  // missing; one request/response exchange takes about EXCHANGE_CYCLES link cycles with the
-  // test bench's sideband delay of 4 sideband cycles; one lost or corrupted request or response
-  // costs at most the resend period plus one exchange, "about 1,200 link cycles in all"
-  // (LOSS_CYCLES); a partner restart during training at most one resend period and two SBINIT
-  // exchanges more than a training.
+  // Timing (link training section, lost and corrupted messages; registers section,
+  // TRAIN_RESEND; sideband section, latency): the request is sent again R + 2 link cycles after
+  // the last one while the partner's response is missing, R the resend period (RESEND_CYCLES
+  // after reset); one request/response exchange takes about EXCHANGE_CYCLES link cycles with
+  // the test bench's sideband delay of 4 sideband cycles; one lost or corrupted request or
+  // response costs at most the resend period plus one exchange, R + LOSS_EXTRA link cycles
+  // ("1,200 at the reset value", LOSS_CYCLES); a partner restart during training at most one
+  // resend period and two SBINIT exchanges more than a training.
   localparam int unsigned RESEND_CYCLES = 1024;
   localparam int unsigned EXCHANGE_CYCLES = 150;
-  localparam int unsigned LOSS_CYCLES = 1200;
+  localparam int unsigned LOSS_EXTRA = 176;
+  localparam int unsigned LOSS_CYCLES = RESEND_CYCLES + LOSS_EXTRA;
   localparam int unsigned RESTART_CYCLES = RESEND_CYCLES + 2 * EXCHANGE_CYCLES;
   // Training receive queue depth (sideband section, structure).
   localparam int unsigned RX_QUEUE_DEPTH = 4;

@@ -12,17 +12,23 @@ virtual class tb_pair_test_points #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_base #(CFG);
   typedef tb_pair_sb_spec spec;
-  // Extra cycles a lost or corrupted training message may cost: the resend period plus one
-  // exchange, about 1,200 link cycles (link training section, lost and corrupted messages).
+  // Extra cycles a lost or corrupted training message may cost at the reset value of the
+  // resend period: the resend period plus one exchange, 1,200 link cycles (link training
+  // section, lost and corrupted messages); recovery_bound() gives it for the period set.
   localparam int unsigned RECOVERY_BOUND = spec::LOSS_CYCLES;
   localparam int unsigned POINT_CHUNKS = 100;
 
   bit          started;
   int unsigned points;
   int unsigned points_failed;
-  string       failed_names  [$];
+  string       failed_names   [$];
   int unsigned point_id;
   int unsigned t_base;
+  // Bad-packet events (ERR_SB_PACKET) and CNT_SB_ERR increments each die must show in a point,
+  // from the bench's own count of what it corrupted or made the receive queue drop; checked
+  // exactly at the end of the point when sb_count_check is set.
+  bit          sb_count_check;
+  int unsigned exp_sb_bad     [2];
 
   function new(tb_phy_pair_env#(CFG) e);
     super.new(e);
@@ -31,7 +37,16 @@ virtual class tb_pair_test_points #(
     points_failed = 0;
     point_id = 0;
     t_base = 0;
+    sb_count_check = 1'b0;
+    exp_sb_bad = '{0, 0};
     void'(spec::check_names(env.rpt));
+  endfunction
+
+  // The bound for the resend period both dies use (the larger of the two).
+  function int unsigned recovery_bound();
+    int unsigned r = env.pif.ctrl[0].resend_period;
+    if (env.pif.ctrl[1].resend_period > r) r = env.pif.ctrl[1].resend_period;
+    return r + spec::LOSS_EXTRA;
   endfunction
 
   // Clear the sideband link models' faults (the models keep their configuration handles).
@@ -148,6 +163,22 @@ virtual class tb_pair_test_points #(
       end
       check_point_trained();
       env.traffic(POINT_CHUNKS, 20000);
+      if (sb_count_check) begin
+        for (int d = 0; d < 2; d++) begin
+          env.rpt.check(
+              env.mon[d].err_count[dnb_pkg::ERR_SB_PACKET] == exp_sb_bad[d]
+                        && env.mon[d].sb_cnt_incr == exp_sb_bad[d],
+              $sformatf(
+              "%s: die %0d: %0d ERR_SB_PACKET events and %0d CNT_SB_ERR increments, %s %0d",
+              pname,
+              d,
+              env.mon[d].err_count[dnb_pkg::ERR_SB_PACKET],
+              env.mon[d].sb_cnt_incr,
+              "bad packets and drops made by the bench",
+              exp_sb_bad[d]
+              ));
+        end
+      end
     end else begin
       env.rpt.error($sformatf(
                     "%s: not both ACTIVE: A %s, B %s (A:%s | B:%s)",

@@ -11,7 +11,7 @@
 // (fe.rx_clk_trk stays zero from reset to the end: a clock repair is kept until RESET, link
 // training section). Checked: the late die entered the second MT_SPEEDIDLE more than
 // relock_time cycles after the other (the scenario), both dies in ACTIVE at the lower rate and
-// full width within rt_hold + RECOVERY_BOUND cycles of the fault-free training with the same
+// full width within rt_hold + recovery_bound() cycles of the fault-free training with the same
 // rate step, no TRAINERROR, no substate timeout, no clock repair, then traffic. Prints
 // 'MEASURED phy_pair sbrate late_<die> late_cycles <n>' and the extra cycles.
 class tb_pair_test_sbrate #(
@@ -93,7 +93,7 @@ class tb_pair_test_sbrate #(
     void'($value$plusargs("rt_late=%s", late));
     env.rpt.check(late inside {"A", "B"}, {"bad +rt_late ", late});
     l = (late == "A") ? 0 : 1;
-    bound = hold + RECOVERY_BOUND;
+    bound = hold + recovery_bound();
     env.err_allowed[dnb_pkg::ERR_SB_STALE] = 1'b1;
     env.ch[0].random_skew(M, PL, MAX_SKEW);
     env.ch[1].random_skew(M, PL, MAX_SKEW);

@@ -67,7 +67,7 @@ class tb_pair_test_sbrestart #(
         @(negedge env.pif.lclk);
         env.pif.die_rst_n[r] = 1'b1;
       end
-      wait_both_active(bound + 3 * RECOVERY_BOUND, c, ok);
+      wait_both_active(bound + 3 * recovery_bound(), c, ok);
       env.rpt.check(env.mon[r].visits(dnb_pkg::LT_RESET) >= 1, $sformatf(
                     "%s: die %s did not restart", pname, spec::die_name(r)));
       if (ok) begin

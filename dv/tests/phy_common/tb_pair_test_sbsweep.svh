@@ -11,10 +11,12 @@
 // errors), so that the training goes through MT_LINKSPEED, MT_REPAIR and a second MBTRAIN
 // loop; MT_REPAIR is then a valid substate to hit. Each point checks (tb_pair_test_points)
 // that the pair reaches ACTIVE with no TRAINERROR and no substate timeout, that the packet
-// was hit, and that the training took at most RECOVERY_BOUND cycles (resend period plus one
-// exchange) more than the fault-free training of the run; it prints
+// was hit, and that the training took at most recovery_bound() cycles (resend period plus one
+// exchange) more than the fault-free training of the run; +sw_resend=R sets both dies'
+// TRAIN_RESEND.RESEND_PERIOD (default its reset value, 1,024) and the bound with it; it prints
 // 'MEASURED phy_pair sbsweep <point> extra_cycles <n> bound <b>'. Bad packets and stale or
-// duplicate messages are allowed.
+// duplicate messages are allowed; each die's ERR_SB_PACKET events and CNT_SB_ERR increments
+// over the point must equal the packets the bench corrupted towards it (1 or 0).
 class tb_pair_test_sbsweep #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_points #(CFG);
@@ -72,6 +74,11 @@ class tb_pair_test_sbsweep #(
     int unsigned err0 = dnb_dv_pkg::dnb_dv_report::total_errors;
     int unsigned extra;
     clear_sb_faults();
+    // The one corrupted packet is the receiving die's only bad packet of the point (the link
+    // model delivers every packet with an idle cycle after it, so it is checked alone).
+    sb_count_check = 1'b1;
+    exp_sb_bad = '{0, 0};
+    if (fault == "corrupt") exp_sb_bad[1-die] = 1;
     env.sbl[die].match = 1'b1;
     env.sbl[die].match_class = spec::SBC_TRAIN;
     env.sbl[die].match_opcode = spec::opcode(st, rsp);
@@ -97,7 +104,7 @@ class tb_pair_test_sbsweep #(
     reset_pair();
     after_reset();
     // The limit lets a slow recovery be measured; past it the point has hung.
-    wait_both_active(t_base + 4 * RECOVERY_BOUND, c, ok);
+    wait_both_active(t_base + 4 * recovery_bound(), c, ok);
     extra = (c > t_base) ? c - t_base : 0;
     env.rpt.check(
         env.sbl[die].drop_packets == 0 && env.sbl[die].corrupt_packets == 0
@@ -105,12 +112,12 @@ class tb_pair_test_sbsweep #(
         $sformatf("%s: the packet was never sent (point not reached)", pname));
     if (ok) begin
       $display("MEASURED phy_pair sbsweep %s extra_cycles %0d bound %0d", pname, extra,
-               RECOVERY_BOUND);
-      env.rpt.check(extra <= RECOVERY_BOUND, $sformatf(
+               recovery_bound());
+      env.rpt.check(extra <= recovery_bound(), $sformatf(
                     "%s: back in ACTIVE %0d cycles later than the fault-free training, bound %0d",
                     pname,
                     extra,
-                    RECOVERY_BOUND
+                    recovery_bound()
                     ));
     end
     end_point(pname, ok, err0);
@@ -126,6 +133,7 @@ class tb_pair_test_sbsweep #(
     string types[$];
     string dies[$];
     int unsigned rep = 0;
+    int unsigned resend = env.pif.ctrl[0].resend_period;
     for (int unsigned s = spec::ST_SBINIT; s <= spec::ST_LINKINIT; s++) begin
       if (s != spec::ST_MT_REPAIR)
         s_states = {s_states, spec::sel(s_states == "", "", "."), spec::st_name(s)};
@@ -135,6 +143,9 @@ class tb_pair_test_sbsweep #(
     void'($value$plusargs("sw_types=%s", s_types));
     void'($value$plusargs("sw_dies=%s", s_dies));
     void'($value$plusargs("sw_repair=%d", rep));
+    void'($value$plusargs("sw_resend=%d", resend));
+    env.pif.ctrl[0].resend_period = 16'(resend);
+    env.pif.ctrl[1].resend_period = 16'(resend);
     repair_fault = (rep != 0);
     split(s_states, states);
     split(s_faults, faults);

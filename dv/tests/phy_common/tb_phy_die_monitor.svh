@@ -26,8 +26,11 @@
 //    at least relock_time cycles after the last change of fe.rate (the link training section
 //    asks for the wait after a rate change; an MT_SPEEDIDLE that keeps the rate has no PLL
 //    relock to wait for, so no minimum applies to it).
-//  - Records every state entered (trace), the error events per code, the cycle of the last
-//    entry to ACTIVE, and the number of rate changes on fe.rate.
+//  - Records every state entered (trace), the error events per code, the CNT_SB_ERR counter
+//    increments (sb_cnt_incr; what the register file would count), the cycle of the last entry
+//    to ACTIVE, and the number of rate changes on fe.rate. A test compares the error events and
+//    increments with its own count of the packets its sideband models corrupted and of the
+//    receive queue drops its scenario forces (tb_pair_test_points).
 class tb_phy_die_monitor #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
@@ -49,6 +52,7 @@ class tb_phy_die_monitor #(
   longint unsigned                      active_cyc;
   state_e                               trace              [      $];
   int unsigned                          err_count          [     NE];
+  int unsigned                          sb_cnt_incr;
   // ERR_FIRST as the registers section defines it, recomputed here: the lowest error code
   // among the events of the first cycle with any (0: none yet).
   int unsigned                          first_err;
@@ -100,6 +104,7 @@ class tb_phy_die_monitor #(
     active_cyc = 0;
     trace.delete();
     foreach (err_count[i]) err_count[i] = 0;
+    sb_cnt_incr = 0;
     first_err = 0;
     held_msgs = 0;
     ahead_taken = 0;
@@ -185,6 +190,7 @@ class tb_phy_die_monitor #(
         end
       end
     end
+    if (csr.sb_cnt[dnb_pkg::CNT_SB_ERR]) sb_cnt_incr++;
     if (errs[dnb_pkg::ERR_SB_STALE] && stale_pending > 0) stale_pending = 0;
     if (stale_pending > 0) begin
       stale_pending--;
