@@ -56,9 +56,9 @@ As ``dnb_bring_up()`` in ``sw/dnb_drv.c`` runs it (register names from ``sw/dnb_
 1. With all four clocks running, assert the four resets together (Resets below) and release
    them. ``CTRL`` resets with ``LINK_EN`` set and the configuration's capabilities offered, so
    training starts at once with the reset values of the timers; a setting that training reads
-   (``CTRL``, ``TRAIN_TMO``, ``RELOCK``, ``PATTERN``) must be written before the LTSM reaches
-   the substate that uses it, or be followed by ``CMD.RETRAIN`` (rate, width and format are
-   agreed only in a full training from reset).
+   (``CTRL``, ``TRAIN_TMO``, ``RELOCK``, ``PATTERN``, ``TRAIN_RESEND``) must be written before
+   the LTSM reaches the substate that uses it, or be followed by ``CMD.RETRAIN`` (rate, width
+   and format are agreed only in a full training from reset).
 2. Read ``ID``: ``0x444E4231``, else the block is not there.
 3. Clear stale state: write all ones to ``INT_STATUS`` and ``ERR_CLR.CLEAR``.
 4. Enable the wanted interrupts in ``INT_ENABLE``.

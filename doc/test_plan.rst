@@ -382,8 +382,8 @@ oldest one expected, and abort beats are taken. Bounds, in link cycles:
 * back in ACTIVE (LTSM, LSM and ``link_up`` of both dies) by ``t_end + R`` with
   ``R = 3 TRAIN_TMO + 3 t_train + 2 x 1,200 + 4 REPLAY_TIMEOUT + 2 relock + 6 hold``, where
   ``t_end`` is the end of the fault (its removal; for a permanent fault its start; for a sideband
-  fault the end of its operation), 1,200 the cost of one lost training message (link training
-  section), ``relock`` the relock delay of the fault and ``hold`` the sideband hold in sideband
+  fault the end of its operation), 1,200 the cost of one lost training message at the resend
+  period's reset value (link training section), ``relock`` the relock delay of the fault and ``hold`` the sideband hold in sideband
   cycles: a training that fails costs ``TRAIN_TMO`` in its substate and ``TRAIN_TMO`` in
   TRAINERROR, and a bring-up's PM entry may wait one drain of ``TRAIN_TMO``;
 * every request answered and every stream beat delivered or lost by ``t_back + 2 t_warm +
