@@ -134,7 +134,37 @@ class tb_mixed_test #(
     env.check_trained(LOW_RATE, half);
     env.traffic(2000);
     env.check_trained(LOW_RATE, half);
+    check_lane_err();
     if ($test$plusargs("retrain")) run_retrain();
+  endtask
+
+  // LANE_ERR of every lane of both dies after the traffic: 0 (registers section: a clean lane
+  // reads 0 after training, and in data mode it counts valid framing errors only; the channel
+  // here has skew and no bit error). The 16-bit receiver of an 8-bit partner (narrow mode)
+  // checks the valid lane per byte: a data byte next to an idle byte, which the traffic's gaps
+  // give, is legal and must not count. The readout shows a new LANE_SEL 3 cycles after it.
+  task check_lane_err();
+    int unsigned bad = 0;
+    for (int d = 0; d < 2; d++) begin
+      int unsigned n = (d == 0) ? CFG_A.NUM_MODULES * PL : CFG_B.NUM_MODULES * PL;
+      for (int unsigned l = 0; l < n; l++) begin
+        logic [15:0] v;
+        env.pif.ctrl[d].lane_sel = 8'(l);
+        repeat (4) @(posedge env.pif.lclk);
+        v = (d == 0) ? env.csr_a.phy_lane_err : env.csr_b.phy_lane_err;
+        if (v != '0) begin
+          bad++;
+          env.rpt.error($sformatf(
+                        "die %s lane %0d: LANE_ERR %0d after clean traffic, expected 0",
+                        (d == 0) ? "A" : "B",
+                        l,
+                        v
+                        ));
+        end
+      end
+      env.pif.ctrl[d].lane_sel = '0;
+    end
+    $display("MEASURED phy_mixed lane_err_nonzero %0d", bad);
   endtask
 
   // A lane fails while the link is idle; die A asks for a retrain, which repairs it.
