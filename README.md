@@ -194,8 +194,12 @@ feature to its tests):
   `phy_pair_rfctl_sbrate`): every training request and response dropped, corrupted and
   repeated once in each substate where it is sent, for each die, back to ACTIVE within the
   link training section's bound; a partner restart in each substate from SBINIT to ACTIVE,
-  and a link-domain reset alone of 3 link cycles in six of them; a sideband receive queue overflow
-  with every drop counted; a rate step with a partner entering MT_SPEEDIDLE late and no clock
+  and a link-domain reset alone of 3 link cycles in six of them; a sideband receive queue
+  overflow in MB_CAL and in MT_DATATRAIN, with corrupted packets between the held requests,
+  every drop and bad packet counted exactly against the bench's own count (so are the bad
+  packets of every sweep point); a programmable resend period (`TRAIN_RESEND`), each repeat
+  at that period (`ltsm_*/resend*`) and the recovery within the period plus one exchange at
+  256 as at 1,024; a rate step with a partner entering MT_SPEEDIDLE late and no clock
   repair after it.
 - Registers and resets (`regs_map`, `regs_edges`, `top_xram_rf`): an APB access across a
   reset of either domain alone ends once (PSLVERR where the reset lost it); remote offsets
@@ -247,7 +251,9 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 49 (RF-control, with the registered-ready stage: one cycle and one more flit queued) | 40, 112 (adapter section's bound) | `make regress` (`adapter_hang_*/starve_req`) |
 | Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make regress` (`adapter_hang_*/retrain_acks`) |
 | A PM drain that cannot finish: request to ERR_PM_NAK and the FDI ready again (`TRAIN_TIMEOUT` 2,000); the partner's request answered by LM_PM_NAK | 2,003; 1,002 | 2,016; 1,016 (adapter section) | `make regress` (`adapter_hang_*/pm_drain*`) |
-| One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control, 22 at Baseband-DFE) | at most 1,025 | about 1,200 (link training section) | `make regress` (`phy_pair_*_sbsweep`) |
+| One training message lost, corrupted or repeated, extra cycles to ACTIVE against the undisturbed training (152 points at RF-control per seed, seeds 1 and 2; 22 at Baseband-DFE) | at most 1,025 | 1,200 at the resend period's reset value (link training section: the period plus 176) | `make regress` (`phy_pair_*_sbsweep`) |
+| The same at a resend period of 256 (20 points per seed, RF-control, seeds 1 and 2) | at most 255 | 432 (256 + 176) | `make test` (`phy_pair_rfctl_sbsweep/short`) |
+| Training request repeat of an unanswered request, cycles between two repeats, `TRAIN_RESEND` 1,024 / 200 | 1,026 / 202 every time (seeds 1 and 2) | `RESEND_PERIOD` + 2 (link training section) | `make test` (`ltsm_rfctl/resend`, `resend_short`) |
 | A partner restart in a substate, back to ACTIVE | at most 3,281 (RF-control), 3,341 (Baseband-DFE) | 3,575, 3,635 (one training plus the resend period and two SBINIT exchanges) | `make regress` (`phy_pair_rfctl_sbrestart`, `phy_pair_bbdfe_sbsweep/restart`) |
 | A link-domain reset alone of 3 link cycles in six training states, back to ACTIVE | at most 3,283 (RF-control) | 3,605 (bench bound: one training plus the resend period and two SBINIT exchanges) | `make regress` (`phy_pair_rfctl_sblinkreset`) |
 | PM refused by `CTRL.PM_DENY`: request to the requester's FDI ready again; a lost LM_PM_ACK: request to the retrain (`TRAIN_TIMEOUT` 2,000) | 110 to 120; 1,001 | -; `TRAIN_TIMEOUT/2` + 2 (adapter section) | `make regress` (`adapter_hang_rfctl/pm_deny`, `pm_ack_lost`) |
@@ -430,10 +436,19 @@ and do not fail `make test`.
     is left in its own L1/L2 request step until its own PHY entry time-out (reasoned from the
     link training section, not run). Credit fields of a replayed
     duplicate flit are dropped with it (the adapter section says why nothing waits on them).
-18. The sideband resend period is a fixed 1,024 cycles, not a register field. The training
-    sweeps use seed 1 only (the queue overflow seeds 1 and 2; `make regress` adds a seed, not
-    yet run), fill a receive queue only in
-    MB_CAL, and reach MT_REPAIR only with an added bit-error fault.
+18. Training-message recovery, what is still thin: a receive queue is filled in MB_CAL and
+    MT_DATATRAIN only, and at RF-control only (`phy_pair_rfctl_sbqueue/mbcal`,
+    `mtdatatrain`); the sweeps reach MT_REPAIR only with an added bit-error fault; the resend
+    period (`TRAIN_RESEND`) is swept at 1,024 and 256 in the PHY pair benches and at 1,024,
+    200 and 0 in the LTSM bench, not at the top level (`top_regs_rf` checks its reset value and
+    read-write access with the rest of the map; no top-level test trains with another value). The queue run's corrupted
+    packets between held requests let a bad packet and a queue drop fall in one link cycle,
+    and the exact counts pass, but no cover point shows that they did coincide. The
+    Baseband-DFE sweep runs seed 1 in `make test` (`make regress` adds seed 2); the
+    RF-control sweeps and the queue runs run seeds 1 and 2 in `make test` and seeds 3 and 4
+    in `make regress` (not yet run). The bad-packet counts are checked against the bench's
+    count of the packets it corrupted or had dropped, on the PHY pair benches' `csr` events
+    (what the register file counts), not through `CNT_SB_ERR` at the top level.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
