@@ -283,7 +283,10 @@ held): no clock repair on healthy forwarded
 clocks
 Dies of different MAX_RATE or module count train   ``phy_mixed_rate``, ``phy_mixed_modules``
 to the lower rate on the modules both have, with
-byte-stream data checks; such a pair that cannot
+byte-stream data checks and every lane's LANE_ERR
+0 after the traffic (narrow mode's per-byte valid
+framing: legal byte pairs are not counted); such a
+pair that cannot
 link (no usable width, no locked clock on the
 link modules) fails with ``ERR_TRAIN_FAIL`` first
 Device model of different word widths              ``phy_fe_convert``
