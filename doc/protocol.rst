@@ -28,34 +28,57 @@ ID remap and tracker
 --------------------
 
 ``dnb_prot_tracker`` (``aclk``) remaps subordinate-port IDs to tags of ``TAG_BITS`` bits, writes
-and reads apart. Per direction it keeps an ID map indexed by the original AXI ID (``2^AXI_ID_BITS``
-entries of ``{valid, tag}``), per tag ``{original ID, outstanding count}``, and a free list of
-tags (a circular buffer that reset fills with every tag). A request whose ID is mapped takes
-that tag, so requests with the same original ID share one tag, and the tag is the AXI ID the
-partner's manager port uses; a request whose ID is not mapped takes the free list's head tag and
-maps its ID. A tag whose count returns to zero is unmapped and pushed back on the free list.
-Because the partner's SoC keeps same-ID order, responses for one tag come back in request order,
-so same-ID order holds on the subordinate port without a reorder buffer; responses of different
-IDs come back in whatever order the partner's SoC returns them (AXI4 allows it). Every access is
-indexed by an ID, a tag or a list head; no lookup compares or searches the table. A request waits
-(``AWREADY``/``ARREADY`` low) only when ``OUTSTANDING`` requests of its direction are in flight
-or when its ID is not mapped and no ordinary tag is free (``OUTSTANDING - EXCL_TAGS`` tags
-serve ordinary IDs). For reads the tracker also keeps each
-outstanding read's beat count in a record linked into a per-tag list in issue order (head, tail
-and the beats the head read still owes per tag, one free list of records), so the RX bridge
-knows the original ID, which beat is the last and how many beats a read still owes.
+and reads apart. Per direction it keeps per tag ``{original ID, outstanding count}`` and a free
+list of tags (a circular buffer that reset fills with every ordinary tag). A request whose ID
+holds a tag (a tag with requests outstanding whose original ID is the request's) takes that
+tag, so requests with the same original ID share one tag, and the tag is the AXI ID the
+partner's manager port uses; a request whose ID holds no tag takes the free list's head tag and
+writes its ID into the tag's entry. A tag whose count returns to zero is pushed back on the free
+list. Because the partner's SoC keeps same-ID order, responses for one tag come back in request
+order, so same-ID order holds on the subordinate port without a reorder buffer; responses of
+different IDs come back in whatever order the partner's SoC returns them (AXI4 allows it).
+
+ID lookup: the tag table is the only ID storage, sized by the configuration (``OUTSTANDING``
+entries of ``AXI_ID_BITS`` bits per direction; a map indexed by the ID would take
+``2^AXI_ID_BITS`` entries). The lookup compares the request's ID with the ID of every tag in use,
+in parallel, in the cycle the request is loaded into the tracker's request register, and the
+answer (hit and tag) is registered with the request. It excludes a tag released in that cycle,
+and a request loaded in the cycle the one before it is allocated, with the same ID, takes that
+allocation's tag (bypass: the tag table shows a new entry from the next cycle). While the
+request waits no other request of its direction is allocated, so only a release of its tag
+changes the answer, and the release clears the hit. No two tags in use hold the same ID, so the
+lookup finds at most one (asserted in the tracker's checker, which also compares the registered
+answer with a search of the tag table in every cycle). Every other access is indexed by a tag,
+a record or a list head. A request waits (``AWREADY``/``ARREADY`` low) only when
+``OUTSTANDING`` requests of its direction are in flight or when its ID holds no tag and no
+ordinary tag is free (``OUTSTANDING - EXCL_TAGS`` tags serve ordinary IDs).
+
+Read records: for reads the tracker also keeps one record per outstanding read, linked into a
+per-tag list in issue order, with one free list of records. Per tag, registers hold the oldest
+read's record, the beats it still owes and its last-beat flag (the owed count is 1), and the
+next read's record and beats; per record, the record and beats of the read after it, written
+when that read is appended. So a read beat needs one lookup by its tag (``rd_beat_id``,
+``rd_beat_last``), and the RX bridge knows the original ID, which beat is the last and how many
+beats a read still owes. When a tag's oldest read retires, its next read becomes the oldest
+from the tag's own registers; the read after that is read from the new oldest read's record in
+the next cycle and written into the tag's next-read registers, and in that cycle the tag's next
+read is taken from that lookup (a bypass), so a one-beat read retiring right after is served.
+An append to a tag left with one read writes the next-read registers directly and takes
+priority over that lookup.
 
 Exclusive pairs: the top ``EXCL_TAGS`` tags of each direction (``dnb_cfg_pkg``, 2) are kept off
 both free lists. An exclusive read (``ARLOCK`` set) pins one of them to its ID and takes it as
 its read tag; the same ID's exclusive write (``AWLOCK`` set) takes the same value as its write
 tag, so the partner's monitor sees one AXI ID for the pair. An ID reuses its pin for its next
-exclusive read. Another ID's exclusive read takes a pin that is unused, or whose exclusive write
-has been allocated and which has nothing outstanding in either direction; failing that, any pin
+exclusive read (the pin held by an ID is found by comparing its ID with the ``EXCL_TAGS`` pins'
+owner IDs; an ID owns at most one pin, asserted). Another ID's exclusive read takes a pin that
+is unused, or whose exclusive write has been allocated and which has nothing outstanding in
+either direction; failing that, any pin
 with nothing outstanding (the earlier owner's exclusive write then takes an ordinary tag and
 fails at the monitor with ``OKAY``, which AXI4 allows: an exclusive access may always fail); with
 no pin usable the read waits, for a bounded time (exclusive fallback, below). An exclusive
 request also waits while its ID has requests of its direction outstanding on another tag, so
-same-ID order holds at the partner. Ordinary requests of a pinned ID follow the ID map as usual
+same-ID order holds at the partner. Ordinary requests of a pinned ID follow the ID lookup as usual
 (they take the pinned tag while it holds requests of the ID, an ordinary tag otherwise), and an
 exclusive write of an ID without a pin takes an ordinary tag with ``AWLOCK`` kept.
 
@@ -65,7 +88,7 @@ holds every read behind it. So an exclusive read of an ID that holds no pin wait
 most ``EXCL_WAIT`` cycles (``dnb_cfg_pkg``, 1,024 ``aclk`` cycles): taken into the request
 register in cycle *t*, it can be allocated with a pin in cycles *t+1* to *t+EXCL_WAIT*
 (whatever it waits for in them); from cycle *t+EXCL_WAIT+1* it is allocated as an ordinary
-read. It then takes its ID's mapped tag or a free ordinary tag like any ordinary read, claims no
+read. It then takes the tag its ID holds or a free ordinary tag like any ordinary read, claims no
 pin, and its ``AR`` header carries ``ARLOCK`` 0 (``rd_alloc_excl`` low in the answer), all other
 fields unchanged. The partner's subordinate performs an ordinary read and answers ``OKAY`` on
 every beat, which AXI4 allows for an exclusive read (the subordinate takes no part in the

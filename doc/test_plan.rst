@@ -280,12 +280,15 @@ Device model of different word widths              ``phy_fe_convert``
 Exclusive pairs through two dies against an        ``prot_exclusive`` (``directed``)
 exclusive monitor (EXOKAY, OKAY after a
 competing write)
-Exclusive fallback: with both pins held by IDs     ``prot_exclusive`` (``fallback``)
-streaming ordinary writes and reads, a third ID's
-exclusive read reaches the partner as an ordinary
-read (ARLOCK 0) within ``EXCL_WAIT`` cycles plus
-the forward latency, answered OKAY; the reads
-behind it and the streams answered
+Exclusive fallback: with both pins held by         ``prot_exclusive`` (``fallback``)
+exclusive reads whose responses the partner's
+subordinate holds, a third ID's exclusive read
+reaches the partner as an ordinary read (ARLOCK
+0) more than ``EXCL_WAIT`` cycles after its AR and
+within ``EXCL_WAIT`` plus twice the measured
+forward latency, answered OKAY while the pins
+stay busy; the pinned pairs then EXOKAY, the read
+behind it answered
 BREADY held low under single-beat writes;          ``prot_bready_hold``, ``prot_stale_rsp``
 reads answered after the link came back
 A stream packet cut by a link loss closed by an    ``prot_stream_loss``

@@ -1,25 +1,22 @@
 // dnb_prot_tracker: ID remap of the protocol layer (AXI clock domain), writes and reads apart.
 //
-// Function: per direction an ID map indexed by the original AXI ID ({valid, tag}), per tag
-//   {original ID, outstanding count}, and a free list of tags (a circular buffer reset to all
-//   tags). A request whose ID is mapped takes that tag (same ID, same tag, so the partner keeps
-//   their order); otherwise it takes the free list's head tag and maps its ID. A tag whose
-//   count returns to zero is unmapped and pushed back. Reads also keep one record per
-//   outstanding read {beats, next}, linked per tag in issue order (head, tail, beats the head
-//   read still owes), with a second free list of records, so rd_beat tells the RX bridge the
-//   read's original ID and whether the beat is its last. Every access is indexed by an ID, a
-//   tag or a list head. Exclusive pairs: the top EXCL_TAGS tags stay off the free lists; an
-//   exclusive read pins one to its ID and the ID's exclusive write takes the same value. An
-//   exclusive read of an ID without a pin that is not allocated within EXCL_WAIT cycles is
-//   allocated as an ordinary read (rd_alloc_excl low: the TX bridge clears ARLOCK).
+// Function: per direction, per tag {original ID, outstanding count} and a free list of tags (a
+//   circular buffer reset to the ordinary tags). A request whose ID holds a tag takes it (same
+//   ID, same tag, so the partner keeps their order); otherwise it takes the free list's head.
+//   The ID lookup compares the loaded ID with the N tags' IDs when the request is loaded and
+//   keeps the answer current while it waits. Reads keep one record per outstanding read, linked
+//   per tag in issue order; per tag the oldest read's remaining beats and last flag and the
+//   next read's record and beats are registers, so rd_beat needs one lookup by tag. Exclusive
+//   pairs: the top EXCL_TAGS tags stay off the free lists; an exclusive read pins one to its ID
+//   and the ID's exclusive write takes the same value. An exclusive read of an ID without a pin
+//   not allocated within EXCL_WAIT cycles is allocated as an ordinary read (rd_alloc_excl low).
 // Drain: a scan index steps over the read tags, then the write tags, and stays on a tag with
-//   requests outstanding; drain_* offers its oldest request (a read with its remaining beats,
-//   or one write), drain_ready retires it. The scan wraps (later allocations: a later pass).
+//   requests outstanding; drain_* offers its oldest request, drain_ready retires it.
 // Latency: a request taken in cycle t is allocated in t+1 at the earliest (alloc_done, tag);
-//   tags, wr_done_id, rd_beat_* and drain_* are combinational from registers only.
+//   rd_beat_id/last and wr_done_id are one lookup by the input tag; drain_* from registers.
 // Handshakes: wr_alloc and rd_alloc valid/ready; wr_done, rd_beat and drain_ready are
 //   one-cycle events. A drain and a completion of the same direction never come in one cycle.
-// Reset: synchronous; counts zero, maps invalid, free lists full (records: datapath).
+// Reset: synchronous; counts zero, pins free, free lists full (IDs, records: datapath).
 module dnb_prot_tracker #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
@@ -34,7 +31,6 @@ module dnb_prot_tracker #(
   localparam int unsigned N = CFG.OUTSTANDING;
   localparam int unsigned TW = tag_bits(CFG);
   localparam int unsigned IDW = CFG.AXI_ID_BITS;
-  localparam int unsigned NID = 1 << IDW;
   localparam int unsigned CW = $clog2(N + 1);
   localparam int unsigned BeatBits = 9;
   localparam int unsigned TotBits = 8;
@@ -57,9 +53,29 @@ module dnb_prot_tracker #(
   if (XWAIT < 1) begin : g_chk_xwait
     $error("dnb_prot_tracker: EXCL_WAIT must be at least one cycle");
   end
-  if (IDW > 10) begin : g_chk_idw
-    $error("dnb_prot_tracker: AXI_ID_BITS above 10 makes the ID maps too large");
+  if (IDW < 1) begin : g_chk_idw
+    $error("dnb_prot_tracker: AXI_ID_BITS must be at least 1");
   end
+
+  // Lowest set bit of a vector of at most one set bit, as an index (zero when none is set).
+  function automatic logic [TW-1:0] tag_of(logic [N-1:0] v);
+    logic [TW-1:0] t;
+    t = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (v[i]) begin
+        t = t | TW'(i);
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic logic [TW-1:0] x_tag(logic [XB-1:0] x);
+    return TW'(NT) + TW'(x);
+  endfunction
+
+  function automatic logic is_x_tag(logic [TW-1:0] t);
+    return t >= TW'(NT);
+  endfunction
 
   // Drain scan ------------------------------------------------------------------------------
   logic [ScanBits-1:0] scan_q;
@@ -77,14 +93,19 @@ module dnb_prot_tracker #(
 
   // Allocation requests ----------------------------------------------------------------------
   // A request is registered here and allocated from registers in a later cycle (wr_alloc_done
-  // / rd_alloc_done with the tag), so no path runs from the request ports to the outputs.
+  // / rd_alloc_done with the tag), so no path runs from the request ports to the outputs. With
+  // it the ID lookup's answer is registered (wq_hit_q, wq_hit_tag_q; rq_* alike).
   logic           wq_v_q;
   logic [IDW-1:0] wq_id_q;
   logic           wq_lock_q;
+  logic           wq_hit_q;  // the registered write's ID holds a write tag
+  logic [ TW-1:0] wq_hit_tag_q;
   logic           rq_v_q;
   logic [IDW-1:0] rq_id_q;
   logic           rq_lock_q;
   logic [    7:0] rq_len_q;
+  logic           rq_hit_q;  // the registered read's ID holds a read tag
+  logic [ TW-1:0] rq_hit_tag_q;
   logic [XWB-1:0] rq_wait_q;  // cycles the registered read has waited, up to XWAIT
   logic           wr_alloc;  // the registered write request is allocated in this cycle
   logic           rd_alloc;
@@ -92,6 +113,12 @@ module dnb_prot_tracker #(
   logic           rd_ok;
   logic           wq_take;
   logic           rq_take;
+  logic           wr_ld_hit;  // lookup of the write being loaded: its ID holds a tag
+  logic [ TW-1:0] wr_ld_tag;
+  logic           rd_ld_hit;
+  logic [ TW-1:0] rd_ld_tag;
+  logic           wr_hit_lost;  // the registered write's tag is released in this cycle
+  logic           rd_hit_lost;
 
   assign trk.wr_alloc_ready = !wq_v_q || wr_alloc;
   assign trk.rd_alloc_ready = !rq_v_q || rd_alloc;
@@ -137,50 +164,92 @@ module dnb_prot_tracker #(
     end
   end
 
+  // The lookup's answer: loaded with the request; while the request waits no other request of
+  // its direction is allocated, so only a release of its tag changes it.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wq_hit_q <= 1'b0;
+      rq_hit_q <= 1'b0;
+    end else begin
+      if (wq_take) begin
+        wq_hit_q <= wr_ld_hit;
+      end else if (wr_hit_lost) begin
+        wq_hit_q <= 1'b0;
+      end
+      if (rq_take) begin
+        rq_hit_q <= rd_ld_hit;
+      end else if (rd_hit_lost) begin
+        rq_hit_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wq_take) begin
+      wq_hit_tag_q <= wr_ld_tag;
+    end
+    if (rq_take) begin
+      rq_hit_tag_q <= rd_ld_tag;
+    end
+  end
+
   // Exclusive pairs ---------------------------------------------------------------------------
   // The partner's exclusive monitor pairs an exclusive read and write by their AXI ID, which is
   // the tag, so an ID's exclusive read and exclusive write must carry the same tag value. The
   // top XT tags (N-XT .. N-1) are kept off both free lists; an exclusive read pins one of them
-  // to its ID (x_v_q, x_owner_q; per ID id_x_v_q, id_x_q) and takes it as read tag, and the
+  // to its ID (x_v_q, x_owner_q; an ID owns at most one pin) and takes it as read tag, and the
   // ID's exclusive write takes the same value as write tag. A pin is reused by its ID's next
   // exclusive read; another ID's exclusive read takes a pin that is free, or whose pair is done
   // (exclusive write allocated) and idle (nothing outstanding on the tag either way), else any
   // idle pin (the earlier owner's exclusive write then takes an ordinary tag and fails at the
   // monitor, which AXI allows). An exclusive request waits while its ID has requests of the
   // same direction outstanding on another tag, so same-ID order holds at the partner.
-  logic [ XT-1:0]          x_v_q;
-  logic [ XT-1:0][IDW-1:0] x_owner_q;
-  logic [ XT-1:0]          x_wrote_q;  // the pin's exclusive write has been allocated
-  logic [NID-1:0]          id_x_v_q;
-  logic [NID-1:0][ XB-1:0] id_x_q;
-  logic [ XT-1:0]          x_idle;
-  logic [ XT-1:0]          x_free;
-  logic [ XT-1:0]          x_spare;
-  logic                    x_any;
-  logic [ XB-1:0]          x_pick;
-  logic                    rd_x_have;  // the read's ID holds a pin
-  logic [ XB-1:0]          rd_x_idx;  // pin the exclusive read uses
-  logic                    rd_x_ok;
-  logic                    rd_x_alloc;
-  logic                    rd_x_claim;  // the read takes a pin it did not hold
-  logic                    rd_x_fallback;  // an unpinned exclusive read waited its bound
-  logic                    rd_excl;  // the registered read is allocated as an exclusive one
-  logic                    wr_x_have;
-  logic [ XB-1:0]          wr_x_idx;
-  logic                    wr_x_alloc;
+  logic [XT-1:0]          x_v_q;
+  logic [XT-1:0][IDW-1:0] x_owner_q;
+  logic [XT-1:0]          x_wrote_q;  // the pin's exclusive write has been allocated
+  logic [XT-1:0]          x_idle;
+  logic [XT-1:0]          x_free;
+  logic [XT-1:0]          x_spare;
+  logic                   x_any;
+  logic [XB-1:0]          x_pick;
+  logic [XT-1:0]          rd_x_own;  // pins owned by the registered read's ID
+  logic [XT-1:0]          wr_x_own;
+  logic                   rd_x_have;  // the read's ID holds a pin
+  logic [XB-1:0]          rd_x_held;  // the pin it holds
+  logic [XB-1:0]          rd_x_idx;  // pin the exclusive read uses
+  logic                   rd_x_ok;
+  logic                   rd_x_alloc;
+  logic                   rd_x_claim;  // the read takes a pin it did not hold
+  logic                   rd_x_fallback;  // an unpinned exclusive read waited its bound
+  logic                   rd_excl;  // the registered read is allocated as an exclusive one
+  logic                   wr_x_have;
+  logic [XB-1:0]          wr_x_idx;
+  logic                   wr_x_alloc;
 
-  function automatic logic [TW-1:0] x_tag(logic [XB-1:0] x);
-    return TW'(NT) + TW'(x);
-  endfunction
+  for (genvar x = 0; x < XT; x++) begin : g_x_own
+    assign rd_x_own[x] = x_v_q[x] && (x_owner_q[x] == rq_id_q);
+    assign wr_x_own[x] = x_v_q[x] && (x_owner_q[x] == wq_id_q);
+  end
 
-  function automatic logic is_x_tag(logic [TW-1:0] t);
-    return t >= TW'(NT);
-  endfunction
+  // At most one pin per ID (XT is small: an OR of indexes).
+  always_comb begin
+    rd_x_held = '0;
+    wr_x_idx  = '0;
+    for (int unsigned x = 0; x < XT; x++) begin
+      if (rd_x_own[x]) begin
+        rd_x_held = rd_x_held | XB'(x);
+      end
+      if (wr_x_own[x]) begin
+        wr_x_idx = wr_x_idx | XB'(x);
+      end
+    end
+  end
+
+  assign rd_x_have = |rd_x_own;
+  assign wr_x_have = wq_lock_q && (|wr_x_own);
 
   // Write side -----------------------------------------------------------------------------
-  logic [    NID-1:0]          wr_map_v_q;
-  logic [    NID-1:0][ TW-1:0] wr_map_tag_q;
-  logic [      N-1:0][IDW-1:0] wr_id_q;
+  logic [      N-1:0][IDW-1:0] wr_id_q;  // per tag: original ID, valid while its count is not 0
   logic [      N-1:0][ CW-1:0] wr_cnt_q;
   logic [      N-1:0][ TW-1:0] wr_free_q;  // free list of tags
   logic [     TW-1:0]          wr_free_rd_q;
@@ -188,25 +257,26 @@ module dnb_prot_tracker #(
   logic [TotBits-1:0]          wr_total_q;
   logic                        wr_hit;
   logic [     TW-1:0]          wr_tag;
-  logic                        wr_alloc_new;  // allocation maps a new ID
+  logic                        wr_alloc_new;  // allocation takes a tag for its ID
   logic                        wr_retire;
   logic [     TW-1:0]          wr_retire_tag;
   logic                        wr_release;  // the retiring tag becomes free
   logic                        wr_push;  // and goes back on the free list
+  logic [      N-1:0]          wr_ld_match;  // tags in use by the loaded ID, kept this cycle
 
-  assign wr_hit = wr_map_v_q[wq_id_q];
-  assign wr_x_have = wq_lock_q && id_x_v_q[wq_id_q];
-  assign wr_x_idx = id_x_q[wq_id_q];
-  assign wr_tag = wr_x_have ? x_tag(
-      wr_x_idx
-  ) : wr_hit ? wr_map_tag_q[wq_id_q] : wr_free_q[wr_free_rd_q];
-  // Fewer than N writes outstanding, and the ID is mapped or a free tag exists; an exclusive
+  assign wr_hit = wq_hit_q;
+  assign wr_tag = wr_x_have ? x_tag(wr_x_idx) : wr_hit ? wq_hit_tag_q : wr_free_q[wr_free_rd_q];
+  // Fewer than N writes outstanding, and the ID holds a tag or a free tag exists; an exclusive
   // write with a pin waits until its ID has no write on another tag.
-  assign wr_ok = (wr_total_q < TotBits'(N)) &&
-                              (wr_x_have ? (!wr_hit ||
-                                            (wr_map_tag_q[wq_id_q] == x_tag(
-      wr_x_idx
-  ))) : (wr_hit || (wr_free_rd_q != wr_free_wr_q)));
+  always_comb begin
+    if (wr_total_q >= TotBits'(N)) begin
+      wr_ok = 1'b0;
+    end else if (wr_x_have) begin
+      wr_ok = !wr_hit || (wq_hit_tag_q == x_tag(wr_x_idx));
+    end else begin
+      wr_ok = wr_hit || (wr_free_rd_q != wr_free_wr_q);
+    end
+  end
   assign wr_x_alloc = wr_alloc && wr_x_have;
   assign trk.wr_alloc_tag = wr_tag;
   assign wr_alloc = wq_v_q && wr_ok;
@@ -220,6 +290,17 @@ module dnb_prot_tracker #(
                       !(wr_alloc && (wr_tag == wr_retire_tag));
   // Exclusive tags never enter the free list.
   assign wr_push = wr_release && !is_x_tag(wr_retire_tag);
+  assign wr_hit_lost = wr_release && (wr_retire_tag == wq_hit_tag_q);
+
+  // Lookup of the write being loaded: a tag in use holds its ID and is not released in this
+  // cycle, or the write allocated in this cycle has the same ID (back to back: its tag, which
+  // the tag table shows from the next cycle only).
+  for (genvar t = 0; t < N; t++) begin : g_wr_match
+    assign wr_ld_match[t] = (wr_cnt_q[t] != '0) && (wr_id_q[t] == trk.wr_alloc_id) &&
+                            !(wr_release && (wr_retire_tag == TW'(t)));
+  end
+  assign wr_ld_hit = (wr_alloc && (wq_id_q == trk.wr_alloc_id)) || (|wr_ld_match);
+  assign wr_ld_tag = (wr_alloc && (wq_id_q == trk.wr_alloc_id)) ? wr_tag : tag_of(wr_ld_match);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -234,29 +315,13 @@ module dnb_prot_tracker #(
     end
   end
 
-  // Map: a new ID is mapped and a released tag's ID unmapped; they are different IDs, since
-  // an allocation of the released tag's ID would have hit it.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      wr_map_v_q <= '0;
-    end else begin
-      if (wr_release) begin
-        wr_map_v_q[wr_id_q[wr_retire_tag]] <= 1'b0;
-      end
-      if (wr_alloc_new) begin
-        wr_map_v_q[wq_id_q] <= 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (wr_alloc_new) begin
-      wr_map_tag_q[wq_id_q] <= wr_tag;
-      wr_id_q[wr_tag]       <= wq_id_q;
+      wr_id_q[wr_tag] <= wq_id_q;
     end
   end
 
-  // Free list: pop on a new mapping, push on a release (never more than N tags in it).
+  // Free list: pop on a new tag, push on a release (never more than N tags in it).
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wr_free_rd_q <= '0;
@@ -275,75 +340,73 @@ module dnb_prot_tracker #(
     end
   end
 
-  // Read side ------------------------------------------------------------------------------
-  logic [     NID-1:0]               rd_map_v_q;
-  logic [     NID-1:0][      TW-1:0] rd_map_tag_q;
-  logic [       N-1:0][     IDW-1:0] rd_id_q;
-  logic [       N-1:0][      CW-1:0] rd_cnt_q;
-  logic [       N-1:0][      TW-1:0] rd_free_q;  // free list of tags
-  logic [      TW-1:0]               rd_free_rd_q;
-  logic [      TW-1:0]               rd_free_wr_q;
-  logic [       N-1:0][      TW-1:0] rec_free_q;  // free list of records
-  logic [      TW-1:0]               rec_free_rd_q;
-  logic [      TW-1:0]               rec_free_wr_q;
-  logic [       N-1:0][      TW-1:0] rd_head_q;  // per tag: oldest read's record
-  logic [       N-1:0][      TW-1:0] rd_tail_q;  // per tag: newest read's record
-  logic [       N-1:0][BeatBits-1:0] rd_head_rem_q;  // per tag: beats the oldest read still owes
-  logic [       N-1:0][BeatBits-1:0] rec_beats_q;  // per record: beats of the read
-  logic [       N-1:0][      TW-1:0] rec_next_q;  // per record: next read of the same tag
-  logic [ TotBits-1:0]               rd_total_q;
-  logic                              rd_hit;
-  logic [      TW-1:0]               rd_tag;
-  logic [      TW-1:0]               rec_new;
-  logic                              rd_alloc_new;
-  logic                              rd_step;  // one beat of a tag's oldest read done
-  logic [      TW-1:0]               rd_step_tag;
-  logic                              rd_retire;  // the oldest read of rd_step_tag is done
-  logic                              rd_release;  // and the tag becomes free
-  logic                              rd_push;  // and goes back on the free list
-  logic                              rd_list_empty;  // the tag's list empties in this cycle
-  logic [      TW-1:0]               ret_rec;  // record of the retiring read
-  logic [      TW-1:0]               ret_next;  // the read after it
-  logic [BeatBits-1:0]               alloc_beats;
+  // Read side: tags ------------------------------------------------------------------------
+  logic [      N-1:0][IDW-1:0] rd_id_q;  // per tag: original ID, valid while its count is not 0
+  logic [      N-1:0][ CW-1:0] rd_cnt_q;
+  logic [      N-1:0][ TW-1:0] rd_free_q;  // free list of tags
+  logic [     TW-1:0]          rd_free_rd_q;
+  logic [     TW-1:0]          rd_free_wr_q;
+  logic [TotBits-1:0]          rd_total_q;
+  logic                        rd_hit;
+  logic [     TW-1:0]          rd_tag;
+  logic                        rd_alloc_new;
+  logic                        rd_step;  // one beat of a tag's oldest read done
+  logic [     TW-1:0]          rd_step_tag;
+  logic                        rd_retire;  // the oldest read of rd_step_tag is done
+  logic                        rd_release;  // and the tag becomes free
+  logic                        rd_push;  // and goes back on the free list
+  logic                        rd_list_empty;  // the tag's list empties in this cycle
+  logic [      N-1:0]          rd_ld_match;
+  logic [      N-1:0]          rd_cnt_one;  // per tag: one read outstanding
 
-  assign rd_hit = rd_map_v_q[rq_id_q];
-  assign rd_x_have = id_x_v_q[rq_id_q];
-  assign rd_x_idx = rd_x_have ? id_x_q[rq_id_q] : x_pick;
+  assign rd_hit = rq_hit_q;
   // A read whose ID holds a pin waits only for its ID's reads already sent, so only a read
   // without a pin falls back (a pinned ID's exclusive write would otherwise meet a stale
   // monitor entry under its pin at the partner).
   assign rd_x_fallback = rq_lock_q && !rd_x_have && (rq_wait_q == XWB'(XWAIT));
   assign rd_excl = rq_lock_q && !rd_x_fallback;
+  assign rd_x_idx = rd_x_have ? rd_x_held : x_pick;
   // An exclusive read uses its ID's pin or claims one, once its ID has no read on another tag.
-  assign rd_x_ok = (rd_x_have || x_any) && (!rd_hit || (rd_map_tag_q[rq_id_q] == x_tag(rd_x_idx)));
-  assign rd_tag = rd_excl ? x_tag(
-      rd_x_idx
-  ) : rd_hit ? rd_map_tag_q[rq_id_q] : rd_free_q[rd_free_rd_q];
-  assign rec_new = rec_free_q[rec_free_rd_q];
-  // Fewer than N reads outstanding (so a record is free), and the ID is mapped or a tag is
+  assign rd_x_ok = (rd_x_have || x_any) && (!rd_hit || (rq_hit_tag_q == x_tag(rd_x_idx)));
+  assign rd_tag = rd_excl ? x_tag(rd_x_idx) : rd_hit ? rq_hit_tag_q : rd_free_q[rd_free_rd_q];
+  // Fewer than N reads outstanding (so a record is free), and the ID holds a tag or a tag is
   // free (for an exclusive read: a pin is usable).
-  assign rd_ok = (rd_total_q < TotBits'(N)) &&
-                              (rd_excl ? rd_x_ok
-                                                 : (rd_hit || (rd_free_rd_q != rd_free_wr_q)));
+  always_comb begin
+    if (rd_total_q >= TotBits'(N)) begin
+      rd_ok = 1'b0;
+    end else if (rd_excl) begin
+      rd_ok = rd_x_ok;
+    end else begin
+      rd_ok = rd_hit || (rd_free_rd_q != rd_free_wr_q);
+    end
+  end
   assign rd_x_alloc = rd_alloc && rd_excl;
   assign rd_x_claim = rd_x_alloc && !rd_x_have;
   assign trk.rd_alloc_tag = rd_tag;
   assign trk.rd_alloc_excl = rd_excl;
   assign rd_alloc = rq_v_q && rd_ok;
   assign rd_alloc_new = rd_alloc && !rd_hit;
-  assign alloc_beats = BeatBits'(rq_len_q) + BeatBits'(1);
 
-  assign trk.rd_beat_id = rd_id_q[trk.rd_beat_tag];
-  assign trk.rd_beat_last = (rd_head_rem_q[trk.rd_beat_tag] == BeatBits'(1));
+  for (genvar t = 0; t < N; t++) begin : g_rd_cnt_one
+    assign rd_cnt_one[t] = (rd_cnt_q[t] == CW'(1));
+  end
 
   assign rd_step = trk.rd_beat || drain_rd_take;
   assign rd_step_tag = trk.rd_beat ? trk.rd_beat_tag : scan_tag;
   assign rd_retire = drain_rd_take || (trk.rd_beat && trk.rd_beat_last);
-  assign rd_list_empty = rd_retire && (rd_cnt_q[rd_step_tag] == CW'(1));
+  assign rd_list_empty = rd_retire && rd_cnt_one[rd_step_tag];
   assign rd_release = rd_list_empty && !(rd_alloc && (rd_tag == rd_step_tag));
   assign rd_push = rd_release && !is_x_tag(rd_step_tag);
-  assign ret_rec = rd_head_q[rd_step_tag];
-  assign ret_next = rec_next_q[ret_rec];
+  assign rd_hit_lost = rd_release && (rd_step_tag == rq_hit_tag_q);
+
+  for (genvar t = 0; t < N; t++) begin : g_rd_match
+    assign rd_ld_match[t] = (rd_cnt_q[t] != '0) && (rd_id_q[t] == trk.rd_alloc_id) &&
+                            !(rd_release && (rd_step_tag == TW'(t)));
+  end
+  assign rd_ld_hit = (rd_alloc && (rq_id_q == trk.rd_alloc_id)) || (|rd_ld_match);
+  assign rd_ld_tag = (rd_alloc && (rq_id_q == trk.rd_alloc_id)) ? rd_tag : tag_of(rd_ld_match);
+
+  assign trk.rd_beat_id = rd_id_q[trk.rd_beat_tag];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -359,35 +422,17 @@ module dnb_prot_tracker #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rd_map_v_q <= '0;
-    end else begin
-      if (rd_release) begin
-        rd_map_v_q[rd_id_q[rd_step_tag]] <= 1'b0;
-      end
-      if (rd_alloc_new) begin
-        rd_map_v_q[rq_id_q] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
     if (rd_alloc_new) begin
-      rd_map_tag_q[rq_id_q] <= rd_tag;
-      rd_id_q[rd_tag]       <= rq_id_q;
+      rd_id_q[rd_tag] <= rq_id_q;
     end
   end
 
-  // Tag and record free lists. Every allocation takes a record; every retirement returns one.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rd_free_rd_q  <= '0;
-      rd_free_wr_q  <= TW'(NT);
-      rec_free_rd_q <= '0;
-      rec_free_wr_q <= '0;
+      rd_free_rd_q <= '0;
+      rd_free_wr_q <= TW'(NT);
       for (int unsigned i = 0; i < N; i++) begin
-        rd_free_q[i]  <= TW'(i);
-        rec_free_q[i] <= TW'(i);
+        rd_free_q[i] <= TW'(i);
       end
     end else begin
       if (rd_alloc_new && !rd_excl) begin
@@ -397,6 +442,75 @@ module dnb_prot_tracker #(
         rd_free_q[rd_free_wr_q] <= rd_step_tag;
         rd_free_wr_q            <= rd_free_wr_q + TW'(1);
       end
+    end
+  end
+
+  // Read side: records ----------------------------------------------------------------------
+  // Per tag: the oldest read (head: record, beats still owed, last-beat flag) and the next one
+  // (sec: record, beats), valid while the tag's count is at least 1 and 2. Per record: the
+  // record and beats of the read after it (written when that read is appended). When a head
+  // retires, the next read becomes head from the tag's own registers; the read after it is
+  // looked up from its record one cycle later (ref_*: the retirement registered) and written
+  // into sec; in that cycle the tag's sec is taken from the lookup (bypass), so two
+  // retirements of one tag in consecutive cycles see the right next read. An append to a tag
+  // left with one read writes sec directly and takes priority over that lookup, which then
+  // reads a link that is not yet written.
+  logic [       N-1:0][      TW-1:0] rec_free_q;  // free list of records
+  logic [      TW-1:0]               rec_free_rd_q;
+  logic [      TW-1:0]               rec_free_wr_q;
+  logic [       N-1:0][      TW-1:0] rec_next_q;  // per record: the next read's record
+  logic [       N-1:0][BeatBits-1:0] rec_next_beats_q;  // per record: the next read's beats
+  logic [       N-1:0][      TW-1:0] head_rec_q;
+  logic [       N-1:0][BeatBits-1:0] head_rem_q;
+  logic [       N-1:0]               head_last_q;
+  logic [       N-1:0][      TW-1:0] sec_rec_q;
+  logic [       N-1:0][BeatBits-1:0] sec_beats_q;
+  logic [       N-1:0][      TW-1:0] tail_q;  // per tag: newest read's record
+  logic                              ref_v_q;  // a head retired last cycle, its tag kept reads
+  logic [      TW-1:0]               ref_tag_q;
+  logic [      TW-1:0]               ref_rec_q;  // the new head's record
+  logic [      TW-1:0]               ref_next_rec;  // the read after the new head
+  logic [BeatBits-1:0]               ref_next_beats;
+  logic [       N-1:0][      TW-1:0] sec_rec;  // per tag: next read, with the bypass
+  logic [       N-1:0][BeatBits-1:0] sec_beats;
+  logic [      TW-1:0]               rec_new;
+  logic [      TW-1:0]               ret_rec;  // record of the retiring read
+  logic [BeatBits-1:0]               alloc_beats;
+  logic                              alloc_last;
+  logic                              alloc_head;  // the read allocated becomes its tag's head
+  logic                              alloc_sec;  // it becomes its tag's next read
+  logic [BeatBits-1:0]               step_rem;  // beats the stepped tag's head still owes
+  logic [BeatBits-1:0]               step_rem_dec;
+  logic                              step_last_dec;
+
+  assign rec_new = rec_free_q[rec_free_rd_q];
+  assign ret_rec = head_rec_q[rd_step_tag];
+  assign alloc_beats = BeatBits'(rq_len_q) + BeatBits'(1);
+  assign alloc_last = (rq_len_q == '0);
+  assign alloc_head = (rd_cnt_q[rd_tag] == '0) || (rd_list_empty && (rd_tag == rd_step_tag));
+  assign alloc_sec = rd_cnt_one[rd_tag] && !(rd_retire && (rd_tag == rd_step_tag));
+  assign step_rem = head_rem_q[rd_step_tag];
+  assign step_rem_dec = step_rem - BeatBits'(1);
+  assign step_last_dec = (step_rem == BeatBits'(2));
+  assign ref_next_rec = rec_next_q[ref_rec_q];
+  assign ref_next_beats = rec_next_beats_q[ref_rec_q];
+
+  assign trk.rd_beat_last = head_last_q[trk.rd_beat_tag];
+
+  for (genvar t = 0; t < N; t++) begin : g_sec
+    assign sec_rec[t]   = (ref_v_q && (ref_tag_q == TW'(t))) ? ref_next_rec : sec_rec_q[t];
+    assign sec_beats[t] = (ref_v_q && (ref_tag_q == TW'(t))) ? ref_next_beats : sec_beats_q[t];
+  end
+
+  // Record free list: every allocation takes a record, every retirement returns one.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rec_free_rd_q <= '0;
+      rec_free_wr_q <= '0;
+      for (int unsigned i = 0; i < N; i++) begin
+        rec_free_q[i] <= TW'(i);
+      end
+    end else begin
       if (rd_alloc) begin
         rec_free_rd_q <= rec_free_rd_q + TW'(1);
       end
@@ -407,28 +521,69 @@ module dnb_prot_tracker #(
     end
   end
 
-  // Per-tag read lists: datapath, valid only where the counts say so.
+  // The retirement whose next-read lookup follows in the next cycle.
   always_ff @(posedge clk_i) begin
-    if (rd_alloc) begin
-      rec_beats_q[rec_new] <= alloc_beats;
+    if (!rst_ni) begin
+      ref_v_q <= 1'b0;
+    end else begin
+      ref_v_q <= rd_retire && !rd_list_empty;
     end
-    // Head side: a beat counts down; a retirement moves to the next read.
-    if (rd_step && !rd_retire) begin
-      rd_head_rem_q[rd_step_tag] <= rd_head_rem_q[rd_step_tag] - BeatBits'(1);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_retire) begin
+      ref_tag_q <= rd_step_tag;
+      ref_rec_q <= sec_rec[rd_step_tag];
     end
-    if (rd_retire && !rd_list_empty) begin
-      rd_head_q[rd_step_tag]     <= ret_next;
-      rd_head_rem_q[rd_step_tag] <= rec_beats_q[ret_next];
+  end
+
+  // Per-record links: datapath, valid only where the counts say so.
+  always_ff @(posedge clk_i) begin
+    if (rd_alloc && !alloc_head) begin
+      rec_next_q[tail_q[rd_tag]]       <= rec_new;
+      rec_next_beats_q[tail_q[rd_tag]] <= alloc_beats;
     end
-    // Tail side: append; a list that is empty, or empties in this cycle, restarts at it.
-    if (rd_alloc) begin
-      if ((rd_cnt_q[rd_tag] == '0) || (rd_list_empty && (rd_tag == rd_step_tag))) begin
-        rd_head_q[rd_tag]     <= rec_new;
-        rd_head_rem_q[rd_tag] <= alloc_beats;
-      end else begin
-        rec_next_q[rd_tail_q[rd_tag]] <= rec_new;
+  end
+
+  // Per-tag head, next read and tail.
+  for (genvar t = 0; t < N; t++) begin : g_tag
+    logic alloc_t;
+    logic step_t;
+    logic retire_t;
+
+    assign alloc_t  = rd_alloc && (rd_tag == TW'(t));
+    assign step_t   = rd_step && (rd_step_tag == TW'(t));
+    assign retire_t = rd_retire && (rd_step_tag == TW'(t));
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_t && alloc_head) begin
+        head_rec_q[t]  <= rec_new;
+        head_rem_q[t]  <= alloc_beats;
+        head_last_q[t] <= alloc_last;
+      end else if (retire_t) begin
+        head_rec_q[t]  <= sec_rec[t];
+        head_rem_q[t]  <= sec_beats[t];
+        head_last_q[t] <= (sec_beats[t] == BeatBits'(1));
+      end else if (step_t) begin
+        head_rem_q[t]  <= step_rem_dec;
+        head_last_q[t] <= step_last_dec;
       end
-      rd_tail_q[rd_tag] <= rec_new;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_t && alloc_sec) begin
+        sec_rec_q[t]   <= rec_new;
+        sec_beats_q[t] <= alloc_beats;
+      end else if (ref_v_q && (ref_tag_q == TW'(t))) begin
+        sec_rec_q[t]   <= ref_next_rec;
+        sec_beats_q[t] <= ref_next_beats;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_t) begin
+        tail_q[t] <= rec_new;
+      end
     end
   end
 
@@ -458,19 +613,15 @@ module dnb_prot_tracker #(
     end
   end
 
-  // Pins: an exclusive read claims or reuses its pin; the pin's exclusive write marks it done.
+  // Pins: an exclusive read claims or reuses its pin (a claim takes it from its earlier owner);
+  // the pin's exclusive write marks it done.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       x_v_q     <= '0;
       x_wrote_q <= '0;
-      id_x_v_q  <= '0;
     end else begin
       if (rd_x_claim) begin
-        if (x_v_q[rd_x_idx]) begin
-          id_x_v_q[x_owner_q[rd_x_idx]] <= 1'b0;
-        end
-        id_x_v_q[rq_id_q] <= 1'b1;
-        x_v_q[rd_x_idx]   <= 1'b1;
+        x_v_q[rd_x_idx] <= 1'b1;
       end
       if (rd_x_alloc) begin
         x_wrote_q[rd_x_idx] <= 1'b0;
@@ -484,7 +635,6 @@ module dnb_prot_tracker #(
   always_ff @(posedge clk_i) begin
     if (rd_x_claim) begin
       x_owner_q[rd_x_idx] <= rq_id_q;
-      id_x_q[rq_id_q]     <= rd_x_idx;
     end
   end
 
@@ -495,7 +645,7 @@ module dnb_prot_tracker #(
   assign trk.drain_valid = (scan_cnt != '0);
   assign trk.drain_is_read = scan_rd;
   assign trk.drain_id = scan_rd ? rd_id_q[scan_tag] : wr_id_q[scan_tag];
-  assign trk.drain_beats = scan_rd ? rd_head_rem_q[scan_tag] : '0;
+  assign trk.drain_beats = scan_rd ? head_rem_q[scan_tag] : '0;
   // A registered request not yet allocated counts: it is answered by the drain once allocated.
   assign trk.drain_empty = (wr_total_q == '0) && (rd_total_q == '0) && !wq_v_q && !rq_v_q;
   assign trk.wr_count = wr_total_q;

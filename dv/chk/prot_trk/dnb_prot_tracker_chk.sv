@@ -1,47 +1,47 @@
 // dnb_prot_tracker_chk: assertions for dnb_prot_tracker, bound from dnb_prot_trk_bind.
 //
 // Checks, per direction: tag allocation is unique: a new ID takes a tag with nothing
-//   outstanding, a mapped ID takes the tag that holds it, and every tag in use is mapped from
-//   exactly its own ID (the map and the tag table are inverse, and the number of mapped IDs
-//   equals the number of tags in use); one response per request: a completion or drain only
-//   retires a tag with a request outstanding, the totals equal the sums of the per-tag counts
-//   and stay within OUTSTANDING; a completion and a drain never retire in one cycle.
+//   outstanding, an ID that holds a tag takes that tag, and no two tags in use hold the same
+//   ID; the ID lookup registered with the waiting request (loaded, bypassed and kept current by
+//   the tracker) equals a search of the tag table in every cycle; one response per request: a
+//   completion or drain only retires a tag with a request outstanding, the totals equal the
+//   sums of the per-tag counts and stay within OUTSTANDING; a completion and a drain never
+//   retire in one cycle.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_tracker_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned N = CFG.OUTSTANDING,
     localparam int unsigned TW = dnb_cfg_pkg::tag_bits(CFG),
     localparam int unsigned IDW = CFG.AXI_ID_BITS,
-    localparam int unsigned NID = 1 << IDW,
     localparam int unsigned CW = $clog2(N + 1)
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
     // Write side
+    input logic                    wq_v_q,
     input logic                    wr_alloc,
     input logic                    wr_hit,
+    input logic [ TW-1:0]          wr_hit_tag,
     input logic [ TW-1:0]          wr_tag,
     input logic [IDW-1:0]          wr_alloc_id,
     input logic                    wr_retire,
     input logic [ TW-1:0]          wr_retire_tag,
     input logic                    wr_done,
     input logic                    drain_wr_take,
-    input logic [NID-1:0]          wr_map_v_q,
-    input logic [NID-1:0][ TW-1:0] wr_map_tag_q,
     input logic [  N-1:0][IDW-1:0] wr_id_q,
     input logic [  N-1:0][ CW-1:0] wr_cnt_q,
     input logic [    7:0]          wr_total_q,
     // Read side
+    input logic                    rq_v_q,
     input logic                    rd_alloc,
     input logic                    rd_hit,
+    input logic [ TW-1:0]          rd_hit_tag,
     input logic [ TW-1:0]          rd_tag,
     input logic [IDW-1:0]          rd_alloc_id,
     input logic                    rd_step,
     input logic [ TW-1:0]          rd_step_tag,
     input logic                    rd_beat,
     input logic                    drain_rd_take,
-    input logic [NID-1:0]          rd_map_v_q,
-    input logic [NID-1:0][ TW-1:0] rd_map_tag_q,
     input logic [  N-1:0][IDW-1:0] rd_id_q,
     input logic [  N-1:0][ CW-1:0] rd_cnt_q,
     input logic [    7:0]          rd_total_q
@@ -74,7 +74,7 @@ module dnb_prot_tracker_chk #(
   a_wr_hit_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_alloc && wr_hit |-> (wr_cnt_q[wr_tag] != '0) && (wr_id_q[wr_tag] == wr_alloc_id))
-  else $error("dnb_prot_tracker: write ID %0d mapped to a tag of another ID", wr_alloc_id);
+  else $error("dnb_prot_tracker: write ID %0d given a tag of another ID", wr_alloc_id);
 
   a_rd_new_tag_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -84,30 +84,73 @@ module dnb_prot_tracker_chk #(
   a_rd_hit_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_alloc && rd_hit |-> (rd_cnt_q[rd_tag] != '0) && (rd_id_q[rd_tag] == rd_alloc_id))
-  else $error("dnb_prot_tracker: read ID %0d mapped to a tag of another ID", rd_alloc_id);
+  else $error("dnb_prot_tracker: read ID %0d given a tag of another ID", rd_alloc_id);
 
-  // The map and the tag table are inverse over the tags in use.
-  for (genvar t = 0; t < N; t++) begin : g_tag
-    a_wr_mapped :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (wr_cnt_q[t] != '0) |->
-        wr_map_v_q[wr_id_q[t]] && (wr_map_tag_q[wr_id_q[t]] == TW'(t)))
-    else $error("dnb_prot_tracker: write tag %0d in use but not mapped from its ID", t);
+  // No ID in two tags in use, and the waiting request's registered lookup is a search of the
+  // tag table.
+  int wr_dup;
+  int rd_dup;
+  int wr_found;
+  int rd_found;
+  int wr_found_tag;
+  int rd_found_tag;
 
-    a_rd_mapped :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rd_cnt_q[t] != '0) |->
-        rd_map_v_q[rd_id_q[t]] && (rd_map_tag_q[rd_id_q[t]] == TW'(t)))
-    else $error("dnb_prot_tracker: read tag %0d in use but not mapped from its ID", t);
+  always_comb begin
+    wr_dup = 0;
+    rd_dup = 0;
+    wr_found = 0;
+    rd_found = 0;
+    wr_found_tag = 0;
+    rd_found_tag = 0;
+    for (int unsigned t = 0; t < N; t++) begin
+      for (int unsigned u = t + 1; u < N; u++) begin
+        wr_dup += int'((wr_cnt_q[t] != '0) && (wr_cnt_q[u] != '0) && (wr_id_q[t] == wr_id_q[u]));
+        rd_dup += int'((rd_cnt_q[t] != '0) && (rd_cnt_q[u] != '0) && (rd_id_q[t] == rd_id_q[u]));
+      end
+      if ((wr_cnt_q[t] != '0) && (wr_id_q[t] == wr_alloc_id)) begin
+        wr_found++;
+        wr_found_tag = int'(t);
+      end
+      if ((rd_cnt_q[t] != '0) && (rd_id_q[t] == rd_alloc_id)) begin
+        rd_found++;
+        rd_found_tag = int'(t);
+      end
+    end
   end
 
-  a_wr_map_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(wr_map_v_q) == wr_used)
-  else $error("dnb_prot_tracker: mapped write IDs differ from write tags in use");
+  a_wr_id_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_dup == 0)
+  else $error("dnb_prot_tracker: an ID holds two write tags in use");
 
-  a_rd_map_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(rd_map_v_q) == rd_used)
-  else $error("dnb_prot_tracker: mapped read IDs differ from read tags in use");
+  a_rd_id_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_dup == 0)
+  else $error("dnb_prot_tracker: an ID holds two read tags in use");
+
+  a_wr_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wq_v_q |-> (wr_hit == (wr_found != 0)) && (!wr_hit || (int'(wr_hit_tag) == wr_found_tag)))
+  else
+    $error(
+        "dnb_prot_tracker: write ID %0h lookup hit %0b tag %0d, tag table %0d tag %0d",
+        wr_alloc_id,
+        wr_hit,
+        wr_hit_tag,
+        wr_found,
+        wr_found_tag
+    );
+
+  a_rd_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rq_v_q |-> (rd_hit == (rd_found != 0)) && (!rd_hit || (int'(rd_hit_tag) == rd_found_tag)))
+  else
+    $error(
+        "dnb_prot_tracker: read ID %0h lookup hit %0b tag %0d, tag table %0d tag %0d",
+        rd_alloc_id,
+        rd_hit,
+        rd_hit_tag,
+        rd_found,
+        rd_found_tag
+    );
 
   // One response per request ------------------------------------------------------------------
   a_wr_retire_outstanding :

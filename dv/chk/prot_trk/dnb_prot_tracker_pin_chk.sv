@@ -5,8 +5,8 @@
 //   tags; a pop takes a tag that is on it, a push adds one that is not) holds exactly the
 //   ordinary tags with nothing outstanding, and its size is the free list's fill, so no tag is
 //   on the list twice, lost from it, or on it while in use; exclusive tags never enter it.
-//   Pins: a valid pin's owner ID points back at it and every ID that points at a pin owns it;
-//   a read allocated as exclusive takes an exclusive tag. Exclusive fallback: an exclusive read
+//   Pins: no two valid pins have the same owner ID; a read allocated as exclusive takes an
+//   exclusive tag, and its ID's pin when the ID owns one. Exclusive fallback: an exclusive read
 //   of an ID without a pin that has waited more than EXCL_WAIT cycles (counted here from its
 //   take) is never allocated as exclusive; a read is allocated as ordinary while exclusive only
 //   after that wait, only without a pin, and then on an ordinary tag.
@@ -16,10 +16,8 @@ module dnb_prot_tracker_pin_chk #(
     localparam int unsigned N = CFG.OUTSTANDING,
     localparam int unsigned TW = dnb_cfg_pkg::tag_bits(CFG),
     localparam int unsigned IDW = CFG.AXI_ID_BITS,
-    localparam int unsigned NID = 1 << IDW,
     localparam int unsigned CW = $clog2(N + 1),
     localparam int unsigned XT = dnb_cfg_pkg::EXCL_TAGS,
-    localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1,
     localparam int unsigned XWAIT = dnb_cfg_pkg::EXCL_WAIT
 ) (
     input logic                    clk_i,
@@ -42,12 +40,11 @@ module dnb_prot_tracker_pin_chk #(
     // Pins
     input logic [ XT-1:0]          x_v_q,
     input logic [ XT-1:0][IDW-1:0] x_owner_q,
-    input logic [NID-1:0]          id_x_v_q,
-    input logic [NID-1:0][ XB-1:0] id_x_q,
     // Read allocation: the request register (take, valid, AxLOCK), its ID's pin, the answer
     input logic                    rq_take,
     input logic                    rq_v_q,
     input logic                    rq_lock_q,
+    input logic [IDW-1:0]          rq_id_q,
     input logic                    rd_x_have,
     input logic                    rd_excl,
     input logic                    rd_alloc,
@@ -146,20 +143,37 @@ module dnb_prot_tracker_pin_chk #(
   end
 
   // Pins --------------------------------------------------------------------------------------
-  for (genvar x = 0; x < XT; x++) begin : g_pin
-    a_pin_owner :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      x_v_q[x] |-> id_x_v_q[x_owner_q[x]] && (id_x_q[x_owner_q[x]] == XB'(x)))
-    else $error("dnb_prot_tracker: pin %0d's owner %0h does not point at it", x, x_owner_q[x]);
+  int unsigned owners_dup;
+  int unsigned own_n;
+  int unsigned own_x;
+
+  always_comb begin
+    owners_dup = 0;
+    own_n = 0;
+    own_x = 0;
+    for (int unsigned x = 0; x < XT; x++) begin
+      for (int unsigned y = x + 1; y < XT; y++) begin
+        owners_dup += int'(x_v_q[x] && x_v_q[y] && (x_owner_q[x] == x_owner_q[y]));
+      end
+      if (x_v_q[x] && (x_owner_q[x] == rq_id_q)) begin
+        own_n++;
+        own_x = x;
+      end
+    end
   end
 
-  for (genvar i = 0; i < NID; i++) begin : g_id
-    a_id_pin :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      id_x_v_q[i] |-> (int'(id_x_q[i]) < int'(XT)) && x_v_q[id_x_q[i]] &&
-                      (x_owner_q[id_x_q[i]] == IDW'(i)))
-    else $error("dnb_prot_tracker: ID %0h points at pin %0d, which it does not own", i, id_x_q[i]);
-  end
+  a_pin_owner_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owners_dup == 0)
+  else $error("dnb_prot_tracker: two pins have the same owner ID");
+
+  a_pin_have :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_v_q |-> rd_x_have == (own_n != 0))
+  else $error("dnb_prot_tracker: read ID %0h pin held %0b, owners %0d", rq_id_q, rd_x_have, own_n);
+
+  a_pin_reuse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_alloc && rd_excl && (own_n != 0) |-> (int'(rd_tag) == int'(NT + own_x)))
+  else $error("dnb_prot_tracker: exclusive read on tag %0d, its ID's pin is %0d", rd_tag, own_x);
 
   a_excl_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,8 +4,9 @@
 // Checks: a checker-side list per read tag of {record, beats} in allocation order (a model of
 //   the tracker's per-tag record lists) holds as many reads as the tag's count; an allocation
 //   takes a record not in use; a retirement returns the tag's oldest record; the beats the
-//   oldest read still owes give rd_beat_last on every beat and drain_beats on every drained read;
-//   the records in use number the read total. So no record is on the free list twice or while in
+//   oldest read still owes give rd_beat_last on every beat and drain_beats on every drained read,
+//   and in every cycle each tag's registered head beats and last flag; the records in use number
+//   the read total. So no record is on the free list twice or while in
 //   use, and no list loses, repeats or reorders a read.
 // Latency and handshakes: none; input-only module.
 module dnb_prot_tracker_rec_chk #(
@@ -29,6 +30,9 @@ module dnb_prot_tracker_rec_chk #(
     input logic [TW-1:0]         rd_step_tag,
     input logic                  rd_retire,
     input logic [TW-1:0]         ret_rec,
+    // Per tag: the oldest read's beats still owed and last-beat flag
+    input logic [ N-1:0][   8:0] head_rem_q,
+    input logic [ N-1:0]         head_last_q,
     // Counts
     input logic [ N-1:0][CW-1:0] rd_cnt_q,
     input logic [   7:0]         rd_total_q
@@ -63,6 +67,15 @@ module dnb_prot_tracker_rec_chk #(
       end
     end else if (reset_seen) begin
       for (int unsigned i = 0; i < N; i++) begin
+        if ((ref_rec[i].size() != 0) &&
+            ((int'(head_rem_q[i]) != int'(ref_rem[i])) || (head_last_q[i] != (ref_rem[i] == 1))))
+          $error(
+              "dnb_prot_tracker: read tag %0d head owes %0d beats (last %0b), %0d expected",
+              i,
+              head_rem_q[i],
+              head_last_q[i],
+              ref_rem[i]
+          );
         if (ref_rec[i].size() != int'(rd_cnt_q[i]))
           $error(
               "dnb_prot_tracker: read tag %0d counts %0d reads, its list %0d",

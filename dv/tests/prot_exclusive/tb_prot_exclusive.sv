@@ -217,33 +217,41 @@ module tb_prot_exclusive;
     read_back(d, 8'd12, w, s);
   endtask
 
-  // Exclusive fallback (protocol section, tracker: exclusive fallback), from die d: IDs 1 and 2
-  // take the two pins with exclusive reads that the partner's SoC answers slowly, and from
-  // then on stream ordinary writes (which keep hitting their pinned write tags, so neither pin
-  // is ever free) and ordinary reads. ID 3's exclusive read then finds no pin: it must reach the
-  // partner's manager port as an ordinary read (ARLOCK 0) within EXCL_WAIT cycles plus the
-  // forward latency of the reads measured before it (twice their maximum, plus 16), and be
-  // answered OKAY on every beat. An ordinary read of ID 4 sent behind it, and every streamed
-  // request, must be answered (nothing stays blocked behind the waiting read).
+  // Exclusive fallback (protocol section, ID remap and tracker: exclusive fallback), from die d.
+  // The partner's subordinate holds every response while IDs 1 and 2 take the two pins with
+  // exclusive reads, so each pin keeps a read outstanding. ID 3's exclusive read then finds no
+  // pin, and an ordinary read of ID 4 waits behind it. Once ID 3's read reaches the partner the
+  // subordinate answers everything except the pinned reads, which stay held until ID 3 is
+  // answered. Checks: the pinned reads reach the partner with ARLOCK 1; ID 3's read reaches it
+  // with ARLOCK 0 (the scoreboard counts one fallback, on an ordinary tag), more than EXCL_WAIT
+  // cycles after its AR (the bound starts when the tracker takes the read, after the AR) and
+  // within EXCL_WAIT plus twice the largest AR forward latency measured before plus 16; it is
+  // answered with one beat, OKAY, while neither pinned read has been answered; then the pinned
+  // reads and the pinned IDs' exclusive writes are answered as the exclusive model expects
+  // (EXOKAY: no write touched their ranges), ID 4's read is answered, and so is every request.
   localparam int unsigned EXCL_WAIT = 1024;  // the protocol section's bound, AXI cycles
   bit fb_on = 1'b0;  // the fallback phase watches die fb_die
   int unsigned fb_die;
-  bit fb_streaming = 1'b0;  // IDs 1 and 2 stream
   bit fb_measuring;  // forward latencies of reads are measured
   bit [MAX_ADDR_BITS-1:0] fb_base;
   bit [MAX_ADDR_BITS-1:0] fb_z_addr;  // address of ID 3's exclusive read
-  longint unsigned fb_fwd_max;  // AR forward latency of the reads before ID 3's
+  bit [MAX_ADDR_BITS-1:0] fb_pin_addr[2];  // addresses of the pinned reads (IDs 1 and 2)
+  longint unsigned fb_fwd_max;  // largest AR forward latency before ID 3's read
   longint unsigned fb_ar_cyc[bit [MAX_ADDR_BITS-1:0]];  // AR handshakes at die fb_die
   longint unsigned fb_z_sent;
   longint unsigned fb_z_fwd;
   bit fb_z_lock;
   bit fb_z_seen;
+  int unsigned fb_z_tag;
   bit fb_z_done;
   bit fb_z_resp_bad;
   int unsigned fb_z_beats;
-  int unsigned fb_n;
+  int unsigned fb_pin_seen;  // pinned reads at the partner
+  int unsigned fb_pin_unlocked;  // of them, with ARLOCK 0
+  int unsigned fb_pin_beats;  // R beats of IDs 1 and 2 at die fb_die
+  bit [1:0] fb_pin_resp[2];  // their RRESP
 
-  // AR handshakes at die fb_die and at the partner's manager port; R beats of ID 3.
+  // AR handshakes at die fb_die and at the partner's manager port; R beats of IDs 1 to 3.
   always @(posedge u_bench.aclk) begin
     if (fb_on) begin
       automatic int unsigned d = fb_die;
@@ -256,96 +264,179 @@ module tb_prot_exclusive;
         if (a == fb_z_addr) begin
           fb_z_seen = 1'b1;
           fb_z_lock = u_bench.env.sub[1-d].vif.ar_lock;
+          fb_z_tag  = int'(u_bench.env.sub[1-d].vif.ar_id);
           fb_z_fwd  = u_bench.acyc - fb_z_sent;
-        end else if (fb_measuring && fb_ar_cyc.exists(a)) begin
-          if (u_bench.acyc - fb_ar_cyc[a] > fb_fwd_max) fb_fwd_max = u_bench.acyc - fb_ar_cyc[a];
+        end else begin
+          if (a == fb_pin_addr[0] || a == fb_pin_addr[1]) begin
+            fb_pin_seen++;
+            if (!u_bench.env.sub[1-d].vif.ar_lock) fb_pin_unlocked++;
+          end
+          if (fb_measuring && fb_ar_cyc.exists(a) && u_bench.acyc - fb_ar_cyc[a] > fb_fwd_max)
+            fb_fwd_max = u_bench.acyc - fb_ar_cyc[a];
         end
       end
-      if (u_bench.env.s_vif[d].r_valid && u_bench.env.s_vif[d].r_ready &&
-          u_bench.env.s_vif[d].r_id == 3) begin
-        fb_z_beats++;
-        if (u_bench.env.s_vif[d].r_resp != RESP_OKAY) fb_z_resp_bad = 1'b1;
-        if (u_bench.env.s_vif[d].r_last) fb_z_done = 1'b1;
+      if (u_bench.env.s_vif[d].r_valid && u_bench.env.s_vif[d].r_ready) begin
+        if (u_bench.env.s_vif[d].r_id == 3) begin
+          fb_z_beats++;
+          if (u_bench.env.s_vif[d].r_resp != RESP_OKAY) fb_z_resp_bad = 1'b1;
+          if (u_bench.env.s_vif[d].r_last) fb_z_done = 1'b1;
+        end
+        if (u_bench.env.s_vif[d].r_id == 1 || u_bench.env.s_vif[d].r_id == 2) begin
+          fb_pin_beats++;
+          fb_pin_resp[u_bench.env.s_vif[d].r_id-1] = u_bench.env.s_vif[d].r_resp;
+        end
       end
     end
   end
 
-  // IDs 1 and 2: ordinary writes and reads while fb_streaming, a few queued at a time.
-  always @(posedge u_bench.aclk) begin
-    if (fb_streaming && u_bench.env.mgr[fb_die].pending() < 6) begin
-      automatic bit [MAX_ID_BITS-1:0] id = MAX_ID_BITS'(1 + (fb_n % 2));
-      automatic bit [MAX_ADDR_BITS-1:0] a = fb_base + 48'h100 * (fb_n % 8) + 48'h1000 * id;
-      automatic dnb_axi_seq seq = u_bench.env.seq[fb_die];
-      u_bench.env.mgr[fb_die].send(seq.make(1'b1, id, a, 8'd1, 3'd7, BURST_INCR));
-      if (fb_n % 3 == 0)
-        u_bench.env.mgr[fb_die].send(seq.make(1'b0, id, a, 8'd0, 3'd7, BURST_INCR));
-      fb_n++;
+  // The partner's subordinate: the pinned reads it has taken start their response at cycle
+  // `start` (held: the largest cycle).
+  function automatic void fb_pin_start(int d, longint unsigned start);
+    foreach (u_bench.env.sub[1-d].r_q[tag]) begin
+      foreach (u_bench.env.sub[1-d].r_q[tag][k]) begin
+        automatic dnb_axi_txn t = u_bench.env.sub[1-d].r_q[tag][k];
+        if (t.addr == fb_pin_addr[0] || t.addr == fb_pin_addr[1]) t.t_start = start;
+      end
     end
-  end
+  endfunction
 
   task automatic fallback(int d);
     dnb_axi_seq seq = u_bench.env.seq[d];
+    dnb_axi_txn pin[2];
     dnb_axi_txn t;
+    bit [1:0] pin_exp[2];
+    int unsigned n_fb_before = u_bench.env.asb[d].n_excl_fallback;
+    int unsigned c;
     bit ok;
     fb_die = d;
     fb_base = (MAX_ADDR_BITS'(d) << 32) + 48'hC000;
     fb_z_addr = fb_base + 48'h3000;
+    for (int i = 0; i < 2; i++) fb_pin_addr[i] = fb_base + 48'h1000 * (i + 1) + 48'h800;
     fb_fwd_max = 0;
     fb_ar_cyc.delete();
     fb_z_sent = 0;
     fb_z_fwd = 0;
     fb_z_lock = 1'b1;
     fb_z_seen = 1'b0;
+    fb_z_tag = 0;
     fb_z_done = 1'b0;
     fb_z_resp_bad = 1'b0;
     fb_z_beats = 0;
-    fb_n = 0;
+    fb_pin_seen = 0;
+    fb_pin_unlocked = 0;
+    fb_pin_beats = 0;
     fb_measuring = 1'b1;
-    u_bench.env.sk[1-d].rsp_delay_max = 40;
     fb_on = 1'b1;
-    // The pins: exclusive reads of IDs 1 and 2, then the streams behind them.
-    for (int i = 1; i <= 2; i++) begin
-      t = seq.make(1'b0, 8'(i), fb_base + 48'h1000 * i + 48'h800, 8'd0, 3'd7, BURST_INCR);
-      t.lock = 1'b1;
-      u_bench.env.mgr[d].send(t);
+    // Ordinary reads answered as usual: the forward latency of a read.
+    for (int i = 0; i < 6; i++) begin
+      u_bench.env.mgr[d].send(seq.make(
+                              1'b0, 8'(5 + i), fb_base + 48'h100 * i, 8'd0, 3'd7, BURST_INCR));
     end
-    fb_streaming = 1'b1;
-    repeat (600) @(posedge u_bench.aclk);
+    c = 0;
+    while (!u_bench.env.mgr[d].idle() && c < 20000) begin
+      @(posedge u_bench.aclk);
+      c++;
+    end
+    rpt.check(u_bench.env.mgr[d].idle(), $sformatf(
+              "die %0d fallback: the ordinary reads before the pins not answered", d));
+    // The pins: every response held at the partner, then exclusive reads of IDs 1 and 2.
+    u_bench.env.sub[1-d].hold_until = '1;
+    for (int i = 0; i < 2; i++) begin
+      pin[i] = seq.make(1'b0, 8'(i + 1), fb_pin_addr[i], 8'd0, 3'd7, BURST_INCR);
+      pin[i].lock = 1'b1;
+      pin_exp[i] = model[d].excl_read(pin[i]);
+      u_bench.env.mgr[d].send(pin[i]);
+    end
+    c = 0;
+    while (fb_pin_seen < 2 && c < 20000) begin
+      @(posedge u_bench.aclk);
+      c++;
+    end
     fb_measuring = 1'b0;
+    rpt.check(fb_pin_seen == 2 && fb_pin_unlocked == 0, $sformatf(
+              "die %0d fallback: %0d pinned reads at the partner, %0d of them with ARLOCK 0",
+              d,
+              fb_pin_seen,
+              fb_pin_unlocked
+              ));
     // ID 3's exclusive read, and an ordinary read of ID 4 behind it.
     t = seq.make(1'b0, 8'd3, fb_z_addr, 8'd0, 3'd7, BURST_INCR);
     t.lock = 1'b1;
     u_bench.env.mgr[d].send(t);
     u_bench.env.mgr[d].send(seq.make(1'b0, 8'd4, fb_base + 48'h3800, 8'd0, 3'd7, BURST_INCR));
-    for (int c = 0; c < 8 * EXCL_WAIT && !fb_z_done; c++) @(posedge u_bench.aclk);
-    fb_streaming = 1'b0;
+    c = 0;
+    while (!fb_z_seen && c < 8 * EXCL_WAIT) begin
+      @(posedge u_bench.aclk);
+      c++;
+    end
+    // Everything but the pinned reads is answered from here on.
+    fb_pin_start(d, '1);
+    u_bench.env.sub[1-d].hold_until = 0;
+    c = 0;
+    while (!fb_z_done && c < 20000) begin
+      @(posedge u_bench.aclk);
+      c++;
+    end
     rpt.check(fb_fwd_max != 0, $sformatf("die %0d fallback: no read forward latency measured", d));
     rpt.check(fb_z_seen && fb_z_done, $sformatf(
-              "die %0d fallback: ID 3's exclusive read not sent or not answered within %0d cycles",
+              "die %0d fallback: ID 3's exclusive read not sent within %0d cycles or not answered",
               d,
               8 * EXCL_WAIT
               ));
     rpt.check(!fb_z_lock, $sformatf(
               "die %0d fallback: ID 3's read reached the partner with ARLOCK 1 (no fallback)", d));
-    rpt.check(fb_z_fwd <= EXCL_WAIT + 2 * fb_fwd_max + 16, $sformatf(
-              "die %0d fallback: ID 3's read at the partner %0d cycles after its AR, bound %0d",
+    rpt.check(fb_z_fwd > EXCL_WAIT && fb_z_fwd <= EXCL_WAIT + 2 * fb_fwd_max + 16, $sformatf(
+              "die %0d fallback: ID 3's read at the partner %0d cycles after its AR (%0d to %0d)",
               d,
               fb_z_fwd,
+              EXCL_WAIT + 1,
               EXCL_WAIT + 2 * fb_fwd_max + 16
               ));
     rpt.check(
         fb_z_beats == 1 && !fb_z_resp_bad, $sformatf(
         "die %0d fallback: ID 3's read answered with %0d beats, not 1 beat OKAY", d, fb_z_beats));
+    rpt.check(fb_pin_beats == 0, $sformatf(
+              "die %0d fallback: %0d pinned read beats before ID 3's answer", d, fb_pin_beats));
     rpt.info($sformatf(
-             "die %0d fallback: ID 3's read forwarded after %0d cycles (reads before: at most %0d)",
+             "die %0d fallback: ID 3's read on tag %0d after %0d cycles (EXCL_WAIT %0d, %s %0d)",
              d,
+             fb_z_tag,
              fb_z_fwd,
+             EXCL_WAIT,
+             "forward latency at most",
              fb_fwd_max
              ));
+    // The pinned reads answered, then the pinned IDs' exclusive writes.
+    fb_pin_start(d, 0);
+    c = 0;
+    while (!u_bench.env.mgr[d].idle() && c < 20000) begin
+      @(posedge u_bench.aclk);
+      c++;
+    end
+    rpt.check(u_bench.env.mgr[d].idle(), $sformatf(
+              "die %0d fallback: the pinned reads or ID 4's read not answered", d));
+    for (int i = 0; i < 2; i++) begin
+      rpt.check(fb_pin_resp[i] == pin_exp[i], $sformatf(
+                "die %0d fallback: ID %0d's exclusive read %s, expected %s",
+                d,
+                i + 1,
+                resp_name(
+                    fb_pin_resp[i]
+                ),
+                resp_name(
+                    pin_exp[i]
+                )
+                ));
+      excl_write(d, seq.excl_write(pin[i]), $sformatf("die %0d fallback, pinned ID %0d", d, i + 1));
+    end
     u_bench.wait_quiet(200000, ok);
     rpt.check(ok, $sformatf("die %0d fallback: not every request answered afterwards", d));
+    rpt.check(u_bench.env.asb[d].n_excl_fallback == n_fb_before + 1, $sformatf(
+              "die %0d fallback: the scoreboard counts %0d fallbacks, 1 expected",
+              d,
+              u_bench.env.asb[d].n_excl_fallback - n_fb_before
+              ));
     fb_on = 1'b0;
-    u_bench.env.sk[1-d].rsp_delay_max = 6;
   endtask
 
   initial begin
@@ -353,7 +444,6 @@ module tb_prot_exclusive;
     int unsigned ok_before;
     rpt = new("prot_exclusive");
     fb_on = 1'b0;
-    fb_streaming = 1'b0;
     n_exokay = 0;
     n_okay = 0;
     u_bench.wait_ready();

@@ -383,14 +383,12 @@ and do not fail `make test`.
 13. An exclusive read of an ID without a pin waits at most `EXCL_WAIT` (1,024) AXI cycles
     for one and is then sent as an ordinary read, `ARLOCK` 0, answered OKAY (protocol section,
     exclusive fallback), so an ID that keeps a pin busy makes other IDs' exclusive sequences
-    fail after that wait instead of stalling every read. The tracker's checker asserts the
-    bound, but no passing test reaches the fallback: `prot_exclusive` (directed) and
-    `top_axi_*/excl` report 0 fallbacks, and `prot_exclusive/fallback`, written to reach it,
-    is a known-issue run: its bench does not keep both pins busy (on seeds 1 and 2 a pin was
-    free 26 to 28 cycles after ID 3's AR, which went out exclusive), so its fallback checks
-    fail. The other waits of exclusive requests (an exclusive read of an ID holding a pin, an
-    exclusive write) end with the responses to requests already sent, or with the drain after
-    a link loss. `EXCL_WAIT` is a package constant, not a register field.
+    fail after that wait instead of stalling every read. `prot_exclusive/fallback` reaches it
+    (both pins held by exclusive reads whose responses the partner holds; the third ID's read
+    reaches the partner with `ARLOCK` 0 1,050 to 1,051 cycles after its AR on seeds 1 and 2,
+    and is answered OKAY); `top_axi_*/excl` report 0 fallbacks. The other waits of exclusive requests (an exclusive read of an ID
+    holding a pin, an exclusive write) end with the responses to requests already sent, or
+    with the drain after a link loss. `EXCL_WAIT` is a package constant, not a register field.
 14. The top-level assertions are on from the third edge of every clock with reset requested,
     not from time 0 (a pattern-compare checker fires on the random power-up state before
     reset).
