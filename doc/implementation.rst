@@ -241,11 +241,40 @@ u_sb_ctrl  19,181     2,659         0          3,432    0       1,012  -      - 
 The run took 4.3 GB at its peak; paths between clocks outside the SDC's crossing bounds: none.
 Every clock is positive, but three units have paths below +300 ps before placement: the
 adapter +171 ps (link clock), the tracker +195 ps (AXI clock) and the PHY's transmit half
-+258 ps (link clock); they are not traced or fixed. The PHY's row includes its receive half
++258 ps (link clock); the adapter's and the PHY's are not traced or fixed (the tracker's:
+below). The PHY's row includes its receive half
 (397,644 cells, 62,223 flops: deskew storage of 138 lanes, logical PHY section) and transmit
 half (77,325). This design is not the one of the RF-control table: the area changes above
 (clock gates, storage held once, adapter structure) are not in it, and no Baseband-DFE run
 of them has been made.
+
+The tracker alone, on the revision before and on the revision after the ID lookup and read
+records of the protocol section ("ID remap and tracker": the tag table compared at load in
+place of the ID maps, per-tag registers for the oldest and next read): the stock flow's
+synthesis of its synthesis top (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk
+DNB_UNIT=prot_tracker synth``, ``DNB_CONFIG=BBDFE`` for Baseband-DFE), timed by OpenSTA at the
+slow corner before placement on that netlist with ``syn/pnr/dnb_unit.sdc`` and the Liberty files
+of ``make synth``, the reset port false (as ``syn/sta.tcl``). Cells and flops as the flow's
+synthesis report counts them; worst setup slack in ps of the paths into flops, from flops to
+outputs, and from inputs to outputs (the two 30% port delays leave 800 ps).
+
+============  ======  ======  ======  ==========  =========  ==========
+Tracker       Cells   Flops   Area    Into flops  To ports   Port to
+                              um2                            port
+============  ======  ======  ======  ==========  =========  ==========
+RFCTL before  20,822  3,137   2,720   +552        +472       +480
+RFCTL after   5,388   696     701     +747        +817       +464
+BBDFE before  67,087  9,590   8,721   +191        +251       +233
+BBDFE after   49,964  6,545   6,431   +451        +592       +351
+============  ======  ======  ======  ==========  =========  ==========
+
+Before, the worst paths were the chained lookups from ``rd_beat_tag`` (head record, its next
+record, that record's beats) into the head's beat count (Baseband-DFE) and the ID map's
+lookup to ``rd_alloc_done`` (RF-control). After, the worst is the read beat's ID lookup from
+``rd_beat_tag`` to ``rd_beat_id`` (one multiplexer over ``OUTSTANDING`` tags, from port to
+port), +464 ps at RF-control (before, +480 ps on the same input's ``rd_beat_last``; the tag
+input now also drives the head registers' selects) and +351 ps at Baseband-DFE. The whole design has not been synthesized on this
+revision (the tables above are of earlier ones).
 
 Layout
 ------

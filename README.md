@@ -252,6 +252,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | A link-domain reset alone of 3 link cycles in six training states, back to ACTIVE | at most 3,283 (RF-control) | 3,605 (bench bound: one training plus the resend period and two SBINIT exchanges) | `make regress` (`phy_pair_rfctl_sblinkreset`) |
 | PM refused by `CTRL.PM_DENY`: request to the requester's FDI ready again; a lost LM_PM_ACK: request to the retrain (`TRAIN_TIMEOUT` 2,000) | 110 to 120; 1,001 | -; `TRAIN_TIMEOUT/2` + 2 (adapter section) | `make regress` (`adapter_hang_rfctl/pm_deny`, `pm_ack_lost`) |
 | RF-control netlist (commit 91d8c1b) from X in Icarus: control outputs known after reset | 29 of 29 bits for 2,000 link cycles; LAST flags known whenever their valid is 1 | all | `make netlist-test` (its Icarus step's commands, run by hand) |
+| Tracker synthesized alone, this revision (earlier revision): cells; worst setup slack before placement, slow corner | RF-control 5,388 (20,822), +464 ps (+472 ps); Baseband-DFE 49,964 (67,087), +351 ps (+191 ps) | under 40,000 per RF-control unit; positive | stock flow `synth` with `syn/pnr/config.mk` and `DNB_UNIT=prot_tracker`, then OpenSTA as `make synth` |
 | Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
@@ -304,7 +305,8 @@ and do not fail `make test`.
    the design under its memory limit; its one whole run here is of the revision before the
    area changes (1,552,550 cells, 387 macros, 4.3 GB peak, 3 hours 43 minutes of synthesis):
    every clock positive but three units below +300 ps before placement (adapter +171 ps,
-   tracker +195 ps, PHY transmit half +258 ps; not traced or fixed), and the design as it is
+   tracker +195 ps, PHY transmit half +258 ps; the adapter's and PHY's not traced or fixed;
+   the tracker synthesized alone on this revision: +351 ps, implementation section), and the design as it is
    now has not been synthesized at Baseband-DFE (a run on 91d8c1b, started in the background
    here, was still in synthesis after 3 hours on the loaded machine and gave no figures); the mixed-pair
    muxes of the logical PHY (only built at 16-bit lane words) are untimed. OpenSTA does not
