@@ -83,12 +83,17 @@ after a link loss.
 
 The tracker is instantiated beside the two bridges (``dnb_d2d_top`` holds ``dnb_prot_tracker``,
 ``dnb_prot_tx`` and ``dnb_prot_rx``, joined by one ``dnb_trk_if`` with its ``tracker``,
-``tx_bridge`` and ``rx_bridge`` modports). Drain order (link loss): a scan index steps over the
-read tags and then the write tags, one tag per cycle while the indexed tag has nothing
-outstanding, and stays on a tag while it has; the drain port offers that tag's oldest request
-(a read with its remaining beats, or one write). The scan wraps, so a request allocated behind
-it (a new request while the link is down) is offered on a later pass; a full pass takes at most
-``2 x OUTSTANDING`` cycles plus the requests drained.
+``tx_bridge`` and ``rx_bridge`` modports). Drain order (link loss): reads and writes are
+drained apart, each direction on a drain port of its own (``rd_drain_*``, ``wr_drain_*``) with
+a scan index of its own. A scan steps over its direction's tags, one tag per cycle while the
+indexed tag has nothing outstanding, and stays on a tag while it has; its port offers that
+tag's oldest request (a read with its remaining beats, or one write). A scan wraps, so a
+request allocated behind it (a new request while the link is down) is offered on a later
+pass; a full pass takes at most ``OUTSTANDING`` cycles plus the requests drained. Because the
+two ports are independent, a drained read whose beats the SoC does not take (``RREADY`` low)
+never holds back the ``SLVERR`` of a write, and a write whose ``B`` waits never holds back a
+read: an SoC that makes ``RREADY`` wait for ``BVALID`` (or ``BREADY`` for ``RVALID``), which
+AXI4 allows a manager, gets every drain answer, as outside a drain (RX bridge, response class).
 
 Interface ``dnb_trk_if`` (``rtl/if``): allocation from the TX bridge, completion from the RX
 bridge, and the link-loss drain. Allocation is registered: the TX bridge hands a request
@@ -276,7 +281,9 @@ When ``link_up`` falls (it crosses to ``aclk`` through ``dnb_tech_sync``):
 
 * Subordinate port: every outstanding request gets exactly one response: each outstanding write
   one B with ``SLVERR``, each outstanding read its remaining beats with ``SLVERR`` and ``RLAST``
-  on its last, per ID in request order. W beats still owed for accepted AWs are accepted and
+  on its last, per ID in request order. The B and R answers are given apart (drain order,
+  above): an SoC that takes neither channel's answers before it has seen the other's valid
+  gets both. W beats still owed for accepted AWs are accepted and
   discarded (``WREADY`` high) so the SoC never hangs, and their B comes after the last W beat
   (a write is drained only while every write the tracker holds has all its W beats; AWs not
   yet allocated do not count, since their W beats may wait behind a full write-data buffer

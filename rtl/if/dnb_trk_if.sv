@@ -13,9 +13,11 @@
 //  - rd_beat: one-cycle pulse per R beat received for rd_beat_tag; the tracker returns the
 //    original ID and whether this is the read's last beat (rd_beat_id, rd_beat_last) and
 //    retires the read after its last beat.
-//  - drain: after link loss the RX bridge pulls every outstanding request once with
-//    drain_valid/drain_ready: drain_is_read, drain_id, drain_beats (remaining R beats, or 0 for a
-//    write); drain_empty is high once nothing is outstanding. wr_count/rd_count: outstanding.
+//  - drain: after link loss the RX bridge pulls every outstanding request once, reads and
+//    writes on ports of their own so that neither waits for the other: rd_drain_valid /
+//    rd_drain_ready with rd_drain_id and rd_drain_beats (the read's remaining R beats), and
+//    wr_drain_valid / wr_drain_ready with wr_drain_id; drain_empty is high once nothing is
+//    outstanding. wr_count/rd_count: outstanding.
 interface dnb_trk_if #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 );
@@ -43,22 +45,25 @@ interface dnb_trk_if #(
   logic [ TW-1:0] rd_beat_tag;
   logic [IDW-1:0] rd_beat_id;
   logic           rd_beat_last;
-  logic           drain_valid;
-  logic           drain_ready;
-  logic           drain_is_read;
-  logic [IDW-1:0] drain_id;
-  logic [    8:0] drain_beats;
+  logic           rd_drain_valid;
+  logic           rd_drain_ready;
+  logic [IDW-1:0] rd_drain_id;
+  logic [    8:0] rd_drain_beats;
+  logic           wr_drain_valid;
+  logic           wr_drain_ready;
+  logic [IDW-1:0] wr_drain_id;
   logic           drain_empty;
   logic [    7:0] wr_count;
   logic [    7:0] rd_count;
 
   modport tracker(
       input wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
-      input rd_alloc_lock, rd_alloc_len, wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
+      input rd_alloc_lock, rd_alloc_len, wr_done, wr_done_tag, rd_beat, rd_beat_tag,
+      input rd_drain_ready, wr_drain_ready,
       output wr_alloc_ready, wr_alloc_done, wr_alloc_tag, rd_alloc_ready, rd_alloc_done,
-      output rd_alloc_tag, rd_alloc_excl, wr_done_id, rd_beat_id,
-      output rd_beat_last, drain_valid, drain_is_read, drain_id, drain_beats, drain_empty,
-      output wr_count, rd_count
+      output rd_alloc_tag, rd_alloc_excl, wr_done_id, rd_beat_id, rd_beat_last,
+      output rd_drain_valid, rd_drain_id, rd_drain_beats, wr_drain_valid, wr_drain_id,
+      output drain_empty, wr_count, rd_count
   );
   modport tx_bridge(
       output wr_alloc_valid, wr_alloc_id, wr_alloc_lock, rd_alloc_valid, rd_alloc_id,
@@ -67,8 +72,8 @@ interface dnb_trk_if #(
       input rd_alloc_tag, rd_alloc_excl
   );
   modport rx_bridge(
-      output wr_done, wr_done_tag, rd_beat, rd_beat_tag, drain_ready,
-      input wr_done_id, rd_beat_id, rd_beat_last, drain_valid, drain_is_read, drain_id,
-      input drain_beats, drain_empty, wr_count, rd_count
+      output wr_done, wr_done_tag, rd_beat, rd_beat_tag, rd_drain_ready, wr_drain_ready,
+      input wr_done_id, rd_beat_id, rd_beat_last, rd_drain_valid, rd_drain_id, rd_drain_beats,
+      input wr_drain_valid, wr_drain_id, drain_empty, wr_count, rd_count
   );
 endinterface

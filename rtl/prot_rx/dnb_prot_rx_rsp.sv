@@ -10,13 +10,16 @@
 //   is abandoned (the tracker still knows each read's remaining beats) and every outstanding
 //   request is pulled once from the tracker: a read gives its remaining beats with SLVERR and
 //   RLAST on the last, a write one B with SLVERR, taken only while w_open_i is low (every
-//   tracked write has its W beats, so the B follows the last W beat). The tracker's scan
-//   offers read tags before write tags. Drain mode ends once the link is up and the tracker
-//   is empty; until then live_o is low (the TX bridge drops new requests, whose responses the
-//   drain gives) and, with the link up, hold_o stops new requests so that the drain can
-//   finish. err_linkloss_o pulses once per drain period, at its first SLVERR answer.
+//   tracked write has its W beats, so the B follows the last W beat). Reads and writes are
+//   drained on separate tracker ports into the separate R and B outputs, so a SoC that holds
+//   RREADY until it sees BVALID (or BREADY until RVALID) gets both, as outside a drain. Drain
+//   mode ends once the link is up and the tracker is empty; until then live_o is low (the TX
+//   bridge drops new requests, whose responses the drain gives) and, with the link up, hold_o
+//   stops new requests so that the drain can finish. err_linkloss_o pulses once per drain
+//   period, at its first SLVERR answer.
 // Latency: item or B to B/R valid 1 cycle (skid buffer).
-// Handshakes: valid/ready; drain_ready is a one-cycle pulse that retires one request.
+// Handshakes: valid/ready; rd_drain_ready and wr_drain_ready are one-cycle pulses that each
+//   retire one request.
 module dnb_prot_rx_rsp #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) (
@@ -81,6 +84,8 @@ module dnb_prot_rx_rsp #(
   assign live_o = !drain_mode;
   assign hold_o = link_up_i && drain_q;
 
+  logic drain_answer;  // a drained request is answered in this cycle
+
   // One event per drain period, at its first SLVERR answer (also for requests that arrive
   // while the link is down with nothing outstanding when it fell).
   logic loss_logged_q;
@@ -88,12 +93,12 @@ module dnb_prot_rx_rsp #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !drain_mode) begin
       loss_logged_q <= 1'b0;
-    end else if (trk.drain_ready) begin
+    end else if (drain_answer) begin
       loss_logged_q <= 1'b1;
     end
   end
 
-  assign err_linkloss_o = trk.drain_ready && !loss_logged_q;
+  assign err_linkloss_o = drain_answer && !loss_logged_q;
 
   // Item decode -------------------------------------------------------------------------------
   // The header is the slot of a header item, or the lead of a beat item.
@@ -174,17 +179,20 @@ module dnb_prot_rx_rsp #(
   assign trk.rd_beat = take_beat;
   assign trk.rd_beat_tag = beat_tag;
 
-  // Drain generator ------------------------------------------------------------------------
+  // Drain generators ----------------------------------------------------------------------
+  // Reads: one read at a time gives its remaining beats on R (dg_busy_q). Writes: one B per
+  // cycle with room in the B output register. Neither waits for the other's output.
   logic [     IDW-1:0] dg_id_q;
   logic [BeatBits-1:0] dg_rem_q;
   logic                dg_take_rd;
   logic                dg_take_wr;
   logic                dg_beat;
 
-  assign dg_take_rd = drain_mode && !dg_busy_q && trk.drain_valid && trk.drain_is_read;
-  assign dg_take_wr = drain_mode && !dg_busy_q && trk.drain_valid && !trk.drain_is_read &&
-                      !w_open_i && b_in_ready;
-  assign trk.drain_ready = dg_take_rd || dg_take_wr;
+  assign dg_take_rd = drain_mode && !dg_busy_q && trk.rd_drain_valid;
+  assign dg_take_wr = drain_mode && trk.wr_drain_valid && !w_open_i && b_in_ready;
+  assign trk.rd_drain_ready = dg_take_rd;
+  assign trk.wr_drain_ready = dg_take_wr;
+  assign drain_answer = dg_take_rd || dg_take_wr;
   assign dg_beat = dg_busy_q && r_in_ready;
 
   always_ff @(posedge clk_i) begin
@@ -193,7 +201,7 @@ module dnb_prot_rx_rsp #(
       dg_rem_q  <= '0;
     end else if (dg_take_rd) begin
       dg_busy_q <= 1'b1;
-      dg_rem_q  <= trk.drain_beats;
+      dg_rem_q  <= trk.rd_drain_beats;
     end else if (dg_beat) begin
       dg_busy_q <= (dg_rem_q > BeatBits'(1));
       dg_rem_q  <= dg_rem_q - BeatBits'(1);
@@ -202,13 +210,13 @@ module dnb_prot_rx_rsp #(
 
   always_ff @(posedge clk_i) begin
     if (dg_take_rd) begin
-      dg_id_q <= trk.drain_id;
+      dg_id_q <= trk.rd_drain_id;
     end
   end
 
   // Output channels ---------------------------------------------------------------------------
   assign b_in_valid = take_b || dg_take_wr;
-  assign b_in = dg_take_wr ? {trk.drain_id, AXI_RESP_SLVERR} : {trk.wr_done_id, b_resp_i};
+  assign b_in = dg_take_wr ? {trk.wr_drain_id, AXI_RESP_SLVERR} : {trk.wr_done_id, b_resp_i};
   assign r_in_valid = take_beat || dg_busy_q;
   assign r_in = dg_busy_q ? {dg_id_q, AXI_RESP_SLVERR, (dg_rem_q <= BeatBits'(1)), {DW{1'b0}}}
                           : {trk.rd_beat_id, beat_resp, trk.rd_beat_last, item_data_i};

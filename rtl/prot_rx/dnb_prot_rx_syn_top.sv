@@ -88,14 +88,16 @@ module dnb_prot_rx_syn_top #(
     output logic [TRK_TW-1:0] trk_wr_done_tag,
     output logic trk_rd_beat,
     output logic [TRK_TW-1:0] trk_rd_beat_tag,
-    output logic trk_drain_ready,
+    output logic trk_rd_drain_ready,
+    output logic trk_wr_drain_ready,
     input logic [TRK_IDW-1:0] trk_wr_done_id,
     input logic [TRK_IDW-1:0] trk_rd_beat_id,
     input logic trk_rd_beat_last,
-    input logic trk_drain_valid,
-    input logic trk_drain_is_read,
-    input logic [TRK_IDW-1:0] trk_drain_id,
-    input logic [8:0] trk_drain_beats,
+    input logic trk_rd_drain_valid,
+    input logic [TRK_IDW-1:0] trk_rd_drain_id,
+    input logic [8:0] trk_rd_drain_beats,
+    input logic trk_wr_drain_valid,
+    input logic [TRK_IDW-1:0] trk_wr_drain_id,
     input logic trk_drain_empty,
     input logic [7:0] trk_wr_count,
     input logic [7:0] trk_rd_count,
@@ -184,14 +186,16 @@ module dnb_prot_rx_syn_top #(
   assign trk_wr_done_tag = trk.wr_done_tag;
   assign trk_rd_beat = trk.rd_beat;
   assign trk_rd_beat_tag = trk.rd_beat_tag;
-  assign trk_drain_ready = trk.drain_ready;
+  assign trk_rd_drain_ready = trk.rd_drain_ready;
+  assign trk_wr_drain_ready = trk.wr_drain_ready;
   assign trk.wr_done_id = trk_wr_done_id;
   assign trk.rd_beat_id = trk_rd_beat_id;
   assign trk.rd_beat_last = trk_rd_beat_last;
-  assign trk.drain_valid = trk_drain_valid;
-  assign trk.drain_is_read = trk_drain_is_read;
-  assign trk.drain_id = trk_drain_id;
-  assign trk.drain_beats = trk_drain_beats;
+  assign trk.rd_drain_valid = trk_rd_drain_valid;
+  assign trk.rd_drain_id = trk_rd_drain_id;
+  assign trk.rd_drain_beats = trk_rd_drain_beats;
+  assign trk.wr_drain_valid = trk_wr_drain_valid;
+  assign trk.wr_drain_id = trk_wr_drain_id;
   assign trk.drain_empty = trk_drain_empty;
   assign trk.wr_count = trk_wr_count;
   assign trk.rd_count = trk_rd_count;

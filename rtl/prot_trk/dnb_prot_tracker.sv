@@ -12,12 +12,14 @@
 //   exclusive read pins one to its ID and the ID's exclusive write takes the same value. An
 //   exclusive read of an ID without a pin that is not allocated within EXCL_WAIT cycles is
 //   allocated as an ordinary read (rd_alloc_excl low: the TX bridge clears ARLOCK).
-// Drain: a scan index steps over the read tags, then the write tags, and stays on a tag with
-//   requests outstanding; drain_* offers its oldest request (a read with its remaining beats,
-//   or one write), drain_ready retires it. The scan wraps (later allocations: a later pass).
+// Drain: per direction a scan index steps over the tags and stays on a tag with requests
+//   outstanding; rd_drain_* offers the tag's oldest read with its remaining beats, wr_drain_*
+//   one write, and their ready retires it. The two scans are independent, so a read whose
+//   beats the SoC does not take never holds back a write's answer, nor the reverse. Each scan
+//   wraps (later allocations: a later pass).
 // Latency: a request taken in cycle t is allocated in t+1 at the earliest (alloc_done, tag);
-//   tags, wr_done_id, rd_beat_* and drain_* are combinational from registers only.
-// Handshakes: wr_alloc and rd_alloc valid/ready; wr_done, rd_beat and drain_ready are
+//   tags, wr_done_id, rd_beat_* and the drain ports are combinational from registers only.
+// Handshakes: wr_alloc and rd_alloc valid/ready; wr_done, rd_beat and the drain readies are
 //   one-cycle events. A drain and a completion of the same direction never come in one cycle.
 // Reset: synchronous; counts zero, maps invalid, free lists full (records: datapath).
 module dnb_prot_tracker #(
@@ -38,7 +40,6 @@ module dnb_prot_tracker #(
   localparam int unsigned CW = $clog2(N + 1);
   localparam int unsigned BeatBits = 9;
   localparam int unsigned TotBits = 8;
-  localparam int unsigned ScanBits = TW + 1;  // read tags, then write tags
   localparam int unsigned XT = EXCL_TAGS;  // tags reserved for exclusive pairs
   localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1;
   localparam int unsigned NT = N - XT;  // tags on the free lists
@@ -61,19 +62,14 @@ module dnb_prot_tracker #(
     $error("dnb_prot_tracker: AXI_ID_BITS above 10 makes the ID maps too large");
   end
 
-  // Drain scan ------------------------------------------------------------------------------
-  logic [ScanBits-1:0] scan_q;
-  logic                scan_rd;
-  logic [      TW-1:0] scan_tag;
-  logic                drain_take;
-  logic                drain_rd_take;
-  logic                drain_wr_take;
+  // Drain scans: one tag index per direction ---------------------------------------------------
+  logic [TW-1:0] rd_scan_q;
+  logic [TW-1:0] wr_scan_q;
+  logic          drain_rd_take;
+  logic          drain_wr_take;
 
-  assign scan_rd = !scan_q[TW];
-  assign scan_tag = scan_q[TW-1:0];
-  assign drain_take = trk.drain_valid && trk.drain_ready;
-  assign drain_rd_take = drain_take && scan_rd;
-  assign drain_wr_take = drain_take && !scan_rd;
+  assign drain_rd_take = trk.rd_drain_valid && trk.rd_drain_ready;
+  assign drain_wr_take = trk.wr_drain_valid && trk.wr_drain_ready;
 
   // Allocation requests ----------------------------------------------------------------------
   // A request is registered here and allocated from registers in a later cycle (wr_alloc_done
@@ -214,7 +210,7 @@ module dnb_prot_tracker #(
   assign trk.wr_done_id = wr_id_q[trk.wr_done_tag];
 
   assign wr_retire = trk.wr_done || drain_wr_take;
-  assign wr_retire_tag = trk.wr_done ? trk.wr_done_tag : scan_tag;
+  assign wr_retire_tag = trk.wr_done ? trk.wr_done_tag : wr_scan_q;
   // An allocation hitting the retiring tag in the same cycle keeps it in use.
   assign wr_release = wr_retire && (wr_cnt_q[wr_retire_tag] == CW'(1)) &&
                       !(wr_alloc && (wr_tag == wr_retire_tag));
@@ -337,7 +333,7 @@ module dnb_prot_tracker #(
   assign trk.rd_beat_last = (rd_head_rem_q[trk.rd_beat_tag] == BeatBits'(1));
 
   assign rd_step = trk.rd_beat || drain_rd_take;
-  assign rd_step_tag = trk.rd_beat ? trk.rd_beat_tag : scan_tag;
+  assign rd_step_tag = trk.rd_beat ? trk.rd_beat_tag : rd_scan_q;
   assign rd_retire = drain_rd_take || (trk.rd_beat && trk.rd_beat_last);
   assign rd_list_empty = rd_retire && (rd_cnt_q[rd_step_tag] == CW'(1));
   assign rd_release = rd_list_empty && !(rd_alloc && (rd_tag == rd_step_tag));
@@ -489,13 +485,11 @@ module dnb_prot_tracker #(
   end
 
   // Drain offer -----------------------------------------------------------------------------
-  logic [CW-1:0] scan_cnt;
-
-  assign scan_cnt = scan_rd ? rd_cnt_q[scan_tag] : wr_cnt_q[scan_tag];
-  assign trk.drain_valid = (scan_cnt != '0);
-  assign trk.drain_is_read = scan_rd;
-  assign trk.drain_id = scan_rd ? rd_id_q[scan_tag] : wr_id_q[scan_tag];
-  assign trk.drain_beats = scan_rd ? rd_head_rem_q[scan_tag] : '0;
+  assign trk.rd_drain_valid = (rd_cnt_q[rd_scan_q] != '0);
+  assign trk.rd_drain_id = rd_id_q[rd_scan_q];
+  assign trk.rd_drain_beats = rd_head_rem_q[rd_scan_q];
+  assign trk.wr_drain_valid = (wr_cnt_q[wr_scan_q] != '0);
+  assign trk.wr_drain_id = wr_id_q[wr_scan_q];
   // A registered request not yet allocated counts: it is answered by the drain once allocated.
   assign trk.drain_empty = (wr_total_q == '0) && (rd_total_q == '0) && !wq_v_q && !rq_v_q;
   assign trk.wr_count = wr_total_q;
@@ -503,9 +497,11 @@ module dnb_prot_tracker #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      scan_q <= '0;
-    end else if (!trk.drain_valid) begin
-      scan_q <= scan_q + ScanBits'(1);
+      rd_scan_q <= '0;
+      wr_scan_q <= '0;
+    end else begin
+      if (!trk.rd_drain_valid) rd_scan_q <= rd_scan_q + TW'(1);
+      if (!trk.wr_drain_valid) wr_scan_q <= wr_scan_q + TW'(1);
     end
   end
 

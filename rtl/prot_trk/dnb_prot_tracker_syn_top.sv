@@ -23,7 +23,8 @@ module dnb_prot_tracker_syn_top #(
     input logic [TRK_TW-1:0] trk_wr_done_tag,
     input logic trk_rd_beat,
     input logic [TRK_TW-1:0] trk_rd_beat_tag,
-    input logic trk_drain_ready,
+    input logic trk_rd_drain_ready,
+    input logic trk_wr_drain_ready,
     output logic trk_wr_alloc_ready,
     output logic trk_wr_alloc_done,
     output logic [TRK_TW-1:0] trk_wr_alloc_tag,
@@ -34,10 +35,11 @@ module dnb_prot_tracker_syn_top #(
     output logic [TRK_IDW-1:0] trk_wr_done_id,
     output logic [TRK_IDW-1:0] trk_rd_beat_id,
     output logic trk_rd_beat_last,
-    output logic trk_drain_valid,
-    output logic trk_drain_is_read,
-    output logic [TRK_IDW-1:0] trk_drain_id,
-    output logic [8:0] trk_drain_beats,
+    output logic trk_rd_drain_valid,
+    output logic [TRK_IDW-1:0] trk_rd_drain_id,
+    output logic [8:0] trk_rd_drain_beats,
+    output logic trk_wr_drain_valid,
+    output logic [TRK_IDW-1:0] trk_wr_drain_id,
     output logic trk_drain_empty,
     output logic [7:0] trk_wr_count,
     output logic [7:0] trk_rd_count
@@ -56,7 +58,8 @@ module dnb_prot_tracker_syn_top #(
   assign trk.wr_done_tag = trk_wr_done_tag;
   assign trk.rd_beat = trk_rd_beat;
   assign trk.rd_beat_tag = trk_rd_beat_tag;
-  assign trk.drain_ready = trk_drain_ready;
+  assign trk.rd_drain_ready = trk_rd_drain_ready;
+  assign trk.wr_drain_ready = trk_wr_drain_ready;
   assign trk_wr_alloc_ready = trk.wr_alloc_ready;
   assign trk_wr_alloc_done = trk.wr_alloc_done;
   assign trk_wr_alloc_tag = trk.wr_alloc_tag;
@@ -67,10 +70,11 @@ module dnb_prot_tracker_syn_top #(
   assign trk_wr_done_id = trk.wr_done_id;
   assign trk_rd_beat_id = trk.rd_beat_id;
   assign trk_rd_beat_last = trk.rd_beat_last;
-  assign trk_drain_valid = trk.drain_valid;
-  assign trk_drain_is_read = trk.drain_is_read;
-  assign trk_drain_id = trk.drain_id;
-  assign trk_drain_beats = trk.drain_beats;
+  assign trk_rd_drain_valid = trk.rd_drain_valid;
+  assign trk_rd_drain_id = trk.rd_drain_id;
+  assign trk_rd_drain_beats = trk.rd_drain_beats;
+  assign trk_wr_drain_valid = trk.wr_drain_valid;
+  assign trk_wr_drain_id = trk.wr_drain_id;
   assign trk_drain_empty = trk.drain_empty;
   assign trk_wr_count = trk.wr_count;
   assign trk_rd_count = trk.rd_count;

@@ -4,7 +4,12 @@
 //   (from an item or the drain) is offered only when its output register takes it, so none is
 //   lost while BREADY is low; an R beat offered and not taken is offered again unchanged; the
 //   R group's beats left within 1..8 and the drain's beats left within 1..256; the drain
-//   answers only in drain mode, a write only once every tracked write has its W beats; hold_o
+//   answers only in drain mode, a write only once every tracked write has its W beats; reads
+//   and writes drained apart: a write is answered whenever the B output register has room
+//   and a read whenever no drained read is still sending, whatever the other side does, and
+//   each waits a bounded number of cycles in which the SoC takes its channel (BREADY: 3, the
+//   B output register's depth and a cycle; RREADY: the drained read ahead of it, up to 256
+//   beats, and 3); hold_o
 //   only with live_o low; at most one link-loss event per drain period. Items: no B or R beat
 //   for the partner's responses while the tracker has no write or read outstanding; an R beat
 //   from an item only inside an open group or with its own R header of at least one beat; a
@@ -38,7 +43,10 @@ module dnb_prot_rx_rsp_chk #(
     input logic                dg_busy_q,
     input logic [BeatBits-1:0] dg_rem_q,
     input logic                drain_mode,
-    input logic                drain_ready,
+    input logic                drain_answer,
+    input logic                rd_drain_valid,
+    input logic                wr_drain_valid,
+    input logic                dg_take_rd,
     input logic                dg_take_wr,
     input logic                w_open_i,
     input logic                live_o,
@@ -93,8 +101,52 @@ module dnb_prot_rx_rsp_chk #(
 
   a_drain_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (drain_ready -> drain_mode) && (dg_take_wr -> !w_open_i))
+    (drain_answer -> drain_mode) && (dg_take_wr -> !w_open_i))
   else $error("dnb_prot_rx_rsp: drain answer outside drain mode, or a write before its W beats");
+
+  // Reads and writes are drained apart: a SoC that holds RREADY until it sees BVALID (or
+  // BREADY until RVALID), as AXI4 allows, still gets every answer.
+  a_wr_drain_own_path :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_mode && wr_drain_valid && !w_open_i && b_in_ready |-> dg_take_wr)
+  else $error("dnb_prot_rx_rsp: drained write held back although the B register has room");
+
+  a_rd_drain_own_path :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_mode && rd_drain_valid && !dg_busy_q |-> dg_take_rd)
+  else $error("dnb_prot_rx_rsp: drained read held back with no drained read sending");
+
+  // Bounded waits, counted in SoC ready cycles of the request's own channel: a write waiting
+  // for the drain (its W beats all in) sees at most WrWaitMax BREADY cycles before its B is
+  // answered, a read at most RdWaitMax RREADY cycles.
+  localparam int unsigned WrWaitMax = 3;
+  localparam int unsigned RdWaitMax = 256 + 3;
+  logic [8:0] wr_wait_q;
+  logic [9:0] rd_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !(drain_mode && wr_drain_valid && !w_open_i) || dg_take_wr) begin
+      wr_wait_q <= '0;
+    end else if (b_ready && (wr_wait_q != '1)) begin
+      wr_wait_q <= wr_wait_q + 9'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !(drain_mode && rd_drain_valid) || dg_take_rd) begin
+      rd_wait_q <= '0;
+    end else if (r_ready && (rd_wait_q != '1)) begin
+      rd_wait_q <= rd_wait_q + 10'd1;
+    end
+  end
+
+  a_wr_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_wait_q <= 9'(WrWaitMax))
+  else $error("dnb_prot_rx_rsp: drained write unanswered after %0d BREADY cycles", wr_wait_q);
+
+  a_rd_drain_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_wait_q <= 10'(RdWaitMax))
+  else $error("dnb_prot_rx_rsp: drained read not started after %0d RREADY cycles", rd_wait_q);
 
   a_hold_not_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o |-> !live_o)

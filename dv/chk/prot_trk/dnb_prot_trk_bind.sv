@@ -81,7 +81,7 @@ module dnb_prot_trk_bind;
       .rd_beat      (trk.rd_beat),
       .rd_beat_last (trk.rd_beat_last),
       .drain_rd_take(drain_rd_take),
-      .drain_beats  (trk.drain_beats),
+      .drain_beats  (trk.rd_drain_beats),
       .rd_step_tag  (rd_step_tag),
       .rd_retire    (rd_retire),
       .ret_rec      (ret_rec),
