@@ -59,6 +59,10 @@ class dnb_e2e_test_factory #(
         dnb_e2e_partner_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "retrain_reset": begin
+        dnb_e2e_retrain_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       "skew": begin
         dnb_e2e_skew_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;

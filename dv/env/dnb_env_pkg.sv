@@ -23,6 +23,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_drop_test.svh"
   `include "dnb_e2e_cut_test.svh"
   `include "dnb_e2e_partner_reset_test.svh"
+  `include "dnb_e2e_retrain_reset_test.svh"
   `include "dnb_e2e_skew_test.svh"
   `include "dnb_e2e_biterr_test.svh"
   `include "dnb_e2e_lanes_test.svh"
