@@ -320,10 +320,10 @@ latency of the performance section, on an idle
 link and under the stream
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
-No hang under any single fault or any legal AXI    ``top_campaign_rf`` (seeds 1, 2, 4),
+No hang under any single fault or any legal AXI    ``top_campaign_rf`` (seeds 1 to 4),
 behaviour: one random fault of the catalog per     ``top_campaign_bb`` (2 seeds); more
 seed, at a random time under random traffic both   seeds for ``make regress``;
-                                                   ``top_campaign_rf_seed3`` (known issue)
+                                                   ``top_campaign_rf_startup`` (known issue)
 ways, random CTRL timers and SoC behaviour;
 nothing lost or duplicated, one response per
 request, the link back in ACTIVE and the traffic
@@ -387,11 +387,23 @@ cycle``) and ``MEASURED top_campaign <config> <fault> recovery_cycles <n> bound 
 drain_cycles <n> bound <b>``.
 
 ``t_train`` is the fault-free training of the same run, the baseline of every training the
-fault causes. Status: RF-control seeds 1, 2 and 4 and Baseband-DFE seeds 1 and 2 pass;
-RF-control seed 3 finds a hang (a partner reset during a retrain leaves requests that die B's
-subordinate port took unanswered) and runs as the known-issue folder
-``top_campaign_rf_seed3`` (README, known issues); the seeds that only ``make regress`` lists
-have not been run.
+fault causes. Status: RF-control seed 3 found a hang (a partner reset during a retrain; the
+link-loss drain served reads before writes, one request at a time, and the SoC's RREADY waited
+for a BVALID), fixed in the tracker and the RX bridge (protocol section, drain order); with
+the fix RF-control seeds 1 to 4, 6, 7, 9 to 14, 16 to 19, 21 and 23 pass, and seeds 5, 8, 15,
+20, 22 and 24 stop before the first reset on a protocol-layer checker that reads the random
+power-up state (the known-issue folder ``top_campaign_rf_startup``, README, known issues).
+Baseband-DFE seeds 1 and 2 passed on the design before that fix and have not been run with
+it; RF-control seeds 25 to 40 and Baseband-DFE seeds 3 to 10 have not been run.
+
+The scenario of seed 3 is also a directed test, ``dnb_e2e_retrain_reset_test``
+(``+test=retrain_reset``): die A's SoC makes RREADY wait for BVALID (``+dep=rb``) or BREADY for
+RVALID (``+dep=br``); it issues ``OUTSTANDING`` requests of one kind and then ``OUTSTANDING`` of
+the other, all held by die B's SoC; die B asks for a retrain and is reset alone in the retrain
+substate ``+at_state`` for ``+reset_cycles``; every request must get one SLVERR within 100,000
+cycles, ``AXI_LINKLOSS`` and ``LINK_DOWN`` are set, and traffic flows after the relink.
+``top_e2e_rf/retrain_reset_speedidle``, ``_deskew`` (both in ``make test``) and ``_br``
+(RETRAIN) pass; ``top_e2e_bb/retrain_reset_speedidle`` and ``_datatrain`` have not been run.
 
 Formal proofs
 -------------

@@ -452,22 +452,36 @@ and do not fail `make test`.
     with 4 jobs on 8 cores) run in `make regress`, not in `.ci/run`: with them CI would not
     fit a two-core machine.
 21. The random single-fault campaign (`top_campaign_rf`, `top_campaign_bb`; test plan, fault
-    campaign) found a hang: seed 3 at RF-control (`top_campaign_rf_seed3`, a known-issue run)
-    resets die A alone for 1,550 cycles while it retrains (MT_SPEEDIDLE); both links return
-    to ACTIVE 9,734 cycles after the fault, but 10 writes and 8 reads that die B's
-    subordinate port had taken are never answered (neither sent on nor answered with SLVERR)
-    and the port takes no new request for 400,000 cycles (not traced). Seeds 1, 2 and 4 at
-    RF-control pass (a stuck bit, bit errors, a corrupted sideband message; recovery and
-    drain within the test plan's bounds); on their first run seed 3 also stopped on the top
-    bench's stream checker, which did not accept the protocol section's abort beat (fixed in
-    the bench), and seed 4 on a bridge checker that compared its model before the first
-    reset (fixed, as in the tracker's record checker). Baseband-DFE seeds 1 and 2
-    pass with those fixes (a forwarded-clock loss for 8,337 cycles, both dies through
-    TRAINERROR; a partner reset; seed 1 failed on the abort-beat rule before the fix). `make
-    test` runs seeds 1 and 2 at RF-control and seed 1 at Baseband-DFE, `make regress` the
-    others of 40 and 10. Its timer draws are narrower than the register fields
-    (`REPLAY_TIMEOUT` from 256, `CREDIT_TIMEOUT` up to 1,023, the reasons in the test plan),
-    and it does not use L1 as a fault's operation.
+    campaign). Seed 3 at RF-control found a hang, now traced and fixed: die A, reset alone for
+    1,550 cycles in its retrain (MT_SPEEDIDLE), took die B's link down 1,669 cycles later
+    (die B, in RETRAIN with `link_up` high, saw die A's SBINIT request), with 8 writes and 8
+    reads outstanding at die B, whose SoC makes RREADY wait for a BVALID after each AW (AXI4
+    allows it). The tracker's one drain scan rested on a read tag and the RX bridge drained
+    one request at a time, so the read's SLVERR beats waited for RREADY, RREADY for a B, and
+    every B for the read: the drain never ended and its hold kept die B's port from taking
+    requests. Reads and writes are now drained on separate tracker ports (protocol section,
+    tracker, drain order), and `dnb_prot_rx_rsp_chk` asserts that each side is answered
+    whenever its own output has room and bounds its wait in ready cycles of its own channel.
+    Seed 3 passes (in `make test`), and so does `top_e2e_rf/retrain_reset_*` (directed: die
+    B reset alone in MT_SPEEDIDLE, MT_DESKEW or RETRAIN with 8 writes and 8 reads of die A
+    held, die A's SoC with RREADY waiting for BVALID, or BREADY for RVALID; the first two in
+    `make test`); its first version, run once on the design before the fix, passed there,
+    because the drain scan then rested on a write tag. `top_e2e_bb/retrain_reset_*` (the
+    same at Baseband-DFE, 64 and 64) is listed but has not been run. Seeds 1 to 24 at
+    RF-control on the fixed design: 18 pass; 5, 8, 15, 20, 22 and 24 stop at the first clock
+    edges, before the first reset and any traffic, on a checker that reads the random
+    power-up state (the receive pool checker's slot-stream model; seed 20 the tracker's pin
+    checker), and run as the known-issue folder `top_campaign_rf_startup` (not fixed: the
+    model would start at the first reset, as the tracker's record checker does). A partner
+    restart seen in RETRAIN costs two trainings: the survivor's LSM enters LINKERROR while its
+    LTSM already trains again, and asks for RDI_REQ_RESET only once that training reached
+    ACTIVE (links back 5,808 cycles after both went down in `retrain_reset_*`, 9,734 after the
+    fault in seed 3). Baseband-DFE seeds 1 and 2 passed before this fix (a forwarded-clock
+    loss for 8,337 cycles; a partner reset); seeds 3 and 4 have not been run. `make test`
+    runs seeds 1 to 3 at RF-control and seed 1 at Baseband-DFE, `make regress` the others of
+    40 and 10. Its timer draws are narrower than the register fields (`REPLAY_TIMEOUT` from
+    256, `CREDIT_TIMEOUT` up to 1,023, the reasons in the test plan), and it does not use L1
+    as a fault's operation.
 22. Checks of the top-level bench that still lean on the design: the flit monitors frame
     flits by the design's link state and trained format; the early-message assertions and
     the PM-entry assertion (`a_pm_entry_empty`) use design state; many dv files still take
