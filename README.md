@@ -465,8 +465,11 @@ and do not fail `make test`.
     Seed 3 passes (in `make test`), and so does `top_e2e_rf/retrain_reset_*` (directed: die
     B reset alone in MT_SPEEDIDLE, MT_DESKEW or RETRAIN with 8 writes and 8 reads of die A
     held, die A's SoC with RREADY waiting for BVALID, or BREADY for RVALID; the first two in
-    `make test`); its first version, run once on the design before the fix, passed there,
-    because the drain scan then rested on a write tag. `top_e2e_bb/retrain_reset_*` (the
+    `make test`). On the design before the fix its first version (requests issued AW and AR
+    in turn) hung in the RETRAIN run with BREADY waiting for RVALID (0 of 16 SLVERR in
+    100,000 cycles) and passed the two others (the drain scan rested on a write tag); the
+    version kept issues all requests of one kind first, so that the scans rest on the
+    channel whose answers wait, and has not been run on the design before the fix. `top_e2e_bb/retrain_reset_*` (the
     same at Baseband-DFE, 64 and 64) is listed but has not been run. Seeds 1 to 24 at
     RF-control on the fixed design: 18 pass; 5, 8, 15, 20, 22 and 24 stop at the first clock
     edges, before the first reset and any traffic, on a checker that reads the random
