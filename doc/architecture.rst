@@ -128,11 +128,13 @@ Field                     Meaning                                       BB-DFE  
 ``CREDIT_SLOTS``          RX buffer per credit class, in 16-byte slots  512     128
 ========================  ============================================  ======  ========
 
-Rate ladder: index 0 is 2 GT/s, 1 is 4 GT/s, 2 is 8 GT/s. A die supports every rate up to its
-``MAX_RATE``. ``LANE_WORD_BITS`` equals 2 x (GT/s at ``MAX_RATE``) because ``lclk`` is
-500 MHz: at ``MAX_RATE`` the front end takes one lane word per ``lclk``; at each rate step below
-it takes one word every 2, 4 cycles (``fe_tx_word_valid`` marks those cycles, rate section of
-the logical PHY).
+Rate ladder: index 0 is 2 GT/s, 1 is 4 GT/s, 2 is 8 GT/s, 3 is 16 GT/s. A die supports every
+rate up to its ``MAX_RATE``. ``LANE_WORD_BITS`` equals 2 x (GT/s at ``MAX_RATE``) because
+``lclk`` is 500 MHz: at ``MAX_RATE`` the front end takes one lane word per ``lclk``; at each
+rate step below it takes one word every 2, 4, 8 cycles (``fe_tx_word_valid`` marks those
+cycles, rate section of the logical PHY). 16 GT/s (``MAX_RATE`` 3, 32-bit lane words) is built
+in the logical PHY and the LTSM and tested in PHY pair benches; neither shipped configuration
+uses it (scope, below).
 
 Derived values (``dnb_cfg_pkg`` functions, written out for the two configurations):
 
@@ -154,8 +156,11 @@ Raw lane bandwidth / direction  ``NUM_MODULES*LANES*rate/8``                128G
 Elaboration checks (``dnb_cfg_pkg::cfg_check``, called from every unit's top and from
 ``dnb_d2d_top``; one ``$error`` per rule): ``NUM_MODULES`` in {1, 2, 4}; ``LANES`` in {16, 64};
 ``LANES`` = 64 if and only if ``PKG_ADVANCED``; ``SPARES`` at most ``LANES/8`` and at least 1;
-``MAX_RATE`` 1 or 2; ``LANE_WORD_BITS`` = ``4 << MAX_RATE`` (2 x GT/s, so 8 or 16); ``FDI_BYTES`` in {64, 256}; ``RDI_BYTES`` a multiple of 4
-and at most ``FDI_BYTES``; ``AXI_DATA_BITS`` = ``STREAM_DATA_BITS`` in {256, 512, 1024} and
+``MAX_RATE`` 1, 2 or 3; ``LANE_WORD_BITS`` = ``4 << MAX_RATE`` (2 x GT/s, so 8, 16 or 32);
+``FDI_BYTES`` in {64, 256}; ``RDI_BYTES`` a multiple of 4 and at most ``FDI_BYTES`` (with its
+own message at ``MAX_RATE`` 3, where a 16-lane module alone is 64 bytes per ``lclk``: one
+16-lane module on the 64-byte datapath, four 16-lane modules or one 64-lane module on the
+256-byte one); ``AXI_DATA_BITS`` = ``STREAM_DATA_BITS`` in {256, 512, 1024} and
 ``AXI_DATA_BITS/8`` at most ``FDI_BYTES``; ``AXI_ADDR_BITS`` in 32..48; ``RETRY_DEPTH`` a power
 of two from 8 to 64; ``OUTSTANDING`` a power of two from 4 to 64; ``DESKEW_DEPTH`` a power of
 two from 4 to 32; ``CREDIT_SLOTS`` a power of two, at least 4 x ``BEAT_SLOTS`` + 16 and at most
@@ -172,7 +177,11 @@ Scope of this release
 ---------------------
 
 Out of this release, as the requirements' next-release list says: four-module aggregation with
-module failover (``NUM_MODULES`` = 4 elaborates but is not tested), 16 GT/s, a
-latency-optimized flit format, margin sweeps, FEC, sideband-only management and debug hub.
+module failover (``NUM_MODULES`` = 4 elaborates but is not tested), a latency-optimized flit
+format, margin sweeps, FEC, sideband-only management and debug hub. Of 16 GT/s with 32-bit
+lane words, the logical PHY and the LTSM are built (rate index 3, the cadence down to a word
+per 8 cycles, mixed pairs with 16- and 8-bit partners) and tested in PHY pair benches; the
+adapter and the top level have not been built or run at 16 GT/s, and no shipped configuration
+uses it.
 In the 68-byte format each FDI cycle carries at most one flit (64 bytes of payload), also at
 Baseband-DFE: that format trades bandwidth for compatibility and has no throughput target.

@@ -231,7 +231,8 @@ track lanes are not scrambled.
 
 Resynchronization: every ``SCR_SYNC_WORDS``-th (16th) data word since the last reseed carries
 the sync valid word ``vld_sync_word`` instead of all ones: its last byte is ``SCR_SYNC_BYTE``
-(``8'hE7``) and every other byte all ones (``16'hE7FF`` at ``W`` = 16, ``8'hE7`` at ``W`` = 8),
+(``8'hE7``) and every other byte all ones (``32'hE7FFFFFF`` at ``W`` = 32, ``16'hE7FF`` at
+``W`` = 16, ``8'hE7`` at ``W`` = 8),
 so a receiver with another lane word width finds it in the same byte; it is a data word by the
 majority rule and 2 bits away from all ones. After sending it the transmitter reloads every LFSR with its seed; after
 receiving a data word whose module-0 valid word equals it exactly, the receiver does the same.
@@ -265,9 +266,9 @@ Pattern              Definition
                      all ones (the marker) on every lane in the same cycle, then zero words;
                      the receiver takes an all-ones word as the marker only after a word
                      that is not all ones on the same lane (narrow mode: the first all-ones
-                     byte after a byte that is not all ones)
+                     partner word after a byte that is not all ones)
 ``PAT_TRACK``        track lane at all times while the mainband is on: ``16'hAAAA``
-                     (``8'hAA`` at ``W`` = 8)
+                     (``8'hAA`` at ``W`` = 8, ``32'hAAAAAAAA`` at ``W`` = 32)
 ===================  =====================================================================
 
 Sideband packets

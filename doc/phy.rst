@@ -38,7 +38,9 @@ remove about 17,700 flops of deskew storage (138 lanes x 8 words x 16 bits) at B
 once a package skew figure of 5 words or less is known. In a mixed pair (below) the budget is
 counted in the receiver's words at the link rate: a 16-bit receiver at rate 1 holds two of the
 partner's bytes per entry (4 ns each), an 8-bit receiver one byte (2 ns): with 8 entries,
-10 ns towards the 8-bit die and 20 ns towards the 16-bit die.
+10 ns towards the 8-bit die and 20 ns towards the 16-bit die. A 32-bit receiver (``MAX_RATE``
+3) holds four of the partner's bytes per entry: 2 ns at 16 GT/s, 4 ns at the 8 GT/s of a
+16-bit partner, 8 ns at the 4 GT/s of an 8-bit partner.
 
 Lane numbering
 --------------
@@ -111,31 +113,35 @@ This layout keeps the byte stream of each link lane the same on both dies of a m
 Mixed pairs
 -----------
 
-Two dies may differ in ``MAX_RATE`` (so in ``LANE_WORD_BITS``: 8 at MAX_RATE 1, 16 at 2) and in
-``NUM_MODULES``; lanes per module and spares must be equal (MB_PARAM fails otherwise). They
-train to the lower rate, on the modules both have. Everything on a lane is defined on its bit
-stream (bit ``j`` of a word sent ``j``-th), in bytes: the training patterns repeat per byte
-(formats section), the valid lane is one byte of ones per data byte, and the data bytes of a
-lane are in word order. A die with 16-bit words runs rate 1 with a word every second cycle
-(the cadence below), the partner with 8-bit words one word per cycle, so the line carries the
-same bits.
+Two dies may differ in ``MAX_RATE`` (so in ``LANE_WORD_BITS``: 8 at MAX_RATE 1, 16 at 2, 32
+at 3) and in ``NUM_MODULES``; lanes per module and spares must be equal (MB_PARAM fails
+otherwise). They train to the lower rate, on the modules both have. Everything on a lane is
+defined on its bit stream (bit ``j`` of a word sent ``j``-th), in bytes: the training patterns
+repeat per byte (formats section), the valid lane is one byte of ones per data byte, and the
+data bytes of a lane are in word order. A die with 16-bit words runs rate 1 with a word every
+second cycle (the cadence below), the partner with 8-bit words one word per cycle, so the line
+carries the same bits; a die with 32-bit words runs rate 2 with a word every second cycle and
+rate 1 with one every fourth.
 
-* *16-bit words towards an 8-bit receiver*: the receiving front end cuts each word into its two
-  bytes, first byte first, so the receiver sees the stream of a die of its own width; nothing
-  changes at either end.
-* *8-bit words towards a 16-bit receiver* (*narrow mode*, ``dnb_phy_ctrl_if.narrow``, set from
-  MB_PARAM when the partner's word width is smaller): the front end joins two of the partner's
-  words into one, at a byte phase it does not know, and the partner sends data, idle and sync
-  words one byte at a time. The receiver takes the deskew marker per byte (receive, step 1) and
-  realigns each lane's later words to the byte after it, so all lanes and modules hold the
-  partner's bytes in step; after the deskew a *packing stage* (``dnb_phy_rx_pack``) collects
-  the data bytes, two to a word, in order across idle bytes, by the valid lane's per-byte data
-  flags: every word after it is a whole data word, as from a 16-bit transmitter. A sync byte
-  (``SCR_SYNC_BYTE``, the last byte of the sync valid word) always ends a word, and the
-  transmitter's sync period (``SCR_SYNC_WORDS`` of its words) is an even number of bytes, so
-  a correct stream always fills the word there and a lost byte costs at most one
-  resynchronization period. The receiver's chunk takes two of the partner's, which may come
-  with idle words between them.
+* *Wider words towards a narrower receiver*: the receiving front end cuts each word into two
+  or four words of its own width, first bytes first, so the receiver sees the stream of a die
+  of its own width; nothing changes at either end.
+* *Narrower words towards a wider receiver* (*narrow mode*, ``dnb_phy_ctrl_if.narrow``: log2
+  of the width ratio, 1 for 8 against 16 or 16 against 32 bits, 2 for 8 against 32; set from
+  MB_PARAM when the partner's word width is smaller): the front end joins two or four of the
+  partner's words into one, at a phase it does not know (the partner's words start at
+  multiples of their own byte count within the receiver's word), and the partner sends data,
+  idle and sync words in its own bytes. The receiver takes the deskew marker per partner word
+  (receive, step 1) and realigns each lane's later words to the byte after it, so all lanes
+  and modules hold the partner's bytes in step; after the deskew a *packing stage*
+  (``dnb_phy_rx_pack``) collects the data bytes, ``W/8`` to a word, in order across idle
+  bytes, by the valid lane's per-byte data flags: every word after it is a whole data word,
+  as from a transmitter of the receiver's width. A sync byte (``SCR_SYNC_BYTE``, the last byte
+  of the sync valid word) always ends a word, and the transmitter's sync period
+  (``SCR_SYNC_WORDS`` of its words: 16 or 32 bytes) is a multiple of the receiver's word
+  bytes, so a correct stream always fills the word there and a lost byte costs at most one
+  resynchronization period. The receiver's chunk takes two or four of the partner's, which
+  may come with idle words between them.
 * *Fewer link modules than this die* (``link_modules``, from MB_PARAM): the transmitter sends
   the shares in turn (striping) and the receiver collects the phases of a chunk; the
   partner's smaller chunks may come with idle words between them. Modules ``ML ..
@@ -153,10 +159,12 @@ Rate and cadence
 
 Lane words are ``LANE_WORD_BITS`` wide at every rate; the rate only sets how often the front end
 takes one (``tx_word_valid``): every cycle at rate ``MAX_RATE``, every 2nd cycle one rate lower,
-every 4th two lower. At Baseband-DFE (16-bit words) 8 GT/s is a word per cycle, 4 GT/s one per
-2 cycles and 2 GT/s one per 4; at RF-control (8-bit words) 4 GT/s is a word per cycle and
-2 GT/s one per 2. The PHY TX makes this cadence from ``pc.rate`` with a 2-bit counter and a
-registered cadence flag (it enables every lane register), and accepts an RDI chunk
+every 4th two lower, every 8th three lower. At Baseband-DFE (16-bit words) 8 GT/s is a word per
+cycle, 4 GT/s one per 2 cycles and 2 GT/s one per 4; at RF-control (8-bit words) 4 GT/s is a
+word per cycle and 2 GT/s one per 2; a die with ``MAX_RATE`` 3 (32-bit words) runs 16 GT/s at
+a word per cycle down to 2 GT/s at one per 8. The PHY TX makes this cadence from ``pc.rate``
+with a 3-bit counter and a registered cadence flag (it enables every lane register), and
+accepts an RDI chunk
 (``tx_ready``) in the cadence cycle of a chunk's last phase (striping: every cadence cycle at
 full width on all modules, every second at half width), so the RDI bandwidth follows the rate,
 width and link modules. The front end delivers
@@ -167,7 +175,9 @@ Transmit
 
 Per cadence cycle: stripe the chunk (or its half) into logical lane words and XOR each with its
 scrambler keystream (the LFSR state register, advanced by ``LANE_WORD_BITS`` steps per data
-word, formats section), then through the lane map's shift level. The output stage chooses data,
+word, formats section; a 32-bit word, wider than the 23-bit state, takes its last 9 keystream
+bits from a look-ahead register loaded and advanced with the state), then through the lane
+map's shift level. The output stage chooses data,
 training pattern (per link lane, from ``dnb_phy_pattern_gen``) or zero, applies reversal (a 2:1
 mux per physical lane with a registered select) and registers the lanes, the valid lane (all
 ones for a data word, the sync valid word on every 16th data word, zeros when no chunk was
@@ -201,10 +211,13 @@ Receive
    together, unaligned. On ``deskew_start`` every FIFO is emptied and each lane in use drops
    every word up to and including its marker, then stores every later word. The *marker* is an
    all-ones word whose previous word on the same lane was not all ones, so a lane stuck at ones
-   never shows one. In narrow mode it is the first all-ones byte whose previous byte was not
-   all ones, and the lane stores its later words realigned to start at the byte after it (a
-   2:1 byte mux per lane with a select registered at the marker; the previous word's second
-   byte is held). The valid lane stores its data flag per byte as well (more than 4 of the
+   never shows one. In narrow mode it is the first partner word of all-ones bytes (one byte
+   from an 8-bit partner; two, at byte 0 or 2, from a 16-bit partner of a 32-bit receiver)
+   whose previous byte was not all ones, and the lane stores its later words realigned to
+   start at the byte after the marker (a 2:1 byte mux per lane at 16-bit words, 4:1 at 32,
+   with a select registered at the marker; the previous word's last bytes are held). The
+   marker ends within its word, since the partner's words start at multiples of their byte
+   count. The valid lane stores its data flag per byte as well (more than 4 of the
    byte's 8 bits ones). A FIFO thus holds only words sent after the marker, and all FIFOs in use
    are read in lock-step, in the cycles in which every one of them holds a word: the first read
    already takes words of the same transmit cycle from every lane of every module, and so does
@@ -292,7 +305,7 @@ Timing structure
 
 Every stage holds at most one of: the 16:1 deskew FIFO read with the ``SPARES+1`` lane map
 level and the descrambler XOR, the stripe mux with the scrambler XOR, the map level and the
-mode and reversal muxes, a 16-bit compare or a 16-bit saturating increment; every wide select
+mode and reversal muxes, a lane word compare (up to 32 bits) or a 16-bit saturating increment; every wide select
 (map, reversal, width, half, mode) comes from a register. The deskew's lock-step read strobe is computed a
 cycle ahead (from each FIFO's next occupancy and the next lanes in use) and registered per
 module, so the strobe that reaches every lane's FIFO and the receive datapath comes from a
@@ -305,11 +318,14 @@ the transmit share select (one-hot per module) is registered
 with the phase it belongs to and sits after the 3:1 stripe mux (an AND-OR of at most
 ``NUM_MODULES`` shares, 2 at Baseband-DFE, none with one module); the receive destripe is a
 ``3 * (log2(NUM_MODULES) + 1)``-input byte mux (3 with one module, 6 at Baseband-DFE) with
-load enables from the registered phase; the narrow-mode realign is a 2:1 byte mux before the
-FIFO write, and the packing stage holds the valid lane's per-byte flags from the FIFO read, a
-3:1 byte select per lane and its output register (the datapath then takes the packing register
-or the FIFO head by a registered select, a 2:1 mux ahead of the lane map level). These muxes
-have not been timed: ``make synth`` was not run for this change. Not done here: the RDI between adapter and PHY is not registered at the
+load enables from the registered phase; the narrow-mode realign is a 2:1 byte mux (4:1 at
+32-bit words) before the FIFO write, and the packing stage holds the valid lane's per-byte
+flags from the FIFO read, a 3:1 byte select per lane (5:1 at 32-bit words: a held byte or one
+of the read's four, with selects computed once for all lanes from the four byte flags) and
+its output register (the datapath then takes the packing register or the FIFO head by a
+registered select, a 2:1 mux ahead of the lane map level). These muxes have not been timed:
+``make synth`` was not run for these changes, and no configuration with 32-bit lane words
+has been synthesized. Not done here: the RDI between adapter and PHY is not registered at the
 boundary at Baseband-DFE (the PHY TX takes ``tx_data`` combinationally into its stripe, XOR,
 lane map, mode and reversal stage; the two units are to be timed together). Lane counts of the pattern compare are
 two-stage population counts.
@@ -317,9 +333,10 @@ two-stage population counts.
 Limitations
 -----------
 
-* Mixed pairs (above) need the same lanes per module and spares; word widths are 8 and 16
-  bits only. A partner with 8-bit words and a die with 32-bit words (next release) would need
-  a 4:1 realign and a wider packing stage.
+* Mixed pairs (above) need the same lanes per module and spares; word widths are 8, 16 and
+  32 bits. 32-bit lane words (16 GT/s, ``MAX_RATE`` 3) are tested in PHY pair benches only
+  (one 16-lane module, and against 16- and 8-bit partners); no shipped configuration uses
+  them, and the adapter and the top level have not been built or run at 16 GT/s.
 * A module with fewer than a quarter of its lanes matching the lane ID pattern never opens its
   ``PAT_LANE_ID`` compare window (receive, step 2), so MB_REVERSAL then ends by the substate
   timeout (``ERR_TRAIN_TIMEOUT``) rather than by a failed MB_REPAIRMB exit with

@@ -42,7 +42,7 @@ Offset      Register            Access  Fields (reset value)
 ``0x000``   ``ID``              RO      [31:0] ``0x444E4231`` ("DNB1")
 ``0x004``   ``CAP0``            RO      [2:0] modules, [9:3] lanes per module, [13:10] spares,
                                         [15:14] max rate, [18:16] formats (bit 0 Raw, 1 68B,
-                                        2 256B), [23:19] lane word bits
+                                        2 256B), [24:19] lane word bits (8, 16 or 32)
 ``0x008``   ``CAP1``            RO      [7:0] retry depth, [15:8] outstanding, [27:16] credit
                                         slots, [31:28] deskew depth log2
 ``0x010``   ``CTRL``            RW      [0] LINK_EN (1), [1] IDLE_FILL (0), [3:2] RATE_CAP (max

@@ -276,7 +276,28 @@ to the lower rate on the modules both have, with
 byte-stream data checks; such a pair that cannot
 link (no usable width, no locked clock on the
 link modules) fails with ``ERR_TRAIN_FAIL`` first
-Device model of different word widths              ``phy_fe_convert``
+Device model of different word widths              ``phy_fe_convert``, ``phy_fe_convert32``
+                                                   (32-bit words against 8, 16 and 32)
+16 GT/s with 32-bit lane words, one 16-lane        ``phy_pair_r3``
+module: training to ACTIVE at rate 3 with skew
+and data both ways; stuck, dead and crossed
+lanes, reversed wiring with a lane failing after
+reversal detect, lost and dead forwarded clocks,
+a dead valid lane, a retrain that repairs a
+lane, RDI latency; a rate step down from 16 GT/s
+by bit errors (``ratestep``); rate caps 2, 1 and
+0 with the PLL relock (``mixed``, ``cap1``,
+``cap0``: a word every 2nd, 4th, 8th cycle)
+32-bit dies against 16-bit and 8-bit dies train    ``phy_mixed_r3_16``, ``phy_mixed_r3_8``
+to the lower rate (full and half width, a
+repairing retrain, byte-stream data checks); a
+pair without usable width fails
+Rate ladder from index 3 at the LTSM alone (one    ``ltsm_r3`` (``speed``, ``speed_fail``)
+step down with relock; every rate 3 to 0, then
+TRAINERROR)
+Parameter checks of 16 GT/s: MAX_RATE 3 accepted   ``phy_cfg_rate``
+where the RDI fits the flit datapath, rejected
+otherwise, word width tied to the rate
 Exclusive pairs through two dies against an        ``prot_exclusive`` (``directed``)
 exclusive monitor (EXOKAY, OKAY after a
 competing write)
@@ -637,5 +658,7 @@ counts and checks the nak during replay and the corrupted ack-carrying flit (ret
 What is not tested here
 -----------------------
 
-Four-module configurations, 16 GT/s, FEC and the other next-release features are not built.
+Four-module configurations, FEC and the other next-release features are not built. 16 GT/s is
+tested in the logical PHY and LTSM benches only: the adapter and the top level have not been
+run with 32-bit lane words, and no shipped configuration uses them.
 The gate-level run and the layout of ``make pnr`` are outside the per-landing tests.

@@ -37,9 +37,9 @@ extern "C" {
 #define DNB_REGS__CAP0__FORMATS_bp 16
 #define DNB_REGS__CAP0__FORMATS_bw 3
 #define DNB_REGS__CAP0__FORMATS_reset 0x7
-#define DNB_REGS__CAP0__LANE_WORD_BITS_bm 0xf80000
+#define DNB_REGS__CAP0__LANE_WORD_BITS_bm 0x1f80000
 #define DNB_REGS__CAP0__LANE_WORD_BITS_bp 19
-#define DNB_REGS__CAP0__LANE_WORD_BITS_bw 5
+#define DNB_REGS__CAP0__LANE_WORD_BITS_bw 6
 #define DNB_REGS__CAP0__LANE_WORD_BITS_reset 0x10
 
 // reg - dnb_regs::CAP1

@@ -17,9 +17,10 @@
 //  - tx_vld_spare, rx_vld_spare: valid repair per module (the valid lane moved to link lane
 //    PHY_LANES-1 in the transmit or receive direction).
 //  - lfsr_reset: one-cycle pulse on entry to LINKINIT that resets every scrambler to its seed.
-//  - narrow: the partner's lane words are narrower (8 bits against this die's 16); the receiver
-//    takes the deskew marker per byte and packs data bytes into words (logical PHY section,
-//    mixed lane word widths). Held from the MB_PARAM exit until RESET.
+//  - narrow: log2 of this die's lane word width over the partner's narrower one (0: not
+//    narrower; 1: 8 bits against 16, or 16 against 32; 2: 8 against 32); the receiver takes the
+//    deskew marker per byte and packs data bytes into words (logical PHY section, mixed lane
+//    word widths). Held from the MB_PARAM exit until RESET.
 //  - pll_lock, clk_lock: the LTSM's synchronized fe.pll_lock and fe.rx_clk_lock (one copy).
 //  - link_modules: the modules the link uses, minus one: modules 0 .. link_modules, the ones
 //    both dies have (NUM_MODULES - 1 until the MB_PARAM exit and with a partner of as many or
@@ -45,7 +46,7 @@ interface dnb_phy_ctrl_if #(
   logic                  [M-1:0]         rx_vld_spare;  // valid read from link lane PL-1 (RX)
   logic                  [  1:0]         rate;
   logic                                  lfsr_reset;
-  logic                                  narrow;
+  logic                  [  1:0]         narrow;
   logic                  [  1:0]         link_modules;
   logic                                  pll_lock;  // synchronized fe.pll_lock
   logic                  [M-1:0]         clk_lock;  // synchronized fe.rx_clk_lock

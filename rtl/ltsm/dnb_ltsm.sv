@@ -119,7 +119,7 @@ module dnb_ltsm #(
   logic        [          1:0] agreed_rate;
   logic                        agreed_half;
   logic                        param_bad;
-  logic                        narrow;
+  logic        [          1:0] narrow;
   logic        [          1:0] link_modules;
   logic        [        M-1:0] mod_act;  // modules the link uses
   logic        [        M-1:0] clk_lock_act;  // forwarded clocks locked, unused modules as locked

@@ -3,8 +3,8 @@
 // Function: MB_PARAM agrees the rate (the lower of the partner's offer and the local maximum
 //   after CTRL.RATE_CAP) and the width (half if either side offers half width only) from the
 //   partner's request, and checks the partner's lane count and spares. The agreed values, the
-//   link modules (the lower module count) and the narrow flag (the partner's lane words
-//   narrower than this die's) become current when MB_PARAM is left. MB_REVERSAL takes
+//   link modules (the lower module count) and the narrow code (log2 of this die's lane word
+//   width over the partner's narrower one) become current when MB_PARAM is left. MB_REVERSAL takes
 //   the partner's reversal verdict as the transmit reversal; MB_REPAIRMB and MT_REPAIR take
 //   the width decision and, at half width, the half per module; MT_LINKSPEED steps the rate
 //   down by one when it branches to MT_SPEEDIDLE, back to the width of MB_REPAIRMB. MB_CAL and
@@ -47,9 +47,9 @@ module dnb_ltsm_rate #(
     output logic                        [  1:0] agreed_rate_o,
     output logic                                agreed_half_o,
     output logic                                param_bad_o,
-    // Partner's lane words narrower than this die's; modules the link uses, minus one (both
-    // from the MB_PARAM exit until RESET)
-    output logic                                narrow_o,
+    // Partner's lane words narrower than this die's (log2 of the width ratio); modules the
+    // link uses, minus one (both from the MB_PARAM exit until RESET)
+    output logic                        [  1:0] narrow_o,
     output logic                        [  1:0] link_modules_o,
     // Current rate, rate on the front end, width, reversal
     output logic                        [  1:0] cur_rate_o,
@@ -73,8 +73,8 @@ module dnb_ltsm_rate #(
   logic [          1:0] agreed_rate_q;
   logic                 agreed_half_q;
   logic                 param_bad_q;
-  logic                 agreed_narrow_q;
-  logic                 narrow_q;
+  logic [          1:0] agreed_narrow_q;
+  logic [          1:0] narrow_q;
   logic [          1:0] agreed_modules_q;
   logic [          1:0] link_modules_q;
   logic [          1:0] cur_rate_q;
@@ -101,12 +101,14 @@ module dnb_ltsm_rate #(
     assign part_fewer = (act_info_i.modules_m1 < ModulesM1);
   end
 
-  // The partner's lane words are narrower than this die's (never with 8-bit words here).
-  logic part_narrower;
+  // The partner's lane words are narrower than this die's (never with 8-bit words here): log2
+  // of the width ratio, 1 or 2 (8 bits against 16 or 32, 16 against 32).
+  logic [1:0] part_narrower;
   if (WordCode == 2'd0) begin : g_narrowest
-    assign part_narrower = 1'b0;
+    assign part_narrower = 2'd0;
   end else begin : g_wider
-    assign part_narrower = (act_info_i.word_code < WordCode);
+    assign part_narrower = (act_info_i.word_code < WordCode) ? WordCode - act_info_i.word_code
+                                                              : 2'd0;
   end
 
   // MB_PARAM: agreed values from the partner's request. Both dies compute the same minimum.
@@ -115,7 +117,7 @@ module dnb_ltsm_rate #(
       agreed_rate_q    <= '0;
       agreed_half_q    <= 1'b0;
       param_bad_q      <= 1'b0;
-      agreed_narrow_q  <= 1'b0;
+      agreed_narrow_q  <= '0;
       agreed_modules_q <= ModulesM1;
     end else if (act_req_i && (state_i == LT_MB_PARAM)) begin
       agreed_narrow_q <= part_narrower;
@@ -137,7 +139,7 @@ module dnb_ltsm_rate #(
       rm_half_q      <= 1'b0;
       rm_upper_q     <= '0;
       reverse_q      <= '0;
-      narrow_q       <= 1'b0;
+      narrow_q       <= '0;
       link_modules_q <= ModulesM1;
     end else if (state_chg_i) begin
       unique case (state_i)

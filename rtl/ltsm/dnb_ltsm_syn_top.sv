@@ -31,7 +31,7 @@ module dnb_ltsm_syn_top #(
     output logic [PHY_M-1:0] phy_rx_vld_spare,
     output logic [1:0] phy_rate,
     output logic phy_lfsr_reset,
-    output logic phy_narrow,
+    output logic [1:0] phy_narrow,
     output logic [1:0] phy_link_modules,
     output logic phy_pll_lock,
     output logic [PHY_M-1:0] phy_clk_lock,

@@ -14,8 +14,10 @@
 //   valid framing loss (health_evt_o, one pulse); FIFOs are emptied and run as PASS. mb_off_i
 //   (mainband off) takes SEARCH back to PASS.
 // Lanes in use: the lanes the receive map uses (used_i) not mapped out, and every valid lane
-//   (from link lane PL-1 with vld_spare_i[m]). Narrow mode (narrow_i): the marker is a byte,
-//   and each lane's later words are realigned to the byte after it; framing checks per byte.
+//   (from link lane PL-1 with vld_spare_i[m]). Narrow mode (narrow_i, log2 of this die's word
+//   width over the partner's): the marker is one partner word of all-ones bytes after a byte
+//   that is not all ones, and each lane's later words are realigned to the byte after it (a
+//   WB:1 byte select); framing checks per byte.
 // Latency: a word written in cycle t is on head_*_o with rd_o in t+1 at zero skew; head_*_o is
 //   combinational from the FIFO arrays; rd_o from a register per module. Reset: synchronous.
 module dnb_phy_deskew #(
@@ -33,8 +35,9 @@ module dnb_phy_deskew #(
     input  logic [M-1:0][  W-1:0]        rx_vld_lane_i,
     // Valid repair: module m's valid words come on link lane PL-1
     input  logic [M-1:0]                 vld_spare_i,
-    // Narrow mode: the partner's lane words are 8 bits (logical PHY, mixed lane word widths)
-    input  logic                         narrow_i,
+    // Narrow mode: log2 of this die's lane word width over the partner's (logical PHY, mixed
+    // lane word widths; 0: the partner's words are not narrower)
+    input  logic [  1:0]                 narrow_i,
     // Modules the link uses (the modules both dies have); the others take no part
     input  logic [M-1:0]                 mod_act_i,
     // Control (LTSM)
@@ -74,9 +77,12 @@ module dnb_phy_deskew #(
   localparam int unsigned NLanes = M * (PL + 1);
   localparam int unsigned WB = W / 8;
 
-  if (!(WB inside {1, 2})) begin : g_chk_w
-    $error("dnb_phy_deskew: LANE_WORD_BITS must be 8 or 16");
+  if (!(WB inside {1, 2, 4})) begin : g_chk_w
+    $error("dnb_phy_deskew: LANE_WORD_BITS must be 8, 16 or 32");
   end
+
+  logic narrow;
+  assign narrow = (narrow_i != '0);
 
   typedef enum logic [2:0] {
     DS_PASS    = 3'd0,
@@ -161,7 +167,7 @@ module dnb_phy_deskew #(
       localparam int unsigned Width = (p == PL) ? W + 1 + WB : W;
       logic [    W-1:0] raw;  // the word as received
       logic [    W-1:0] word;  // the word realigned to the marker (narrow mode)
-      logic             mk_any;  // narrow mode: marker in either byte
+      logic             mk_any;  // narrow mode: marker in some byte
       logic             last_ones;  // the word's last byte (narrow mode) or the word all ones
       logic [Width-1:0] in_data;
       logic [Width-1:0] out_data;
@@ -223,13 +229,78 @@ module dnb_phy_deskew #(
             phase_q <= 1'b0;
           end else if ((state_q == DS_SEARCH) && rx_word_valid_i[m] && in_use[N] && !seen_q[N]
                        && marker_in[N]) begin
-            phase_q <= narrow_i && mk_lo;
+            phase_q <= narrow && mk_lo;
           end
         end
         assign word      = phase_q ? {raw[7:0], hold_q} : raw;
         assign mk_lo     = (&raw[7:0]) && !prev_ones_q[N];
         assign mk_any    = mk_lo || ((&raw[15:8]) && !(&raw[7:0]));
-        assign last_ones = narrow_i ? (&raw[15:8]) : (&raw);
+        assign last_ones = narrow ? (&raw[15:8]) : (&raw);
+      end else if (WB == 4) begin : g_realign4
+        // Partner words of PB = 4 >> narrow_i bytes (2 or 1) land on multiples of PB bytes.
+        // The marker is the first partner word of all-ones bytes at byte j (j a multiple of
+        // PB) whose previous byte is not all ones; the lane's data starts at byte j + PB
+        // (at most 4: the partner word ends within this word), so with phase p = (j + PB) mod 4
+        // every later word written is {this word's bytes 0 .. p-1, the last word's bytes p ..
+        // 3}. The select is a register set with the marker, before any word is stored.
+        logic [23:0] hold_q;  // the last word's bytes 1 .. 3
+        logic [ 1:0] phase_q;
+        logic [ 3:0] byte_ones;
+        logic [ 3:0] mk_at;  // a marker starts at byte j
+        logic [ 1:0] mk_phase;
+        always_ff @(posedge clk_i) begin
+          if (rx_word_valid_i[m]) begin
+            hold_q <= raw[31:8];
+          end
+        end
+        for (genvar j = 0; j < 4; j++) begin : g_byte
+          assign byte_ones[j] = &raw[8*j+:8];
+        end
+        always_comb begin
+          mk_at[0] = byte_ones[0] && !prev_ones_q[N];
+          mk_at[1] = byte_ones[1] && !byte_ones[0];
+          mk_at[2] = byte_ones[2] && !byte_ones[1];
+          mk_at[3] = byte_ones[3] && !byte_ones[2];
+          if (narrow_i == 2'd1) begin
+            // 16-bit partner words: both bytes of the word ones, at bytes 0 and 2 only.
+            mk_at[0] = mk_at[0] && byte_ones[1];
+            mk_at[2] = mk_at[2] && byte_ones[3];
+            mk_at[1] = 1'b0;
+            mk_at[3] = 1'b0;
+          end
+        end
+        // Phase of the first marker byte: (j + PB) mod 4.
+        always_comb begin
+          if (narrow_i == 2'd1) begin
+            mk_phase = mk_at[0] ? 2'd2 : 2'd0;
+          end else if (mk_at[0]) begin
+            mk_phase = 2'd1;
+          end else if (mk_at[1]) begin
+            mk_phase = 2'd2;
+          end else if (mk_at[2]) begin
+            mk_phase = 2'd3;
+          end else begin
+            mk_phase = 2'd0;
+          end
+        end
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni || deskew_start_i) begin
+            phase_q <= 2'd0;
+          end else if ((state_q == DS_SEARCH) && rx_word_valid_i[m] && in_use[N] && !seen_q[N]
+                       && marker_in[N]) begin
+            phase_q <= narrow ? mk_phase : 2'd0;
+          end
+        end
+        always_comb begin
+          unique case (phase_q)
+            2'd1:    word = {raw[7:0], hold_q};
+            2'd2:    word = {raw[15:0], hold_q[23:8]};
+            2'd3:    word = {raw[23:0], hold_q[23:16]};
+            default: word = raw;
+          endcase
+        end
+        assign mk_any    = |mk_at;
+        assign last_ones = narrow ? byte_ones[3] : (&raw);
       end else begin : g_no_realign
         assign word      = raw;
         assign mk_any    = 1'b0;
@@ -245,7 +316,7 @@ module dnb_phy_deskew #(
                                           || ((lane_count[N] != '0) && !pop[N]));
       // A marker follows a word (narrow mode: a byte) that is not all ones: a lane stuck at
       // ones never shows one.
-      assign marker_in[N] = narrow_i ? mk_any : ((&raw) && !prev_ones_q[N]);
+      assign marker_in[N] = narrow ? mk_any : ((&raw) && !prev_ones_q[N]);
       // Mapped out: a data lane in use without its marker at the deadline, or overflowing
       // outside data mode (in data mode an overflow is a health event instead).
       assign map_out[N]   = !is_vld[N] && in_use[N]
@@ -384,7 +455,7 @@ module dnb_phy_deskew #(
       assign vb          = head_vld_o[m][8*j+:8];
       assign byte_bad[j] = (|vb) && !(&vb) && (vb != dnb_pkg::SCR_SYNC_BYTE);
     end
-    assign frm_bad[m] = mod_act_i[m] && (narrow_i ? (|byte_bad)
+    assign frm_bad[m] = mod_act_i[m] && (narrow ? (|byte_bad)
                                                   : ((|head_vld_o[m]) && !(&head_vld_o[m])
                                                      && (head_vld_o[m] != SyncVld)));
   end

@@ -37,8 +37,8 @@ module dnb_phy_pattern_gen #(
 );
   import dnb_pkg::*;
 
-  if (!(W == 8 || W == 16)) begin : g_chk_w
-    $error("dnb_phy_pattern_gen: LANE_WORD_BITS must be 8 or 16");
+  if (!(W inside {8, 16, 32})) begin : g_chk_w
+    $error("dnb_phy_pattern_gen: LANE_WORD_BITS must be 8, 16 or 32");
   end
 
   // Zero words sent before the deskew marker, so that the receivers' marker search starts on a

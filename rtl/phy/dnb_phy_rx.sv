@@ -48,8 +48,9 @@ module dnb_phy_rx #(
     input  logic              [      M-1:0]                half_upper_i,
     input  logic              [      M-1:0]                vld_spare_i,
     input  logic                                           lfsr_reset_i,
-    // Narrow mode: the partner's lane words are 8 bits (mixed lane word widths)
-    input  logic                                           narrow_i,
+    // Narrow mode: log2 of this die's lane word width over the partner's (mixed lane word
+    // widths; 0: the partner's words are not narrower)
+    input  logic              [        1:0]                narrow_i,
     // Modules the link uses, minus one (the modules both dies have: 0 .. link_modules_i)
     input  logic              [        1:0]                link_modules_i,
     input  logic              [        7:0]                err_max_i,
@@ -158,8 +159,8 @@ module dnb_phy_rx #(
   );
 
   // Narrow-mode packing -----------------------------------------------------------------------
-  // Aligned reads of a partner with 8-bit words are packed two data bytes to a word; otherwise
-  // the FIFO heads pass through. Everything after this point sees whole data words.
+  // Aligned reads of a partner with narrower words are packed, data bytes in order, to whole
+  // words; otherwise the FIFO heads pass through. Everything after this point sees whole data words.
   logic [M-1:0]                pk_rd;
   logic [M-1:0][PL-1:0][W-1:0] pk_lane;
   logic [M-1:0][ W-1:0]        pk_vld;
@@ -275,7 +276,7 @@ module dnb_phy_rx #(
     end
     assign vword_ok = (head_vld[m] == '0) || (head_vld[m] == '1) || (head_vld[m] == SyncVld);
     assign frm_err[m] = aligned && rd[m] && data_mode_i && !map_busy
-                        && !(narrow_i ? (&vbyte_ok) : vword_ok);
+                        && !((narrow_i != '0) ? (&vbyte_ok) : vword_ok);
   end
 
   for (genvar m = 0; m < M; m++) begin : g_unmap_m
@@ -311,7 +312,7 @@ module dnb_phy_rx #(
 
   assign ph_last    = ((3'd1 << fold_log) << half_width_i) - 3'd1;
   assign last_phase = (ph_q == ph_last);
-  assign split      = narrow_i || (fold_log != 2'd0);
+  assign split      = (narrow_i != '0) || (fold_log != 2'd0);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || lfsr_reset_i || sync_word || (idle_word && !split)) begin

@@ -49,7 +49,7 @@ module dnb_phy_syn_top #(
     input logic [PC_M-1:0] pc_rx_vld_spare,
     input logic [1:0] pc_rate,
     input logic pc_lfsr_reset,
-    input logic pc_narrow,
+    input logic [1:0] pc_narrow,
     input logic [1:0] pc_link_modules,
     input logic pc_pll_lock,
     input logic [PC_M-1:0] pc_clk_lock,

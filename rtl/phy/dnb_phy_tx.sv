@@ -1,9 +1,9 @@
 // dnb_phy_tx: logical PHY transmit (logical PHY section, transmit): cadence, RDI chunk accept,
 // striping, per-logical-lane scrambling, lane map, reversal, training patterns, output register.
 //
-// Cadence: a 2-bit counter gives a word slot every cycle at MAX_RATE, every 2nd cycle one rate
-//   lower, every 4th two lower; a slot loads the output register, and fe_tx_word_valid_o is
-//   high in the next cycle, while the new words are on the lanes.
+// Cadence: a 3-bit counter gives a word slot every cycle at MAX_RATE, every 2nd cycle one rate
+//   lower, every 4th two lower, every 8th three lower; a slot loads the output register, and
+//   fe_tx_word_valid_o is high in the next cycle, while the new words are on the lanes.
 // Handshake: tx_ready_o in a slot of TXM_DATA once the lane map is settled; at half width every
 //   second word (the low half goes out in the first slot while tx_valid_i is held, the high half
 //   in the next, which is the handshake). tx_valid_i and tx_data_i hold until tx_ready_o.
@@ -68,17 +68,22 @@ module dnb_phy_tx #(
   end
 
   // Cadence ------------------------------------------------------------------------------------
-  logic [1:0] cad_q;
-  logic [1:0] cad_next;
-  logic [1:0] cad_mask;
-  logic       slot_q;
-  logic       slot;
+  localparam int unsigned CadBits = 3;
+  logic [CadBits-1:0] cad_q;
+  logic [CadBits-1:0] cad_next;
+  logic [CadBits-1:0] cad_mask;
+  logic               slot_q;
+  logic               slot;
 
   // Slots every 2^(MAX_RATE - rate) cycles; a rate above MAX_RATE counts as MAX_RATE.
   always_comb begin
-    cad_mask = 2'b00;
+    cad_mask = '0;
     if (rate_i < MaxRate) begin
-      cad_mask = ((MaxRate - rate_i) == 2'd1) ? 2'b01 : 2'b11;
+      unique case (MaxRate - rate_i)
+        2'd1:    cad_mask = 3'b001;
+        2'd2:    cad_mask = 3'b011;
+        default: cad_mask = 3'b111;
+      endcase
     end
   end
 
@@ -92,7 +97,7 @@ module dnb_phy_tx #(
       slot_q <= 1'b1;
     end else begin
       cad_q  <= cad_next;
-      slot_q <= ((cad_next & cad_mask) == 2'b00);
+      slot_q <= ((cad_next & cad_mask) == '0);
     end
   end
 

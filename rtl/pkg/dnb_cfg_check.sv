@@ -19,7 +19,7 @@ module dnb_cfg_check #(
     $error("dnb_cfg: SPARES must be from 1 to LANES/8");
   end
   if (!cfg_rule(CFG, 4)) begin : g_rate
-    $error("dnb_cfg: MAX_RATE must be 1 (4 GT/s) or 2 (8 GT/s)");
+    $error("dnb_cfg: MAX_RATE must be 1 (4 GT/s), 2 (8 GT/s) or 3 (16 GT/s)");
   end
   if (!cfg_rule(CFG, 5)) begin : g_word
     $error("dnb_cfg: LANE_WORD_BITS must be 4 << MAX_RATE (2 bits per lane per clock per GT/s)");
@@ -56,5 +56,9 @@ module dnb_cfg_check #(
   end
   if (!cfg_rule(CFG, 16)) begin : g_gearbox_acc
     $error("dnb_cfg: 68-byte flits must be larger than an RDI chunk or fit the chunk queue");
+  end
+  if (!cfg_rule(CFG, 17)) begin : g_rate16
+    // 16 GT/s carries 32-bit lane words: a 16-lane module alone fills a 64-byte datapath.
+    $error("dnb_cfg: MAX_RATE 3 (32-bit lane words) needs NUM_MODULES*LANES*4 <= FDI_BYTES");
   end
 endmodule

@@ -12,7 +12,7 @@ package dnb_cfg_pkg;
     int unsigned NUM_MODULES;       // 1, 2 or 4
     int unsigned LANES;             // data lanes per module: 16 or 64
     int unsigned SPARES;            // spare lanes per module
-    int unsigned MAX_RATE;          // highest rate index: 1 = 4 GT/s, 2 = 8 GT/s
+    int unsigned MAX_RATE;          // highest rate index: 1 = 4, 2 = 8, 3 = 16 GT/s
     int unsigned LANE_WORD_BITS;    // bits per lane per link clock at MAX_RATE
     int unsigned FDI_BYTES;         // flit datapath width: 64 or 256
     int unsigned AXI_DATA_BITS;     // AXI4 data width
@@ -141,7 +141,7 @@ package dnb_cfg_pkg;
   // Elaboration-time checks: returns 0 when every rule holds. Units call it as
   //   if (dnb_cfg_pkg::cfg_errors(CFG) != 0) begin : g_cfg_err $error(...); end
   // and also evaluate cfg_rule() per rule to print which one failed.
-  localparam int unsigned NUM_CFG_RULES = 17;
+  localparam int unsigned NUM_CFG_RULES = 18;
 
   // The receive gearbox's flit-size rules (adapter section), mirrored here so that this check
   // rejects every configuration a unit rejects.
@@ -166,7 +166,7 @@ package dnb_cfg_pkg;
       1: return c.LANES inside {16, 64};
       2: return (c.LANES == 64) == (c.PKG_ADVANCED == 1);
       3: return c.SPARES >= 1 && c.SPARES <= c.LANES / 8;
-      4: return c.MAX_RATE inside {1, 2};
+      4: return c.MAX_RATE inside {1, 2, 3};
       5: return c.LANE_WORD_BITS == (4 << c.MAX_RATE);
       6: return c.FDI_BYTES inside {64, 256};
       7: return (rdi_bytes(c) % 4 == 0) && (rdi_bytes(c) <= c.FDI_BYTES);
@@ -186,6 +186,9 @@ package dnb_cfg_pkg;
       14: return c.NUM_MODULES * phy_lanes(c) <= 256;
       15: return gearbox_ok(c, 1'b1);
       16: return gearbox_ok(c, 1'b0);
+      // 32-bit lane words at 16 GT/s: NUM_MODULES * LANES * 4 bytes per link clock on the RDI
+      // (64 per 16-lane module), which must fit the flit datapath.
+      17: return (c.MAX_RATE != 3) || (rdi_bytes(c) <= c.FDI_BYTES);
       default: return 1'b1;
     endcase
   endfunction

@@ -272,8 +272,16 @@ package dnb_pkg;
   localparam int unsigned SCR_SYNC_WORDS = 16;
   localparam logic [7:0] SCR_SYNC_BYTE = 8'hE7;
 
-  function automatic logic [15:0] vld_sync_word(int unsigned word_bits);
-    return (word_bits == 8) ? {8'h00, SCR_SYNC_BYTE} : {SCR_SYNC_BYTE, 8'hFF};
+  localparam int unsigned MAX_LANE_WORD_BITS = 32;  // widest lane word (MAX_RATE 3)
+
+  // The sync valid word of a word_bits-bit lane word (8, 16 or 32) in the low word_bits bits.
+  function automatic logic [MAX_LANE_WORD_BITS-1:0] vld_sync_word(int unsigned word_bits);
+    logic [MAX_LANE_WORD_BITS-1:0] v;
+    v = '0;
+    for (int unsigned b = 0; b < word_bits / 8; b++) begin
+      v[8*b+:8] = (b == word_bits / 8 - 1) ? SCR_SYNC_BYTE : 8'hFF;
+    end
+    return v;
   endfunction
 
   // Striping over fewer link modules than the die has (logical PHY section, mixed module

@@ -42,7 +42,7 @@ addrmap dnb_regs #(
     field { sw = r; hw = na; } MAX_RATE[15:14] = CFG_MAX_RATE;
     field { sw = r; hw = na; desc = "Bit 0 Raw, 1 68-byte, 2 256-byte."; }
         FORMATS[18:16] = CFG_FORMATS;
-    field { sw = r; hw = na; } LANE_WORD_BITS[23:19] = CFG_LANE_WORD_BITS;
+    field { sw = r; hw = na; } LANE_WORD_BITS[24:19] = CFG_LANE_WORD_BITS;
   } CAP0 @ 0x004;
 
   reg {

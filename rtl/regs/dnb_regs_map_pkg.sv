@@ -29,7 +29,7 @@ package dnb_regs_map_pkg;
   localparam int unsigned CAP0_FORMATS_WIDTH = 3;
   localparam logic [31:0] CAP0_FORMATS_RESET = 32'h00000007;
   localparam int unsigned CAP0_LANE_WORD_BITS_LSB = 19;
-  localparam int unsigned CAP0_LANE_WORD_BITS_WIDTH = 5;
+  localparam int unsigned CAP0_LANE_WORD_BITS_WIDTH = 6;
   localparam logic [31:0] CAP0_LANE_WORD_BITS_RESET = 32'h00000010;
 
   // CAP1

@@ -3,8 +3,8 @@
 // Checks: the LFSR state is never zero (a zero state would stay zero); after a load (or reset)
 //   the state is the lane's seed, computed here from the formats section's seed rule; after an
 //   advance the state is WORD_BITS serial steps of the polynomial from the previous state,
-//   computed here bit by bit; otherwise it holds; the keystream is the state's top WORD_BITS
-//   bits, bit j from state bit 22-j.
+//   computed here bit by bit; otherwise it holds; keystream bit j is the output of serial step
+//   j from the state (state bit 22-j for j < 23; the look-ahead bits of a 32-bit word beyond).
 // Latency and handshakes: none; input-only module.
 module dnb_phy_scrambler_chk #(
     parameter int unsigned WORD_BITS  = 16,
@@ -34,8 +34,11 @@ module dnb_phy_scrambler_chk #(
   endfunction
 
   function automatic bit ks_ok();
+    logic [22:0] s;
+    s = state_q;
     for (int unsigned j = 0; j < WORD_BITS; j++) begin
-      if (keystream_o[j] != state_q[22-j]) return 1'b0;
+      if (keystream_o[j] != s[22]) return 1'b0;
+      s = {s[21:0], s[22] ^ s[20] ^ s[15] ^ s[7] ^ s[4] ^ s[1]};
     end
     return 1'b1;
   endfunction
@@ -63,6 +66,6 @@ module dnb_phy_scrambler_chk #(
 
   a_keystream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ks_ok())
-  else $error("dnb_phy_scrambler: lane %0d keystream is not the state's top bits", LANE_INDEX);
+  else $error("dnb_phy_scrambler: lane %0d keystream is not the serial output", LANE_INDEX);
 
 endmodule

@@ -100,7 +100,7 @@ module tb_phy_deskew #(
       .rx_lane_i      (rx_lane),
       .rx_vld_lane_i  (rx_vld),
       .vld_spare_i    ('0),
-      .narrow_i       (1'b0),
+      .narrow_i       (2'd0),
       .mod_act_i      ('1),
       .deskew_start_i (start),
       .used_i         (used),
