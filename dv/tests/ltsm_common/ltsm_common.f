@@ -13,6 +13,7 @@
 +incdir+dv/tests/phy_common
 +incdir+dv/tests/ltsm_common
 dv/tests/phy_common/tb_pair_if.sv
+dv/tests/phy_common/tb_phy_cfg_pkg.sv
 dv/tests/phy_common/tb_phy_pair_pkg.sv
 dv/tests/ltsm_common/tb_ltsm_pkg.sv
 dv/tests/ltsm_common/tb_ltsm_bench.sv

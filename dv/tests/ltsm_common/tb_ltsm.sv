@@ -1,5 +1,6 @@
-// LTSM tests in the shipped configuration CONFIG ("BBDFE" or "RFCTL"): dnb_ltsm against the
-// partner die model and the logical PHY model.
+// LTSM tests in the configuration CONFIG (a shipped one, "BBDFE" or "RFCTL", or a variant of
+// tb_phy_cfg_pkg such as "RFCTL_R3"): dnb_ltsm against the partner die model and the logical
+// PHY model.
 // The scenario is chosen with +test=NAME (basic, early, stale, timeout, width, speed,
 // lanefail, partner_te, speed_fail, pm, pm_refuse, pm_l2; classes tb_ltsm_test_* of
 // dv/tests/ltsm_common, whose headers say what each checks). Prints TEST PASSED only if
@@ -7,7 +8,7 @@
 module tb_ltsm #(
     parameter string CONFIG = "BBDFE"
 );
-  localparam dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::cfg_by_name(CONFIG);
+  localparam dnb_cfg_pkg::dnb_cfg_t CFG = tb_phy_cfg_pkg::cfg_by_name(CONFIG);
   localparam string NAME = {"ltsm_", CONFIG};
 
   tb_ltsm_bench #(

@@ -170,6 +170,7 @@ class tb_ltsm_partner #(
         i[4] = (L == 64);
         i[5] = half_cap;
         i[13:6] = 8'(CFG.SPARES);
+        i[15:14] = 2'($clog2(CFG.LANE_WORD_BITS / 8));
       end
       dnb_pkg::LT_MT_SPEEDIDLE: i[1:0] = 2'(rate);
       dnb_pkg::LT_MT_LINKSPEED: i[0] = my_good;

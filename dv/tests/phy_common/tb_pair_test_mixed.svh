@@ -3,7 +3,8 @@
 // (CTRL.HALF_WIDTH_CAP); both must train to the lower rate and to half width (link training
 // section, MB_PARAM), with the PLL relock waited for after the rate change, and carry random
 // data lane-accurately at that rate and width. The PLL model relocks in 300 cycles, longer than
-// relock_time (64), so the LTSMs must wait for pll_lock itself.
+// relock_time (64), so the LTSMs must wait for pll_lock itself. +cap=N sets die B's RATE_CAP
+// to rate index N instead (at MAX_RATE 3, cap 0 runs a lane word every 8th cycle).
 class tb_pair_test_mixed #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
 ) extends tb_pair_test_base #(CFG);
@@ -14,6 +15,7 @@ class tb_pair_test_mixed #(
   task run();
     int unsigned cycles;
     int unsigned low = CFG.MAX_RATE - 1;
+    void'($value$plusargs("cap=%d", low));
     env.pif.ctrl[1].rate_cap = 2'(low);
     env.pif.ctrl[0].half_width_cap = 1'b1;
     env.pll[0].relock_cycles = 300;
