@@ -42,22 +42,23 @@ module tb_phy_cfg_rate;
 
   initial begin
     dnb_cfg_pkg::dnb_cfg_t c;
+    int unsigned           none[$];
     rpt = new("phy_cfg_rate");
     rpt.check(dnb_cfg_pkg::NUM_CFG_RULES == 18, $sformatf(
               "%0d rules, this test knows 18", dnb_cfg_pkg::NUM_CFG_RULES));
-    expect_rules("Baseband-DFE", dnb_cfg_pkg::DNB_CFG_BBDFE, {});
-    expect_rules("RF-control", dnb_cfg_pkg::DNB_CFG_RFCTL, {});
+    expect_rules("Baseband-DFE", dnb_cfg_pkg::DNB_CFG_BBDFE, none);
+    expect_rules("RF-control", dnb_cfg_pkg::DNB_CFG_RFCTL, none);
     c = dnb_cfg_pkg::DNB_CFG_RFCTL;
     c.MAX_RATE = 3;
     c.LANE_WORD_BITS = 32;
-    expect_rules("RF-control at 16 GT/s", c, {});
+    expect_rules("RF-control at 16 GT/s", c, none);
     c.NUM_MODULES = 2;
     expect_rules("two 16-lane modules at 16 GT/s, 64-byte datapath", c, {RuleRdi, RuleRate16});
     c.NUM_MODULES = 4;
     c.FDI_BYTES = 256;
     c.AXI_DATA_BITS = 1024;
     c.STREAM_DATA_BITS = 1024;
-    expect_rules("four 16-lane modules at 16 GT/s, 256-byte datapath", c, {});
+    expect_rules("four 16-lane modules at 16 GT/s, 256-byte datapath", c, none);
     c = dnb_cfg_pkg::DNB_CFG_BBDFE;
     c.MAX_RATE = 3;
     c.LANE_WORD_BITS = 32;

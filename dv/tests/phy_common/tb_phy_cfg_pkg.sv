@@ -7,8 +7,6 @@
 //    the partner of a MAX_RATE 1 die in the mixed-rate pair.
 //  - "RFCTL_R3": RF-control lanes at MAX_RATE 3 (16 GT/s, 32-bit lane words, 64-byte chunks,
 //    the 64-byte flit datapath's width).
-//  - "RFCTL_R3_M4": four such modules (256-byte chunks) on a 256-byte flit datapath with
-//    1,024-bit AXI, the widest 16-lane die at 16 GT/s the parameter checks accept.
 // Any other name is passed to dnb_cfg_pkg::cfg_by_name ("BBDFE", "RFCTL").
 package tb_phy_cfg_pkg;
 
@@ -24,14 +22,6 @@ package tb_phy_cfg_pkg;
       "RFCTL_R3": begin
         c.MAX_RATE = 3;
         c.LANE_WORD_BITS = 32;
-      end
-      "RFCTL_R3_M4": begin
-        c.NUM_MODULES = 4;
-        c.MAX_RATE = 3;
-        c.LANE_WORD_BITS = 32;
-        c.FDI_BYTES = 256;
-        c.AXI_DATA_BITS = 1024;
-        c.STREAM_DATA_BITS = 1024;
       end
       default: c = dnb_cfg_pkg::cfg_by_name(name);
     endcase
