@@ -388,12 +388,14 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle and
   only in the chunk's last phase (at half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
   valid word, equal on every module), the sync valid word on every 16th data word,
-  ``tx_word_valid`` timing.
+  ``tx_word_valid`` timing, word slots every ``2^(MAX_RATE - rate)`` cycles once the rate
+  has been held for 16 cycles.
 * ``dnb_phy_rx_chk``: data words only from aligned lock-step reads in data mode, ``rx_valid``
   only after the data word of a chunk's last phase, error counters saturating, no ``deskew_start`` while the map walks.
 * ``dnb_phy_scrambler_chk``: the LFSR never zero, at its seed (recomputed from the seed rule)
   after a load, ``W`` serial steps of the polynomial (computed bit by bit) after an advance,
-  held otherwise, the keystream the state's top bits.
+  held otherwise, every keystream bit the serial output of its step (the state's top bits,
+  and the look-ahead bits of a 32-bit word).
 * ``dnb_phy_pattern_gen_chk``: every training pattern word as the formats section defines it
   (valid, lane IDs, LFSR valid lane, one deskew marker per run after a zero word, track lane).
 * ``dnb_phy_pattern_cmp_chk``: error masks from the counters, reversal errors only with own

@@ -3,7 +3,7 @@
 // the LTSM and the sideband controller, and by the front-end device models; the top level has
 // the same signals as flat ports.
 //  - tx_word_valid marks the link cycles in which the front end takes one lane word per lane
-//    (every cycle at MAX_RATE, every 2nd or 4th at the lower rates); words hold in between.
+//    (every cycle at MAX_RATE, every 2nd, 4th or 8th at the lower rates); words hold between.
 //  - rx_word_valid[m] marks the cycles with a new received word of module m (per module, since
 //    each module has its own forwarded clock). rx_clk_lock[m] is that clock's lock status.
 //  - rx_clk_trk[m] (clock repair) asks the front end to take module m's forwarded clock from its

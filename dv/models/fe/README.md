@@ -21,4 +21,6 @@ fields at any time during the run (each model reads its object every clock cycle
 `set_cfg` every model runs its defaults: a 6-cycle channel (the specification's), no skew or
 faults, 200-cycle relock, 4-cycle sideband delay. The headers of each file give the exact
 behaviour and timing. `dv/tests/phy_pair_fe_models` checks the models themselves, and
-`dv/tests/phy_fe_convert` the channel between sides of different word widths and module counts.
+`dv/tests/phy_fe_convert` the channel between sides of different word widths and module counts,
+and `dv/tests/phy_fe_convert32` with 32-bit lane words (`MAX_RATE` 3) against 8, 16 and 32 bits.
+Lane words are 8, 16 or 32 bits; the stuck masks are 32 bits wide.
