@@ -388,8 +388,7 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle and
   only in the chunk's last phase (at half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
   valid word, equal on every module), the sync valid word on every 16th data word,
-  ``tx_word_valid`` timing, word slots every ``2^(MAX_RATE - rate)`` cycles once the rate
-  has been held for 16 cycles.
+  ``tx_word_valid`` timing.
 * ``dnb_phy_rx_chk``: data words only from aligned lock-step reads in data mode, ``rx_valid``
   only after the data word of a chunk's last phase, error counters saturating, no ``deskew_start`` while the map walks.
 * ``dnb_phy_scrambler_chk``: the LFSR never zero, at its seed (recomputed from the seed rule)

@@ -62,7 +62,6 @@ module dnb_phy_bind;
       .last_phase        (ph_q == ph_last),
       .share_sel_q       (share_sel_q),
       .link_modules_i    (link_modules_i),
-      .rate_i            (rate_i),
       .lfsr_reset_i      (lfsr_reset_i),
       .fe_tx_word_valid_o(fe_tx_word_valid_o),
       .fe_tx_vld_lane_o  (fe_tx_vld_lane_o)

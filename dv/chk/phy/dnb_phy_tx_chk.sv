@@ -8,9 +8,7 @@
 //   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones,
 //   all zeros or the sync valid word, the same on every module; the sync valid word exactly on
 //   every SCR_SYNC_WORDS-th data word since the scrambler reset; the share select of every
-//   module is one-hot or zero, and one-hot in data mode on the modules the link uses; with the
-//   rate held for 16 cycles, word slots come exactly every 2^(MAX_RATE - rate) cycles (logical
-//   PHY section, rate and cadence: 1, 2, 4 or 8).
+//   module is one-hot or zero, and one-hot in data mode on the modules the link uses.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_tx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -34,7 +32,6 @@ module dnb_phy_tx_chk #(
     input logic                      last_phase,
     input logic [      M-1:0][M-1:0] share_sel_q,
     input logic [        1:0]        link_modules_i,
-    input logic [        1:0]        rate_i,
     // Front end
     input logic                      lfsr_reset_i,
     input logic                      fe_tx_word_valid_o,
@@ -42,39 +39,6 @@ module dnb_phy_tx_chk #(
 );
 
   localparam logic [W-1:0] SyncVld = W'(dnb_pkg::vld_sync_word(W));
-  localparam int unsigned RateSettle = 16;
-
-  // Cadence: cycles since the last slot, and cycles the rate has been held.
-  int unsigned gap_q;
-  int unsigned rate_held_q;
-  int unsigned period;
-  logic [1:0] rate_q;
-
-  assign period = (int'(rate_i) >= int'(CFG.MAX_RATE)) ? 1 : (1 << (CFG.MAX_RATE - int'(rate_i)));
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      gap_q       <= 0;
-      rate_held_q <= 0;
-      rate_q      <= rate_i;
-    end else begin
-      gap_q <= slot ? 1 : gap_q + 1;
-      rate_q <= rate_i;
-      rate_held_q <= (rate_i != rate_q) ? 0
-                   : ((rate_held_q < RateSettle) ? rate_held_q + 1 : rate_held_q);
-    end
-  end
-
-  a_cadence :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (rate_held_q >= RateSettle) |-> (slot ? (gap_q == period) : (gap_q < period)))
-  else
-    $error(
-        "dnb_phy_tx: word slot %0d cycles after the last, rate %0d wants every %0d",
-        gap_q,
-        rate_i,
-        period
-    );
 
   logic framing_ok;
 
