@@ -46,7 +46,10 @@ standard. The specification is in `doc/` (reStructuredText, start at `doc/index.
 paired with itself at the top level; in PHY pair benches also 4 x 16 lanes, and pairs of
 RF-control dies that differ in `MAX_RATE` or module count, which train to the lower rate on the
 modules both have (`phy_mixed_rate`, `phy_mixed_modules`; not tested at the top level).
-Configurations of 4 x 64 lanes are rejected at elaboration.
+Configurations of 4 x 64 lanes are rejected at elaboration. 16 GT/s (`MAX_RATE` 3, 32-bit
+lane words, the first feature of the next release) is tested at the PHY pair level only:
+one 16-lane module, and 32-bit dies against 16- and 8-bit dies (Features that work; Known
+issues).
 
 ## Layout
 
@@ -156,6 +159,20 @@ feature to its tests):
   latency the same repaired or not; pairs that differ in lane word width (`MAX_RATE` 1
   against 2) or in module count train to the lower rate on the modules both have and carry
   lane-accurate data, and pairs that cannot link fail with `ERR_TRAIN_FAIL`.
+- 16 GT/s with 32-bit lane words (`MAX_RATE` 3) in the logical PHY and the LTSM, at the PHY
+  pair level: one 16-lane module of RF-control's lanes at `MAX_RATE` 3 trains to ACTIVE at
+  rate 3 and carries random RDI chunks both ways, also with lane skew, stuck, dead and
+  crossed lanes, reversed wiring with a lane failing after reversal detect, a lost and a
+  dead forwarded clock, a dead valid lane, a retrain that repairs a lane, a rate step down
+  from 16 GT/s by bit errors, rate caps 2, 1 and 0 with the PLL relock (a lane word every
+  2nd, 4th and 8th cycle) and the RDI-to-RDI latency of 9 cycles (`phy_pair_r3`); dies with
+  16- and 8-bit lane words against a 32-bit die train to the lower rate at full and half
+  width, retrain onto a spare and carry byte-stream checked data (`phy_mixed_r3_16`,
+  `phy_mixed_r3_8`); the LTSM alone steps its rate ladder down from index 3 with the PLL
+  relock, to TRAINERROR below index 0 (`ltsm_r3`); the channel model with 32-bit words
+  (`phy_fe_convert32`); the parameter checks accept `MAX_RATE` 3 where the RDI fits the
+  flit datapath and reject it otherwise (`phy_cfg_rate`). The scrambler checker compares
+  every keystream bit of a 32-bit word with the serial reference.
 - Protocol bridges over a flit-level loopback model (`prot_*`): FDI beat items that carry
   their message header and `WS` strobe slots (AW with its burst's first W beat, a partial
   strobe's `WS` slots with its beat, R and SH headers with their group's first beat), every
@@ -477,4 +494,14 @@ and do not fail `make test`.
     are not independent). `top_faults_rf/biterr` meets its nak-during-replay count with 1 on
     seed 1 (a thin margin). The planted bench faults (test plan) b1 to b5 have not been run;
     b6, a second error planted in a known-issue run, was missed: the known failure stops the
-    simulation before the planted check runs.
+    simulation before the planted check runs.23. 16 GT/s with 32-bit lane words is built in the logical PHY and the LTSM and tested at the
+    PHY pair level only. Not built yet: the adapter and the top level at 16 GT/s (no adapter,
+    bridge or top-level bench has been built or run with 32-bit lane words; the adapter's
+    gearboxes at a 64-byte RDI chunk on the 64-byte datapath are untested), and no shipped
+    configuration uses it (Baseband-DFE stays at `MAX_RATE` 2, RF-control at 1). Not tested:
+    more than one module at 32 bits (four 16-lane modules on the 256-byte datapath pass the
+    parameter checks), 64-lane modules at 32 bits, a rate step down in narrow mode (as item
+    6). The 32-bit datapath (scrambler look-ahead, 4:1 realign, 5:1 packing select, 32-bit
+    compares) has not been synthesized or timed: no configuration with `MAX_RATE` 3 was run
+    through `make synth`. The two shipped configurations' register reset values are unchanged;
+    `CAP0.LANE_WORD_BITS` grew from five to six bits (bits [24:19]) to hold 32.
