@@ -287,7 +287,7 @@ a dead valid lane, a retrain that repairs a
 lane, RDI latency; a rate step down from 16 GT/s
 by bit errors (``ratestep``); rate caps 2, 1 and
 0 with the PLL relock (``mixed``, ``cap1``,
-``cap0``: a word every 2nd, 4th, 8th cycle)
+``cap0``; the slot cadence is not asserted)
 32-bit dies against 16-bit and 8-bit dies train    ``phy_mixed_r3_16``, ``phy_mixed_r3_8``
 to the lower rate (full and half width, a
 repairing retrain, byte-stream data checks); a

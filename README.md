@@ -164,8 +164,9 @@ feature to its tests):
   rate 3 and carries random RDI chunks both ways, also with lane skew, stuck, dead and
   crossed lanes, reversed wiring with a lane failing after reversal detect, a lost and a
   dead forwarded clock, a dead valid lane, a retrain that repairs a lane, a rate step down
-  from 16 GT/s by bit errors, rate caps 2, 1 and 0 with the PLL relock (a lane word every
-  2nd, 4th and 8th cycle) and the RDI-to-RDI latency of 9 cycles (`phy_pair_r3`); dies with
+  from 16 GT/s by bit errors, rate caps 2, 1 and 0 with the PLL relock (training and data
+  at those rates; no checker asserts the word-slot cadence itself) and the RDI-to-RDI
+  latency of 9 cycles (`phy_pair_r3`); dies with
   16- and 8-bit lane words against a 32-bit die train to the lower rate at full and half
   width, retrain onto a spare and carry byte-stream checked data (`phy_mixed_r3_16`,
   `phy_mixed_r3_8`); the LTSM alone steps its rate ladder down from index 3 with the PLL
