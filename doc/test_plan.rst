@@ -540,7 +540,7 @@ copy of the tree to show that the tests catch them; none is a switch of the prod
 over the units' RTL (one-line statements only), 15 in control logic and 15 in the datapath
 by the script's stated rule, each with a fault from a fixed list of operators; the table was
 committed before any run, and a row leaves it only when it does not build or its line is gone
-(it then stays as a ``#left`` comment and ``draw.py --add`` adds a row; no row has left so far).
+(it then stays as a ``#left`` comment and ``draw.py --add`` adds a row).
 A 31st row is the named fault "``aw_pend_q`` never cleared" in the TX bridge. Each row names
 the test (and run) of the smallest configuration that instantiates its file.
 
@@ -554,7 +554,9 @@ exercise the line), and then, if listed in ``equiv.tsv``, goes to an eqy equival
 known issues in ``known.tsv`` and do not fail the target; any other survivor does.
 
 Result per row (the 31 rows present; m06, m12, m15 and m16 left when a later change rewrote their
-lines, m32 to m35 were drawn in their place):
+lines, m32 to m35 were drawn in their place; m26 left when the 32-bit narrow-mode packer
+repeated its statement, so the line is no longer once in its file, and m36 was drawn in its
+place):
 
 =====  ====================================  ==============================  =======================
 Row    File (class)                          Fault                           Result
@@ -584,7 +586,7 @@ m22    adapter/dnb_retry_tx.sv (data)        1'b0 -> 1'b1                    kil
 m23    sideband/dnb_sb_rx_engine.sv (ctrl)   1'b0 -> 1'b1                    killed
 m24    adapter/dnb_lsm.sv (data)             1'b0 -> 1'b1                    killed (adapter_hang_rfctl)
 m25    adapter/dnb_lsm.sv (ctrl)             && -> ||                        killed
-m26    phy/dnb_phy_rx_pack.sv (data)         invert condition                killed (phy_mixed_rate)
+m26    phy/dnb_phy_rx_pack.sv (data)         invert condition                left (line repeated)
 m27    prot_tx/dnb_prot_ram_fifo.sv (ctrl)   drop && term                    equivalent (eqy)
 m28    adapter/dnb_lsm.sv (data)             1'b1 -> 1'b0                    killed
 m29    adapter/dnb_lsm.sv (ctrl)             invert condition                killed
@@ -594,6 +596,7 @@ m32    ltsm/dnb_ltsm_clk.sv (ctrl)           == -> !=                        kil
 m33    sideband/dnb_sb_ctrl.sv (data)        invert condition                killed
 m34    common/dnb_async_fifo.sv (ctrl)       drop && term                    killed
 m35    prot_trk/dnb_prot_tracker.sv (data)   drop !                          killed
+m36    prot_trk/dnb_prot_tracker.sv (ctrl)   && -> ||                        not run yet
 =====  ====================================  ==============================  =======================
 
 The last whole ``make mutants`` run, before the tests of ``extra.tsv`` for m02, m14, m22, m24
