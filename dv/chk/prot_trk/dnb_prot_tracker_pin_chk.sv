@@ -55,6 +55,16 @@ module dnb_prot_tracker_pin_chk #(
   // Free-list sets ------------------------------------------------------------------------------
   logic [N-1:0] wr_on_q;
   logic [N-1:0] rd_on_q;
+  // The model starts at the first reset: before it the free lists hold random power-up values.
+  logic         reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -62,7 +72,7 @@ module dnb_prot_tracker_pin_chk #(
         wr_on_q[t] <= (t < NT);
         rd_on_q[t] <= (t < NT);
       end
-    end else begin
+    end else if (reset_seen) begin
       if (wr_pop) begin
         if (!wr_on_q[wr_pop_tag])
           $error("dnb_prot_tracker: write tag %0d popped, not free", wr_pop_tag);
