@@ -51,9 +51,12 @@ def collect_runs(test_dir, errors):
     folders = [f[:-len(".result")] for f in results]
     expected = sorted(d for d in os.listdir(os.path.join(ROOT, "dv", "tests"))
                       if os.path.isfile(os.path.join(ROOT, "dv", "tests", d, "test.cfg")))
-    for d in expected:
-        if d not in folders:
-            fail(f"{d}: no result in {test_dir} (make test did not run it)", errors)
+    missing = [d for d in expected if d not in folders]
+    for d in missing:
+        fail(f"{d}: no result in {test_dir} (make test did not run it)", errors)
+    # The figures below come from these folders only: a partial suite says so.
+    print(f"folders: {len(expected) - len(missing)} of {len(expected)} with results"
+          f"{': ' + ' '.join(d for d in expected if d in folders) if missing else ' (all)'}")
     for folder in folders:
         if folder not in expected:
             continue
