@@ -311,6 +311,7 @@ module dnb_axi_chk #(
   function automatic void step();
     int unsigned n;
     int unsigned id;
+    logic lock;  // the lock flag of the request a response completes
     err_wlast_q <= 1'b0;
     err_b_q <= 1'b0;
     err_r_q <= 1'b0;
@@ -346,7 +347,11 @@ module dnb_axi_chk #(
         end else begin
           b_owed[id]--;
           wr_open--;
-          if (b_lock_q[id].size() != 0 && !b_lock_q[id].pop_front() && b_resp == RespExokay) begin
+          // The pop stands apart from the condition: a side effect inside a condition runs
+          // as often as the simulator evaluates the term (expression coverage adds passes).
+          lock = 1'b1;
+          if (b_lock_q[id].size() != 0) lock = b_lock_q[id].pop_front();
+          if (!lock && b_resp == RespExokay) begin
             err_exokay_q <= 1'b1;
             err_info_q   <= id;
           end
@@ -436,7 +441,8 @@ module dnb_axi_chk #(
           end
           if (r_last || r_count[id] == rd_len_q[id][0]) begin
             void'(rd_len_q[id].pop_front());
-            if (rd_lock_q[id].pop_front() && excl_rd_open[id] != 0) excl_rd_open[id]--;
+            lock = rd_lock_q[id].pop_front();
+            if (lock && excl_rd_open[id] != 0) excl_rd_open[id]--;
             r_count[id] = 0;
             rd_open--;
           end
