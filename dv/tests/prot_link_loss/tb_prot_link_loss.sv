@@ -8,6 +8,9 @@
 // die; requests issued while the link is down get SLVERR; the partner's manager port completes
 // its bursts (the protocol checkers' end-of-test check). Then the link comes back and random
 // traffic in both directions passes the scoreboards again (credits restored).
+// +dead_return=1: the partners' manager ports hold AWREADY and WREADY low from the loss until
+// 200 cycles after the link is back, so the RX bridges still owe zero-strobe W beats of dead
+// bursts when the link returns; then the ports must complete those bursts as before.
 module tb_prot_link_loss;
   import dnb_axi_agent_pkg::*;
   import tb_prot_pkg::*;
@@ -27,9 +30,11 @@ module tb_prot_link_loss;
 
   initial begin
     bit ok;
+    bit dead_return;
     int unsigned aw0[2];
     int unsigned wr_base[2];
     rpt = new("prot_link_loss");
+    if (!$value$plusargs("dead_return=%d", dead_return)) dead_return = 0;
     u_bench.wait_ready();
     u_bench.link_up = 1'b1;
     repeat (20) @(posedge u_bench.lclk);
@@ -91,6 +96,7 @@ module tb_prot_link_loss;
     // The link falls.
     u_bench.link_up = 1'b0;
     for (int d = 0; d < 2; d++) u_bench.env.asb[d].link_lost = 1;
+    if (dead_return) for (int d = 0; d < 2; d++) u_bench.env.sk[d].ready_pct = 0;
     repeat (200) @(posedge u_bench.aclk);
     // New requests while the link is down.
     for (int d = 0; d < 2; d++) begin
@@ -122,6 +128,16 @@ module tb_prot_link_loss;
     end
     // The partners' memories still answer the bursts their manager ports completed.
     for (int d = 0; d < 2; d++) u_bench.env.sub[d].hold_until = 0;
+    if (dead_return) begin
+      // The link returns while the manager ports still owe the dead bursts' W beats.
+      u_bench.link_up = 1'b1;
+      repeat (200) @(posedge u_bench.lclk);
+      for (int d = 0; d < 2; d++) begin
+        rpt.check(!u_bench.env.sub[d].idle(), $sformatf(
+                  "die %0d: no manager-port burst left when the link returned", d));
+        u_bench.env.sk[d].ready_pct = 100;
+      end
+    end
     repeat (6000) @(posedge u_bench.aclk);
     for (int d = 0; d < 2; d++) begin
       rpt.check(u_bench.env.sub[d].idle(), $sformatf("die %0d: manager port bursts not done", d));
