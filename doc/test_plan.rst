@@ -568,11 +568,12 @@ combination of a condition's terms that decides its value). Toggle coverage is n
   list does not name fails it too.
 
 Measured (``make coverage COV_TESTS=build/cov_tests``, this revision): the ``make test`` runs
-of 5 folders only, built with ``COVERAGE=1``: ``prot_loopback``, ``prot_link_loss`` (its
-``dead_return`` run holds the partners' manager ports from the loss until after the link is
-back, so that the receive bridge counts its dead bursts down with the link up),
-``prot_stream_loss``, ``regs_map`` and ``regs_edges``; ``prot_link_loss_mixed`` failed
-instrumented at seed 1 and has no data (README, known issues). This
+of 7 folders only, built with ``COVERAGE=1``: ``prot_loopback``, ``prot_loopback_rfctl``,
+``prot_link_loss`` (its ``dead_return`` run holds the partners' manager ports from the loss
+until after the link is back, so that the receive bridge counts its dead bursts down with the
+link up), ``prot_stream_loss``, ``prot_stale_rsp``, ``regs_map`` and ``regs_edges``;
+``prot_link_loss_mixed`` failed instrumented at seed 1 (its uninstrumented build passes) and
+has no data (README, known issues). This
 is not the whole suite, and the report fails on it: the other folders have no results, the
 adapter, PHY, LTSM, sideband and top units have no data, and no covergroup bin was sampled
 (the top-level benches did not run; the instrumented ``top_e2e_rf`` build did not finish).
@@ -581,18 +582,20 @@ Figures of these runs only:
 ==============  ====================  ====================  ======================
 Unit            Lines                 Branches              Expressions
 ==============  ====================  ====================  ======================
-``prot_tx``     64/64 100.0%          121/124 97.6%         1104/1371 80.5%
-``prot_rx``     73/73 100.0%          124/126 98.4%         778/855 91.0%
-``prot_trk``    27/27 100.0%          94/96 97.9%           171/182 94.0%
+``prot_tx``     64/64 100.0%          121/124 97.6%         1218/1504 81.0%
+``prot_rx``     73/73 100.0%          124/126 98.4%         893/972 91.9%
+``prot_trk``    27/27 100.0%          95/96 99.0%           204/213 95.8%
 ``regs``        79/79 100.0%          112/120 93.3%         195/224 87.1%
 ``common``      65/66 98.5%           88/90 97.8%           249/261 95.4%
-``tech``        4/4 100.0%            8/8 100.0%            2/2 100.0%
+``tech``        5/5 100.0%            10/10 100.0%          2/2 100.0%
 ==============  ====================  ====================  ======================
 
 Not yet measured: the whole suite, ``rtl/top``, the covergroup bins, and on this revision the
 adapter, PHY, LTSM and sideband units. Expression coverage evaluates a condition's terms again,
-so a side effect inside a condition (a queue pop) runs twice in an instrumented build; the
-benches keep side effects out of conditions.
+so a side effect inside a condition (a queue pop) runs twice in an instrumented build: the AXI
+checker's pops now stand apart from their conditions. The agents still draw random numbers
+inside conditions, so an instrumented run need not repeat the stimulus of ``make test``'s run
+of the same seed.
 
 Planted bench faults
 --------------------

@@ -312,49 +312,56 @@ and do not fail `make test`.
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
    adapter-PHY boundary.
 5. Coverage is not signed off: no whole instrumented `make test` has run. On this revision `make
-   coverage COV_TESTS=build/cov_tests` reports the 6 runs of 5 folders only (their `make test`
+   coverage COV_TESTS=build/cov_tests` reports the 8 runs of 7 folders only (their `make test`
    runs with `COVERAGE=1`, `dv/bin/run_tests.sh` as the coverage target calls it):
    `prot_loopback`, `prot_link_loss` (with its `dead_return` run), `prot_stream_loss`,
-   `regs_map`, `regs_edges`. `prot_link_loss_mixed` (the `prot_stream_loss` bench,
-   `+axi_at_loss=1`) fails instrumented at seed 1 (stream 1 to 0: one packet open at the loss,
-   no abort beat; seeds 2, 5 and 11 of the same binary pass), so it has no data; whether the
-   uninstrumented build fails too was not established here. Per unit, lines / branches /
-   expressions, on those runs only: prot_tx 100.0 / 97.6 / 80.5%; prot_rx 100.0 / 98.4 / 91.0%;
-   prot_trk 100.0 / 97.9 / 94.0%; regs 100.0 / 93.3 / 87.1%; common 98.5 / 97.8 / 95.4%
-   (`rtl/common` only as far as these benches use it). It fails, as it must on a partial suite:
-   the other folders have no results, `rtl/top` and the adapter, PHY, LTSM and sideband units
-   have no data, and no covergroup bin is in the data (they are sampled in the top-level benches
-   only). The instrumented `top_e2e_rf` build did not finish in 42 minutes (8 cores shared, load
-   average 20 to 45) and was stopped. The earlier partial suite's figures (adapter 99.3 / 96.7 /
-   94.1%, phy 95.9 / 95.1 / 85.0%, ltsm 98.9 / 95.9 / 92.6%, sideband 95.2 / 93.8 / 91.4%,
-   common 100 / 100 / 97.7%, 32 folders of an earlier revision, the same report) were not
-   measured again. `prot_link_loss/dead_return` reaches the receive bridge's dead-burst
-   countdown with the link up (106 times; the other run of that folder does not). Not reached on
-   these runs: the TX bridge taking dead AW and AR headers (`dnb_prot_tx_axi`: headers waiting
-   at a loss), the credit gate's deficit for a smaller partner pool (`dnb_prot_tx_gate`), the
-   two early returns of the RX pool's item-size function (`dnb_prot_rx_pool`, not traced: beats
-   and headers do reach it), the tracker's exclusive-tag paths (`prot_exclusive` did not run),
-   the remote register access's time-out, abort and write-completion branches
-   (`dnb_regs_remote`) and `CMD.PM_L1` (`dnb_regs_file`; `top_regs_rf` did not run), and 3
-   branches of `rtl/common` (other benches drive them); the list is `build/coverage/missed.txt`.
-   Not checked here (their benches did not run instrumented): staggered PM requests at the
-   adapter (the `adapter_hang_*` benches' PM runs), stream credits empty or low at Baseband-DFE
-   (a top-level covergroup bin). Two default arms of the remote-access state machines (every
-   value of their 2-bit states has an arm) are excluded. Expression coverage evaluates a
-   condition's terms again: the AXI checker's queue pops inside conditions then ran twice, and
-   every `prot_loopback` run stopped on a false EXOKAY error in the instrumented build (all
-   three seeds); the pops now stand apart from the conditions, and the run passes. The
-   instrumentation's cost: `ltsm_rfctl`, same sources built one after the other: build 54.8
-   CPU-s plain, 76.4 with line and covergroup coverage (x1.39), 86.9 with expressions as well
-   (x1.59); one run (`timeout`) 0.26 against 0.55 CPU-s (x2.1). `prot_loopback` instrumented:
-   build 521 and 609 CPU-s (two builds), against about 250 for a bridge bench in `make test`
-   (item 20; not built plain again here, so the factor of about x2.1 to x2.4 mixes two runs on a
-   loaded machine); `regs_map` 53, `regs_edges` 44 CPU-s instrumented (plain not measured).
-   Running `make test` itself instrumented (one build per bench for the verdicts and the
-   coverage) does not fit CI on two cores: its 7,908 build CPU-seconds at x1.59 to x2.1 give
-   12,600 to 16,600 CPU-seconds of builds alone, more than two cores give in 100 minutes
-   (12,000), before runs (x2.1), lint, elab and formal; the requirements aim CI with coverage at
-   half an hour. So `make coverage` stays in `make regress`, not in `.ci/run`.
+   `prot_loopback_rfctl`, `prot_stale_rsp`, `regs_map`, `regs_edges`. `prot_link_loss_mixed`
+   (the `prot_stream_loss` bench, `+axi_at_loss=1`) fails instrumented at seed 1 (stream 1 to 0:
+   one packet open at the loss, no abort beat; seeds 2, 5 and 11 of the same binary pass), so it
+   has no data; its uninstrumented build (`dv/bin/run_tests.sh prot_link_loss_mixed
+   prot_stream_loss`, `NO_CCACHE=1`) passes at seed 1. The two builds do not run the same
+   stimulus, probably because expression coverage also evaluates the agents' random draws
+   (`pct()`, `$urandom`) inside conditions a second time (not traced); the instrumented seed 1
+   is then a stimulus that `make test` does not run, and its failure (a possible missing abort
+   beat, or a bench count) is not triaged. Per unit, lines / branches / expressions, on those
+   runs only: prot_tx 100.0 / 97.6 / 81.0%; prot_rx 100.0 / 98.4 / 91.9%; prot_trk 100.0 / 99.0
+   / 95.8%; regs 100.0 / 93.3 / 87.1%; common 98.5 / 97.8 / 95.4% (`rtl/common` only as far as
+   these benches use it). It fails, as it must on a partial suite: the other folders have no
+   results, `rtl/top` and the adapter, PHY, LTSM and sideband units have no data, and no
+   covergroup bin is in the data (they are sampled in the top-level benches only). The
+   instrumented `top_e2e_rf` build did not finish in 42 minutes (8 cores shared, load average 20
+   to 45) and was stopped. The earlier partial suite's figures (adapter 99.3 / 96.7 / 94.1%, phy
+   95.9 / 95.1 / 85.0%, ltsm 98.9 / 95.9 / 92.6%, sideband 95.2 / 93.8 / 91.4%, common 100 / 100
+   / 97.7%, 32 folders of an earlier revision, the same report) were not measured again.
+   `prot_link_loss/dead_return` reaches the receive bridge's dead-burst countdown with the link
+   up (106 times; the other run of that folder does not). Not reached on these runs: the TX
+   bridge taking dead AW and AR headers (`dnb_prot_tx_axi`: headers waiting at a loss), the
+   credit gate's deficit for a smaller partner pool (`dnb_prot_tx_gate`), the two early returns
+   of the RX pool's item-size function (`dnb_prot_rx_pool`, not traced: beats and headers do
+   reach it), an exclusive write allocation branch of the tracker (`prot_exclusive` did not run), the remote
+   register access's time-out, abort and write-completion branches (`dnb_regs_remote`) and
+   `CMD.PM_L1` (`dnb_regs_file`; `top_regs_rf` did not run), and 3 branches of `rtl/common`
+   (other benches drive them); the list is `build/coverage/missed.txt`. Not checked here (their
+   benches did not run instrumented): staggered PM requests at the adapter (the `adapter_hang_*`
+   benches' PM runs), stream credits empty or low at Baseband-DFE (a top-level covergroup bin).
+   Two default arms of the remote-access state machines (every value of their 2-bit states has
+   an arm) are excluded. Expression coverage evaluates a condition's terms again: the AXI
+   checker's queue pops inside conditions then ran twice, and every `prot_loopback` run stopped
+   on a false EXOKAY error in the instrumented build (all three seeds); the pops now stand apart
+   from the conditions, and the run passes. The instrumentation's cost: `ltsm_rfctl`, same
+   sources built one after the other: build 54.8 CPU-s plain, 76.4 with line and covergroup
+   coverage (x1.39), 86.9 with expressions as well (x1.59); one run (`timeout`) 0.26 against
+   0.55 CPU-s (x2.1). `prot_loopback` instrumented: build 521 and 609 CPU-s (two builds),
+   against about 250 for a bridge bench in `make test` (item 20; not built plain again here, so
+   the factor of about x2.1 to x2.4 mixes two runs on a loaded machine); `regs_map` 53,
+   `regs_edges` 44 CPU-s instrumented (plain not measured). The `prot_stream_loss` bench, both
+   builds measured here: 327.8 CPU-s plain (no compiler cache, so with the run-time library)
+   against 468.2 instrumented (x1.43 or more); its runs 0.6 CPU-s plain against 2.5 and 1.9
+   instrumented (x3 to x4). Running `make test` itself instrumented (one build per bench for the
+   verdicts and the coverage) does not fit CI on two cores: its 7,908 build CPU-seconds at x1.59
+   to x2.1 give 12,600 to 16,600 CPU-seconds of builds alone, more than two cores give in 100
+   minutes (12,000), before runs (x2.1), lint, elab and formal; the requirements aim CI with
+   coverage at half an hour. So `make coverage` stays in `make regress`, not in `.ci/run`.
    `ltsm_rfctl/pm_refuse` (the L1 refusal branch) has not been measured in a coverage run.
    `make formal` does not prove the RAM-backed
    `dnb_sync_fifo`, an asynchronous FIFO reset under traffic, or the retry buffer in the
