@@ -338,30 +338,32 @@ and do not fail `make test`.
    bridge taking dead AW and AR headers (`dnb_prot_tx_axi`: headers waiting at a loss), the
    credit gate's deficit for a smaller partner pool (`dnb_prot_tx_gate`), the two early returns
    of the RX pool's item-size function (`dnb_prot_rx_pool`, not traced: beats and headers do
-   reach it), an exclusive write allocation branch of the tracker (`prot_exclusive` did not run), the remote
-   register access's time-out, abort and write-completion branches (`dnb_regs_remote`) and
-   `CMD.PM_L1` (`dnb_regs_file`; `top_regs_rf` did not run), and 3 branches of `rtl/common`
-   (other benches drive them); the list is `build/coverage/missed.txt`. Not checked here (their
-   benches did not run instrumented): staggered PM requests at the adapter (the `adapter_hang_*`
-   benches' PM runs), stream credits empty or low at Baseband-DFE (a top-level covergroup bin).
-   Two default arms of the remote-access state machines (every value of their 2-bit states has
-   an arm) are excluded. Expression coverage evaluates a condition's terms again: the AXI
-   checker's queue pops inside conditions then ran twice, and every `prot_loopback` run stopped
-   on a false EXOKAY error in the instrumented build (all three seeds); the pops now stand apart
-   from the conditions, and the run passes. The instrumentation's cost: `ltsm_rfctl`, same
-   sources built one after the other: build 54.8 CPU-s plain, 76.4 with line and covergroup
-   coverage (x1.39), 86.9 with expressions as well (x1.59); one run (`timeout`) 0.26 against
-   0.55 CPU-s (x2.1). `prot_loopback` instrumented: build 521 and 609 CPU-s (two builds),
-   against about 250 for a bridge bench in `make test` (item 20; not built plain again here, so
-   the factor of about x2.1 to x2.4 mixes two runs on a loaded machine); `regs_map` 53,
-   `regs_edges` 44 CPU-s instrumented (plain not measured). The `prot_stream_loss` bench, both
-   builds measured here: 327.8 CPU-s plain (no compiler cache, so with the run-time library)
-   against 468.2 instrumented (x1.43 or more); its runs 0.6 CPU-s plain against 2.5 and 1.9
-   instrumented (x3 to x4). Running `make test` itself instrumented (one build per bench for the
-   verdicts and the coverage) does not fit CI on two cores: its 7,908 build CPU-seconds at x1.59
-   to x2.1 give 12,600 to 16,600 CPU-seconds of builds alone, more than two cores give in 100
-   minutes (12,000), before runs (x2.1), lint, elab and formal; the requirements aim CI with
-   coverage at half an hour. So `make coverage` stays in `make regress`, not in `.ci/run`.
+   reach it), an exclusive write allocation branch of the tracker (`prot_exclusive` did not
+   run), the remote register access's time-out, abort and write-completion branches
+   (`dnb_regs_remote`) and `CMD.PM_L1` (`dnb_regs_file`; `top_regs_rf` did not run), and 3
+   branches of `rtl/common` (other benches drive them); the list is `build/coverage/missed.txt`.
+   Not checked here (their benches did not run instrumented): staggered PM requests at the
+   adapter (the `adapter_hang_*` benches' PM runs), stream credits empty or low at Baseband-DFE
+   (a top-level covergroup bin). Two default arms of the remote-access state machines (every
+   value of their 2-bit states has an arm) are excluded. Expression coverage evaluates a
+   condition's terms again: the AXI checker's queue pops inside conditions then ran twice, and
+   every `prot_loopback` run stopped on a false EXOKAY error in the instrumented build (all
+   three seeds); the pops now stand apart from the conditions, and the run passes. The
+   instrumentation's cost: `ltsm_rfctl`, same sources built one after the other: build 54.8
+   CPU-s plain, 76.4 with line and covergroup coverage (x1.39), 86.9 with expressions as well
+   (x1.59); one run (`timeout`) 0.26 against 0.55 CPU-s (x2.1). `prot_loopback` instrumented:
+   build 521 and 609 CPU-s (two builds), against 311.4 plain (`NO_CCACHE=1`, so with the
+   run-time library; built at load average 4, the instrumented ones at 20 to 45): x1.67 to
+   x1.96; its run 7.8 CPU-s plain, 15.7 instrumented (x2.0); `regs_map` 53, `regs_edges` 44
+   CPU-s instrumented (plain not measured). The `prot_stream_loss` bench, both builds measured
+   here: 327.8 CPU-s plain (no compiler cache, so with the run-time library) against 468.2
+   instrumented (x1.43 or more); its runs 0.6 CPU-s plain against 2.5 and 1.9 instrumented (x3
+   to x4). Running `make test` itself instrumented (one build per bench for the verdicts and the
+   coverage) does not fit CI on two cores: its 7,908 build CPU-seconds at the measured x1.43 to
+   x1.96 give 11,300 to 15,500 CPU-seconds, its 970 run CPU-seconds at x2 to x4 another 1,900 to
+   3,900, together more than two cores give in 100 minutes (12,000) before lint, elab and
+   formal; the requirements aim CI with coverage at half an hour. So `make coverage` stays in
+   `make regress`, not in `.ci/run`.
    `ltsm_rfctl/pm_refuse` (the L1 refusal branch) has not been measured in a coverage run.
    `make formal` does not prove the RAM-backed
    `dnb_sync_fifo`, an asynchronous FIFO reset under traffic, or the retry buffer in the
