@@ -568,7 +568,8 @@ combination of a condition's terms that decides its value). Toggle coverage is n
   list does not name fails it too.
 
 Measured (``make coverage COV_TESTS=build/cov_tests``, this revision): the ``make test`` runs
-of 7 folders only, built with ``COVERAGE=1``: ``prot_loopback``, ``prot_loopback_rfctl``,
+of 8 folders only, built with ``COVERAGE=1``: ``prot_loopback``, ``prot_loopback_rfctl``,
+``prot_exclusive`` (its known-issue run ``fallback`` writes no data),
 ``prot_link_loss`` (its ``dead_return`` run holds the partners' manager ports from the loss
 until after the link is back, so that the receive bridge counts its dead bursts down with the
 link up), ``prot_stream_loss``, ``prot_stale_rsp``, ``regs_map`` and ``regs_edges``;
@@ -582,9 +583,9 @@ Figures of these runs only:
 ==============  ====================  ====================  ======================
 Unit            Lines                 Branches              Expressions
 ==============  ====================  ====================  ======================
-``prot_tx``     64/64 100.0%          121/124 97.6%         1218/1504 81.0%
+``prot_tx``     64/64 100.0%          121/124 97.6%         1238/1504 82.3%
 ``prot_rx``     73/73 100.0%          124/126 98.4%         893/972 91.9%
-``prot_trk``    27/27 100.0%          95/96 99.0%           204/213 95.8%
+``prot_trk``    27/27 100.0%          96/96 100.0%          211/213 99.1%
 ``regs``        79/79 100.0%          112/120 93.3%         195/224 87.1%
 ``common``      65/66 98.5%           88/90 97.8%           249/261 95.4%
 ``tech``        5/5 100.0%            10/10 100.0%          2/2 100.0%

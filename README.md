@@ -312,20 +312,21 @@ and do not fail `make test`.
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
    adapter-PHY boundary.
 5. Coverage is not signed off: no whole instrumented `make test` has run. On this revision `make
-   coverage COV_TESTS=build/cov_tests` reports the 8 runs of 7 folders only (their `make test`
-   runs with `COVERAGE=1`, `dv/bin/run_tests.sh` as the coverage target calls it):
+   coverage COV_TESTS=build/cov_tests` reports the 9 runs with data of 8 folders only (their
+   `make test` runs with `COVERAGE=1`, `dv/bin/run_tests.sh` as the coverage target calls it):
    `prot_loopback`, `prot_link_loss` (with its `dead_return` run), `prot_stream_loss`,
-   `prot_loopback_rfctl`, `prot_stale_rsp`, `regs_map`, `regs_edges`. `prot_link_loss_mixed`
-   (the `prot_stream_loss` bench, `+axi_at_loss=1`) fails instrumented at seed 1 (stream 1 to 0:
-   one packet open at the loss, no abort beat; seeds 2, 5 and 11 of the same binary pass), so it
-   has no data; its uninstrumented build (`dv/bin/run_tests.sh prot_link_loss_mixed
+   `prot_loopback_rfctl`, `prot_stale_rsp`, `prot_exclusive` (its known-issue run `fallback`
+   ends on `$stop` and writes none), `regs_map`, `regs_edges`. `prot_link_loss_mixed` (the
+   `prot_stream_loss` bench, `+axi_at_loss=1`) fails instrumented at seed 1 (stream 1 to 0: one
+   packet open at the loss, no abort beat; seeds 2, 5 and 11 of the same binary pass), so it has
+   no data; its uninstrumented build (`dv/bin/run_tests.sh prot_link_loss_mixed
    prot_stream_loss`, `NO_CCACHE=1`) passes at seed 1. The two builds do not run the same
    stimulus, probably because expression coverage also evaluates the agents' random draws
    (`pct()`, `$urandom`) inside conditions a second time (not traced); the instrumented seed 1
    is then a stimulus that `make test` does not run, and its failure (a possible missing abort
    beat, or a bench count) is not triaged. Per unit, lines / branches / expressions, on those
-   runs only: prot_tx 100.0 / 97.6 / 81.0%; prot_rx 100.0 / 98.4 / 91.9%; prot_trk 100.0 / 99.0
-   / 95.8%; regs 100.0 / 93.3 / 87.1%; common 98.5 / 97.8 / 95.4% (`rtl/common` only as far as
+   runs only: prot_tx 100.0 / 97.6 / 82.3%; prot_rx 100.0 / 98.4 / 91.9%; prot_trk 100.0 / 100.0
+   / 99.1%; regs 100.0 / 93.3 / 87.1%; common 98.5 / 97.8 / 95.4% (`rtl/common` only as far as
    these benches use it). It fails, as it must on a partial suite: the other folders have no
    results, `rtl/top` and the adapter, PHY, LTSM and sideband units have no data, and no
    covergroup bin is in the data (they are sampled in the top-level benches only). The
@@ -338,8 +339,7 @@ and do not fail `make test`.
    bridge taking dead AW and AR headers (`dnb_prot_tx_axi`: headers waiting at a loss), the
    credit gate's deficit for a smaller partner pool (`dnb_prot_tx_gate`), the two early returns
    of the RX pool's item-size function (`dnb_prot_rx_pool`, not traced: beats and headers do
-   reach it), an exclusive write allocation branch of the tracker (`prot_exclusive` did not
-   run), the remote register access's time-out, abort and write-completion branches
+   reach it), the remote register access's time-out, abort and write-completion branches
    (`dnb_regs_remote`) and `CMD.PM_L1` (`dnb_regs_file`; `top_regs_rf` did not run), and 3
    branches of `rtl/common` (other benches drive them); the list is `build/coverage/missed.txt`.
    Not checked here (their benches did not run instrumented): staggered PM requests at the
