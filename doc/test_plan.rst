@@ -401,7 +401,7 @@ steady-state windows
 No hang under any single fault or any legal AXI    ``top_campaign_rf`` (seeds 1 to 4),
 behaviour: one random fault of the catalog per     ``top_campaign_bb`` (2 seeds); more
 seed, at a random time under random traffic both   seeds for ``make regress``;
-                                                   ``top_campaign_rf_startup`` (known issue)
+                                                   ``top_campaign_rf_seed20`` (known issue)
 ways, random CTRL timers and SoC behaviour;
 nothing lost or duplicated, one response per
 request, the link back in ACTIVE and the traffic
@@ -468,9 +468,11 @@ drain_cycles <n> bound <b>``.
 fault causes. Status: RF-control seed 3 found a hang (a partner reset during a retrain; the
 link-loss drain served reads before writes, one request at a time, and the SoC's RREADY waited
 for a BVALID), fixed in the tracker and the RX bridge (protocol section, drain order); with
-the fix RF-control seeds 1 to 4, 6, 7, 9 to 14, 16 to 19, 21 and 23 pass, and seeds 5, 8, 15,
-20, 22 and 24 stop before the first reset on a protocol-layer checker that reads the random
-power-up state (the known-issue folder ``top_campaign_rf_startup``, README, known issues).
+the fix RF-control seeds 1 to 19 and 21 to 24 pass (5, 8, 15, 22 and 24 once the receive-pool
+and tracker pin checkers start their models at the first reset; before that they stopped at
+the first clock edges on the random power-up state), and seed 20, a permanent valid-lane loss
+in ACTIVE after which both dies end in TRAINERROR and the link does not come back, is the
+known-issue folder ``top_campaign_rf_seed20`` (README, known issues; not traced).
 Baseband-DFE seeds 1 and 2 passed on the design before that fix and have not been run with
 it; RF-control seeds 25 to 40 and Baseband-DFE seeds 3 to 10 have not been run.
 

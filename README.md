@@ -569,11 +569,16 @@ and do not fail `make test`.
     version kept issues all requests of one kind first, so that the scans rest on the
     channel whose answers wait, and has not been run on the design before the fix. `top_e2e_bb/retrain_reset_*` (the
     same at Baseband-DFE, 64 and 64) is listed but has not been run. Seeds 1 to 24 at
-    RF-control on the fixed design: 18 pass; 5, 8, 15, 20, 22 and 24 stop at the first clock
-    edges, before the first reset and any traffic, on a checker that reads the random
-    power-up state (the receive pool checker's slot-stream model; seed 20 the tracker's pin
-    checker), and run as the known-issue folder `top_campaign_rf_startup` (not fixed: the
-    model would start at the first reset, as the tracker's record checker does). A partner
+    RF-control on the fixed design: 23 pass (5, 8, 15, 22 and 24 once the receive-pool and
+    tracker pin checkers start their models at the first reset; they had stopped at the first
+    clock edges on the random power-up state); seed 20 fails and is the known-issue folder
+    `top_campaign_rf_seed20`: a permanent valid-lane loss (module 0's valid lane, channel 1,
+    stuck at 0) in ACTIVE, after which both dies end in TRAINERROR and the link is not back in
+    ACTIVE once the traffic has drained, although the link training section's valid repair
+    (the valid lane carried on the last spare) should let it train again; the model then
+    reports the SLVERR answers as outside its loss window, and the run's recovery figure
+    prints an unsigned difference wrapped (the last return to ACTIVE precedes the fault). Not
+    traced. A partner
     restart seen in RETRAIN costs two trainings: the survivor's LSM enters LINKERROR while its
     LTSM already trains again, and asks for RDI_REQ_RESET only once that training reached
     ACTIVE (links back 5,808 cycles after both went down in `retrain_reset_*`, 9,734 after the
@@ -614,13 +619,10 @@ and do not fail `make test`.
     campaign's and link-loss tests' SoC models answer no error). The specification's protocol
     section does not yet say that an R group also ends where RRESP changes (the R header
     carries one response; the transmit bridge's group splits there, which `soc` exercises).
-25. `tb_top_e2e` on seeds 5 and 8 (not in any `test.cfg`): the receive-pool checker
-    (`dnb_prot_rx_pool_chk`, its `check_item` report) fails at 1 ns, before the first reset has
-    reached the bridges, from the random initial state (seen with `+test=soc` and
-    `+test=mixed`, also on the revision before the SoC behaviours); its model is not held
-    until the first reset as the bench's assertions are. Seeds 1 to 4, 6, 7, 9 and 10 of
-    `soc` and `soc_dense` pass.
-26. 16 GT/s with 32-bit lane words is built in the logical PHY and the LTSM and tested at the
+    Seeds 1 to 4, 6, 7, 9 and 10 of `soc` and `soc_dense` pass; seeds 5 and 8 stopped at the
+    first clock edge on the receive-pool checker's model of the random power-up state, which
+    now starts at the first reset, and have not been rerun.
+25. 16 GT/s with 32-bit lane words is built in the logical PHY and the LTSM and tested at the
     PHY pair level only. Not built yet: the adapter and the top level at 16 GT/s (no adapter,
     bridge or top-level bench has been built or run with 32-bit lane words; the adapter's
     gearboxes at a 64-byte RDI chunk on the 64-byte datapath are untested), and no shipped
