@@ -568,7 +568,8 @@ and do not fail `make test`.
     100,000 cycles) and passed the two others (the drain scan rested on a write tag); the
     version kept issues all requests of one kind first, so that the scans rest on the
     channel whose answers wait, and has not been run on the design before the fix. `top_e2e_bb/retrain_reset_*` (the
-    same at Baseband-DFE, 64 and 64) is listed but has not been run. Seeds 1 to 24 at
+    same at Baseband-DFE, 64 and 64) pass on seed 1 (MT_SPEEDIDLE in `make test`, MT_DATATRAIN
+    in `make regress`). Seeds 1 to 24 at
     RF-control on the fixed design: 23 pass (5, 8, 15, 22 and 24 once the receive-pool and
     tracker pin checkers start their models at the first reset; they had stopped at the first
     clock edges on the random power-up state); seed 20 fails and is the known-issue folder
