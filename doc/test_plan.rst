@@ -470,9 +470,12 @@ link-loss drain served reads before writes, one request at a time, and the SoC's
 for a BVALID), fixed in the tracker and the RX bridge (protocol section, drain order); with
 the fix RF-control seeds 1 to 19 and 21 to 24 pass (5, 8, 15, 22 and 24 once the receive-pool
 and tracker pin checkers start their models at the first reset; before that they stopped at
-the first clock edges on the random power-up state), and seed 20, a permanent valid-lane loss
-in ACTIVE after which both dies end in TRAINERROR and the link does not come back, is the
-known-issue folder ``top_campaign_rf_seed20`` (README, known issues; not traced).
+the first clock edges on the random power-up state), and seed 20 is the known-issue folder
+``top_campaign_rf_seed20`` (README, known issues): a permanent valid-lane loss takes the link
+out of ACTIVE only about 11,000 cycles after the fault (replays, a retrain that ends in
+TRAINERROR, then a full training that repairs the valid lane and returns to ACTIVE), after the
+test has taken the link as recovered, so its checks at the drain fail; the test does not wait
+for a late drop.
 Baseband-DFE seeds 1 and 2 passed on the design before that fix and have not been run with
 it; RF-control seeds 25 to 40 and Baseband-DFE seeds 3 to 10 have not been run.
 

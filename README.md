@@ -421,10 +421,14 @@ and do not fail `make test`.
    sequence number, so only a transmitter that writes a wrong field gives it;
    `top_faults_bb/seq` rewrites DATA flits at die B's RDI with a wrong `seq` field and a CRC
    that matches (computed by the bench from the formats section) and checks ERR_FIRST's SEQ
-   code, INT_STATUS.SEQ, irq, CNT_SEQ_ERR and the replays, but it has not run: the
-   Baseband-DFE bench's build of this revision was killed by the machine's out-of-memory
-   killer (two 2 GB compiler processes on a shared machine with no memory left), so no
-   Baseband-DFE run of this revision's new tests exists. PM_NAK sent by a
+   code, INT_STATUS.SEQ, irq, CNT_SEQ_ERR and the replays; it fails (a known-issue run): on
+   seed 1 die B received rewritten DATA flits (seq field 0x2c for 0x83, CRC matching, the log
+   says) but raised no SEQ error (ERR_FIRST 0, no INT_STATUS.SEQ, irq low, CNT_SEQ_ERR and
+   CNT_REPLAY below the rewrites), and the rewrite also reports that it found no DATA flit
+   within its 50,000-cycle window; whether the bench's rewrite or the design's check is at
+   fault is not traced. The other Baseband-DFE runs of that folder pass on seed 1 (`skew`,
+   `skew_over2`, `clk_repair` 2,280 cycles back to ACTIVE, `knobs`, `raw_retrain_str`).
+   PM_NAK sent by a
    partner: a die refuses PM entry when its drain times out or `CTRL.PM_DENY` is set (adapter
    section), shown at the adapter (`adapter_hang_*/pm_drain_partner`,
    `adapter_hang_rfctl/pm_deny`), not at the top; at the top
@@ -446,8 +450,8 @@ and do not fail `make test`.
    A, 128 SLVERR), `top_faults_rf/cut_held` and `partner_reset_held` (8 and 8).
 9. A Raw-format retrain under AXI and stream traffic (stream beats in flight at the drop,
    lossy only inside the loss window, checked by the fault campaign's reference model) is
-   `top_e2e_rf/raw_retrain_str` and `top_faults_bb/raw_retrain_str`. The Baseband-DFE run has
-   not run (item 7: build killed). The RF-control runs first failed on a bench fault (the loss
+   `top_e2e_rf/raw_retrain_str` and `top_faults_bb/raw_retrain_str`. The Baseband-DFE run passes on seed 1 (in `make
+   regress`). The RF-control runs first failed on a bench fault (the loss
    window opened after the APB write of CMD.RETRAIN returned, later than the drop, so the
    drop's SLVERR answers and zero-strobe write beats counted as errors); with the window
    opened at the first fall of either die's link_up they pass on seeds 1 to 3 (15 to 18 of
@@ -574,12 +578,14 @@ and do not fail `make test`.
     tracker pin checkers start their models at the first reset; they had stopped at the first
     clock edges on the random power-up state); seed 20 fails and is the known-issue folder
     `top_campaign_rf_seed20`: a permanent valid-lane loss (module 0's valid lane, channel 1,
-    stuck at 0) in ACTIVE, after which both dies end in TRAINERROR and the link is not back in
-    ACTIVE once the traffic has drained, although the link training section's valid repair
-    (the valid lane carried on the last spare) should let it train again; the model then
-    reports the SLVERR answers as outside its loss window, and the run's recovery figure
-    prints an unsigned difference wrapped (the last return to ACTIVE precedes the fault). Not
-    traced. A partner
+    stuck at 0) in ACTIVE takes the link out of ACTIVE only about 11,000 link cycles after the
+    fault (replays, a retrain that ends in TRAINERROR in MT_DESKEW, as a retrain does not
+    repair the valid lane, then a full training that does and returns both dies to ACTIVE
+    about 24,500 cycles after the drop), after the test has taken the link as recovered and
+    while the traffic drains with SLVERR; the test's check of ACTIVE at the drain, and the
+    model's loss window (closed before those answers), then fail, and its recovery figure
+    prints an unsigned difference wrapped. A limit of the test (it does not wait for a late
+    drop), not fixed; not a hang of the design as far as read from the log. A partner
     restart seen in RETRAIN costs two trainings: the survivor's LSM enters LINKERROR while its
     LTSM already trains again, and asks for RDI_REQ_RESET only once that training reached
     ACTIVE (links back 5,808 cycles after both went down in `retrain_reset_*`, 9,734 after the
@@ -610,6 +616,8 @@ and do not fail `make test`.
     words beyond are mapped out and repaired by a spare (`skew_over2`, `skew_over4`). The
     deskew unit test places its late lane `DESKEW_DEPTH` words late and does not reach this
     boundary. Whether the section or the count changes is open; not changed here (no RTL).
+    The same at Baseband-DFE (`top_faults_bb/skew_over`, known issue: LANE_FAIL 0 where one
+    lane is expected).
 24. The response-code prediction of the top-level SoC behaviours (`+soc_*`, `top_axi_*/soc`):
     the model of the exclusive monitors and the SoC model's monitor are retyped from one
     reading of the AMBA AXI rules, so a misreading shared by both would not show; a B carries
