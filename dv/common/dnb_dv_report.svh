@@ -2,7 +2,8 @@
 // Each test bench instance owns one report; the counts are also summed over all instances, and
 // final_report() prints the totals and "TEST PASSED" only when no check failed and at least one
 // check ran, otherwise "TEST FAILED" followed by $fatal. Errors are printed with an "ERROR"
-// prefix; the first MAX_PRINTED errors of an instance are printed.
+// prefix; the first MAX_PRINTED errors of an instance are printed, every one with +report_all
+// (a known-issue run, whose verdict needs every error line).
 class dnb_dv_report;
   localparam int unsigned MAX_PRINTED = 20;
 
@@ -30,8 +31,11 @@ class dnb_dv_report;
   function void error(string msg);
     errors++;
     total_errors++;
-    if (errors <= MAX_PRINTED) $display("ERROR [%s] @%0t: %s", name, $time, msg);
-    else if (errors == MAX_PRINTED + 1) $display("ERROR [%s]: further errors not printed", name);
+    if (errors <= MAX_PRINTED || $test$plusargs("report_all")) begin
+      $display("ERROR [%s] @%0t: %s", name, $time, msg);
+    end else if (errors == MAX_PRINTED + 1) begin
+      $display("ERROR [%s]: further errors not printed", name);
+    end
   endfunction
 
   function void info(string msg);

@@ -584,8 +584,11 @@ and do not fail `make test`.
     about 24,500 cycles after the drop), after the test has taken the link as recovered and
     while the traffic drains with SLVERR; the test's check of ACTIVE at the drain, and the
     model's loss window (closed before those answers), then fail, and its recovery figure
-    prints an unsigned difference wrapped. A limit of the test (it does not wait for a late
-    drop), not fixed; not a hang of the design as far as read from the log. A partner
+    prints an unsigned difference wrapped; with every error printed (`+report_all`), its final
+    drain check also finds requests it expects at the destination (20 writes and 20 reads A to
+    B against 40 SLVERR answers, 20 and 27 B to A against 48), consistent with the closed
+    window's bookkeeping but not shown to be. A limit of the test (it does not wait for a late
+    drop), not fixed; whether anything else is lost there is not traced. A partner
     restart seen in RETRAIN costs two trainings: the survivor's LSM enters LINKERROR while its
     LTSM already trains again, and asks for RDI_REQ_RESET only once that training reached
     ACTIVE (links back 5,808 cycles after both went down in `retrain_reset_*`, 9,734 after the
