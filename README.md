@@ -539,16 +539,18 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. CI time. `make test` runs 184 of the suite's runs (every folder, every known-issue run,
-    mostly seed 1); `make regress` all of them with more seeds (over 730; most new seeds not
-    yet run). `bash .ci/run` on a clean clone of this revision's tests with an empty HOME, 8
-    cores: 30 minutes (1,801 s: lint 190 s, core 14 s, elab 121 s, test 1,472 s, formal 5 s;
-    9,238 CPU-seconds), passing (179 passed, 5 known-issue runs, 8 proofs). `taskset -c 0,1
-    bash .ci/run` took 84 minutes on an earlier revision of this work (the runner's split
-    only; 5,029 s: lint 110 s, core 14 s, elab 140 s, test 4,758 s, formal 6 s; 8,342
-    CPU-seconds); this revision's two-core time was not measured: its CPU time puts it near
-    the requirements' 100 minutes. `make test`'s CPU is 90% builds (7,908 of 8,878
-    CPU-seconds over 39 benches; the Baseband-DFE top bench about 1,550 at `-O1`, each
+20. CI time. `make test` runs 229 of the suite's runs (every folder, every known-issue run,
+    mostly seed 1); `make regress` all of them with more seeds (most new seeds not yet run).
+    `bash .ci/run` on a clean clone of this revision's tests with an empty HOME, 8 cores: 31
+    minutes (1,886 s: lint 177 s, core 11 s, elab 99 s, test 1,595 s, formal 5 s; 9,877
+    CPU-seconds), passing (222 passed, 7 known-issue runs, 8 proofs). `taskset -c 0,1
+    bash .ci/run` took 84 minutes on an earlier revision (the runner's split only; 5,029 s:
+    lint 110 s, core 14 s, elab 140 s, test 4,758 s, formal 6 s; 8,342 CPU-seconds); this
+    revision's two-core time was not measured (a two-core run of the previous revision was
+    stopped after 95 minutes with 25 of 70 folders done, on a machine whose memory other work
+    had filled, so it measured no two-core figure): its 9,877 CPU-seconds put it near or
+    above the requirements' 100 minutes. `make test`'s CPU is 87% builds (8,331 of 9,546
+    CPU-seconds over 77 folders; the Baseband-DFE top bench about 1,550 at `-O1`, each
     RF-control top bench about 470, each bridge bench about 250), so fewer runs would not
     help; fewer or cheaper bench builds would. `make coverage` and `make mutants` (25 minutes
     with 4 jobs on 8 cores) run in `make regress`, not in `.ci/run`: with them CI would not
