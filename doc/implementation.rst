@@ -319,11 +319,12 @@ it out unit by unit (``PNR_UNITS``, default the six units under 40,000 cells: ``
   utilization 40% and placement density 0.55 (``PNR_UTIL`` and ``PNR_DENSITY`` override
   them), through clock tree synthesis, global and detailed routing to the flow's final report.
 * ``syn/pnr/dnb_unit.sdc``: the unit's clocks at the design's periods (link and AXI 2,000 ps,
-  APB and sideband 10,000 ps); every other port has an input or output delay of 30% of its
-  clock's period, as at the top level (the ports of a unit's second clock domain are listed
-  by name in the file, all others belong to the first); the top level's crossing bounds
-  (integration section, "Timing constraints"), found by the same register names. There is no
-  other exception.
+  APB and sideband 10,000 ps); every other port has an input or output delay of at most 30%
+  and at least 0 ps of its clock's period, as at the top level (the ports of a unit's second
+  clock domain are listed by name in the file, all others belong to the first); the top
+  level's crossing bounds (integration section, "Timing constraints"), found by the same
+  register names, on the paths from another clock only. A unit holds no reset synchronizer:
+  its reset ports are synchronous and timed. There is no other exception.
 * ``syn/pnr/corners.tcl`` on the routed unit (the final database, the parasitics the flow
   extracted with OpenRCX, propagated clocks): per corner the worst and total negative setup
   slack and the worst hold slack; the endpoints violating setup or hold over both corners;

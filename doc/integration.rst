@@ -197,8 +197,12 @@ Timing constraints
   500 MHz), ``pclk`` 10,000 (APB, 100 MHz), ``sbclk`` 10,000 (sideband, 100 MHz). The flow reads
   its mapping period from the first ``-period`` in the file, so the periods are numbers, not
   Tcl variables.
-* Input and output delays of 30% of the period on every port against its own clock, leaving
-  40% for the logic at the port.
+* Input and output delays on every port against its own clock: maximum 30% of the period,
+  leaving 40% for the logic at the port; minimum 0 ps, so that hold is checked at every port
+  (an input may change at the clock edge, an output must hold its value until the edge).
+* Reset requests are asynchronous: each reset port drives only the first flop of a reset
+  synchronizer (``dnb_reset_sync``, the top level's six), and the paths into those flops are
+  false. The synchronized resets are timed as ordinary paths of their clocks.
 * The clocks are not declared asynchronous as groups: that would make every path between them
   false, and a crossing that skipped the common cells would go unseen. Instead three kinds of
   crossing path, and only these, get a ``set_max_delay`` on their data path only (no clock
@@ -206,7 +210,10 @@ Timing constraints
   design, one cycle of the faster clock at either end of every crossing (the APB and sideband
   clocks cross only to a 500 MHz clock). The SDC writes it as ``-ignore_clock_latency``,
   the form of ``-datapath_only`` that OpenSTA and OpenROAD accept (they reject
-  ``-datapath_only``). Each is written with its reason in the file:
+  ``-datapath_only``). A bound covers only the paths launched by another clock than the
+  crossing register's own: a path from the register's own clock (the synchronous reset of a
+  synchronizer chain, the enable of a handshake's data register) is timed at that clock's
+  period. Each is written with its reason in the file:
 
   - into the first flop (``sync_q[0]``) of every ``dnb_tech_sync``: the gray pointers of the
     asynchronous FIFOs, the reset exchange, the request, acknowledge and toggle flags of the
@@ -227,5 +234,5 @@ Timing constraints
   clock to another ends in one of the three kinds); Baseband-DFE has not been timed (see the
   implementation section).
 * Before placement resets are not yet buffered: the timing run of ``make synth``
-  (``syn/sta.tcl``) leaves out paths from the reset ports and reset synchronizers. The SDC
-  itself has no such exception.
+  (``syn/sta.tcl``) leaves out paths from the reset synchronizers. The SDC itself has no such
+  exception.

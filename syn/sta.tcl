@@ -5,9 +5,10 @@
 # u_unit/u_sub), the worst setup slack of the paths that end there, as
 # "SLACK <clock> <instance or top> <ps>", and "NOPATH <clock>" for a clock without
 # paths; the clock crossings bounded by set_max_delay in the SDC form their own group, printed
-# as clock "crossing". Resets are not yet buffered before placement, so paths from the reset synchronizers and
-# reset ports are left out here (the tool notes' condition for timing a netlist before
-# placement); every other path is timed.
+# as clock "crossing". Resets are not yet buffered before placement, so paths from the reset
+# synchronizers are left out here (the condition for timing a netlist before placement: data
+# pins only); the paths from the reset ports into them are false in the SDC (asynchronous
+# requests); every other path is timed.
 foreach lib $::env(DNB_LIBS) {
   read_liberty $lib
 }
@@ -15,7 +16,6 @@ read_verilog $::env(DNB_RESULTS)/1_2_yosys.v
 link_design dnb_d2d_top
 read_sdc $::env(DNB_SDC)
 
-set_false_path -from [get_ports {lrst_ni arst_ni prst_ni sbrst_ni}]
 set reset_syncs [get_cells -quiet {u_lrst* u_arst* u_prst* u_sbrst*}]
 if {[llength $reset_syncs] == 0} {
   error "no reset synchronizer cells found at the top level"

@@ -5,10 +5,13 @@
 # every unit has a 500 MHz clock). Every port except the clocks has an input or output delay: the ports of a unit's
 # second clock domain are listed by name pattern below, every other port is in its first.
 #
-# Port delays: 30% of the period on each side, as at the top level. Inside the design a unit
-# port is driven from or captured by a neighbour's logic; the 30% assumes the neighbour takes
-# at most that share of the cycle on its side, leaving 40% for the unit's own logic at the port
-# (and for a path straight through the unit from an input to an output).
+# Port delays, as at the top level: maximum 30% of the period on each side, minimum 0 ps. Inside
+# the design a unit port is driven from or captured by a neighbour's logic; the 30% assumes
+# the neighbour takes at most that share of the cycle on its side, leaving 40% for the unit's
+# own logic at the port (and for a path straight through the unit from an input to an output).
+# The minimum checks hold at every port: an input may change at the clock edge itself (no
+# credit for the neighbour's clock-to-output), and an output must hold until the edge at the
+# neighbour's flop (its hold time taken as 0 ps).
 set dnb_unit $::env(DNB_UNIT)
 
 # unit: {clock port period {second-domain port patterns}} per clock, the first the main one.
@@ -67,33 +70,80 @@ for {set i [expr {[llength $dnb_spec] - 4}]} {$i >= 0} {incr i -4} {
   set d [expr {0.3 * $per}]
   set ins [get_ports -quiet -filter "direction == input" $names]
   set outs [get_ports -quiet -filter "direction == output" $names]
-  if {[llength $ins] > 0} { set_input_delay $d -clock $cname $ins }
-  if {[llength $outs] > 0} { set_output_delay $d -clock $cname $outs }
+  if {[llength $ins] > 0} {
+    set_input_delay -max $d -clock $cname $ins
+    set_input_delay -min 0 -clock $cname $ins
+  }
+  if {[llength $outs] > 0} {
+    set_output_delay -max $d -clock $cname $outs
+    set_output_delay -min 0 -clock $cname $outs
+  }
 }
 
 # Clock domain crossings: the top level's bounds (integration section, "Timing constraints"),
 # found by the same register names, each on the data path only and at 2,000 ps, one cycle of
-# the faster clock at either end of every crossing. Any other path between two clocks stays
-# timed as a synchronous path.
+# the faster clock at either end of every crossing, and each only on the paths launched by
+# another clock than the crossing register's own: a path from the register's own clock (the
+# synchronous reset of a synchronizer chain, a unit's reset port, the enable of a handshake's
+# data register) is an ordinary path of that clock. Any other path between two clocks stays
+# timed as a synchronous path. A unit has no reset synchronizer (the top level's are outside
+# every unit): its reset ports are synchronous to their clocks.
 set dnb_crossing_bound 2000
+
+# The cells of a list that are registers of clock clk.
+proc dnb_cells_of_clock {cells clk} {
+  set names [dict create]
+  foreach c $cells {
+    dict set names [get_full_name $c] 1
+  }
+  set own {}
+  foreach r [all_registers -clock $clk -cells] {
+    if {[dict exists $names [get_full_name $r]]} {
+      lappend own $r
+    }
+  }
+  return $own
+}
+
+# Side "to": the paths from every other clock into the registers; "from": the paths from the
+# registers to every other clock.
+proc dnb_bound_crossings {cells side bound} {
+  foreach clk [get_clocks *] {
+    set own [dnb_cells_of_clock $cells $clk]
+    if {[llength $own] == 0} {
+      continue
+    }
+    foreach other [get_clocks *] {
+      if {[get_full_name $other] eq [get_full_name $clk]} {
+        continue
+      }
+      if {$side eq "to"} {
+        set_max_delay -ignore_clock_latency $bound -from $other -to $own
+      } else {
+        set_max_delay -ignore_clock_latency $bound -from $own -to $other
+      }
+    }
+  }
+}
+
 # Synchronizer inputs (first flop of every dnb_tech_sync).
 set dnb_sync_first [get_cells -quiet -hierarchical "*sync_q?0?*"]
 if {[llength $dnb_sync_first] > 0} {
-  set_max_delay -ignore_clock_latency $dnb_crossing_bound -to $dnb_sync_first
+  dnb_bound_crossings $dnb_sync_first to $dnb_crossing_bound
 }
 # Two-clock RAM storage kept as flops: read only after the write pointer has crossed.
 set dnb_storage [get_cells -quiet -hierarchical "*g_array.mem_q*"]
 if {[llength $dnb_storage] > 0} {
-  set_max_delay -ignore_clock_latency $dnb_crossing_bound -from $dnb_storage
+  dnb_bound_crossings $dnb_storage from $dnb_crossing_bound
 }
 # Handshake data: copied only after the synchronized request.
 set dnb_handshake_data [get_cells -quiet -hierarchical "*dst_data_?*"]
 if {[llength $dnb_handshake_data] > 0} {
-  set_max_delay -ignore_clock_latency $dnb_crossing_bound -to $dnb_handshake_data
+  dnb_bound_crossings $dnb_handshake_data to $dnb_crossing_bound
 }
 # APB crossing request and response data: copied only after the synchronized handshake.
 set dnb_req_rsp_data [get_cells -quiet -hierarchical \
   "*u_apb.u_sync.dst_req_o* *u_apb.u_sync.src_rsp_o*"]
 if {[llength $dnb_req_rsp_data] > 0} {
-  set_max_delay -ignore_clock_latency $dnb_crossing_bound -to $dnb_req_rsp_data
+  dnb_bound_crossings $dnb_req_rsp_data to $dnb_crossing_bound
 }
