@@ -62,10 +62,11 @@ As ``dnb_bring_up()`` in ``sw/dnb_drv.c`` runs it (register names from ``sw/dnb_
 2. Read ``ID``: ``0x444E4231``, else the block is not there.
 3. Clear stale state: write all ones to ``INT_STATUS`` and ``ERR_CLR.CLEAR``.
 4. Enable the wanted interrupts in ``INT_ENABLE``.
-5. Set ``CTRL.LINK_EN`` (already set after reset) and poll ``STATUS.LINK_UP`` (or wait for the
-   ``LINK_UP`` interrupt). Training took about 4,000 link cycles at RF-control in the
-   top-level tests (timer reset values, no faults); ``STATUS`` then shows the agreed rate,
-   width, format and lane reversal, and ``LANE_FAIL`` (with ``LANE_FAIL_SEL``) the lanes repaired.
+5. Set ``CTRL.LINK_EN`` (already set after reset) and poll ``STATUS.LINK_UP`` (a ``LINK_UP``
+   event from before step 3 was cleared there). Training took about 4,000 link cycles at
+   RF-control in the top-level tests (timer reset values, no faults); ``STATUS`` then shows the
+   agreed rate, width, format and lane reversal, and ``LANE_FAIL`` (with ``LANE_FAIL_SEL``) the
+   lanes repaired.
 
 The test benches start AXI traffic only once both links are up; what the bridges do with
 requests while the link is down is in the protocol section (link loss).
@@ -82,8 +83,8 @@ clear them (write one to clear; an event in the same cycle as its clear is kept)
   ``CNT_*`` give totals (``CNT_CLR.CLEAR`` zeroes them);
 * ``LINK_DOWN`` (with ``LINK_DOWN_ERR`` and ``AXI_LINKLOSS`` when requests were outstanding):
   every outstanding AXI request has been answered with SLVERR, once; the link trains again by
-  itself while ``CTRL.LINK_EN`` is set, except after L2, which needs ``CMD.PM_EXIT`` on both
-  dies;
+  itself while ``CTRL.LINK_EN`` is set, except after L2, which needs ``CMD.PM_EXIT`` on either
+  die;
 * ``RR_DONE``: the remote access has ended; read ``RR_STATUS`` (``ERR``) and ``RR_RDATA``.
 
 Power management: ``CMD.PM_L1`` or ``CMD.PM_L2`` on either die; entry waits until every flit is

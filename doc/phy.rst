@@ -24,21 +24,23 @@ Value                       Meaning                                    BB-DFE  R
 Lane map shift range        ``0 .. SPARES`` lanes                      0..4    0..2
 Lane map select inputs      ``SPARES + 1`` (one AND-OR level)          5       3
 ``DESKEW_DEPTH``            deskew FIFO words per lane                 16      8
-Tolerated lane skew         ``DESKEW_DEPTH - 3`` words                 13      5
+Tolerated lane skew         ``DESKEW_DEPTH - 2`` words, top rate       14      6
 ==========================  =========================================  ======  ======
 
-Skew budget and deskew depth: the tolerated skew is ``DESKEW_DEPTH - 3`` lane words between
-the earliest and the latest lane in use of all modules (receive, deskew). A lane word lasts
-2 ns at the top rate of both configurations, so the budget is 10 ns at RF-control and 26 ns at
-Baseband-DFE. RF-control's 8 entries are the requirements' figure. Baseband-DFE keeps 16:
-its two modules run on two independent forwarded clocks, so the skew between the modules adds
-to the lane skew inside each, and no package figure for that skew is given; 16 entries cover
-it with the same 10 ns per module plus 16 ns between the modules. Halving the depth would
-remove about 17,700 flops of deskew storage (138 lanes x 8 words x 16 bits) at Baseband-DFE,
-once a package skew figure of 5 words or less is known. In a mixed pair (below) the budget is
-counted in the receiver's words at the link rate: a 16-bit receiver at rate 1 holds two of the
-partner's bytes per entry (4 ns each), an 8-bit receiver one byte (2 ns): with 8 entries,
-10 ns towards the 8-bit die and 20 ns towards the 16-bit die. A 32-bit receiver (``MAX_RATE``
+Skew budget and deskew depth: the tolerated skew is ``DESKEW_DEPTH - 2`` lane words between
+the earliest and the latest lane in use of all modules at a word per cycle (the top rate), and
+``DESKEW_DEPTH - 3`` words when a word takes two or more cycles (receive, alignment deadline).
+A lane word lasts 2 ns at the top rate of both configurations, so the budget is 12 ns at
+RF-control and 28 ns at Baseband-DFE. RF-control's 8 entries are the requirements' figure.
+Baseband-DFE keeps 16: its two modules run on two independent forwarded clocks, so the skew
+between the modules adds to the lane skew inside each, and no package figure for that skew is
+given; 16 entries cover it with the same 12 ns per module plus 16 ns between the modules.
+Halving the depth would remove about 17,700 flops of deskew storage (138 lanes x 8 words x 16
+bits) at Baseband-DFE, once a package skew figure of 6 words or less is known. In a mixed pair
+(below) the budget is counted in the receiver's words at the link rate: a 16-bit receiver at
+rate 1 holds two of the partner's bytes per entry (4 ns each, a word every second cycle), an
+8-bit receiver one byte (2 ns, a word per cycle): with 8 entries, 12 ns towards the 8-bit die
+and 20 ns towards the 16-bit die. A 32-bit receiver (``MAX_RATE``
 3) holds four of the partner's bytes per entry: 2 ns at 16 GT/s, 4 ns at the 8 GT/s of a
 16-bit partner, 8 ns at the 4 GT/s of an 8-bit partner.
 
@@ -231,14 +233,19 @@ Receive
    comes while the map's select walk runs (busy) waits for the walk's end, so the lanes in use
    are always the settled map's.
 
-   *Alignment deadline*: ``DESKEW_DEPTH - 3`` words of module 0 after the first lane in use saw
-   its marker, every data lane in use that has not seen its marker is *mapped out*: it leaves
-   the lanes in use (its FIFO is emptied) and its bit is set in the deskew lane error mask. A
-   data lane in use that receives a word at a full FIFO before alignment completes is mapped
-   out the same way. The remaining lanes are then read in lock-step. The deadline leaves the
-   FIFO of the earliest lane at most ``DESKEW_DEPTH - 1`` words full when the first lock-step
-   read happens (three cycles of registered decision), so no lane in use overflows; the
-   tolerated skew is ``DESKEW_DEPTH - 3`` words. ``deskew_done`` rises once every lane still in
+   *Alignment deadline*: ``DESKEW_DEPTH - 2`` words of module 0 after the first lane in use saw
+   its marker at a word per cycle (the top rate), ``DESKEW_DEPTH - 3`` words when a word takes
+   two or more cycles (the deadline counts ``DESKEW_DEPTH - 3`` of module 0's words from the
+   second cycle after the first marker), every data lane in use that has not seen its marker is
+   *mapped out*: it leaves the lanes in use (its FIFO is emptied) and its bit is set in the
+   deskew lane error mask. So at the top rate a lane ``DESKEW_DEPTH - 2`` words behind the
+   earliest lane keeps its data and a lane ``DESKEW_DEPTH - 1`` or more words late is mapped
+   out. A data lane in use that receives a word at a full FIFO before alignment completes is
+   mapped out the same way. The remaining lanes are then read in lock-step. At the first
+   lock-step read the FIFO of the earliest lane holds at most ``DESKEW_DEPTH - 1`` words (marker
+   flags, deadline and read strobe are registered), so no lane in use overflows; the tolerated
+   skew is ``DESKEW_DEPTH - 2`` words at the top rate (``DESKEW_DEPTH - 3`` below it).
+   ``deskew_done`` rises once every lane still in
    use has seen its marker and every valid lane is among them; if a valid lane has not seen
    its marker at the deadline or overflows, ``deskew_fail`` (valid lanes are not repaired by
    the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``). A

@@ -60,15 +60,16 @@ Packing in Raw, 68B and 256B, PDS, one 256-byte    ``adapter_loopback_bbdfe``,
 flit per cycle with no bubble                      ``adapter_loopback_rfctl``
 Training to ACTIVE at full width, both             ``phy_pair_bbdfe``, ``phy_pair_rfctl``,
 configurations, lane-accurate data                 ``top_e2e_*``
-Lane skew up to the tolerated skew, no lane        ``top_faults_rf/skew`` (5 words),
-mapped out (``DESKEW_DEPTH - 3`` words) on         ``top_faults_bb/skew`` (13 words)
-every lane, both directions
-One data lane beyond the tolerated skew (one,      ``top_faults_rf/skew_over`` (one word:
-two or four words): mapped out at the alignment    known issue, the lane is kept),
-deadline and repaired by a spare, training         ``top_faults_rf/skew_over2``,
-completes on the rest at full width and the top    ``top_faults_rf/skew_over4``,
-rate, LANE_FAIL shows that lane alone, traffic     ``top_faults_bb/skew_over``,
-intact                                             ``top_faults_bb/skew_over2``
+Lane skew up to ``DESKEW_DEPTH - 3`` words (one    ``top_faults_rf/skew`` (5 words),
+below the tolerated skew) on every lane, both      ``top_faults_bb/skew`` (13 words)
+directions, no lane mapped out
+One data lane beyond the tolerated skew (one,      ``top_faults_rf/skew_over`` (one word),
+two or four words), the other lanes up to it       ``top_faults_rf/skew_over2``,
+(``DESKEW_DEPTH - 2`` words): that lane mapped     ``top_faults_rf/skew_over4``,
+out at the alignment deadline and repaired by a    ``top_faults_bb/skew_over``,
+spare, the others kept, training completes at      ``top_faults_bb/skew_over2``
+full width and the top rate, LANE_FAIL shows
+that lane alone, traffic intact
 Clock repair at the top: one module's forwarded    ``top_faults_rf/clk_repair``,
 clock lost for good, on the active link (link      ``top_faults_rf/clk_repair_reset``,
 health retrains, MT_SPEEDIDLE repairs it) or       ``top_faults_bb/clk_repair`` (each die's
@@ -271,9 +272,10 @@ valid lane, lost and corrupted training            ``phy_pair_4x16``
 messages, partner restart, RDI latency on a
 repaired link; 4 x 16 lanes
 Receive deskew alone: skews up to DESKEW_DEPTH-3   ``phy_deskew_rfctl`` (``skew``,
-words align in lock-step, a lane beyond is         ``restart_early``, ``restart_late``)
-mapped out; a search restarted before or after
-its deadline aligns from the new markers
+words align in lock-step, a lane DESKEW_DEPTH      ``restart_early``, ``restart_late``)
+words late is mapped out; a search restarted
+before or after its deadline aligns from the new
+markers
 Lost, corrupted or repeated training message:      ``phy_pair_rfctl_sbsweep``,
 each request and response of either die once,      ``phy_pair_bbdfe_sbsweep`` (fewer
 in each substate SBINIT .. LINKINIT and            points); ``MEASURED`` extra cycles;

@@ -1,10 +1,10 @@
 // dnb_e2e_skew_over_test: one lane skewed beyond the tolerated skew (part of dnb_env_pkg;
 // logical PHY section, receive, alignment deadline). Before training, every data, spare and
 // valid lane of both directions gets a random skew of 0 to the specification's tolerated skew
-// (DESKEW_DEPTH - 3 words: 13 at Baseband-DFE, 5 at RF-control), with one data lane per module
-// at zero and one at the limit; then one data lane of the A-to-B direction (module and lane
-// drawn from the seed) gets the limit plus +over=N words (default 1; an N that reaches the
-// deskew depth also overflows that lane's FIFO). The deskew maps that lane out at the deadline
+// at the top rate (DESKEW_DEPTH - 2 words: 14 at Baseband-DFE, 6 at RF-control), with one data
+// lane per module at zero and one at the limit; then one data lane of the A-to-B direction
+// (module and lane drawn from the seed) gets the limit plus +over=N words (default 1; N = 2
+// reaches the deskew depth). The deskew maps that lane out at the deadline
 // and reports it through the data pattern, and the LTSM repairs it with a spare. Checked:
 // both links train to ACTIVE at the highest rate and full width; die B's LANE_FAIL shows that
 // lane alone, die A's shows none; random traffic with backpressure is delivered as the
@@ -25,8 +25,9 @@ class dnb_e2e_skew_over_test #(
     .USERW(USERW)
 );
   virtual task body();
-    // The tolerated skew of the specification's table (logical PHY section): DESKEW_DEPTH - 3.
-    int unsigned limit = (cfg_name == "BBDFE") ? 13 : 5;
+    // The tolerated skew of the specification's table (logical PHY section) at the top rate,
+    // at which the links train: DESKEW_DEPTH - 2.
+    int unsigned limit = dnb_cfg_pkg::cfg_by_name(cfg_name).DESKEW_DEPTH - 2;
     int unsigned over = 1;
     int unsigned bad_m = $urandom_range(num_modules - 1, 0);
     int unsigned bad_l = $urandom_range(lanes - 1, 0);

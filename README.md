@@ -131,8 +131,9 @@ feature to its tests):
   (`relock`); clock repair at the top: one module's forwarded clock lost for good on the
   active link or before training, taken from the track lane through each die's
   `fe_rx_clk_trk_o`, back in ACTIVE with the link kept up (`clk_repair`: 2,227 cycles on seed
-  1); a data lane two or four words beyond the tolerated skew mapped out and repaired by a
-  spare (`skew_over2`, `skew_over4`; one word beyond is a known issue, item 23).
+  1); a data lane one, two or four words beyond the tolerated skew mapped out and repaired
+  by a spare while the other lanes up to it are kept (`skew_over`, `skew_over2`,
+  `skew_over4`).
   Register settings of the packer other than the reset values under mixed traffic
   (`top_e2e_rf/knobs`: `CTRL.IDLE_FILL` fills a quiet link with idle flits, 470 of 470.6
   flits per 2,000 cycles, arbiter weights, non-zero `PARTIAL_FLIT_TIMEOUT`).
@@ -427,7 +428,9 @@ and do not fail `make test`.
    CNT_REPLAY below the rewrites), and the rewrite also reports that it found no DATA flit
    within its 50,000-cycle window; whether the bench's rewrite or the design's check is at
    fault is not traced. The other Baseband-DFE runs of that folder pass on seed 1 (`skew`,
-   `skew_over2`, `clk_repair` 2,280 cycles back to ACTIVE, `knobs`, `raw_retrain_str`).
+   `clk_repair` 2,280 cycles back to ACTIVE, `knobs`, `raw_retrain_str`); `skew_over` and
+   `skew_over2` have not run since their lanes moved to the tolerated skew of the logical PHY
+   section (14 words) and one and two words beyond it.
    PM_NAK sent by a
    partner: a die refuses PM entry when its drain times out or `CTRL.PM_DENY` is set (adapter
    section), shown at the adapter (`adapter_hang_*/pm_drain_partner`,
@@ -611,19 +614,7 @@ and do not fail `make test`.
     design's link state and trained format. Planted bench faults (test plan): b1 to b9 and
     b12 caught (b6 now plants its error before the known failure); b10, b11 and b13 need the
     Baseband-DFE build of the copy and have not run.
-23. A data lane one word beyond the tolerated skew (`DESKEW_DEPTH - 2` words behind the
-    earliest lane) is not mapped out: `top_faults_rf/skew_over` (known issue) trains with
-    lane 9 of module 0 six words late at RF-control, LANE_FAIL reads 0 and the traffic is
-    delivered intact. The logical PHY section (receive, alignment deadline) maps out every
-    lane without its marker `DESKEW_DEPTH - 3` words after the first marker; the deskew's
-    count (`dnb_phy_deskew`: marker flag, count start, decision, each registered) acts one
-    word later, so the design tolerates one word more than the section states. Two and four
-    words beyond are mapped out and repaired by a spare (`skew_over2`, `skew_over4`). The
-    deskew unit test places its late lane `DESKEW_DEPTH` words late and does not reach this
-    boundary. Whether the section or the count changes is open; not changed here (no RTL).
-    The same at Baseband-DFE (`top_faults_bb/skew_over`, known issue: LANE_FAIL 0 where one
-    lane is expected).
-24. The response-code prediction of the top-level SoC behaviours (`+soc_*`, `top_axi_*/soc`):
+23. The response-code prediction of the top-level SoC behaviours (`+soc_*`, `top_axi_*/soc`):
     the model of the exclusive monitors and the SoC model's monitor are retyped from one
     reading of the AMBA AXI rules, so a misreading shared by both would not show; a B carries
     no data, so two writes of one ID answered out of order show only when their codes differ;
@@ -636,7 +627,7 @@ and do not fail `make test`.
     Seeds 1 to 4, 6, 7, 9 and 10 of `soc` and `soc_dense` pass; seeds 5 and 8 stopped at the
     first clock edge on the receive-pool checker's model of the random power-up state, which
     now starts at the first reset, and have not been rerun.
-25. 16 GT/s with 32-bit lane words is built in the logical PHY and the LTSM and tested at the
+24. 16 GT/s with 32-bit lane words is built in the logical PHY and the LTSM and tested at the
     PHY pair level only. Not built yet: the adapter and the top level at 16 GT/s (no adapter,
     bridge or top-level bench has been built or run with 32-bit lane words; the adapter's
     gearboxes at a 64-byte RDI chunk on the 64-byte datapath are untested), and no shipped
