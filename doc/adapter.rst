@@ -279,7 +279,9 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   in the very cycle the replay-start CTRL flit enters stage 1 sends a second replay-start CTRL
   flit for the new start. Every replay is counted (``CNT_REPLAY``); ``CTRL.REPLAY_MAX``
   replays in a row without ack progress request a retrain (``ERR_REPLAY_ESC``) and start a new
-  count (0 disables escalation). The buffer is one-port: writes happen only outside a replay
+  count (0 disables escalation): the ``REPLAY_MAX``-th replay is counted in ``CNT_REPLAY`` and
+  requests the retrain as its replay-start CTRL flit enters the generator; the retrain ends it
+  and replays the buffer. The buffer is one-port: writes happen only outside a replay
   and reads only during one, so reads and writes never collide and no entry changes while it
   is replayed.
 * Outside ``LS_ACTIVE`` (``link_active_i`` low: retrain, L1) the retry state is frozen: no flit
@@ -507,8 +509,9 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   to one rate, so a difference is a fault); a request with a pool outside 4 x ``BEAT_SLOTS`` +
   16 .. 2,048 slots for any class (the range of ``CREDIT_SLOTS``: a partner pool below it could
   not take the largest item in flight, one above it would make the cumulative counts
-  ambiguous); or a response naming another format than the one this side chose from the
-  partner's request. Different pools on the two dies are legal: each side's credit gate uses at
+  ambiguous); a response naming another format than the one this side chose from the
+  partner's request; or a response received before the partner's request (the request lost on
+  the sideband). Different pools on the two dies are legal: each side's credit gate uses at
   most the other's pools, so dies with different ``CREDIT_SLOTS`` link. Having
   sent its response and received the partner's, it sends ``LM_ACTIVE_REQ``; on the partner's
   ``LM_ACTIVE_REQ`` it answers ``LM_ACTIVE_RSP`` and, in the cycle that response enters the

@@ -323,16 +323,23 @@ Substate            Request info / data                          Response info /
                                                                  per module
 ``MB_REVERSAL``     --                                           info[3:0] reversed per module,
                                                                  [7:4] lane ID pattern failed
+                                                                 per module: some lane of it
+                                                                 failed the lane ID compare in
+                                                                 both orders (``rev_err_mask``)
 ``MB_REPAIRMB``     --                                           data: failed lane mask of one
                                                                  module, info[1:0] the module
-                                                                 (one response per link module)
+                                                                 (one response per link module);
+                                                                 lanes 64 and up in info[31:16]
+                                                                 (bit 16 = lane 64)
 ``MT_SPEEDIDLE``    info[1:0] rate                               info[1:0] rate
 ``MT_DESKEW``       --                                           info[0] deskew done (every
                                                                  valid lane aligned)
 ``MT_DATATRAIN``    --                                           data: lanes with errors in one
                                                                  module (pattern errors and
                                                                  lanes the deskew mapped
-                                                                 out), info[1:0] the module
+                                                                 out), info[1:0] the module;
+                                                                 lanes 64 and up in info[31:16]
+                                                                 (bit 16 = lane 64)
 ``MT_LINKSPEED``    info[0] local result good                    info[0] responder's own result
                                                                  good
 ``MT_REPAIR``       info[0] half width                           info[0] half width

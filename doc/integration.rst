@@ -31,7 +31,8 @@ Front end, mainband      ``lclk``   ``fe_tx_word_valid_o``, ``fe_tx_lane_o``, ``
                                     ``fe_rx_clk_trk_o`` (per module: take the receive clock
                                     from the track lane, clock repair; logical PHY section)
 Front end, rate and EQ   ``lclk``   ``fe_rate_o``, ``fe_pll_lock_i``, ``fe_tx_eq_o``,
-                                    ``fe_rx_eq_o``
+                                    ``fe_rx_eq_o`` (4 bits per module, each module's the
+                                    ``EQ`` register's ``TX_EQ_PRESET`` / ``RX_EQ_PRESET``)
 Front end, sideband      ``sbclk``  ``fe_sb_tx_word_o``, ``fe_sb_tx_valid_o``,
                                     ``fe_sb_rx_word_i``, ``fe_sb_rx_valid_i``
 =======================  =========  ==========================================================

@@ -52,6 +52,9 @@ answer with a search of the tag table in every cycle). Every other access is ind
 a record or a list head. A request waits (``AWREADY``/``ARREADY`` low) only when
 ``OUTSTANDING`` requests of its direction are in flight or when its ID holds no tag and no
 ordinary tag is free (``OUTSTANDING - EXCL_TAGS`` tags serve ordinary IDs).
+The port's input stages take up to 3 more requests per direction (two in the TX bridge's skid
+buffer, one in the tracker's request register), which wait there and are not counted in
+``OUTSTANDING`` (nor in the ``OUTSTANDING`` register).
 
 Read records: for reads the tracker also keeps one record per outstanding read, linked into a
 per-tag list in issue order, with one free list of records. Per tag, registers hold the oldest

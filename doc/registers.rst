@@ -18,6 +18,14 @@ configurations against the IP-XACT descriptions (offsets, reset values, access t
 APB4 port, 32-bit registers at 4-byte offsets, ``pclk`` domain; each access crosses to the link
 clock register file and back through ``dnb_req_rsp_sync`` (common cells section) and ``PREADY``
 is low until it completes: 3 to 4 APB cycles plus 4 to 5 link cycles after the setup phase.
+That bound holds for an access whose setup phase ends 10 APB cycles or more after the release
+of the resets (all four released together, integration section, resets). Before that the APB
+side's reset synchronizer (2 to 3 APB cycles) and the crossing's reset exchange (its announce
+and mirror flags, each through a two-stage synchronizer) hold the access: it is taken 8 to 10
+APB cycles after the release and ends at most 14 APB cycles plus 5 link cycles after it (about
+15 APB cycles at 100 MHz APB and 500 MHz link clocks). These figures are derived from the
+design's synchronizer stages (``STAGES`` 2 in ``dnb_reset_sync`` and ``dnb_req_rsp_sync``),
+not measured.
 
 Resets of one domain (integration section, resets): an APB access in flight across a reset of
 the link domain alone ends with ``PSLVERR`` (read data zero) and is performed at most once; it
@@ -33,8 +41,9 @@ between the two domains.
 
 Offsets outside the map give ``PSLVERR`` (reads return zero), and so does a write with a
 ``PSTRB`` other than all ones. ``PPROT`` is ignored: every register is open to every access
-type, and protection is left to the interconnect. Access types: RO read only, RW
-read/write, W1C write one to clear, W1P write one for a one-cycle pulse (reads zero).
+type, and protection is left to the interconnect. Access types: RO read only (a write to an
+RO register or field is ignored and answered OKAY; remote writes: below), RW read/write, W1C
+write one to clear, W1P write one for a one-cycle pulse (reads zero).
 
 ==========  ==================  ======  ==========================================================
 Offset      Register            Access  Fields (reset value)
@@ -50,7 +59,10 @@ Offset      Register            Access  Fields (reset value)
                                         Raw, 6 68B, 7 256B), [8] PM_DENY (0: PM allowed; 1:
                                         refuse PM entry, local requests with ``ERR_PM_NAK``,
                                         the partner's with ``LM_PM_NAK``, adapter section)
-``0x014``   ``CMD``             W1P     [0] RETRAIN, [1] PM_L1, [2] PM_L2, [3] PM_EXIT
+``0x014``   ``CMD``             W1P     [0] RETRAIN, [1] PM_L1, [2] PM_L2 (PM_L1 and PM_L2
+                                        together request L1), [3] PM_EXIT (taken once
+                                        ``STATUS.LSM_STATE`` shows L1 or L2; written
+                                        earlier it is ignored)
 ``0x018``   ``ARB``             RW      [15:0] ARB_WEIGHT: [3:0] REQ (3), [7:4] RSP (3),
                                         [11:8] STREAM (3), [15:12] credit return (0)
 ``0x01C``   ``FLIT_TMR``        RW      [7:0] PARTIAL_FLIT_TIMEOUT (0), [15:8] ACK_THRESHOLD (8)
@@ -96,10 +108,13 @@ Offset      Register            Access  Fields (reset value)
                                         done (0); set by hardware
 ``0x064``   ``INT_ENABLE``      RW      as ``INT_STATUS`` (0)
 ``0x068``   ``ERR_FIRST``       RO      [3:0] code, [8:4] LTSM state, [11:9] LSM state, [31:16]
-                                        cycle stamp; [15] valid. Cleared by ``ERR_CLR``; an
-                                        error in the cycle of the clear is captured
+                                        cycle stamp; [15] valid; of errors in one cycle, the
+                                        lowest code. Cleared by ``ERR_CLR``; an error in the
+                                        cycle of the clear is captured
 ``0x06C``   ``ERR_CLR``         W1P     [0] clear ``ERR_FIRST``
-``0x080``   ``CNT_FLIT_TX``     RO      flits sent (32-bit, wraps), one per ``cnt_e``:
+``0x080``   ``CNT_FLIT_TX``     RO      flits sent, every flit: DATA new and replayed, CTRL
+                                        and IDLE (each counter 32-bit, wraps; one per
+                                        ``cnt_e``)
 ``0x084``   ``CNT_FLIT_RX``     RO      flits received good
 ``0x088``   ``CNT_CRC_ERR``     RO      CRC errors
 ``0x08C``   ``CNT_REPLAY``      RO      replays
