@@ -34,8 +34,11 @@ slots) and the implied strobes (formats section) are there to meet:
    cycle while an ``AW`` header costs an item of its own).
 10. At RF-control, 4 KB writes in both directions: **0.40 beats per cycle** or more per
     direction (the 16-lane link at 4 GT/s carries 16 bytes per cycle, 64 of every 68 as slots:
-    at most about 0.47 beats of 32 bytes), measured in ``make test``; one class alone can fill
-    the link, because each receive pool covers the credit round trip (below).
+    at most about 0.47 beats of 32 bytes), measured in ``make test`` at the top level
+    (``top_perf_rf/perf``: two RF-control dies through the adapters and logical PHYs, register
+    reset values, 60 writes per die, the window of ``make perf`` below opened at the partner's
+    15th write); one class alone can fill the link, because each receive pool covers the
+    credit round trip (below).
 
 ``make perf`` runs the main scenario and prints each measured figure against its target; the
 README quotes the figures with that target's name.

@@ -36,8 +36,9 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 ``top_faults_rf`` (faults of the device models), ``top_faults_bb`` (Baseband-DFE: skew, clock
 repair, the SEQ error, register settings of the packer, a Raw retrain with streams),
 ``top_axi_rf`` and ``top_axi_bb`` (SoC behaviours AXI4 permits, exclusive pairs, partial-flit
-starvation) and ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below); these
-share the builds of ``top_e2e_rf`` and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
+starvation), ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below) and
+``top_perf_rf`` (target 10 at RF-control); these share the builds of ``top_e2e_rf`` and
+``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
 ``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
@@ -398,6 +399,12 @@ latency of the performance section, on an idle
 link and under the stream
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
+RF-control throughput at the top (target 10): 4    ``top_perf_rf/perf`` (known issue:
+KB writes both ways through both dies' adapters    0.362), ``top_perf_rf/perf_ack5`` and
+and logical PHYs, W beats per cycle per            ``perf_ack_tmo24`` (CTRL timers written
+direction against 0.40, with the transmitter's     through APB; known issues: 0.386, 0.391);
+DATA and CTRL flits, idle slots, retry-buffer-     ``prot_loopback_rfctl`` (bridges alone
+full cycles and ack wait over the window           over a model of the link: 0.438)
 No hang under any single fault or any legal AXI    ``top_campaign_rf`` (seeds 1 to 4),
 behaviour: one random fault of the catalog per     ``top_campaign_bb`` (2 seeds); more
 seed, at a random time under random traffic both   seeds for ``make regress``;

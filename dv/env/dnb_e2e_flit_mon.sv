@@ -7,6 +7,9 @@
 // LS_ACTIVE (the gearboxes' flush); on the transmit side a chunk handshake in such a cycle is
 // still taken (an offered chunk is sent first).
 //  - Transmit side (RX = 0): flits_o counts every flit sent (DATA, CTRL, IDLE).
+//  - Both sides: data_o and ctrl_o count the DATA and CTRL flits among those of flits_o, and
+//    ctrl_ack_o the CTRL flits whose ack field (ack valid) names another sequence number than
+//    the last such CTRL flit of the monitor (an ack that moved; cleared by seq_reset_i).
 //  - Receive side (RX = 1): flits_o counts every flit received good: CTRL and IDLE flits with
 //    CRC(bytes) in their CRC field, DATA flits with CRC(bytes) ^ SEQ_TERM(r), r the monitor's
 //    own count of the next DATA flit (0 after a link reset, set by a good CTRL flit with replay
@@ -35,7 +38,10 @@ module dnb_e2e_flit_mon #(
     input logic [1:0] fmt_i,  // format code (formats section)
     // Counts
     output longint unsigned flits_o,
-    output longint unsigned bad_o
+    output longint unsigned bad_o,
+    output longint unsigned data_o,
+    output longint unsigned ctrl_o,
+    output longint unsigned ctrl_ack_o
 );
   localparam int unsigned GRANULES = RDI_BYTES / 4;
   localparam int unsigned MAX_FLIT = 256;
@@ -58,6 +64,8 @@ module dnb_e2e_flit_mon #(
   longint unsigned cyc;  // link clock cycles since time 0
   int unsigned epoch;  // link resets seen (seq_reset_i rising)
   bit seq_reset_q;  // seq_reset_i one cycle earlier
+  bit ack_seen;  // a CTRL flit with ack valid was counted since the last link reset
+  logic [7:0] ack_last;  // its ack sequence number
 
   // One bit of the bit-serial reference of the CRC section: fb = crc[msb] ^ d; crc <<= 1;
   // if (fb) crc ^= POLY.
@@ -121,6 +129,22 @@ module dnb_e2e_flit_mon #(
     else dnb_e2e_flit_pkg::tx_log[DIE].push_back(rec);
   endfunction
 
+  // One flit counted in flits_o: its kind's count, and a CTRL flit's ack field.
+  function automatic void count_kind(int unsigned hdr_slot);
+    logic [7:0] aseq = flit[hdr_slot+dnb_spec_consts_pkg::SPEC_CTRL_ACK_SEQ_LSB+:8];
+    flits_o++;
+    if (flit[1:0] == FK_DATA) data_o++;
+    if (flit[1:0] == FK_CTRL) begin
+      ctrl_o++;
+      if (flit[hdr_slot+dnb_spec_consts_pkg::SPEC_CTRL_ACK_BIT] && (!ack_seen || aseq != ack_last))
+      begin
+        ctrl_ack_o++;
+        ack_seen = 1'b1;
+        ack_last = aseq;
+      end
+    end
+  endfunction
+
   // A whole flit: counted (transmit), or checked and counted (receive).
   function automatic void take_flit(fmt_t f);
     int unsigned p = (f == FMT_256) ? 1 : 0;
@@ -136,7 +160,7 @@ module dnb_e2e_flit_mon #(
     logic [31:0] syn;
     bit rejected = 1'b0;
     if (!RX || f == FMT_RAW) begin
-      flits_o++;
+      count_kind(hdr_slot);
       log_flit(f, RX ? dnb_e2e_flit_pkg::FV_GOOD : dnb_e2e_flit_pkg::FV_SENT, 1'b0);
       return;
     end
@@ -153,7 +177,7 @@ module dnb_e2e_flit_mon #(
       end
       if (flit[dnb_spec_consts_pkg::SPEC_HDR_STACK_BIT]) rejected = 1'b1;  // not enabled
       if (syn == seq_tbl[p][r] && !rejected) begin
-        flits_o++;
+        count_kind(hdr_slot);
         r++;
         log_flit(f, dnb_e2e_flit_pkg::FV_GOOD, 1'b0);
       end else begin
@@ -162,7 +186,7 @@ module dnb_e2e_flit_mon #(
         log_flit(f, dnb_e2e_flit_pkg::FV_BAD, syn != seq_tbl[p][r]);
       end
     end else if (syn == 0) begin
-      flits_o++;
+      count_kind(hdr_slot);
       if (kind == FK_CTRL && flit[hdr_slot+dnb_spec_consts_pkg::SPEC_CTRL_REPLAY_BIT]) begin
         r = flit[hdr_slot+dnb_spec_consts_pkg::SPEC_CTRL_REPLAY_SEQ_LSB+:8];
         err_state = 1'b0;
@@ -178,6 +202,11 @@ module dnb_e2e_flit_mon #(
   initial begin
     flits_o = 0;
     bad_o = 0;
+    data_o = 0;
+    ctrl_o = 0;
+    ctrl_ack_o = 0;
+    ack_seen = 1'b0;
+    ack_last = '0;
     fill = 0;
     err_state = 1'b0;
     r = '0;
@@ -189,6 +218,7 @@ module dnb_e2e_flit_mon #(
       @(posedge clk_i);
       cyc++;
       if (seq_reset_i && !seq_reset_q) epoch++;
+      if (seq_reset_i) ack_seen = 1'b0;
       seq_reset_q = seq_reset_i;
       if (RX && seq_reset_i) begin
         r = '0;

@@ -4,7 +4,7 @@
 // beat, and the throughput cost of one corrupted flit in 10,000 (bit errors in the channel
 // model). Figures are printed as MEASURED lines, each with its target.
 // Throughput windows are in steady state: each phase queues its writes at once, and per
-// direction the window opens when WIN_SKIP writes have reached the partner's manager port
+// direction the window opens when win_skip writes have reached the partner's manager port
 // (the write-data buffer, FIFOs and credit pools have filled by then: the subordinate port
 // accepts beats ahead of the bridges' rate only while they fill) and closes OUTSTANDING + 2
 // writes before the last (after the last AW the W beats flow without AW items between them).
@@ -26,12 +26,15 @@ class dnb_e2e_perf_test #(
     .DESTW(DESTW),
     .USERW(USERW)
 );
-  localparam int unsigned WIN_SKIP = 100;
   localparam int unsigned STEADY_BEATS = 16;
+  int unsigned win_skip = 100;  // writes taken by the partner before a window opens
+  // Per direction, of the last perf_window: W beats per link cycle on the subordinate port
+  real win_bpc[2];
 
   // One steady-state window per direction over a phase of n_writes 4 KB writes (and the stream,
   // when queued) that starts now. Per direction d: the window opens when die 1-d's manager port
-  // has taken WIN_SKIP writes of die d and closes at n_writes - OUTSTANDING - 2 writes. Returns
+  // has taken win_skip writes of die d and closes at n_writes - OUTSTANDING - 2 writes; at
+  // each end window_edge(d, closing) is called in that cycle. Returns
   // the lower of the two directions' W beats accepted on the subordinate port per link cycle
   // (the target's definition) and of their payload shares (W and stream data bytes delivered to
   // the partner per cycle, against the raw lane bytes), with a text of the window figures and
@@ -41,7 +44,7 @@ class dnb_e2e_perf_test #(
                    output string why, output longint unsigned opened,
                    input int unsigned steady_beats = STEADY_BEATS);
     int unsigned beats4k = 4096 / (DW / 8);
-    longint unsigned lo = longint'(WIN_SKIP) * beats4k;
+    longint unsigned lo = longint'(win_skip) * beats4k;
     longint unsigned hi = longint'(n_writes - outstanding - 2) * beats4k;
     longint unsigned base_out[2];
     longint unsigned c0[2];
@@ -78,6 +81,7 @@ class dnb_e2e_perf_test #(
           out0[d] = env.mgr_mon[1-d].w_beats;
           sin0[d] = env.src_mon[d].n_beats;
           sout0[d] = env.sink_mon[1-d].n_beats;
+          window_edge(d, 1'b0);
         end
         if (started[d] && !ended[d] && u >= hi) begin
           ended[d] = 1;
@@ -86,6 +90,7 @@ class dnb_e2e_perf_test #(
           out1[d] = env.mgr_mon[1-d].w_beats;
           sin1[d] = env.src_mon[d].n_beats;
           sout1[d] = env.sink_mon[1-d].n_beats;
+          window_edge(d, 1'b1);
           // The window must lie inside the traffic: an idle tail would count as lost
           // throughput, and a drained stream source would lower the payload share.
           rpt.check(env.mgr_drv[d].w_q.size() != 0, $sformatf(
@@ -107,8 +112,9 @@ class dnb_e2e_perf_test #(
       real cyc;
       if (!ended[d]) begin
         rpt.error($sformatf("perf window: die %0d's window never closed (%0d cycles)", d, waited));
-        bpc[d]   = 0.0;
+        bpc[d] = 0.0;
         share[d] = 0.0;
+        win_bpc[d] = 0.0;
         continue;
       end
       cyc   = real'(c1[d] - c0[d]);
@@ -135,6 +141,7 @@ class dnb_e2e_perf_test #(
                 socc1
                 ));
       bpc[d] = real'(in1[d] - in0[d]) / cyc;
+      win_bpc[d] = bpc[d];
       share[d] = real'((out1[d] - out0[d]) + (sout1[d] - sout0[d])) * real'(DW / 8) /
           (cyc * real'(raw_bytes));
       why = {
@@ -156,6 +163,11 @@ class dnb_e2e_perf_test #(
     payload_share = (share[0] < share[1]) ? share[0] : share[1];
     opened = (started[0] && started[1]) ? ((c0[0] < c0[1]) ? c0[0] : c0[1]) : lcyc;
   endtask
+
+  // Called by perf_window in the cycle in which direction d's window opens or closes; a test
+  // takes its own figures of the window here.
+  virtual function void window_edge(int unsigned d, bit closing);
+  endfunction
 
   function void queue_4k_writes(int unsigned d, int unsigned n);
     int unsigned beats = 4096 / (DW / 8);
@@ -254,7 +266,7 @@ class dnb_e2e_perf_test #(
   endtask
 
   // The errors start 1,500 cycles after the writes are queued, before the steady-state window
-  // opens (WIN_SKIP writes later), and stay on until it has closed.
+  // opens (win_skip writes later), and stay on until it has closed.
   task perf_errors(real clean_bpc);
     real bpc;
     real unused_share;

@@ -19,6 +19,7 @@ interface dnb_e2e_probe_if (
   logic [11:0] credit_pool;  // CREDIT_SLOTS
   logic irq;  // the die's interrupt output (APB clock domain)
   logic [7:0] retry_used;  // unacknowledged flits in the retry buffer
+  logic [7:0] retry_depth;  // RETRY_DEPTH
   logic train_held;  // the LTSM holds a training message for a later state (partner ahead)
   // The die's front-end interface at the top: its rate request and its PLL model's lock.
   logic [1:0] fe_rate;
@@ -31,6 +32,12 @@ interface dnb_e2e_probe_if (
   longint unsigned flit_tx;
   longint unsigned flit_rx;
   longint unsigned flit_rx_bad;
+  // Among the flits sent: DATA flits, CTRL flits, and CTRL flits whose ack moved; and the RDI
+  // transmit side's chunk handshake in this cycle.
+  longint unsigned flit_tx_data;
+  longint unsigned flit_tx_ctrl;
+  longint unsigned flit_tx_ctrl_ack;
+  logic rdi_tx_chunk;
   // Retry monitor (dnb_e2e_retry_mon), from the flit logs alone: naks this die accepted during
   // a replay (the replay restarted), ack-carrying flits this die sent that arrived with a CRC
   // error, replay starts this die sent, naks it received, flits this die sent that arrived

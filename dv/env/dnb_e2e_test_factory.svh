@@ -39,6 +39,10 @@ class dnb_e2e_test_factory #(
         dnb_e2e_perf_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "perf_rf": begin
+        dnb_e2e_perf_rf_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       "regs": begin
         dnb_e2e_regs_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;

@@ -18,6 +18,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_reset_test.svh"
   `include "dnb_e2e_linkloss_test.svh"
   `include "dnb_e2e_perf_test.svh"
+  `include "dnb_e2e_perf_rf_test.svh"
   `include "dnb_e2e_regs_test.svh"
   `include "dnb_e2e_remote_test.svh"
   `include "dnb_e2e_pm_test.svh"

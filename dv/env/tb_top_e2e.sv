@@ -492,6 +492,7 @@ module tb_top_e2e #(
       assign probe.credits[c] = 12'(u_dut.u_prot_tx.u_gate.avail[c]);
     end
     assign probe.credit_pool = 12'(CFG.CREDIT_SLOTS);
+    assign probe.retry_depth = 8'(CFG.RETRY_DEPTH);
     assign probe.irq = irq[d];
     assign probe.retry_used = u_dut.csr.adp_retry_used;
     assign probe.train_held = u_dut.u_ltsm.head_hold;
@@ -508,12 +509,17 @@ module tb_top_e2e #(
         rx_str_hdr
     ));
 
-    // Flit monitors on the die's RDI, transmit and receive (for the flit counters' checks).
+    // Flit monitors on the die's RDI, transmit and receive (for the flit counters' checks and
+    // the flit kinds a throughput measurement reports).
     logic rdi_tx_xfer;  // a chunk handshake on the RDI transmit side
     logic lsm_active;
     longint unsigned rdi_tx_bad;  // unused: the transmit side checks no CRC
+    longint unsigned rdi_rx_data;  // unused: kinds of the flits received good
+    longint unsigned rdi_rx_ctrl;
+    longint unsigned rdi_rx_ctrl_ack;
     assign rdi_tx_xfer = u_dut.rdi.tx_valid && u_dut.rdi.tx_ready;
-    assign lsm_active  = (u_dut.csr.lsm_state == dnb_pkg::LS_ACTIVE);
+    assign lsm_active = (u_dut.csr.lsm_state == dnb_pkg::LS_ACTIVE);
+    assign probe.rdi_tx_chunk = rdi_tx_xfer;
     dnb_e2e_flit_mon #(
         .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
         .RAW_BYTES((CFG.FDI_BYTES == 256) ? 256 : 68),
@@ -527,7 +533,10 @@ module tb_top_e2e #(
         .seq_reset_i(!u_dut.fdi.link_up),
         .fmt_i      (u_dut.csr.adp_fmt),
         .flits_o    (probe.flit_tx),
-        .bad_o      (rdi_tx_bad)
+        .bad_o      (rdi_tx_bad),
+        .data_o     (probe.flit_tx_data),
+        .ctrl_o     (probe.flit_tx_ctrl),
+        .ctrl_ack_o (probe.flit_tx_ctrl_ack)
     );
     dnb_e2e_flit_mon #(
         .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
@@ -542,7 +551,10 @@ module tb_top_e2e #(
         .seq_reset_i(!u_dut.fdi.link_up),
         .fmt_i      (u_dut.csr.adp_fmt),
         .flits_o    (probe.flit_rx),
-        .bad_o      (probe.flit_rx_bad)
+        .bad_o      (probe.flit_rx_bad),
+        .data_o     (rdi_rx_data),
+        .ctrl_o     (rdi_rx_ctrl),
+        .ctrl_ack_o (rdi_rx_ctrl_ack)
     );
 
     // RDI receive rewrite (dnb_e2e_rdi_rewrite): when a test asks for it, one chunk forced
