@@ -36,7 +36,9 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 ``top_faults_rf`` (faults of the device models), ``top_faults_bb`` (Baseband-DFE: skew, clock
 repair, the SEQ error, register settings of the packer, a Raw retrain with streams),
 ``top_axi_rf`` and ``top_axi_bb`` (SoC behaviours AXI4 permits, exclusive pairs, partial-flit
-starvation) and ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below); these
+starvation), ``top_retry_rf`` (RF-control: retry engine, Raw L1 exit and flit counter, with
+single flits corrupted on a die's RDI receive side by the bench's corrupter) and
+``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below); these
 share the builds of ``top_e2e_rf`` and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
@@ -396,6 +398,33 @@ traffic of the same direction with                 ``top_axi_bb/starve``
 within the timeout, one flit and the AXI-to-AXI
 latency of the performance section, on an idle
 link and under the stream
+A corrupted DATA flit and the corrupted replay     ``top_retry_rf/retrain_bound``,
+start that answers its nak, then CMD.RETRAIN on    ``top_retry_rf/retrain_esc`` (flits
+die A with die B in its error state and the dies   corrupted on die B's RDI receive side by
+leaving the retrain apart: both retry buffers      the bench's corrupter)
+empty within the bound after a retrain (t0 + 2 x
+(3 + 13) + (RETRY_DEPTH + 4) x 4.25 +
+ACK_TIMEOUT), the writes delivered, at most one
+retrain; REPLAY_MAX 1 on die A and one corrupted
+DATA flit: the writes delivered and at most one
+retrain per die in 20,000 cycles
+REPLAY_TIMEOUT 0 and REPLAY_MAX 4, a corrupted     ``top_retry_rf/lost_start``,
+DATA flit and its corrupted replay start: the      ``top_retry_rf/short_timer``
+four writes delivered within 40,000 cycles and
+both retry buffers empty; REPLAY_TIMEOUT 20 to 40
+and REPLAY_MAX 1 or 2 per die on a clean channel:
+30 random writes and 30 reads per die all
+answered as the reference model predicts within
+150,000 cycles
+Raw format only on both dies, L1 entered by        ``top_retry_rf/raw_l1`` (four rounds)
+either die and left by either, requests queued in
+L1: every request delivered as sent and answered
+once (reference model), nothing invented, no
+SLVERR, link_up kept, Raw kept
+CNT_FLIT_RX counts good flits only: IDLE fill on   ``top_retry_rf/flit_rx_good``
+die A, three IDLE flits corrupted: die B's
+CNT_FLIT_RX equals the flits die A's RDI monitor
+counted sent less the three, CNT_CRC_ERR 3
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
 No hang under any single fault or any legal AXI    ``top_campaign_rf`` (seeds 1 to 4),

@@ -167,6 +167,22 @@ class dnb_e2e_test_factory #(
         dnb_e2e_raw_retrain_str_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "retrain_replay": begin
+        dnb_e2e_retrain_replay_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "replay_timer": begin
+        dnb_e2e_replay_timer_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "raw_l1": begin
+        dnb_e2e_raw_l1_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "flit_rx_good": begin
+        dnb_e2e_flit_rx_good_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -52,5 +52,10 @@ package dnb_env_pkg;
   `include "dnb_e2e_seq_test.svh"
   `include "dnb_e2e_knobs_test.svh"
   `include "dnb_e2e_raw_retrain_str_test.svh"
+  `include "dnb_e2e_retry_base.svh"
+  `include "dnb_e2e_retrain_replay_test.svh"
+  `include "dnb_e2e_replay_timer_test.svh"
+  `include "dnb_e2e_raw_l1_test.svh"
+  `include "dnb_e2e_flit_rx_good_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage

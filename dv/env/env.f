@@ -7,9 +7,11 @@ dv/env/dnb_e2e_ctrl_if.sv
 dv/env/dnb_e2e_probe_if.sv
 dv/env/dnb_e2e_flit_pkg.sv
 dv/env/dnb_e2e_inject_pkg.sv
+dv/env/dnb_e2e_corrupt_pkg.sv
 dv/env/dnb_e2e_flit_mon.sv
 dv/env/dnb_e2e_retry_mon.sv
 dv/env/dnb_e2e_rdi_rewrite.sv
+dv/env/dnb_e2e_rdi_corrupt.sv
 dv/env/dnb_reg_pkg.sv
 dv/env/dnb_env_pkg.sv
 dv/env/dnb_fdi_chk.sv

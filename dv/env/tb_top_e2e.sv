@@ -5,7 +5,8 @@
 // FDI checker bound into both adapters (dnb_env_bind), the probes of the covergroups and the
 // flit monitors on each die's RDI (dnb_e2e_flit_mon). Each die's fe_rx_clk_trk_o (clock repair)
 // drives the channel model that feeds it; a rewrite monitor per die (dnb_e2e_rdi_rewrite) can
-// force a rewritten flit onto the die's RDI receive data when a test asks for it.
+// force a rewritten flit onto the die's RDI receive data when a test asks for it, and a
+// corrupter per die (dnb_e2e_rdi_corrupt) one bit of a chosen flit.
 // CONFIG selects the shipped configuration ("BBDFE" or "RFCTL"); +test=<name> selects the test
 // (dnb_e2e_test_factory).
 // Clocks, both dies sharing them: periods in ps from +lclk_ps= (2000: 500 MHz), +aclk_ps=
@@ -564,6 +565,29 @@ module tb_top_e2e #(
     );
     always @(rdi_rw_force) begin
       if (rdi_rw_force) force u_dut.rdi.rx_data = rdi_rw_data;
+      else release u_dut.rdi.rx_data;
+    end
+
+    // RDI receive corruption (dnb_e2e_rdi_corrupt): when a test asks for it, one bit of a
+    // chosen flit flipped on the die's RDI receive data, forced the same way. A test uses
+    // either this or the rewrite above, never both at once (each releases the data).
+    logic                                     rdi_cr_force;
+    logic [8*dnb_cfg_pkg::rdi_bytes(CFG)-1:0] rdi_cr_data;
+    dnb_e2e_rdi_corrupt #(
+        .RDI_BYTES(dnb_cfg_pkg::rdi_bytes(CFG)),
+        .RAW_BYTES((CFG.FDI_BYTES == 256) ? 256 : 68),
+        .DIE      (d)
+    ) u_rdi_corrupt (
+        .clk_i     (lclk),
+        .rx_valid_i(u_dut.rdi.rx_valid),
+        .rx_data_i (u_dut.rdi.rx_data),
+        .active_i  (lsm_active),
+        .fmt_i     (u_dut.csr.adp_fmt),
+        .force_o   (rdi_cr_force),
+        .data_o    (rdi_cr_data)
+    );
+    always @(rdi_cr_force) begin
+      if (rdi_cr_force) force u_dut.rdi.rx_data = rdi_cr_data;
       else release u_dut.rdi.rx_data;
     end
   end
