@@ -349,7 +349,9 @@ Receive (``dnb_retry_rx``), after the CRC check:
   ``replay_start`` arrives; then ``r`` = ``replay_seq`` and reception resumes. While in the
   error state, a DATA flit is dropped unchecked (``r`` is not its number until the replay
   start sets it, so it is not counted as a CRC error), and ``nak_due`` is raised again every
-  ``CTRL.REPLAY_TIMEOUT/2`` cycles. A replay start clears ``nak_due``. A good CTRL flit with
+  ``CTRL.REPLAY_TIMEOUT/2`` cycles, and at once for a bad CTRL or IDLE flit or a flit the RX
+  gearbox marked bad (each may have been the replay start it waits for; the repeat period
+  restarts then). A replay start clears ``nak_due``. A good CTRL flit with
   ``replay_start`` also sets ``r`` outside the error state (a replay after a timer expiry).
 * Outside ``LS_ACTIVE`` (``link_active_i`` low) no flit arrives (the RX gearbox is empty),
   the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
@@ -361,8 +363,12 @@ Receive (``dnb_retry_rx``), after the CRC check:
   early die's first replay-start CTRL flit reaches a partner whose RX gearbox is still
   flushed and is lost there (its RDI receive side has no backpressure); its DATA flits wait
   for the late die's first flit (hold after a retrain, above), and the repeated replay start
-  that this arrival causes reaches the late die. Nothing else depends on the early die's
-  flits: the late die keeps its ``e`` and ``r`` across the
+  that this arrival causes reaches the late die. The late die's RX gearbox may start while one
+  of the early die's flits (its replay start, an ack or credit CTRL flit) is arriving; it drops
+  that flit's tail at the PDS and the empty transfer slot before the repeated replay start
+  without marking the next flit bad (TX and RX gearboxes, below), so the repeated replay start
+  is taken as good and also releases a late die that waits in its error state. Nothing else
+  depends on the early die's flits: the late die keeps its ``e`` and ``r`` across the
   retrain, its RX gearbox takes its first chunk as the start of a flit, and its first DATA
   flit is either the one it counts on (number ``r``: delivered, or dropped as a duplicate
   when ``r`` is before ``e``) or, cut out of place or numbered otherwise, fails the CRC
@@ -389,7 +395,8 @@ replay start and read pointer within the buffered flits, no replay timer count, 
 replay count change outside ``LS_ACTIVE``, the replay count zero after a retrain's replay, no
 bad or rejected flit delivered, no DATA flit delivered in the error state, the last good
 sequence number (the ack) advancing by one only with a delivered flit, a rejected flit entering
-the error state, and ``nak_due`` only in the error state and never outside ``LS_ACTIVE``.
+the error state, ``nak_due`` only in the error state and never outside ``LS_ACTIVE``, and
+``nak_due`` raised by a bad CTRL or IDLE flit or a marked flit in the error state.
 
 CRC unit
 --------
@@ -457,14 +464,20 @@ flits larger than a chunk, bypass at equal sizes), restarts at the next chunk bo
 PDS, and takes the first chunk after a missed transfer slot (no ``rx_valid`` for longer
 than the chunk period of the trained rate and width) as the start of a flit. A flit cut short
 that way is dropped, and the next flit it presents is marked ``bad``, so the retry receiver
-enters its error state and naks. PDS recognition follows the framing rules of the formats
+enters its error state and naks. This mark needs the gearbox's flit alignment, which it has
+from the first flit it takes after a flush: before that (after a retrain or an L1 exit the
+gearbox may start while one of the partner's flits is arriving, a flit sent before this
+receive path ran) a flit cut short and a framing error are dropped without a mark, so the next
+flit, the partner's replay start aligned by the PDS and the empty transfer slot before it, is
+taken as it is. PDS recognition follows the framing rules of the formats
 section (flits on the raw boundary): the first granule of each flit position is compared with
 ``PDS_GRANULE`` and the rest of the chunk with zero; for the chunk queue, three flags per
 granule (all zero, exactly ``PDS_GRANULE``, ``PDS_GRANULE`` with one kind bit cleared) are
 computed when a chunk is written and stored with it, so the decision selects flags by the
 registered flit position and the padding check is an AND of one flag per granule above it;
-the accumulator compares its few granules directly. A framing error drops the rest of the chunk like a PDS and marks the next flit
-presented ``bad``. The TX gearbox writes every PDS as ``PDS_GRANULE`` followed by zero
+the accumulator compares its few granules directly. A framing error drops the rest of the
+chunk like a PDS and marks the next flit presented ``bad`` (once aligned, as above). The TX
+gearbox writes every PDS as ``PDS_GRANULE`` followed by zero
 granules to the end of the chunk.
 
 Both gearboxes are emptied whenever the LSM is not in ``LS_ACTIVE`` (link reset, retrain, L1,
@@ -487,8 +500,9 @@ Assertions (``dnb_tx_gearbox_chk``, ``dnb_rx_gearbox_chk``): RDI transmit valid/
 (a flush withdraws), accumulator fill within its size, nothing sent or taken during a flush, a
 replay-start flit only after the empty transfer slot, a PDS granule written only with zero
 granules after it to the end of its chunk, no received chunk without room (the RDI receive
-side has no backpressure), a framing error always followed by a bad mark on the next flit,
-and no flit presented after a flush.
+side has no backpressure), once a flit has been taken since the flush a framing error or a
+flit cut short always followed by a bad mark on the next flit and, before that, neither
+marking it, and no flit presented after a flush.
 
 Link state manager
 ------------------

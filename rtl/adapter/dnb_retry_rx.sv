@@ -9,8 +9,9 @@
 //   expected number e (256B: seq field too) is delivered, e and r advance; r before e is a
 //   duplicate: dropped, r advances, an ack is due. A bad flit enters the error state: nak_due,
 //   DATA flits dropped unchecked until a good replay-start CTRL flit sets r; nak_due again
-//   every REPLAY_TIMEOUT/2 cycles. Good CTRL and IDLE flits are always delivered. ack_due after
-//   ACK_THRESHOLD flits or ACK_TIMEOUT cycles. link_active_i low: timers hold, nak_due clear.
+//   for a bad or marked flit there and every REPLAY_TIMEOUT/2 cycles. Good CTRL and IDLE flits
+//   are always delivered. ack_due after ACK_THRESHOLD flits or ACK_TIMEOUT cycles.
+//   link_active_i low: timers hold, nak_due clear.
 // Latency: dec in the cycle of chk.valid (combinational); ack state registered (ack_due one
 //   cycle after its condition); crc_err_o, seq_err_o, flit_rx_o one cycle after the decision.
 // Handshakes: chk.ready is tied high (no backpressure). ack_sent/nak_sent from the
@@ -106,6 +107,7 @@ module dnb_retry_rx #(
   logic deliver_data;
   logic drop_dup;
   logic err_entry;
+  logic err_again;
   logic rp_accept;
   logic nak_repeat;
   logic [TimerBits-1:0] nak_period;
@@ -224,6 +226,10 @@ module dnb_retry_rx #(
   assign drop_dup     = crc_fmt && good && is_data && !rejected && (state_q == RX_NORMAL) &&
                         seq_field_ok && duplicate;
   assign err_entry = (state_q == RX_NORMAL) && (crc_err || seq_err || (crc_fmt && rejected));
+  // In the error state a bad CTRL or IDLE flit, or any flit marked by the RX gearbox for a flit
+  // lost before it, may have been the replay start this receiver waits for: it naks again at
+  // once instead of waiting for the repeat period.
+  assign err_again = in_error && (crc_err || (crc_fmt && chk.valid && chk.frame_bad));
   assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
 
   assign dec.valid = chk.valid;
@@ -272,7 +278,7 @@ module dnb_retry_rx #(
 
   always_comb begin
     nak_timer_d = nak_timer_q;
-    if (!in_error || nak_repeat || rp_accept) begin
+    if (!in_error || nak_repeat || rp_accept || err_again) begin
       nak_timer_d = '0;
     end else if (link_active_i && (nak_timer_q != '1)) begin
       nak_timer_d = nak_timer_q + TimerBits'(1);
@@ -283,7 +289,7 @@ module dnb_retry_rx #(
     nak_due_d = nak_due_q;
     if (!link_active_i) begin
       nak_due_d = 1'b0;
-    end else if (err_entry || (nak_repeat && !rp_accept)) begin
+    end else if (err_entry || err_again || (nak_repeat && !rp_accept)) begin
       nak_due_d = 1'b1;
     end else if (ack.nak_sent || rp_accept) begin
       nak_due_d = 1'b0;

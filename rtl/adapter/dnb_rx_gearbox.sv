@@ -8,7 +8,8 @@
 //   zero padding, is a framing error: dropped like a PDS, the next flit is marked bad (formats
 //   section, flits on the raw boundary). The first chunk
 //   after a missed transfer slot (no rx_valid for longer than the chunk period of the trained
-//   rate and width) starts a new flit; a flit cut short by it is dropped.
+//   rate and width) starts a new flit; a flit cut short by it is dropped and, once a flit has
+//   been taken since the flush, the next flit is marked bad (also after a framing error).
 //   Flits larger than a chunk (68 bytes on 16-byte chunks) are collected in an accumulator of
 //   one flit plus one chunk, at most one flit per chunk. Flits smaller than a chunk (68 bytes on
 //   256-byte chunks) are cut from a queue of CHUNKS chunks through a two-chunk window, one flit
@@ -117,6 +118,7 @@ module dnb_rx_gearbox #(
 
   logic                 ring_valid;
   logic [FLIT_BITS-1:0] ring_flit;
+  logic                 ring_take;  // a whole flit is taken (presented now or next cycle)
   logic                 ring_cut;  // a partly received flit was dropped
   logic                 frame_err;  // a flit position failed the framing rules
   logic                 overrun;  // a chunk arrived with no room (asserted never to happen)
@@ -301,6 +303,7 @@ module dnb_rx_gearbox #(
     end
 
     assign ring_valid = !bypass && take_flit;
+    assign ring_take  = !bypass && take_flit;
     assign ring_cut   = !bypass && restart && (fill_q != consume);
     assign frame_err  = !bypass && head_pds && head_frame[1];
     assign overrun    = !bypass && rdi.rx_valid && ((rest + AW'(RG)) > AW'(AG));
@@ -474,6 +477,7 @@ module dnb_rx_gearbox #(
     );
 
     assign ring_valid = out_valid_q;
+    assign ring_take = !bypass && take_flit;
     assign ring_flit = out_flit_q;
     assign ring_cut = drop_cut;
     assign frame_err  = !bypass && ((head_pds && head_frame[1]) ||
@@ -493,15 +497,29 @@ module dnb_rx_gearbox #(
   end
 
   // A flit cut short by a missed transfer slot is dropped here (and so would be the data of a
-  // chunk that found no room, which the checker asserts never happens); the next flit is marked bad
-  // so that the retry receiver enters its error state and a replay resends what was lost
-  // (68B flits carry no sequence number that would reveal the gap otherwise).
+  // chunk that found no room, which the checker asserts never happens); the next flit is marked
+  // bad so that the retry receiver enters its error state and a replay resends what was lost.
+  // Until the first flit since the flush has been taken the gearbox has no flit alignment yet:
+  // after a retrain or an L1 exit it may join the partner's chunk stream inside a flit, and
+  // what it then cuts or finds misframed is the tail of a flit sent before this receive path
+  // ran, not a flit of the stream it receives. That is dropped without a mark, so the next
+  // flit (the partner's replay start, aligned by the PDS and the empty transfer slot before
+  // it) is taken as good.
+  logic aligned_q;  // a flit has been taken since the flush
   logic lost_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i || bypass) begin
+      aligned_q <= 1'b0;
+    end else if (ring_take) begin
+      aligned_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
       lost_q <= 1'b0;
-    end else if (ring_cut || overrun || frame_err) begin
+    end else if (overrun || ((ring_cut || frame_err) && (aligned_q || ring_take))) begin
       lost_q <= 1'b1;
     end else if (out.valid) begin
       lost_q <= 1'b0;

@@ -147,6 +147,9 @@ module dnb_adapter_bind;
       .overrun  (overrun),
       .out_valid(out.valid),
       .frame_err(frame_err),
+      .ring_cut (ring_cut),
+      .ring_take(ring_take),
+      .aligned_q(aligned_q),
       .lost_q   (lost_q)
   );
 

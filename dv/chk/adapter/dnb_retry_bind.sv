@@ -54,6 +54,7 @@ module dnb_retry_bind;
       .crc_fmt      (crc_fmt),
       .chk_valid    (chk.valid),
       .bad          (bad),
+      .frame_bad    (chk.frame_bad),
       .rejected     (rejected),
       .is_data      (is_data),
       .dec_valid    (dec.valid),

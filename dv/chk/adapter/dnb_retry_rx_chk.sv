@@ -5,7 +5,8 @@
 //   never delivered and, in a CRC format, leaves the receiver in the error state (so it is
 //   never acknowledged); no DATA flit is delivered in the error state; the last good sequence
 //   number (the ack sent) moves forward by at most one per cycle and only with a delivered
-//   DATA flit; nak_due only in the error state and never while the link is not ACTIVE; the
+//   DATA flit; nak_due only in the error state and never while the link is not ACTIVE, and
+//   raised by a bad CTRL or IDLE flit or a marked flit received in the error state; the
 //   ack and nak timers hold outside ACTIVE; a duplicate is never more than RETRY_DEPTH before
 //   the expected sequence number; Raw format delivers every flit that is not rejected.
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
@@ -21,6 +22,7 @@ module dnb_retry_rx_chk #(
     // Checked flit and the decision
     input logic               chk_valid,
     input logic               bad,
+    input logic               frame_bad,
     input logic               rejected,
     input logic               is_data,
     input logic               dec_valid,
@@ -92,6 +94,12 @@ module dnb_retry_rx_chk #(
       deliver_data
   )))
   else $error("dnb_retry_rx: the last good sequence number moved without an in-order flit");
+
+  a_error_bad_naks :
+  assert property (@(posedge clk_i) disable iff (!active)
+    crc_fmt && link_active_i && in_error && chk_valid && bad && (!is_data || frame_bad)
+        |=> nak_due)
+  else $error("dnb_retry_rx: a bad flit in the error state raised no nak");
 
   a_nak_only_in_error :
   assert property (@(posedge clk_i) disable iff (!active) nak_due |-> in_error)
