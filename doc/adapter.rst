@@ -258,8 +258,8 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   sent before it, and a replay never moves the partner's cumulative count backwards.
 * An ack ``a`` releases every entry up to ``a``. Acks and naks count only inside the window
   from the last acknowledged to the newest sent flit (a stale value is ignored). A nak ``n``
-  (or the replay timer: no ack progress for ``CTRL.REPLAY_TIMEOUT`` cycles while flits are
-  unacknowledged; or ``replay_all_i``) starts a replay: a CTRL flit with ``replay_start`` and
+  (or the replay timer: no ack progress for its period while flits are unacknowledged; or
+  ``replay_all_i``) starts a replay: a CTRL flit with ``replay_start`` and
   ``replay_seq`` = ``n+1`` (timer and ``replay_all_i``: the oldest unacknowledged), then every
   buffered flit from there up to the newest, read from the buffer one per cycle, then new
   flits again. A replayed flit goes through field insertion and the CRC generator again (it
@@ -275,6 +275,17 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   to the partner's RX gearbox output, 2 more to its decision and ack extraction), a corrupted
   flit costs the round trip to the partner and back plus this turnaround, about 28 flit times:
   at one corrupted flit in 10,000 about 0.3% of throughput.
+* Replay timer period: ``max(CTRL.REPLAY_TIMEOUT, CTRL.ACK_TIMEOUT + 256)`` cycles;
+  ``CTRL.REPLAY_TIMEOUT`` 0 turns the timer off. 256 cycles (``ACK_RTT_CYCLES``) is the
+  longest round trip of a flit and its ack without coalescing, at the lowest rate and half
+  width of either configuration (a 68-byte flit then spans 17 cycles at RF-control) with room
+  for a channel of some tens of cycles, and ``CTRL.ACK_TIMEOUT`` is the longest the partner
+  holds an ack back (both dies are programmed alike). So on a link that loses nothing the timer
+  never expires, and every expiry, which counts towards ``CTRL.REPLAY_MAX``, follows a whole
+  round trip without ack progress: a small ``CTRL.REPLAY_TIMEOUT`` cannot escalate a clean
+  link to a retrain. The period is registered from the controls (the add, then the compare),
+  so a control change takes effect two cycles later. A receiver in its error state does not
+  depend on this timer (retry receive, below).
 * A nak during a replay (or a timer expiry) restarts the replay from its own start; a request
   in the very cycle the replay-start CTRL flit enters stage 1 sends a second replay-start CTRL
   flit for the new start. Every replay is counted (``CNT_REPLAY``); ``CTRL.REPLAY_MAX``
@@ -349,9 +360,19 @@ Receive (``dnb_retry_rx``), after the CRC check:
   ``replay_start`` arrives; then ``r`` = ``replay_seq`` and reception resumes. While in the
   error state, a DATA flit is dropped unchecked (``r`` is not its number until the replay
   start sets it, so it is not counted as a CRC error), and ``nak_due`` is raised again every
-  ``CTRL.REPLAY_TIMEOUT/2`` cycles, and at once for a bad CTRL or IDLE flit or a flit the RX
-  gearbox marked bad (each may have been the replay start it waits for; the repeat period
-  restarts then). A replay start clears ``nak_due``. A good CTRL flit with
+  ``max(CTRL.REPLAY_TIMEOUT/2, 256)`` cycles in ``LS_ACTIVE`` (256: ``ACK_RTT_CYCLES``, the
+  round trip of the nak and the partner's replay start, transmit above), and at once for a bad
+  CTRL or IDLE flit or a flit the RX gearbox marked bad received there (each may have been the
+  replay start it waits for; the repeat period restarts then), once 16 cycles in
+  ``LS_ACTIVE`` have passed since the last nak was raised (a flit arriving sooner was sent
+  before the partner could answer that nak, and on a link that corrupts many flits one nak
+  per bad flit would restart the partner's replay again and again). A bad flit whose kind reads
+  DATA is dropped unchecked and raises nothing itself. At ``CTRL.REPLAY_TIMEOUT`` 0 the
+  partner's replay timer is off and the repeat runs every 256 cycles, so a lost nak or replay
+  start is repaired at every setting: the error state always ends (asserted: no more than the
+  repeat period and 2 cycles in ``LS_ACTIVE`` in it without ``nak_due``). The floor keeps a
+  repeat from restarting a replay whose start is still on its way. A replay start clears
+  ``nak_due``. A good CTRL flit with
   ``replay_start`` also sets ``r`` outside the error state (a replay after a timer expiry).
 * Outside ``LS_ACTIVE`` (``link_active_i`` low) no flit arrives (the RX gearbox is empty),
   the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
@@ -393,10 +414,13 @@ read and write in one cycle, no replayed flit counted as carrying the ack, occup
 0 .. ``RETRY_DEPTH`` with ``ready`` low for a DATA flit when full, a CTRL or IDLE flit not refused for a full buffer, acks and naks within the window,
 replay start and read pointer within the buffered flits, no replay timer count, timer replay or
 replay count change outside ``LS_ACTIVE``, the replay count zero after a retrain's replay, no
-bad or rejected flit delivered, no DATA flit delivered in the error state, the last good
-sequence number (the ack) advancing by one only with a delivered flit, a rejected flit entering
-the error state, ``nak_due`` only in the error state and never outside ``LS_ACTIVE``, and
-``nak_due`` raised by a bad CTRL or IDLE flit or a marked flit in the error state.
+timer replay at ``CTRL.REPLAY_TIMEOUT`` 0 nor before the timer's period (recomputed in the
+checker), no bad or rejected flit delivered, no DATA flit delivered in the error state, the
+last good sequence number (the ack) advancing by one only with a delivered flit, a rejected
+flit entering the error state, ``nak_due`` only in the error state and never outside
+``LS_ACTIVE``, ``nak_due`` raised by a bad CTRL or IDLE flit or a marked flit in the error
+state 16 cycles or more after the last nak, and no more than the nak repeat period (recomputed in the checker) and 2 cycles in
+``LS_ACTIVE`` in the error state without ``nak_due``.
 
 CRC unit
 --------
@@ -718,6 +742,7 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``link_active_i`` (level, the LSM in ``LS_ACTIVE``; low freezes the retry state as described
   above; defaults to 1 for a unit without an LSM);
   ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain);
+  ``ack_timeout_i`` (``CTRL.ACK_TIMEOUT``, for the replay timer's floor);
   ``partner_flit_i`` (a flit from the partner arrived: ends the hold after a retrain;
   defaults to 1 for a unit without a receive path);
   ``buf_empty_o``, ``used_o`` (8 bits), ``escalate_o`` (pulse), ``replay_o`` (pulse, one per

@@ -55,7 +55,16 @@ Offset      Register            Access  Fields (reset value)
                                         [11:8] STREAM (3), [15:12] credit return (0)
 ``0x01C``   ``FLIT_TMR``        RW      [7:0] PARTIAL_FLIT_TIMEOUT (0), [15:8] ACK_THRESHOLD (8)
 ``0x020``   ``ACK_TMR``         RW      [15:0] ACK_TIMEOUT (64), [31:16] CREDIT_TIMEOUT (64)
-``0x024``   ``REPLAY``          RW      [15:0] REPLAY_TIMEOUT (2048), [19:16] REPLAY_MAX (4)
+``0x024``   ``REPLAY``          RW      [15:0] REPLAY_TIMEOUT (2048), [19:16] REPLAY_MAX (4).
+                                        The replay timer runs with a period of
+                                        max(REPLAY_TIMEOUT, ACK_TIMEOUT + 256) cycles; 0
+                                        turns it off. A receiver in its error state repeats
+                                        its nak every max(REPLAY_TIMEOUT/2, 256) cycles, at
+                                        0 every 256, and at once for a bad CTRL or IDLE flit
+                                        received there 16 or more cycles after its last nak
+                                        (adapter section, retry engine).
+                                        REPLAY_MAX replays in a row without ack progress
+                                        request a retrain; 0: never
 ``0x028``   ``TRAIN_TMO``       RW      [23:0] TRAIN_TIMEOUT (200000)
 ``0x02C``   ``RELOCK``          RW      [23:0] RELOCK_TIME (1000)
 ``0x030``   ``PATTERN``         RW      [15:0] PATTERN_WORDS (256), [23:16] PATTERN_ERR_MAX (0)

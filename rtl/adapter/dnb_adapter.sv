@@ -42,6 +42,12 @@ module dnb_adapter #(
   import dnb_cfg_pkg::*;
 
   localparam int unsigned CntIdxBits = $clog2(NUM_CNT);
+  // Floor of the retry engine's timers: the longest round trip of a flit and its answer (ack,
+  // or the replay start for a nak) without ack coalescing, at the lowest rate and half width
+  // of either configuration (at RF-control a 68-byte flit then spans 17 cycles, and a few
+  // flits may wait ahead of the answer in each direction), with room for a channel of some
+  // tens of cycles.
+  localparam int unsigned AckRttCycles = 256;
 
   dnb_cfg_check #(.CFG(CFG)) u_cfg_check ();
 
@@ -103,7 +109,8 @@ module dnb_adapter #(
   );
 
   dnb_retry_tx #(
-      .CFG(CFG)
+      .CFG           (CFG),
+      .ACK_RTT_CYCLES(AckRttCycles)
   ) u_retry_tx (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -114,6 +121,7 @@ module dnb_adapter #(
       .fmt_i           (fmt),
       .replay_timeout_i(csr.ctrl.replay_timeout),
       .replay_max_i    (csr.ctrl.replay_max),
+      .ack_timeout_i   (csr.ctrl.ack_timeout),
       .link_reset_i    (tx_reset),
       .link_active_i   (link_active),
       .replay_all_i    (replay_all),
@@ -168,7 +176,8 @@ module dnb_adapter #(
   );
 
   dnb_retry_rx #(
-      .CFG(CFG)
+      .CFG           (CFG),
+      .ACK_RTT_CYCLES(AckRttCycles)
   ) u_retry_rx (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

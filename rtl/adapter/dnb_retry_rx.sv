@@ -9,16 +9,18 @@
 //   expected number e (256B: seq field too) is delivered, e and r advance; r before e is a
 //   duplicate: dropped, r advances, an ack is due. A bad flit enters the error state: nak_due,
 //   DATA flits dropped unchecked until a good replay-start CTRL flit sets r; nak_due again
-//   for a bad or marked flit there and every REPLAY_TIMEOUT/2 cycles. Good CTRL and IDLE flits
-//   are always delivered. ack_due after ACK_THRESHOLD flits or ACK_TIMEOUT cycles.
-//   link_active_i low: timers hold, nak_due clear.
+//   for a bad or marked flit there and every max(REPLAY_TIMEOUT/2, ACK_RTT_CYCLES) cycles.
+//   Good CTRL and IDLE flits are always delivered. ack_due after ACK_THRESHOLD flits or
+//   ACK_TIMEOUT cycles. link_active_i low: timers hold, nak_due clear.
 // Latency: dec in the cycle of chk.valid (combinational); ack state registered (ack_due one
 //   cycle after its condition); crc_err_o, seq_err_o, flit_rx_o one cycle after the decision.
 // Handshakes: chk.ready is tied high (no backpressure). ack_sent/nak_sent from the
 //   transmitter clear ack_due and the pending count, or nak_due.
 // Reset: synchronous rst_ni, and link_reset_i (level): e = r = 0, nothing pending.
 module dnb_retry_rx #(
-    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    // Longest round trip of a nak and the partner's replay start (link cycles)
+    parameter int unsigned ACK_RTT_CYCLES = 256
 ) (
     // Clock and reset
     input  logic                        clk_i,
@@ -110,7 +112,8 @@ module dnb_retry_rx #(
   logic err_again;
   logic rp_accept;
   logic nak_repeat;
-  logic [TimerBits-1:0] nak_period;
+  logic [TimerBits-1:0] nak_half;
+  logic [TimerBits-1:0] nak_period_q;
   logic in_error;
   logic rejected;
   logic dst_off;
@@ -228,8 +231,14 @@ module dnb_retry_rx #(
   assign err_entry = (state_q == RX_NORMAL) && (crc_err || seq_err || (crc_fmt && rejected));
   // In the error state a bad CTRL or IDLE flit, or any flit marked by the RX gearbox for a flit
   // lost before it, may have been the replay start this receiver waits for: it naks again at
-  // once instead of waiting for the repeat period.
-  assign err_again = in_error && (crc_err || (crc_fmt && chk.valid && chk.frame_bad));
+  // once instead of waiting for the repeat period, unless its last nak was raised fewer than
+  // NakGap cycles before: a flit arriving that soon was sent before the partner could answer
+  // that nak, and a nak for it would only restart the partner's replay again (on a link that
+  // corrupts many flits, one nak per bad flit).
+  localparam logic [TimerBits-1:0] NakGap = TimerBits'(16);
+
+  assign err_again = in_error && (nak_timer_q >= NakGap) &&
+                     (crc_err || (crc_fmt && chk.valid && chk.frame_bad));
   assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
 
   assign dec.valid = chk.valid;
@@ -269,12 +278,30 @@ module dnb_retry_rx #(
   // Nak ---------------------------------------------------------------------------------------
   // Raised on error entry and every REPLAY_TIMEOUT/2 cycles in the error state (a lost nak
   // or replay-start flit is repaired that way); cleared when a nak went out or the replay
-  // start arrived (a nak sent after that would only cause a needless replay).
-  assign nak_period = replay_timeout_i >> 1;
+  // start arrived (a nak sent after that would only cause a needless replay). The repeat
+  // period is never below ACK_RTT_CYCLES, the time the partner's answer needs, so that a
+  // repeat never restarts a replay whose start is still on its way; REPLAY_TIMEOUT 0 (the
+  // partner's replay timer off) gives that floor, so the error state ends at every setting.
+  // The period is a register (a compare with a 16-bit control), taking effect a cycle later.
+  localparam logic [TimerBits-1:0] NakFloor = TimerBits'(ACK_RTT_CYCLES);
+
+  if (ACK_RTT_CYCLES == 0 || ACK_RTT_CYCLES >= (1 << TimerBits)) begin : g_chk_rtt
+    $error("dnb_retry_rx: ACK_RTT_CYCLES must be from 1 to 65535");
+  end
+
+  assign nak_half = replay_timeout_i >> 1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      nak_period_q <= '1;
+    end else begin
+      nak_period_q <= (nak_half > NakFloor) ? nak_half : NakFloor;
+    end
+  end
+
   // Outside ACTIVE the timer holds and no nak is due: after a retrain the partner replays every
   // unacknowledged flit, and a nak sent then would only start a second replay.
-  assign nak_repeat = link_active_i && in_error && (nak_period != '0) &&
-                      (nak_timer_q >= nak_period);
+  assign nak_repeat = link_active_i && in_error && (nak_timer_q >= nak_period_q);
 
   always_comb begin
     nak_timer_d = nak_timer_q;

@@ -8,18 +8,20 @@
 //   New DATA flits get the next sequence number and are written into the retry buffer at
 //   seq mod RETRY_DEPTH; every DATA flit enters the CRC generator with its sequence number.
 //   256B DATA and all CTRL flits carry the current ack state and credits; IDLE flits none. A
-//   nak, the replay timer or replay_all_i starts a replay: the replay-start CTRL flit, then
+//   nak, the replay timer (period max(REPLAY_TIMEOUT, ACK_TIMEOUT + ACK_RTT_CYCLES), off at
+//   REPLAY_TIMEOUT 0) or replay_all_i starts a replay: the replay-start CTRL flit, then
 //   every buffered flit from its start to the newest; after replay_all_i DATA flits wait for
 //   partner_flit_i (bounded), which repeats the replay start. While link_active_i is low
 //   nothing enters and the timer and replay count hold. Raw: flits pass.
-// Latency: in to out 2 cycles (fields and CRC stage 1, then CRC stage 2). After a nak on
-//   ack.rx_nak_* in cycle t: replay-start CTRL flit on out in t+3, replayed flits from t+4.
+// Latency: in to out 2 cycles; a nak in cycle t: replay-start CTRL flit on out t+3, replays t+4.
 // Handshakes: valid/ready on in and out; in.ready may depend on in.valid and the flit kind: a
 //   full buffer holds a DATA flit, never a CTRL or IDLE flit. ack_sent/nak_sent pulse as a flit
 //   carrying the ack/nak enters stage 1; replay_o, escalate_o, flit_tx_o are registered pulses.
 // Reset: rst_ni and link_reset_i (level), synchronous.
 module dnb_retry_tx #(
-    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    // Longest round trip of a flit and the partner's ack without coalescing (link cycles)
+    parameter int unsigned ACK_RTT_CYCLES = 256
 ) (
     // Clock and reset
     input logic clk_i,
@@ -32,10 +34,12 @@ module dnb_retry_tx #(
     dnb_ack_if.retry_tx ack,
     // Cumulative released slot counts per credit class, for the CTRL flits created here
     input logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] cred_i,
-    // Control: format in force, replay timeout (0: off), replays before escalation (0: off)
+    // Control: format in force, replay timeout (0: off), replays before escalation (0: off),
+    // the ack timeout of the receive side (the partner's acks are coalesced alike)
     input dnb_pkg::fmt_e fmt_i,
     input logic [15:0] replay_timeout_i,
     input logic [3:0] replay_max_i,
+    input logic [15:0] ack_timeout_i = '0,
     // Link reset (level); the link is ACTIVE (level: low freezes the retry state); replay of
     // every unacknowledged flit after a retrain (pulse)
     input logic link_reset_i,
@@ -116,6 +120,8 @@ module dnb_retry_tx #(
   logic rd_pending_d;
   logic [TimerBits-1:0] timer_q;
   logic [TimerBits-1:0] timer_d;
+  logic [TimerBits-1:0] rtt_floor_q;  // ACK_TIMEOUT + ACK_RTT_CYCLES, saturated
+  logic [TimerBits-1:0] period_q;  // replay timer period in force
   logic [RpCntBits-1:0] rp_cnt_q;  // replays since the last ack progress
   logic [RpCntBits-1:0] rp_cnt_d;
   logic escalate_d;
@@ -213,7 +219,7 @@ module dnb_retry_tx #(
   // Replay requests: a nak replays from its sequence number + 1; the replay timer and
   // replay_all_i from the oldest unacknowledged flit. A request during a replay restarts it.
   assign timer_fire   = crc_fmt && link_active_i && !hold_q && (replay_timeout_i != '0) &&
-                        (used != '0) && (timer_q >= replay_timeout_i);
+                        (used != '0) && (timer_q >= period_q);
   assign rp_req = nak_ok || (crc_fmt && (replay_all_i || timer_fire || hold_release));
   assign rp_start_seq = nak_ok ? (ack.rx_nak_seq + SeqBits'(1)) : (ack_ptr_d + SeqBits'(1));
 
@@ -531,6 +537,33 @@ module dnb_retry_tx #(
       timer_d = '0;
     end else if (link_active_i && !hold_q && (timer_q != '1)) begin
       timer_d = timer_q + TimerBits'(1);
+    end
+  end
+
+  // The timer's period is never below the ack round trip: ACK_TIMEOUT (the partner coalesces
+  // acks alike) plus ACK_RTT_CYCLES, so without a lost flit or ack no expiry comes before the
+  // ack could, and each expiry that counts towards REPLAY_MAX follows a whole round trip
+  // without ack progress. Two register stages (the add, then the compare with
+  // REPLAY_TIMEOUT) keep the 16-bit add off the timer's compare; a control change takes effect
+  // two cycles later.
+  localparam int unsigned RttBits = TimerBits + 1;
+  localparam logic [RttBits-1:0] RttCycles = RttBits'(ACK_RTT_CYCLES);
+
+  if (ACK_RTT_CYCLES == 0 || ACK_RTT_CYCLES >= (1 << TimerBits)) begin : g_chk_rtt
+    $error("dnb_retry_tx: ACK_RTT_CYCLES must be from 1 to 65535");
+  end
+
+  logic [RttBits-1:0] rtt_sum;
+
+  assign rtt_sum = RttBits'(ack_timeout_i) + RttCycles;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rtt_floor_q <= '1;
+      period_q    <= '1;
+    end else begin
+      rtt_floor_q <= rtt_sum[TimerBits] ? '1 : rtt_sum[TimerBits-1:0];
+      period_q    <= (replay_timeout_i > rtt_floor_q) ? replay_timeout_i : rtt_floor_q;
     end
   end
 

@@ -7,7 +7,8 @@
 module dnb_retry_bind;
 
   bind dnb_retry_tx dnb_retry_tx_chk #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .ACK_RTT(ACK_RTT_CYCLES)
   ) u_dnb_retry_tx_chk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -41,33 +42,37 @@ module dnb_retry_bind;
       .in_ctrl_idle(!in_data),
       .timer_fire(timer_fire),
       .timer_q(timer_q),
+      .replay_timeout_i(replay_timeout_i),
+      .ack_timeout_i(ack_timeout_i),
       .rp_cnt_q(rp_cnt_q),
       .rp_load(rd_consume)
   );
 
   bind dnb_retry_rx dnb_retry_rx_chk #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .ACK_RTT(ACK_RTT_CYCLES)
   ) u_dnb_retry_rx_chk (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .link_reset_i (link_reset_i),
-      .crc_fmt      (crc_fmt),
-      .chk_valid    (chk.valid),
-      .bad          (bad),
-      .frame_bad    (chk.frame_bad),
-      .rejected     (rejected),
-      .is_data      (is_data),
-      .dec_valid    (dec.valid),
-      .dec_deliver  (dec.deliver),
-      .deliver_data (deliver_data),
-      .drop_dup     (drop_dup),
-      .in_error     (in_error),
-      .link_active_i(link_active_i),
-      .nak_timer_q  (nak_timer_q),
-      .ack_timer_q  (ack_timer_q),
-      .nak_due      (ack.nak_due),
-      .last_good_q  (last_good_q),
-      .seq_diff     (seq_diff)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_reset_i    (link_reset_i),
+      .crc_fmt         (crc_fmt),
+      .chk_valid       (chk.valid),
+      .bad             (bad),
+      .frame_bad       (chk.frame_bad),
+      .rejected        (rejected),
+      .is_data         (is_data),
+      .dec_valid       (dec.valid),
+      .dec_deliver     (dec.deliver),
+      .deliver_data    (deliver_data),
+      .drop_dup        (drop_dup),
+      .in_error        (in_error),
+      .link_active_i   (link_active_i),
+      .nak_timer_q     (nak_timer_q),
+      .ack_timer_q     (ack_timer_q),
+      .nak_due         (ack.nak_due),
+      .replay_timeout_i(replay_timeout_i),
+      .last_good_q     (last_good_q),
+      .seq_diff        (seq_diff)
   );
 
   bind dnb_retry_buf dnb_retry_buf_chk u_dnb_retry_buf_chk (

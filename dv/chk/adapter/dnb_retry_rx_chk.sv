@@ -6,12 +6,16 @@
 //   never acknowledged); no DATA flit is delivered in the error state; the last good sequence
 //   number (the ack sent) moves forward by at most one per cycle and only with a delivered
 //   DATA flit; nak_due only in the error state and never while the link is not ACTIVE, and
-//   raised by a bad CTRL or IDLE flit or a marked flit received in the error state; the
+//   raised by a bad CTRL or IDLE flit or a marked flit received in the error state 16 or more
+//   cycles after the last nak was raised, and
+//   again within max(REPLAY_TIMEOUT/2, ACK_RTT) + 2 cycles in ACTIVE without one at every
+//   REPLAY_TIMEOUT (0 included), so the error state always has a way out; the
 //   ack and nak timers hold outside ACTIVE; a duplicate is never more than RETRY_DEPTH before
 //   the expected sequence number; Raw format delivers every flit that is not rejected.
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
 module dnb_retry_rx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter  int unsigned           ACK_RTT = 256,
     localparam int unsigned           SeqBits = dnb_cfg_pkg::SEQ_BITS
 ) (
     // Clock, reset and link reset of the checked receiver
@@ -35,6 +39,7 @@ module dnb_retry_rx_chk #(
     input logic [       15:0] nak_timer_q,
     input logic [       15:0] ack_timer_q,
     input logic               nak_due,
+    input logic [       15:0] replay_timeout_i,
     input logic [SeqBits-1:0] last_good_q,
     input logic [SeqBits-1:0] seq_diff
 );
@@ -97,9 +102,38 @@ module dnb_retry_rx_chk #(
 
   a_error_bad_naks :
   assert property (@(posedge clk_i) disable iff (!active)
-    crc_fmt && link_active_i && in_error && chk_valid && bad && (!is_data || frame_bad)
-        |=> nak_due)
+    crc_fmt && link_active_i && in_error && (nak_timer_q >= 16'd16) && chk_valid && bad &&
+        (!is_data || frame_bad) |=> nak_due)
   else $error("dnb_retry_rx: a bad flit in the error state raised no nak");
+
+  // Nak repeat bound: cycles in ACTIVE in the error state without nak_due, against the repeat
+  // period recomputed here (the larger of this cycle's and the last cycle's control value).
+  logic [16:0] no_nak_cnt;
+  logic [15:0] exp_nak_period;
+  logic [15:0] exp_nak_period_q;
+  logic [15:0] nak_bound;
+
+  assign exp_nak_period = ((replay_timeout_i >> 1) > 16'(ACK_RTT)) ? (replay_timeout_i >> 1) :
+      16'(ACK_RTT);
+  assign nak_bound = (exp_nak_period > exp_nak_period_q) ? exp_nak_period : exp_nak_period_q;
+
+  always_ff @(posedge clk_i) begin
+    exp_nak_period_q <= exp_nak_period;
+    if (!active || !crc_fmt || !in_error || nak_due) begin
+      no_nak_cnt <= '0;
+    end else if (link_active_i && (no_nak_cnt != '1)) begin
+      no_nak_cnt <= no_nak_cnt + 1'b1;
+    end
+  end
+
+  a_nak_repeat_bound :
+  assert property (@(posedge clk_i) disable iff (!active) no_nak_cnt <= 17'(nak_bound) + 17'd2)
+  else
+    $error(
+        "dnb_retry_rx: %0d cycles in the error state without a nak, repeat period %0d",
+        no_nak_cnt,
+        nak_bound
+    );
 
   a_nak_only_in_error :
   assert property (@(posedge clk_i) disable iff (!active) nak_due |-> in_error)

@@ -10,7 +10,9 @@
 //   and nak sequence numbers never
 //   name a flit not yet sent; the replay start and read pointer stay inside the buffered
 //   flits; Raw format keeps the retry state idle; ack and nak never sent by the same flit; a
-//   replayed flit never counts as carrying the ack. No-overwrite rule against a shadow of the
+//   replayed flit never counts as carrying the ack; the replay timer fires only at a nonzero
+//   REPLAY_TIMEOUT and after at least max(REPLAY_TIMEOUT, ACK_TIMEOUT + ACK_RTT) cycles
+//   without ack progress (with the controls steady). No-overwrite rule against a shadow of the
 //   buffer kept here: per entry the sequence number written, released by the partner's acks
 //   and naks inside this checker's own window; a write never hits an unreleased entry, and a
 //   replay read names an entry holding that sequence number. Covers: nak and ack during a
@@ -18,6 +20,7 @@
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
 module dnb_retry_tx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG      = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter  int unsigned           ACK_RTT  = 256,
     localparam int unsigned           SeqBits  = dnb_cfg_pkg::SEQ_BITS,
     localparam int unsigned           FlitBits = 8 * dnb_cfg_pkg::flit_max_bytes(CFG)
 ) (
@@ -58,8 +61,10 @@ module dnb_retry_tx_chk #(
     input logic                in_ctrl_idle,
     input logic                timer_fire,
     input logic [        15:0] timer_q,
+    input logic [        15:0] replay_timeout_i,
+    input logic [        15:0] ack_timeout_i,
     input logic [         3:0] rp_cnt_q,
-    input logic                rp_load         // a replayed flit enters stage 1
+    input logic                rp_load            // a replayed flit enters stage 1
 );
 
   localparam int unsigned Depth = CFG.RETRY_DEPTH;
@@ -136,6 +141,40 @@ module dnb_retry_tx_chk #(
       timer_q
   )))
   else $error("dnb_retry_tx: the replay timer ran while the link was not ACTIVE");
+  // Replay timer floor --------------------------------------------------------------------------
+  // Expected period from the controls, recomputed here; the controls must have been steady for
+  // the two cycles the design takes to register its period.
+  logic [16:0] exp_floor;
+  logic [15:0] exp_period;
+  logic [15:0] rt_q1;
+  logic [15:0] rt_q2;
+  logic [15:0] ato_q1;
+  logic [15:0] ato_q2;
+
+  assign exp_floor = 17'(ack_timeout_i) + 17'(ACK_RTT);
+  assign exp_period = (exp_floor > 17'(replay_timeout_i)) ?
+      ((exp_floor > 17'hFFFF) ? 16'hFFFF : exp_floor[15:0]) : replay_timeout_i;
+
+  always_ff @(posedge clk_i) begin
+    rt_q1  <= replay_timeout_i;
+    rt_q2  <= rt_q1;
+    ato_q1 <= ack_timeout_i;
+    ato_q2 <= ato_q1;
+  end
+
+  a_timer_off_at_zero :
+  assert property (@(posedge clk_i) disable iff (!active) replay_timeout_i == '0 |-> !timer_fire)
+  else $error("dnb_retry_tx: the replay timer fired at REPLAY_TIMEOUT 0");
+  a_timer_floor :
+  assert property (@(posedge clk_i) disable iff (!active)
+    timer_fire && (rt_q1 == replay_timeout_i) && (rt_q2 == replay_timeout_i) &&
+        (ato_q1 == ack_timeout_i) && (ato_q2 == ack_timeout_i) |-> timer_q >= exp_period)
+  else
+    $error(
+        "dnb_retry_tx: the replay timer fired after %0d cycles, below its period %0d",
+        timer_q,
+        exp_period
+    );
   a_no_count_inactive :
   assert property (@(posedge clk_i) disable iff (!active)
     !link_active_i && !replay_all_i |=> rp_cnt_q == $past(
