@@ -419,8 +419,9 @@ checker), no bad or rejected flit delivered, no DATA flit delivered in the error
 last good sequence number (the ack) advancing by one only with a delivered flit, a rejected
 flit entering the error state, ``nak_due`` only in the error state and never outside
 ``LS_ACTIVE``, ``nak_due`` raised by a bad CTRL or IDLE flit or a marked flit in the error
-state 16 cycles or more after the last nak, and no more than the nak repeat period (recomputed in the checker) and 2 cycles in
-``LS_ACTIVE`` in the error state without ``nak_due``.
+state 16 cycles or more after the last nak, no more than the nak repeat period (recomputed in
+the checker) and 2 cycles in ``LS_ACTIVE`` in the error state without ``nak_due``, and
+``flit_rx_o`` (``CNT_FLIT_RX``) for every flit received good and for no bad one.
 
 CRC unit
 --------
@@ -763,7 +764,10 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``frame_bad``); ``dec`` (``dnb_rxdec_if.retry_rx``: ``valid``, ``deliver``, ``reject``);
   ``ack`` (``dnb_ack_if.retry_rx``); ``fmt_i``; ``ack_threshold_i``, ``ack_timeout_i``,
   ``replay_timeout_i``; ``link_reset_i``; ``link_active_i`` (level, default 1);
-  ``crc_err_o``, ``seq_err_o``, ``flit_rx_o`` (pulses). It decodes kind, destination, slot
+  ``crc_err_o``, ``seq_err_o``, ``flit_rx_o`` (pulses; ``flit_rx_o`` for each flit received
+  good, ``CNT_FLIT_RX``: a flit of any kind that passes the CRC check and framing, DATA
+  duplicates included, every flit in Raw; not a DATA flit dropped unchecked in the error
+  state). It decodes kind, destination, slot
   map, sequence number and replay start itself from ``chk.flit``, and computes
   ``SEQ_TERM(r)`` from its own ``r`` register.
 ``dnb_flit_unpacker``

@@ -109,7 +109,11 @@ Offset      Register            Access  Fields (reset value)
                                         error in the cycle of the clear is captured
 ``0x06C``   ``ERR_CLR``         W1P     [0] clear ``ERR_FIRST``
 ``0x080``   ``CNT_FLIT_TX``     RO      flits sent (32-bit, wraps), one per ``cnt_e``:
-``0x084``   ``CNT_FLIT_RX``     RO      flits received good
+``0x084``   ``CNT_FLIT_RX``     RO      flits received good: every flit that passes the CRC
+                                        check and framing, of every kind (DATA new and
+                                        replayed, CTRL and IDLE; in Raw every flit); a DATA
+                                        flit dropped unchecked in the error state is not
+                                        counted (adapter section, retry engine)
 ``0x088``   ``CNT_CRC_ERR``     RO      CRC errors
 ``0x08C``   ``CNT_REPLAY``      RO      replays
 ``0x090``   ``CNT_RETRAIN``     RO      retrains (LTSM entries to RETRAIN)

@@ -38,7 +38,7 @@ module dnb_retry_rx #(
     input  logic                 [15:0] replay_timeout_i,
     input  logic                        link_reset_i,
     input  logic                        link_active_i = 1'b1,
-    // Event pulses
+    // Event pulses: CRC error, sequence error, a flit received good
     output logic                        crc_err_o,
     output logic                        seq_err_o,
     output logic                        flit_rx_o
@@ -98,6 +98,7 @@ module dnb_retry_rx #(
   logic [SeqBits-1:0] exp_seq;
   logic [SeqBits-1:0] seq_diff;
   logic good;
+  logic flit_good;
   logic is_data;
   logic is_ctrl;
   logic is_idle;
@@ -240,6 +241,11 @@ module dnb_retry_rx #(
   assign err_again = in_error && (nak_timer_q >= NakGap) &&
                      (crc_err || (crc_fmt && chk.valid && chk.frame_bad));
   assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
+
+  // CNT_FLIT_RX counts every flit received good, of every kind (DATA new and duplicate, CTRL,
+  // IDLE; in Raw every flit); a DATA flit dropped unchecked in the error state is not known
+  // to be good and is not counted.
+  assign flit_good = good && !(crc_fmt && in_error && is_data);
 
   assign dec.valid = chk.valid;
   assign dec.deliver = crc_fmt ? (deliver_data || (good && (is_ctrl || is_idle))) :
@@ -415,7 +421,7 @@ module dnb_retry_rx #(
     end else begin
       crc_err_q <= crc_err;
       seq_err_q <= seq_err;
-      flit_rx_q <= chk.valid;
+      flit_rx_q <= flit_good;
     end
   end
 

@@ -70,6 +70,7 @@ module dnb_retry_bind;
       .nak_timer_q     (nak_timer_q),
       .ack_timer_q     (ack_timer_q),
       .nak_due         (ack.nak_due),
+      .flit_rx_o       (flit_rx_o),
       .replay_timeout_i(replay_timeout_i),
       .last_good_q     (last_good_q),
       .seq_diff        (seq_diff)

@@ -11,7 +11,8 @@
 //   again within max(REPLAY_TIMEOUT/2, ACK_RTT) + 2 cycles in ACTIVE without one at every
 //   REPLAY_TIMEOUT (0 included), so the error state always has a way out; the
 //   ack and nak timers hold outside ACTIVE; a duplicate is never more than RETRY_DEPTH before
-//   the expected sequence number; Raw format delivers every flit that is not rejected.
+//   the expected sequence number; Raw format delivers every flit that is not rejected; the
+//   received-flit count pulses for each flit received good and never for a bad one.
 // Latency and handshakes: none; input-only module. Sequence differences are modulo 256.
 module dnb_retry_rx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -39,6 +40,7 @@ module dnb_retry_rx_chk #(
     input logic [       15:0] nak_timer_q,
     input logic [       15:0] ack_timer_q,
     input logic               nak_due,
+    input logic               flit_rx_o,
     input logic [       15:0] replay_timeout_i,
     input logic [SeqBits-1:0] last_good_q,
     input logic [SeqBits-1:0] seq_diff
@@ -134,6 +136,14 @@ module dnb_retry_rx_chk #(
         no_nak_cnt,
         nak_bound
     );
+
+  a_flit_rx_good :
+  assert property (@(posedge clk_i) disable iff (!active)
+    chk_valid && !bad && !(crc_fmt && in_error && is_data) |=> flit_rx_o)
+  else $error("dnb_retry_rx: a flit received good was not counted");
+  a_flit_rx_not_bad :
+  assert property (@(posedge clk_i) disable iff (!active) !chk_valid || bad |=> !flit_rx_o)
+  else $error("dnb_retry_rx: a bad flit or no flit was counted as received");
 
   a_nak_only_in_error :
   assert property (@(posedge clk_i) disable iff (!active) nak_due |-> in_error)
