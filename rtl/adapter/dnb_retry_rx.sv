@@ -9,15 +9,18 @@
 //   expected number e (256B: seq field too) is delivered, e and r advance; r before e is a
 //   duplicate: dropped, r advances, an ack is due. A bad flit enters the error state: nak_due,
 //   DATA flits dropped unchecked until a good replay-start CTRL flit sets r; nak_due again
-//   every REPLAY_TIMEOUT/2 cycles. Good CTRL and IDLE flits are always delivered. ack_due after
-//   ACK_THRESHOLD flits or ACK_TIMEOUT cycles. link_active_i low: timers hold, nak_due clear.
+//   for a bad or marked flit there and every max(REPLAY_TIMEOUT/2, ACK_RTT_CYCLES) cycles.
+//   Good CTRL and IDLE flits are always delivered. ack_due after ACK_THRESHOLD flits or
+//   ACK_TIMEOUT cycles. link_active_i low: timers hold, nak_due clear.
 // Latency: dec in the cycle of chk.valid (combinational); ack state registered (ack_due one
 //   cycle after its condition); crc_err_o, seq_err_o, flit_rx_o one cycle after the decision.
 // Handshakes: chk.ready is tied high (no backpressure). ack_sent/nak_sent from the
 //   transmitter clear ack_due and the pending count, or nak_due.
 // Reset: synchronous rst_ni, and link_reset_i (level): e = r = 0, nothing pending.
 module dnb_retry_rx #(
-    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    // Longest round trip of a nak and the partner's replay start (link cycles)
+    parameter int unsigned ACK_RTT_CYCLES = 256
 ) (
     // Clock and reset
     input  logic                        clk_i,
@@ -35,7 +38,7 @@ module dnb_retry_rx #(
     input  logic                 [15:0] replay_timeout_i,
     input  logic                        link_reset_i,
     input  logic                        link_active_i = 1'b1,
-    // Event pulses
+    // Event pulses: CRC error, sequence error, a flit received good
     output logic                        crc_err_o,
     output logic                        seq_err_o,
     output logic                        flit_rx_o
@@ -95,6 +98,7 @@ module dnb_retry_rx #(
   logic [SeqBits-1:0] exp_seq;
   logic [SeqBits-1:0] seq_diff;
   logic good;
+  logic flit_good;
   logic is_data;
   logic is_ctrl;
   logic is_idle;
@@ -106,9 +110,11 @@ module dnb_retry_rx #(
   logic deliver_data;
   logic drop_dup;
   logic err_entry;
+  logic err_again;
   logic rp_accept;
   logic nak_repeat;
-  logic [TimerBits-1:0] nak_period;
+  logic [TimerBits-1:0] nak_half;
+  logic [TimerBits-1:0] nak_period_q;
   logic in_error;
   logic rejected;
   logic dst_off;
@@ -224,7 +230,22 @@ module dnb_retry_rx #(
   assign drop_dup     = crc_fmt && good && is_data && !rejected && (state_q == RX_NORMAL) &&
                         seq_field_ok && duplicate;
   assign err_entry = (state_q == RX_NORMAL) && (crc_err || seq_err || (crc_fmt && rejected));
+  // In the error state a bad CTRL or IDLE flit, or any flit marked by the RX gearbox for a flit
+  // lost before it, may have been the replay start this receiver waits for: it naks again at
+  // once instead of waiting for the repeat period, unless its last nak was raised fewer than
+  // NakGap cycles before: a flit arriving that soon was sent before the partner could answer
+  // that nak, and a nak for it would only restart the partner's replay again (on a link that
+  // corrupts many flits, one nak per bad flit).
+  localparam logic [TimerBits-1:0] NakGap = TimerBits'(16);
+
+  assign err_again = in_error && (nak_timer_q >= NakGap) &&
+                     (crc_err || (crc_fmt && chk.valid && chk.frame_bad));
   assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
+
+  // CNT_FLIT_RX counts every flit received good, of every kind (DATA new and duplicate, CTRL,
+  // IDLE; in Raw every flit); a DATA flit dropped unchecked in the error state is not known
+  // to be good and is not counted.
+  assign flit_good = good && !(crc_fmt && in_error && is_data);
 
   assign dec.valid = chk.valid;
   assign dec.deliver = crc_fmt ? (deliver_data || (good && (is_ctrl || is_idle))) :
@@ -263,16 +284,34 @@ module dnb_retry_rx #(
   // Nak ---------------------------------------------------------------------------------------
   // Raised on error entry and every REPLAY_TIMEOUT/2 cycles in the error state (a lost nak
   // or replay-start flit is repaired that way); cleared when a nak went out or the replay
-  // start arrived (a nak sent after that would only cause a needless replay).
-  assign nak_period = replay_timeout_i >> 1;
+  // start arrived (a nak sent after that would only cause a needless replay). The repeat
+  // period is never below ACK_RTT_CYCLES, the time the partner's answer needs, so that a
+  // repeat never restarts a replay whose start is still on its way; REPLAY_TIMEOUT 0 (the
+  // partner's replay timer off) gives that floor, so the error state ends at every setting.
+  // The period is a register (a compare with a 16-bit control), taking effect a cycle later.
+  localparam logic [TimerBits-1:0] NakFloor = TimerBits'(ACK_RTT_CYCLES);
+
+  if (ACK_RTT_CYCLES == 0 || ACK_RTT_CYCLES >= (1 << TimerBits)) begin : g_chk_rtt
+    $error("dnb_retry_rx: ACK_RTT_CYCLES must be from 1 to 65535");
+  end
+
+  assign nak_half = replay_timeout_i >> 1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      nak_period_q <= '1;
+    end else begin
+      nak_period_q <= (nak_half > NakFloor) ? nak_half : NakFloor;
+    end
+  end
+
   // Outside ACTIVE the timer holds and no nak is due: after a retrain the partner replays every
   // unacknowledged flit, and a nak sent then would only start a second replay.
-  assign nak_repeat = link_active_i && in_error && (nak_period != '0) &&
-                      (nak_timer_q >= nak_period);
+  assign nak_repeat = link_active_i && in_error && (nak_timer_q >= nak_period_q);
 
   always_comb begin
     nak_timer_d = nak_timer_q;
-    if (!in_error || nak_repeat || rp_accept) begin
+    if (!in_error || nak_repeat || rp_accept || err_again) begin
       nak_timer_d = '0;
     end else if (link_active_i && (nak_timer_q != '1)) begin
       nak_timer_d = nak_timer_q + TimerBits'(1);
@@ -283,7 +322,7 @@ module dnb_retry_rx #(
     nak_due_d = nak_due_q;
     if (!link_active_i) begin
       nak_due_d = 1'b0;
-    end else if (err_entry || (nak_repeat && !rp_accept)) begin
+    end else if (err_entry || err_again || (nak_repeat && !rp_accept)) begin
       nak_due_d = 1'b1;
     end else if (ack.nak_sent || rp_accept) begin
       nak_due_d = 1'b0;
@@ -382,7 +421,7 @@ module dnb_retry_rx #(
     end else begin
       crc_err_q <= crc_err;
       seq_err_q <= seq_err;
-      flit_rx_q <= chk.valid;
+      flit_rx_q <= flit_good;
     end
   end
 
