@@ -317,6 +317,26 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   4,095 cycles in ``LS_ACTIVE`` (far above the hundreds of cycles by which the two exits
   differ), as if that flit had come: DATA flits then sent may be lost, as without the hold,
   and the partner's nak or the replay timer recovers them.
+* Hold after an L1 exit in Raw: the exit from ``LS_L1`` keeps ``link_up`` in Raw too (link
+  state manager), and the two dies restart their flit streams at different times as after a
+  retrain. Raw has no CRC that would drop a flit that a partner's RX gearbox, starting inside
+  it, frames wrongly, so the hold is stricter: ``replay_all_i`` (the LSM raises it on every
+  return from ``LS_RETRAIN`` to ``LS_ACTIVE``, in Raw only at an L1 exit) sends the
+  replay-start CTRL flit alone (nothing is buffered in Raw; it carries the three credit counts
+  of ``cred_i``, which the partner takes like any CTRL flit's), and then no flit of the
+  packer, DATA, CTRL or IDLE, enters until a flit from the partner has arrived. That arrival
+  repeats the replay-start CTRL flit and ends the hold. Each replay-start CTRL flit follows a
+  PDS and an empty transfer slot (TX and RX gearboxes, below), and before the partner's flit
+  nothing follows the first one, so it is a lone flit with missed transfer slots before and
+  after it: a partner whose RX gearbox starts while it arrives holds less than a flit at the
+  next missed slot and drops it, and no partial flit is ever presented. The partner's flit
+  proves that the partner is in ``LS_ACTIVE`` with its receive path running, and the repeat
+  and everything after it are framed from the empty slot before the repeat; the partner's own
+  hold ends with that repeat. So nothing is lost, garbled or invented across the exit. A Raw
+  hold is not counted in ``CNT_REPLAY``. It ends with the partner's flit or the link reset;
+  after 4,095 cycles in ``LS_ACTIVE`` without the partner's flit it requests a retrain
+  (``escalate_o``, ``ERR_REPLAY_ESC``), which in Raw takes the link down (link state
+  manager, retrain in Raw format) instead of sending into a receive path not known to run.
 * Bound after a retrain (CRC formats, no flit corrupted): let ``t0`` be the cycle in which the
   later of the two dies enters ``LS_ACTIVE``. Each die's hold ends when the other's first
   replay start arrives, by ``t0 + 3 + L``, ``L`` the one-way flit latency from the
@@ -333,7 +353,8 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   ``CTRL.REPLAY_TIMEOUT`` (0 included) and any ``CTRL.CREDIT_TIMEOUT``, when the dies send no
   new DATA flit meanwhile. This bound is derived from the rules above; it is not asserted in
   the checkers (it spans both dies).
-* Raw format: no sequence numbers, no buffer, no CRC; flits pass through.
+* Raw format: no sequence numbers, no buffer, no CRC; flits pass through, apart from the
+  hold after an L1 exit (above).
 
 Receive (``dnb_retry_rx``), after the CRC check:
 
@@ -511,13 +532,16 @@ boundary. The TX gearbox's flush is that of its own die: it begins in the first 
 the transmitting die's LSM is not in ``LS_ACTIVE`` and no offered chunk is pending (RDI hold
 rule: a chunk offered to an ACTIVE PHY is sent first). Until then the chunk stream continues
 flit by flit across chunk boundaries, also while the partner or the PHY has already begun a
-retrain; after it, the next chunk sent starts a flit at byte 0. In a CRC format the TX gearbox, after a flush while the link holds (retrain, L1),
-throws away every flit up to the replay-start CTRL flit that the retrain's replay sends first:
-flits still in the retry transmitter's pipeline would otherwise reach the receiver ahead of the
-replay start and be counted by the 68B implicit numbering against flits lost in the flushed
-accumulator; they are all in the retry buffer and are replayed. In Raw format the TX gearbox
-holds its input during the flush instead (Raw has no replay: what was in the accumulator when
-the flush began is lost). Latency: bypass 0 cycles; otherwise a flit accepted in cycle ``t`` is
+retrain; after it, the next chunk sent starts a flit at byte 0. After a flush while the link
+holds (retrain, L1) the TX gearbox throws away every flit up to the replay-start CTRL flit
+that the retrain's replay sends first. In a CRC format flits still in the retry
+transmitter's pipeline would otherwise reach the receiver ahead of the replay start and be
+counted by the 68B implicit numbering against flits lost in the flushed accumulator; they are
+all in the retry buffer and are replayed. In Raw format only an L1 exit keeps the link, and
+the PM drain left no DATA flit in the pipeline, only CTRL and IDLE flits, whose credit counts
+the replay-start CTRL flit carries again; a Raw flit sent ahead of it would break the lone
+replay start of the hold after an L1 exit (retry engine). After a flush with the transmit
+path in reset (link down) the TX gearbox holds its input instead, which is then empty. Latency: bypass 0 cycles; otherwise a flit accepted in cycle ``t`` is
 in a chunk offered from ``t+1`` (a lone flit waits one more cycle for its PDS), and a received
 flit is presented the cycle after the chunk holding its end.
 
@@ -568,7 +592,11 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   flush and replay follow as from plain ACTIVE.
 * PM entry (L1 or L2): the packer stops taking FDI items and drains its buffers; once the retry
   buffer is empty (every flit acknowledged) and the packer holds no DATA flit, for 4 cycles in
-  a row, the LSM sends ``LM_PM_REQ`` (info[0]: L2). The partner, once drained the same way,
+  a row, the LSM sends ``LM_PM_REQ`` (info[0]: L2). In Raw, which stores no flit, the empty
+  buffer says nothing about the flits sent, so the condition must hold for 64 cycles in a row:
+  by then the packer's last DATA flit has also left the TX gearbox (2 cycles in the retry
+  transmitter, then at most 7 chunks of 16 bytes at RF-control at a chunk period of up to 4
+  cycles), and none is lost in the flush at the L1 or L2 entry. The partner, once drained the same way,
   answers ``LM_PM_ACK``; when both sides asked at once each answers the other's request, and
   L2 wins over L1 if either asked for L2. Then both request ``RDI_REQ_L1``/``RDI_REQ_L2`` and
   enter ``LS_L1``/``LS_L2`` when the PHY reports it. A received ``LM_PM_NAK`` gives
@@ -654,8 +682,12 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   whose request they complete so), even when the partner's ``link_up`` fell a few cycles
   earlier; every item accepted after ``link_up`` rose again is delivered exactly once. The
   transmit path accepts no item from the fall of ``link_up`` until the partner's
-  ``LM_ACTIVE_RSP`` after the new parameter exchange. The exit from ``LS_L1`` through ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM
-  entry drained both sides, so no flit is in flight.
+  ``LM_ACTIVE_RSP`` after the new parameter exchange. The exit from ``LS_L1`` through
+  ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM entry drained both sides, TX gearboxes
+  included (PM entry, above), so no flit is in flight. The two dies still return to ``LS_ACTIVE`` at different times, so in Raw as in
+  the CRC formats the return raises ``replay_all_o``, and each die's transmitter sends only a
+  lone replay-start CTRL flit until the partner's first flit shows that its receive path
+  runs (retry engine, hold after an L1 exit in Raw).
 * ``LS_LINKERROR``: entered on the PHY's ``RDI_LINKERROR``, a parameter mismatch, a partner's
   ``LM_LINKERROR`` or a protocol reset (below); ``link_up`` falls (``ERR_LINK_DOWN``), the
   retry buffer and credits are cleared, the LSM requests ``RDI_REQ_RESET``, and after the PHY
@@ -713,7 +745,8 @@ reset fan-out from a flop, with no added cycle; a message at the queue head is
 handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
-messages and L1/L2 requests only with the retry buffer empty and the packer drained, the PM
+messages and L1/L2 requests only with the retry buffer empty and the packer drained (in Raw
+for 64 cycles in a row, counted in the checker), the PM
 drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), the step
 requesting ``RDI_REQ_L1``/``RDI_REQ_L2`` no longer than ``TRAIN_TIMEOUT/2`` cycles and left
 only for L1, L2, RETRAIN or LINKERROR (counted in the checker), no PM entry started while
@@ -742,7 +775,8 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``link_reset_i`` (level: sequence numbers to 0, buffer empty, while high);
   ``link_active_i`` (level, the LSM in ``LS_ACTIVE``; low freezes the retry state as described
   above; defaults to 1 for a unit without an LSM);
-  ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain);
+  ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain or an L1 exit;
+  in Raw the lone replay start and the hold);
   ``ack_timeout_i`` (``CTRL.ACK_TIMEOUT``, for the replay timer's floor);
   ``partner_flit_i`` (a flit from the partner arrived: ends the hold after a retrain;
   defaults to 1 for a unit without a receive path);

@@ -287,9 +287,10 @@ module dnb_adapter #(
 
   assign tx_flush  = (tx_reset || gb_flush) && !(rdi_hold_q && (rdi_int.state_sts == RDI_ACTIVE));
   assign rx_flush  = link_reset || gb_flush;
-  // A flush while the link holds (retrain, L1) in a CRC format ends with a replay; the TX
-  // gearbox then discards everything up to the replay-start flit.
-  assign tx_resync = !tx_reset && (fmt != FMT_RAW);
+  // A flush while the link holds (retrain, L1; in Raw only an L1 exit keeps it) ends with a
+  // replay start; the TX gearbox then discards everything up to the replay-start flit (in Raw
+  // only CTRL and IDLE flits can be left in the retry transmitter after the PM drain).
+  assign tx_resync = !tx_reset;
 
   // ---------------------------------------------------------------------------------------
   // Status, error events and counters

@@ -8,19 +8,21 @@
 //   escalation, retrain_req_i or the PHY's RDI_RETRAIN lead to RETRAIN, also during a PM entry
 //   (aborted); in Raw format such a retrain drops link_up and returns through PARAM. PM entry
 //   (refused while pm_deny_i) stops the packer, waits (timed; LM_PM_NAK) for an empty retry
-//   buffer and a drained packer, exchanges LM_PM_REQ/ACK, requests RDI_REQ_L1/L2 (timed: then
-//   a retrain). L1 exits through RETRAIN; L2, LINKERROR drop link_up and return to RESET with
-//   the PHY. A protocol reset (prot_reset_i) takes PARAM, ACTIVE, L1 and RETRAIN to LINKERROR
-//   with LM_LINKERROR (code ERR_LINK_DOWN) and holds the PHY in reset from RESET until it
-//   ends. A message is acted on only in a state that expects it; early: held, stale: dropped.
+//   buffer and a drained packer (Raw: longer), exchanges LM_PM_REQ/ACK, requests RDI_REQ_L1/L2
+//   (timed: then a retrain). L1 exits through RETRAIN (replay_all_o in every format); L2 and
+//   LINKERROR drop link_up and return to RESET with the PHY. A protocol reset (prot_reset_i)
+//   takes PARAM, ACTIVE, L1, RETRAIN to LINKERROR with LM_LINKERROR (ERR_LINK_DOWN) and holds
+//   the PHY in reset from RESET until it ends. A message waits for its state or is dropped.
 // Latency: outputs decode the state registers (link_up, tx_reset, stop from flops loaded with
 //   the next state's decode); a message at the queue head is handled and popped at once.
 // Handshakes: sb_tx is valid/ready from a holding register (message stable until ready);
 //   sb_rx is popped with ready; rdi.state_req is a level held until state_sts answers.
 // Reset: synchronous, to LS_RESET.
 module dnb_lsm #(
-    parameter dnb_cfg_pkg::dnb_cfg_t CFG          = dnb_cfg_pkg::DNB_CFG_BBDFE,
-    parameter int unsigned           DRAIN_CYCLES = 4
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG              = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter int unsigned           DRAIN_CYCLES     = 4,
+    // Raw: the drain also covers the TX gearbox (Raw stores no flit that an ack would clear)
+    parameter int unsigned           RAW_DRAIN_CYCLES = 64
 ) (
     // Clock and reset
     input logic clk_i,
@@ -66,7 +68,7 @@ module dnb_lsm #(
   // Range of a partner's pool: that of CREDIT_SLOTS (same beat size on both dies).
   localparam logic [CB-1:0] PoolMin = CB'(4 * beat_slots(CFG) + 16);
   localparam logic [CB-1:0] PoolMax = CB'(2048);
-  localparam int unsigned DW = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned DW = $clog2(RAW_DRAIN_CYCLES + 1);
   localparam int unsigned TmrBits = $bits(timeout_i);
   // pm_req_i encodings (the register file never sets both bits).
   localparam logic [1:0] PmReqNone = 2'd0;
@@ -89,6 +91,9 @@ module dnb_lsm #(
 
   if (DRAIN_CYCLES < 3) begin : g_chk_drain
     $error("dnb_lsm: DRAIN_CYCLES must cover the retry transmitter's 2-cycle pipeline");
+  end
+  if (RAW_DRAIN_CYCLES < DRAIN_CYCLES) begin : g_chk_raw_drain
+    $error("dnb_lsm: RAW_DRAIN_CYCLES must be at least DRAIN_CYCLES");
   end
 
   // PM entry handshake inside ACTIVE.
@@ -311,18 +316,27 @@ module dnb_lsm #(
   // ---------------------------------------------------------------------------------------
   // Drain detection for PM entry
   // ---------------------------------------------------------------------------------------
+  // In the CRC formats an empty retry buffer means every DATA flit was acknowledged, so
+  // DRAIN_CYCLES only covers the retry transmitter's pipeline. Raw stores no flit, so the
+  // empty buffer says nothing: the drain lasts until the packer's last DATA flit has also left
+  // the TX gearbox, which then empties at the PHY's cadence (2 cycles of the retry
+  // transmitter, then at most 7 chunks of 16 bytes at RF-control at a chunk period of up to 4
+  // cycles), else a flit still in the accumulator when L1 is entered would be lost.
   logic [DW-1:0] drain_q;
+  logic [DW-1:0] drain_len;
   logic          drained;
+
+  assign drain_len = (fmt_q == FMT_RAW) ? DW'(RAW_DRAIN_CYCLES) : DW'(DRAIN_CYCLES);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || !(retry_empty_i && tx_idle_i)) begin
       drain_q <= '0;
-    end else if (drain_q != DW'(DRAIN_CYCLES)) begin
+    end else if (drain_q != '1) begin
       drain_q <= drain_q + 1'b1;
     end
   end
 
-  assign drained = (drain_q == DW'(DRAIN_CYCLES)) && retry_empty_i && tx_idle_i;
+  assign drained = (drain_q >= drain_len) && retry_empty_i && tx_idle_i;
 
   // A local PM request in the cycle the drain completes holds the completion for one cycle,
   // so that the request joins the entry before any PM message is queued (below).
@@ -739,7 +753,9 @@ module dnb_lsm #(
   assign tx_reset_o = tx_reset_q;
   assign flush_o = (state_q != LS_ACTIVE);
   assign stop_o = stop_q;
-  assign replay_all_o = (state_q == LS_RETRAIN) && (state_d == LS_ACTIVE) && (fmt_q != FMT_RAW);
+  // In Raw only an L1 exit returns from RETRAIN to ACTIVE: its replay request sends the lone
+  // replay-start CTRL flit and holds the transmitter until the partner's flit (retry engine).
+  assign replay_all_o = (state_q == LS_RETRAIN) && (state_d == LS_ACTIVE);
   assign retrain_o = (state_q != LS_RETRAIN) && (state_d == LS_RETRAIN);
 
   always_comb begin

@@ -11,8 +11,8 @@
 //   nak, the replay timer (period max(REPLAY_TIMEOUT, ACK_TIMEOUT + ACK_RTT_CYCLES), off at
 //   REPLAY_TIMEOUT 0) or replay_all_i starts a replay: the replay-start CTRL flit, then
 //   every buffered flit from its start to the newest; after replay_all_i DATA flits wait for
-//   partner_flit_i (bounded), which repeats the replay start. While link_active_i is low
-//   nothing enters and the timer and replay count hold. Raw: flits pass.
+//   partner_flit_i (bounded), which repeats the replay start; in Raw (an L1 exit) every flit
+//   waits then but the lone replay start. link_active_i low: nothing enters, timers hold.
 // Latency: in to out 2 cycles; a nak in cycle t: replay-start CTRL flit on out t+3, replays t+4.
 // Handshakes: valid/ready on in and out; in.ready may depend on in.valid and the flit kind: a
 //   full buffer holds a DATA flit, never a CTRL or IDLE flit. ack_sent/nak_sent pulse as a flit
@@ -116,6 +116,7 @@ module dnb_retry_tx #(
   logic hold_q;  // after a retrain: no flit from the partner yet, DATA flits wait
   logic hold_d;
   logic hold_release;  // the partner's first flit after a retrain, or the hold's limit
+  logic hold_expire;  // Raw: the hold reached its limit without the partner's flit
   logic [HoldBits-1:0] hold_tmr_q;  // cycles of the hold in ACTIVE
   logic rd_pending_d;
   logic [TimerBits-1:0] timer_q;
@@ -131,6 +132,7 @@ module dnb_retry_tx #(
 
   logic crc_fmt;
   logic fmt256;
+  logic lay256;  // the 256-byte layout: 256B, and Raw where 256-byte flits are supported
   logic [SeqBits-1:0] used;
   logic full_q;  // RETRY_DEPTH flits unacknowledged
   logic full_d;
@@ -183,6 +185,7 @@ module dnb_retry_tx #(
   // ---------------------------------------------------------------------------------------
   assign crc_fmt = (fmt_i != FMT_RAW);
   assign fmt256  = Has256 && (fmt_i == FMT_256);
+  assign lay256  = Has256 && (fmt_i != FMT_68);
   // Sequence numbers ack_ptr+1 .. next_seq-1 are unacknowledged (at most RETRY_DEPTH of them,
   // a quarter of the sequence space, so the modulo-256 differences below are unambiguous).
   assign used    = next_seq_q - ack_ptr_q - SeqBits'(1);
@@ -220,7 +223,9 @@ module dnb_retry_tx #(
   // replay_all_i from the oldest unacknowledged flit. A request during a replay restarts it.
   assign timer_fire   = crc_fmt && link_active_i && !hold_q && (replay_timeout_i != '0) &&
                         (used != '0) && (timer_q >= period_q);
-  assign rp_req = nak_ok || (crc_fmt && (replay_all_i || timer_fire || hold_release));
+  // Raw: replay_all_i (an L1 exit) and the hold's release send the replay-start CTRL flit alone
+  // (nothing is buffered), the marker of the hold below.
+  assign rp_req = nak_ok || replay_all_i || hold_release || (crc_fmt && timer_fire);
   assign rp_start_seq = nak_ok ? (ack.rx_nak_seq + SeqBits'(1)) : (ack_ptr_d + SeqBits'(1));
 
   // ---------------------------------------------------------------------------------------
@@ -237,7 +242,21 @@ module dnb_retry_tx #(
   // bounded: after 2^HoldBits - 1 cycles in ACTIVE it ends as if that flit had come (flits
   // then sent may be lost, as without the hold, and the partner's nak or the replay timer
   // recovers them).
-  assign hold_release = hold_q && link_active_i && (partner_flit_i || (hold_tmr_q == '1));
+  // Raw (an L1 exit keeps the link up): the same hold, but every flit of the packer waits,
+  // CTRL and IDLE flits too, because Raw has no CRC to drop what a partner's RX gearbox that
+  // starts inside a flit would frame wrongly. Before the partner's flit only the replay-start
+  // CTRL flit goes out: a lone flit after a PDS and an empty transfer slot, with nothing after
+  // it, so a gearbox that starts while it arrives sees less than a flit before the next
+  // missed transfer slot and drops it. Its repeat at the release also has the empty slot
+  // before it, so the flits that follow are framed from it. A Raw hold that reaches its limit
+  // releases nothing: it requests a retrain (escalate_o), which in Raw takes the link down,
+  // so no flit goes to a receive path not known to run.
+  localparam logic [HoldBits-1:0] HoldLast = {{(HoldBits - 1) {1'b1}}, 1'b0};
+
+  assign hold_release = hold_q && link_active_i &&
+                        (partner_flit_i || (crc_fmt && (hold_tmr_q == '1)));
+  assign hold_expire  = !crc_fmt && hold_q && link_active_i && !partner_flit_i &&
+                        (hold_tmr_q == HoldLast);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || link_reset_i || !hold_q) begin
@@ -249,7 +268,7 @@ module dnb_retry_tx #(
 
   always_comb begin
     hold_d = hold_q;
-    if (!crc_fmt || hold_release) begin
+    if (hold_release) begin
       hold_d = 1'b0;
     end else if (replay_all_i && !partner_flit_i) begin
       // Tied high (no receive path), partner_flit_i never lets the hold begin.
@@ -272,10 +291,10 @@ module dnb_retry_tx #(
   assign in_kind = flit_kind(in.flit[H68Bits-1:0]);
   assign in_data = (in_kind == FK_DATA);
   assign in_ctrl = (in_kind == FK_CTRL);
-  assign new_ok = link_active_i &&
-                  (!crc_fmt || ((state_q == TX_NORMAL) && !(in_data && (full_q || hold_q))));
+  assign new_ok = link_active_i && (state_q == TX_NORMAL) &&
+                  (crc_fmt ? !(in_data && (full_q || hold_q)) : !hold_q);
   assign new_carrier = in.valid && new_ok && (in_ctrl || (fmt256 && in_data));
-  assign ctrl_rp = crc_fmt && link_active_i && (state_q == TX_RP_START);
+  assign ctrl_rp = link_active_i && (state_q == TX_RP_START);
   assign ctrl_nak = crc_fmt && link_active_i && ack.nak_due;
   assign ctrl_ack = crc_fmt && link_active_i && ack.ack_due && !new_carrier;
   // A DATA flit held by a full buffer also holds the packer's credit CTRL flits behind it: the
@@ -365,7 +384,7 @@ module dnb_retry_tx #(
     h68             = '0;
     h68.kind        = FK_CTRL;
     ctrl_flit       = '0;
-    if (fmt256) begin
+    if (lay256) begin
       ctrl_flit[H256Bits-1:0]       = h;
       ctrl_flit[H256Bits+:SlotBits] = cs;
     end else begin
@@ -569,12 +588,13 @@ module dnb_retry_tx #(
 
   // Replays in a row without ack progress; the REPLAY_MAX-th requests a retrain and starts a
   // new count (the buffer is kept and replayed after the retrain). replay_max_i = 0: never.
-  // A retrain's replay starts a new count from 0 and is not counted itself.
+  // A retrain's replay starts a new count from 0 and is not counted itself. A Raw hold that
+  // expires requests a retrain too (above).
   always_comb begin
     logic [RpCntBits-1:0] base;
     base       = (progress || replay_all_i) ? '0 : rp_cnt_q;
     rp_cnt_d   = base;
-    escalate_d = 1'b0;
+    escalate_d = hold_expire;
     if (rp_ctrl_load && !rp_retrain_q) begin
       rp_cnt_d = (base != '1) ? base + RpCntBits'(1) : base;
       if ((replay_max_i != '0) && (rp_cnt_d >= replay_max_i)) begin
@@ -645,8 +665,9 @@ module dnb_retry_tx #(
       escalate_q <= 1'b0;
       flit_tx_q  <= 1'b0;
     end else begin
-      // The repeat of a retrain's replay start is the same replay: counted once.
-      replay_q   <= rp_ctrl_load && !rp_repeat_q;
+      // The repeat of a retrain's replay start is the same replay: counted once. Raw replays
+      // nothing: the replay-start CTRL flit of its hold is not counted.
+      replay_q   <= rp_ctrl_load && !rp_repeat_q && crc_fmt;
       escalate_q <= escalate_d;
       flit_tx_q  <= out.valid && out.ready;
     end

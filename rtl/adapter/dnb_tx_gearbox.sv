@@ -96,12 +96,14 @@ module dnb_tx_gearbox #(
   // A replay-start flit waits until the chunk is closed and one transfer slot went empty.
   assign hold_rs = in.valid && is_rs && !gap_q && !flush_i;
 
-  // Resynchronization after a retrain or low-power period (CRC formats): flits that were in
-  // the retry transmitter's pipeline are thrown away, and so is everything up to the
-  // replay-start flit that follows the retrain. A DATA flit sent ahead of it would be counted
-  // by the receiver's implicit 68B numbering against a ring of chunks that was emptied, so
-  // the first flit of a new ACTIVE period must be the replay start (the replay resends every
-  // unacknowledged flit). In Raw format the input is held instead and goes out afterwards.
+  // Resynchronization after a retrain or low-power period with the link kept (resync_i):
+  // flits that were in the retry transmitter's pipeline are thrown away, and so is everything
+  // up to the replay-start flit that follows the retrain. A DATA flit sent ahead of it would be
+  // counted by the receiver's implicit 68B numbering against a ring of chunks that was emptied,
+  // so the first flit of a new ACTIVE period must be the replay start (the replay resends every
+  // unacknowledged flit). In Raw only an L1 exit keeps the link: the PM drain left only CTRL
+  // and IDLE flits, and the lone replay start must go first. With the transmit path in reset
+  // (resync_i low) the input is held instead.
   logic resync_q;
   logic discard;
 

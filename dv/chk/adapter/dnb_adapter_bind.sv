@@ -154,7 +154,8 @@ module dnb_adapter_bind;
   );
 
   bind dnb_lsm dnb_lsm_chk #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .RAW_DRAIN(RAW_DRAIN_CYCLES)
   ) u_dnb_lsm_chk (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -165,6 +166,7 @@ module dnb_adapter_bind;
       .retry_empty_i (retry_empty_i),
       .tx_idle_i     (tx_idle_i),
       .pm_msg_set    (pend_set[TXM_PM_REQ] || pend_set[TXM_PM_ACK]),
+      .fmt_q         (fmt_q),
       .pm_nak_set    (pend_set[TXM_PM_NAK]),
       .timeout_i     (timeout_i),
       .pm_deny_i     (pm_deny_i),

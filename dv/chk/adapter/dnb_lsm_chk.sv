@@ -2,7 +2,8 @@
 //
 // Checks: the link and PM states hold legal encodings; PM entry (LM_PM_REQ or LM_PM_ACK
 //   queued, RDI_REQ_L1/L2 requested) starts only with the retry buffer empty and the packer
-//   drained; link_up is high exactly in ACTIVE, L1 and RETRAIN, except in a RETRAIN after a
+//   drained (in Raw for RAW_DRAIN cycles in a row, so the TX gearbox has sent its last DATA
+//   flit); link_up is high exactly in ACTIVE, L1 and RETRAIN, except in a RETRAIN after a
 //   Raw retrain; a retrain condition in ACTIVE always leaves ACTIVE (never ignored, also during
 //   PM entry); a Raw retrain leaves RETRAIN only for PARAM, LINKERROR or RESET; a protocol
 //   reset takes PARAM, ACTIVE, L1 and RETRAIN to LINKERROR with LM_LINKERROR queued, holds
@@ -16,7 +17,8 @@
 //   is queued only in ACTIVE. Cover: a PM drain with flits unacknowledged.
 // Latency and handshakes: none; input-only module.
 module dnb_lsm_chk #(
-    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG       = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    parameter int unsigned           RAW_DRAIN = 64
 ) (
     // Clock and reset of the checked state manager
     input logic clk_i,
@@ -30,6 +32,7 @@ module dnb_lsm_chk #(
     input logic retry_empty_i,
     input logic tx_idle_i,
     input logic pm_msg_set,
+    input dnb_pkg::fmt_e fmt_q,
     input logic pm_nak_set,
     input logic [23:0] timeout_i,
     input logic pm_deny_i,
@@ -67,6 +70,22 @@ module dnb_lsm_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pm_msg_set |-> (retry_empty_i && tx_idle_i))
   else $error("dnb_lsm: PM entry message with flits unacknowledged or in the packer");
+
+  // Consecutive cycles with the retry buffer empty and the packer drained, counted here.
+  logic [7:0] drained_cnt;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !(retry_empty_i && tx_idle_i)) begin
+      drained_cnt <= '0;
+    end else if (drained_cnt != '1) begin
+      drained_cnt <= drained_cnt + 1'b1;
+    end
+  end
+
+  a_pm_entry_raw_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pm_msg_set && (fmt_q == FMT_RAW) |-> (32'(drained_cnt) >= RAW_DRAIN))
+  else $error("dnb_lsm: Raw PM entry message after only %0d drained cycles", drained_cnt);
 
   a_pm_request_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -45,6 +45,9 @@ module dnb_retry_bind;
       .replay_timeout_i(replay_timeout_i),
       .ack_timeout_i(ack_timeout_i),
       .rp_cnt_q(rp_cnt_q),
+      .hold_q(hold_q),
+      .new_load(new_load),
+      .escalate_o(escalate_o),
       .rp_load(rd_consume)
   );
 

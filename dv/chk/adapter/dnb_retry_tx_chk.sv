@@ -10,7 +10,9 @@
 //   and nak sequence numbers never
 //   name a flit not yet sent; the replay start and read pointer stay inside the buffered
 //   flits; Raw format keeps the retry state idle; ack and nak never sent by the same flit; a
-//   replayed flit never counts as carrying the ack; the replay timer fires only at a nonzero
+//   replayed flit never counts as carrying the ack; the hold after a retrain or an L1 exit
+//   lets no DATA flit in (Raw: no flit of the packer) and lasts at most 4,095 cycles in
+//   ACTIVE (Raw: ended by a retrain request); the replay timer fires only at a nonzero
 //   REPLAY_TIMEOUT and after at least max(REPLAY_TIMEOUT, ACK_TIMEOUT + ACK_RTT) cycles
 //   without ack progress (with the controls steady). No-overwrite rule against a shadow of the
 //   buffer kept here: per entry the sequence number written, released by the partner's acks
@@ -64,6 +66,9 @@ module dnb_retry_tx_chk #(
     input logic [        15:0] replay_timeout_i,
     input logic [        15:0] ack_timeout_i,
     input logic [         3:0] rp_cnt_q,
+    input logic                hold_q,
+    input logic                new_load,
+    input logic                escalate_o,
     input logic                rp_load            // a replayed flit enters stage 1
 );
 
@@ -187,8 +192,34 @@ module dnb_retry_tx_chk #(
 
   a_raw_idle :
   assert property (@(posedge clk_i) disable iff (!active)
-    !crc_fmt |-> (used == '0) && !rd_active && !buf_we)
+    !crc_fmt |-> (used == '0) && !rd_issue && !rp_load && !buf_we)
   else $error("dnb_retry_tx: retry state active in Raw format");
+
+  // Hold after a retrain or an L1 exit --------------------------------------------------------
+  // No DATA flit (in Raw no flit of the packer at all) enters stage 1 while the hold lasts; the
+  // hold lasts at most 4,095 cycles in ACTIVE (Raw: then a retrain request within a cycle, and
+  // the link leaves ACTIVE within a few more).
+  logic [12:0] hold_cnt;
+
+  always_ff @(posedge clk_i) begin
+    if (!active || !hold_q) begin
+      hold_cnt <= '0;
+    end else if (link_active_i && (hold_cnt != '1)) begin
+      hold_cnt <= hold_cnt + 1'b1;
+    end
+  end
+
+  a_hold_no_data :
+  assert property (@(posedge clk_i) disable iff (!active)
+    hold_q && new_load |-> crc_fmt && in_ctrl_idle)
+  else $error("dnb_retry_tx: a flit of the packer entered stage 1 during the hold");
+  a_hold_bound :
+  assert property (@(posedge clk_i) disable iff (!active) hold_cnt <= 13'd4103)
+  else $error("dnb_retry_tx: the hold after a retrain lasted %0d cycles in ACTIVE", hold_cnt);
+  a_raw_hold_escalates :
+  assert property (@(posedge clk_i) disable iff (!active)
+    !crc_fmt && hold_q && link_active_i && (hold_cnt == 13'd4094) |=> escalate_o || !hold_q)
+  else $error("dnb_retry_tx: a Raw hold reached its limit without a retrain request");
 
   // Ack window ---------------------------------------------------------------------------------
   // An ack or nak names a flit already sent, or an older one (stale, behind the pointer).
