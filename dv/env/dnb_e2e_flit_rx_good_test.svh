@@ -122,7 +122,7 @@ class dnb_e2e_flit_rx_good_test #(
     rpt.check(cnt == 32'(sent - 64'(N_BAD)), $sformatf(
               "die B CNT_FLIT_RX = %0d, expected %0d: %0d flits sent less %0d corrupted",
               cnt,
-              sent - N_BAD,
+              sent - 64'(N_BAD),
               sent,
               N_BAD
               ));
