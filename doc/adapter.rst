@@ -258,8 +258,8 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   sent before it, and a replay never moves the partner's cumulative count backwards.
 * An ack ``a`` releases every entry up to ``a``. Acks and naks count only inside the window
   from the last acknowledged to the newest sent flit (a stale value is ignored). A nak ``n``
-  (or the replay timer: no ack progress for ``CTRL.REPLAY_TIMEOUT`` cycles while flits are
-  unacknowledged; or ``replay_all_i``) starts a replay: a CTRL flit with ``replay_start`` and
+  (or the replay timer: no ack progress for its period while flits are unacknowledged; or
+  ``replay_all_i``) starts a replay: a CTRL flit with ``replay_start`` and
   ``replay_seq`` = ``n+1`` (timer and ``replay_all_i``: the oldest unacknowledged), then every
   buffered flit from there up to the newest, read from the buffer one per cycle, then new
   flits again. A replayed flit goes through field insertion and the CRC generator again (it
@@ -275,6 +275,17 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   to the partner's RX gearbox output, 2 more to its decision and ack extraction), a corrupted
   flit costs the round trip to the partner and back plus this turnaround, about 28 flit times:
   at one corrupted flit in 10,000 about 0.3% of throughput.
+* Replay timer period: ``max(CTRL.REPLAY_TIMEOUT, CTRL.ACK_TIMEOUT + 256)`` cycles;
+  ``CTRL.REPLAY_TIMEOUT`` 0 turns the timer off. 256 cycles (``ACK_RTT_CYCLES``) is the
+  longest round trip of a flit and its ack without coalescing, at the lowest rate and half
+  width of either configuration (a 68-byte flit then spans 17 cycles at RF-control) with room
+  for a channel of some tens of cycles, and ``CTRL.ACK_TIMEOUT`` is the longest the partner
+  holds an ack back (both dies are programmed alike). So on a link that loses nothing the timer
+  never expires, and every expiry, which counts towards ``CTRL.REPLAY_MAX``, follows a whole
+  round trip without ack progress: a small ``CTRL.REPLAY_TIMEOUT`` cannot escalate a clean
+  link to a retrain. The period is registered from the controls (the add, then the compare),
+  so a control change takes effect two cycles later. A receiver in its error state does not
+  depend on this timer (retry receive, below).
 * A nak during a replay (or a timer expiry) restarts the replay from its own start; a request
   in the very cycle the replay-start CTRL flit enters stage 1 sends a second replay-start CTRL
   flit for the new start. Every replay is counted (``CNT_REPLAY``); ``CTRL.REPLAY_MAX``
@@ -308,6 +319,26 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   4,095 cycles in ``LS_ACTIVE`` (far above the hundreds of cycles by which the two exits
   differ), as if that flit had come: DATA flits then sent may be lost, as without the hold,
   and the partner's nak or the replay timer recovers them.
+* Hold after an L1 exit in Raw: the exit from ``LS_L1`` keeps ``link_up`` in Raw too (link
+  state manager), and the two dies restart their flit streams at different times as after a
+  retrain. Raw has no CRC that would drop a flit that a partner's RX gearbox, starting inside
+  it, frames wrongly, so the hold is stricter: ``replay_all_i`` (the LSM raises it on every
+  return from ``LS_RETRAIN`` to ``LS_ACTIVE``, in Raw only at an L1 exit) sends the
+  replay-start CTRL flit alone (nothing is buffered in Raw; it carries the three credit counts
+  of ``cred_i``, which the partner takes like any CTRL flit's), and then no flit of the
+  packer, DATA, CTRL or IDLE, enters until a flit from the partner has arrived. That arrival
+  repeats the replay-start CTRL flit and ends the hold. Each replay-start CTRL flit follows a
+  PDS and an empty transfer slot (TX and RX gearboxes, below), and before the partner's flit
+  nothing follows the first one, so it is a lone flit with missed transfer slots before and
+  after it: a partner whose RX gearbox starts while it arrives holds less than a flit at the
+  next missed slot and drops it, and no partial flit is ever presented. The partner's flit
+  proves that the partner is in ``LS_ACTIVE`` with its receive path running, and the repeat
+  and everything after it are framed from the empty slot before the repeat; the partner's own
+  hold ends with that repeat. So nothing is lost, garbled or invented across the exit. A Raw
+  hold is not counted in ``CNT_REPLAY``. It ends with the partner's flit or the link reset;
+  after 4,095 cycles in ``LS_ACTIVE`` without the partner's flit it requests a retrain
+  (``escalate_o``, ``ERR_REPLAY_ESC``), which in Raw takes the link down (link state
+  manager, retrain in Raw format) instead of sending into a receive path not known to run.
 * Bound after a retrain (CRC formats, no flit corrupted): let ``t0`` be the cycle in which the
   later of the two dies enters ``LS_ACTIVE``. Each die's hold ends when the other's first
   replay start arrives, by ``t0 + 3 + L``, ``L`` the one-way flit latency from the
@@ -324,7 +355,8 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   ``CTRL.REPLAY_TIMEOUT`` (0 included) and any ``CTRL.CREDIT_TIMEOUT``, when the dies send no
   new DATA flit meanwhile. This bound is derived from the rules above; it is not asserted in
   the checkers (it spans both dies).
-* Raw format: no sequence numbers, no buffer, no CRC; flits pass through.
+* Raw format: no sequence numbers, no buffer, no CRC; flits pass through, apart from the
+  hold after an L1 exit (above).
 
 Receive (``dnb_retry_rx``), after the CRC check:
 
@@ -351,7 +383,19 @@ Receive (``dnb_retry_rx``), after the CRC check:
   ``replay_start`` arrives; then ``r`` = ``replay_seq`` and reception resumes. While in the
   error state, a DATA flit is dropped unchecked (``r`` is not its number until the replay
   start sets it, so it is not counted as a CRC error), and ``nak_due`` is raised again every
-  ``CTRL.REPLAY_TIMEOUT/2`` cycles. A replay start clears ``nak_due``. A good CTRL flit with
+  ``max(CTRL.REPLAY_TIMEOUT/2, 256)`` cycles in ``LS_ACTIVE`` (256: ``ACK_RTT_CYCLES``, the
+  round trip of the nak and the partner's replay start, transmit above), and at once for a bad
+  CTRL or IDLE flit or a flit the RX gearbox marked bad received there (each may have been the
+  replay start it waits for; the repeat period restarts then), once 16 cycles in
+  ``LS_ACTIVE`` have passed since the last nak was raised (a flit arriving sooner was sent
+  before the partner could answer that nak, and on a link that corrupts many flits one nak
+  per bad flit would restart the partner's replay again and again). A bad flit whose kind reads
+  DATA is dropped unchecked and raises nothing itself. At ``CTRL.REPLAY_TIMEOUT`` 0 the
+  partner's replay timer is off and the repeat runs every 256 cycles, so a lost nak or replay
+  start is repaired at every setting: the error state always ends (asserted: no more than the
+  repeat period and 2 cycles in ``LS_ACTIVE`` in it without ``nak_due``). The floor keeps a
+  repeat from restarting a replay whose start is still on its way. A replay start clears
+  ``nak_due``. A good CTRL flit with
   ``replay_start`` also sets ``r`` outside the error state (a replay after a timer expiry).
 * Outside ``LS_ACTIVE`` (``link_active_i`` low) no flit arrives (the RX gearbox is empty),
   the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
@@ -363,8 +407,12 @@ Receive (``dnb_retry_rx``), after the CRC check:
   early die's first replay-start CTRL flit reaches a partner whose RX gearbox is still
   flushed and is lost there (its RDI receive side has no backpressure); its DATA flits wait
   for the late die's first flit (hold after a retrain, above), and the repeated replay start
-  that this arrival causes reaches the late die. Nothing else depends on the early die's
-  flits: the late die keeps its ``e`` and ``r`` across the
+  that this arrival causes reaches the late die. The late die's RX gearbox may start while one
+  of the early die's flits (its replay start, an ack or credit CTRL flit) is arriving; it drops
+  that flit's tail at the PDS and the empty transfer slot before the repeated replay start
+  without marking the next flit bad (TX and RX gearboxes, below), so the repeated replay start
+  is taken as good and also releases a late die that waits in its error state. Nothing else
+  depends on the early die's flits: the late die keeps its ``e`` and ``r`` across the
   retrain, its RX gearbox takes its first chunk as the start of a flit, and its first DATA
   flit is either the one it counts on (number ``r``: delivered, or dropped as a duplicate
   when ``r`` is before ``e``) or, cut out of place or numbered otherwise, fails the CRC
@@ -389,9 +437,14 @@ read and write in one cycle, no replayed flit counted as carrying the ack, occup
 0 .. ``RETRY_DEPTH`` with ``ready`` low for a DATA flit when full, a CTRL or IDLE flit not refused for a full buffer, acks and naks within the window,
 replay start and read pointer within the buffered flits, no replay timer count, timer replay or
 replay count change outside ``LS_ACTIVE``, the replay count zero after a retrain's replay, no
-bad or rejected flit delivered, no DATA flit delivered in the error state, the last good
-sequence number (the ack) advancing by one only with a delivered flit, a rejected flit entering
-the error state, and ``nak_due`` only in the error state and never outside ``LS_ACTIVE``.
+timer replay at ``CTRL.REPLAY_TIMEOUT`` 0 nor before the timer's period (recomputed in the
+checker), no bad or rejected flit delivered, no DATA flit delivered in the error state, the
+last good sequence number (the ack) advancing by one only with a delivered flit, a rejected
+flit entering the error state, ``nak_due`` only in the error state and never outside
+``LS_ACTIVE``, ``nak_due`` raised by a bad CTRL or IDLE flit or a marked flit in the error
+state 16 cycles or more after the last nak, no more than the nak repeat period (recomputed in
+the checker) and 2 cycles in ``LS_ACTIVE`` in the error state without ``nak_due``, and
+``flit_rx_o`` (``CNT_FLIT_RX``) for every flit received good and for no bad one.
 
 CRC unit
 --------
@@ -459,14 +512,20 @@ flits larger than a chunk, bypass at equal sizes), restarts at the next chunk bo
 PDS, and takes the first chunk after a missed transfer slot (no ``rx_valid`` for longer
 than the chunk period of the trained rate and width) as the start of a flit. A flit cut short
 that way is dropped, and the next flit it presents is marked ``bad``, so the retry receiver
-enters its error state and naks. PDS recognition follows the framing rules of the formats
+enters its error state and naks. This mark needs the gearbox's flit alignment, which it has
+from the first flit it takes after a flush: before that (after a retrain or an L1 exit the
+gearbox may start while one of the partner's flits is arriving, a flit sent before this
+receive path ran) a flit cut short and a framing error are dropped without a mark, so the next
+flit, the partner's replay start aligned by the PDS and the empty transfer slot before it, is
+taken as it is. PDS recognition follows the framing rules of the formats
 section (flits on the raw boundary): the first granule of each flit position is compared with
 ``PDS_GRANULE`` and the rest of the chunk with zero; for the chunk queue, three flags per
 granule (all zero, exactly ``PDS_GRANULE``, ``PDS_GRANULE`` with one kind bit cleared) are
 computed when a chunk is written and stored with it, so the decision selects flags by the
 registered flit position and the padding check is an AND of one flag per granule above it;
-the accumulator compares its few granules directly. A framing error drops the rest of the chunk like a PDS and marks the next flit
-presented ``bad``. The TX gearbox writes every PDS as ``PDS_GRANULE`` followed by zero
+the accumulator compares its few granules directly. A framing error drops the rest of the
+chunk like a PDS and marks the next flit presented ``bad`` (once aligned, as above). The TX
+gearbox writes every PDS as ``PDS_GRANULE`` followed by zero
 granules to the end of the chunk.
 
 Both gearboxes are emptied whenever the LSM is not in ``LS_ACTIVE`` (link reset, retrain, L1,
@@ -475,13 +534,16 @@ boundary. The TX gearbox's flush is that of its own die: it begins in the first 
 the transmitting die's LSM is not in ``LS_ACTIVE`` and no offered chunk is pending (RDI hold
 rule: a chunk offered to an ACTIVE PHY is sent first). Until then the chunk stream continues
 flit by flit across chunk boundaries, also while the partner or the PHY has already begun a
-retrain; after it, the next chunk sent starts a flit at byte 0. In a CRC format the TX gearbox, after a flush while the link holds (retrain, L1),
-throws away every flit up to the replay-start CTRL flit that the retrain's replay sends first:
-flits still in the retry transmitter's pipeline would otherwise reach the receiver ahead of the
-replay start and be counted by the 68B implicit numbering against flits lost in the flushed
-accumulator; they are all in the retry buffer and are replayed. In Raw format the TX gearbox
-holds its input during the flush instead (Raw has no replay: what was in the accumulator when
-the flush began is lost). Latency: bypass 0 cycles; otherwise a flit accepted in cycle ``t`` is
+retrain; after it, the next chunk sent starts a flit at byte 0. After a flush while the link
+holds (retrain, L1) the TX gearbox throws away every flit up to the replay-start CTRL flit
+that the retrain's replay sends first. In a CRC format flits still in the retry
+transmitter's pipeline would otherwise reach the receiver ahead of the replay start and be
+counted by the 68B implicit numbering against flits lost in the flushed accumulator; they are
+all in the retry buffer and are replayed. In Raw format only an L1 exit keeps the link, and
+the PM drain left no DATA flit in the pipeline, only CTRL and IDLE flits, whose credit counts
+the replay-start CTRL flit carries again; a Raw flit sent ahead of it would break the lone
+replay start of the hold after an L1 exit (retry engine). After a flush with the transmit
+path in reset (link down) the TX gearbox holds its input instead, which is then empty. Latency: bypass 0 cycles; otherwise a flit accepted in cycle ``t`` is
 in a chunk offered from ``t+1`` (a lone flit waits one more cycle for its PDS), and a received
 flit is presented the cycle after the chunk holding its end.
 
@@ -489,8 +551,9 @@ Assertions (``dnb_tx_gearbox_chk``, ``dnb_rx_gearbox_chk``): RDI transmit valid/
 (a flush withdraws), accumulator fill within its size, nothing sent or taken during a flush, a
 replay-start flit only after the empty transfer slot, a PDS granule written only with zero
 granules after it to the end of its chunk, no received chunk without room (the RDI receive
-side has no backpressure), a framing error always followed by a bad mark on the next flit,
-and no flit presented after a flush.
+side has no backpressure), once a flit has been taken since the flush a framing error or a
+flit cut short always followed by a bad mark on the next flit and, before that, neither
+marking it, and no flit presented after a flush.
 
 Link state manager
 ------------------
@@ -532,7 +595,11 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   flush and replay follow as from plain ACTIVE.
 * PM entry (L1 or L2): the packer stops taking FDI items and drains its buffers; once the retry
   buffer is empty (every flit acknowledged) and the packer holds no DATA flit, for 4 cycles in
-  a row, the LSM sends ``LM_PM_REQ`` (info[0]: L2). The partner, once drained the same way,
+  a row, the LSM sends ``LM_PM_REQ`` (info[0]: L2). In Raw, which stores no flit, the empty
+  buffer says nothing about the flits sent, so the condition must hold for 64 cycles in a row:
+  by then the packer's last DATA flit has also left the TX gearbox (2 cycles in the retry
+  transmitter, then at most 7 chunks of 16 bytes at RF-control at a chunk period of up to 4
+  cycles), and none is lost in the flush at the L1 or L2 entry. The partner, once drained the same way,
   answers ``LM_PM_ACK``; when both sides asked at once each answers the other's request, and
   L2 wins over L1 if either asked for L2. Then both request ``RDI_REQ_L1``/``RDI_REQ_L2`` and
   enter ``LS_L1``/``LS_L2`` when the PHY reports it. A received ``LM_PM_NAK`` gives
@@ -618,8 +685,12 @@ States (``dnb_pkg::lsm_state_e``, all seven encoded):
   whose request they complete so), even when the partner's ``link_up`` fell a few cycles
   earlier; every item accepted after ``link_up`` rose again is delivered exactly once. The
   transmit path accepts no item from the fall of ``link_up`` until the partner's
-  ``LM_ACTIVE_RSP`` after the new parameter exchange. The exit from ``LS_L1`` through ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM
-  entry drained both sides, so no flit is in flight.
+  ``LM_ACTIVE_RSP`` after the new parameter exchange. The exit from ``LS_L1`` through
+  ``LS_RETRAIN`` keeps ``link_up`` in Raw as well: PM entry drained both sides, TX gearboxes
+  included (PM entry, above), so no flit is in flight. The two dies still return to ``LS_ACTIVE`` at different times, so in Raw as in
+  the CRC formats the return raises ``replay_all_o``, and each die's transmitter sends only a
+  lone replay-start CTRL flit until the partner's first flit shows that its receive path
+  runs (retry engine, hold after an L1 exit in Raw).
 * ``LS_LINKERROR``: entered on the PHY's ``RDI_LINKERROR``, a parameter mismatch, a partner's
   ``LM_LINKERROR`` or a protocol reset (below); ``link_up`` falls (``ERR_LINK_DOWN``), the
   retry buffer and credits are cleared, the LSM requests ``RDI_REQ_RESET``, and after the PHY
@@ -677,7 +748,8 @@ reset fan-out from a flop, with no added cycle; a message at the queue head is
 handled and popped in that cycle.
 
 Assertions (``dnb_lsm_chk``): legal state encodings, PM handshake only in ACTIVE, PM entry
-messages and L1/L2 requests only with the retry buffer empty and the packer drained, the PM
+messages and L1/L2 requests only with the retry buffer empty and the packer drained (in Raw
+for 64 cycles in a row, counted in the checker), the PM
 drain no longer than ``CTRL.TRAIN_TIMEOUT`` cycles (counted in the checker), the step
 requesting ``RDI_REQ_L1``/``RDI_REQ_L2`` no longer than ``TRAIN_TIMEOUT/2`` cycles and left
 only for L1, L2, RETRAIN or LINKERROR (counted in the checker), no PM entry started while
@@ -706,7 +778,9 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``link_reset_i`` (level: sequence numbers to 0, buffer empty, while high);
   ``link_active_i`` (level, the LSM in ``LS_ACTIVE``; low freezes the retry state as described
   above; defaults to 1 for a unit without an LSM);
-  ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain);
+  ``replay_all_i`` (pulse: replay every unacknowledged flit, after a retrain or an L1 exit;
+  in Raw the lone replay start and the hold);
+  ``ack_timeout_i`` (``CTRL.ACK_TIMEOUT``, for the replay timer's floor);
   ``partner_flit_i`` (a flit from the partner arrived: ends the hold after a retrain;
   defaults to 1 for a unit without a receive path);
   ``buf_empty_o``, ``used_o`` (8 bits), ``escalate_o`` (pulse), ``replay_o`` (pulse, one per
@@ -727,7 +801,10 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   ``frame_bad``); ``dec`` (``dnb_rxdec_if.retry_rx``: ``valid``, ``deliver``, ``reject``);
   ``ack`` (``dnb_ack_if.retry_rx``); ``fmt_i``; ``ack_threshold_i``, ``ack_timeout_i``,
   ``replay_timeout_i``; ``link_reset_i``; ``link_active_i`` (level, default 1);
-  ``crc_err_o``, ``seq_err_o``, ``flit_rx_o`` (pulses). It decodes kind, destination, slot
+  ``crc_err_o``, ``seq_err_o``, ``flit_rx_o`` (pulses; ``flit_rx_o`` for each flit received
+  good, ``CNT_FLIT_RX``: a flit of any kind that passes the CRC check and framing, DATA
+  duplicates included, every flit in Raw; not a DATA flit dropped unchecked in the error
+  state). It decodes kind, destination, slot
   map, sequence number and replay start itself from ``chk.flit``, and computes
   ``SEQ_TERM(r)`` from its own ``r`` register.
 ``dnb_flit_unpacker``

@@ -8,18 +8,20 @@
 //   New DATA flits get the next sequence number and are written into the retry buffer at
 //   seq mod RETRY_DEPTH; every DATA flit enters the CRC generator with its sequence number.
 //   256B DATA and all CTRL flits carry the current ack state and credits; IDLE flits none. A
-//   nak, the replay timer or replay_all_i starts a replay: the replay-start CTRL flit, then
+//   nak, the replay timer (period max(REPLAY_TIMEOUT, ACK_TIMEOUT + ACK_RTT_CYCLES), off at
+//   REPLAY_TIMEOUT 0) or replay_all_i starts a replay: the replay-start CTRL flit, then
 //   every buffered flit from its start to the newest; after replay_all_i DATA flits wait for
-//   partner_flit_i (bounded), which repeats the replay start. While link_active_i is low
-//   nothing enters and the timer and replay count hold. Raw: flits pass.
-// Latency: in to out 2 cycles (fields and CRC stage 1, then CRC stage 2). After a nak on
-//   ack.rx_nak_* in cycle t: replay-start CTRL flit on out in t+3, replayed flits from t+4.
+//   partner_flit_i (bounded), which repeats the replay start; in Raw (an L1 exit) every flit
+//   waits then but the lone replay start. link_active_i low: nothing enters, timers hold.
+// Latency: in to out 2 cycles; a nak in cycle t: replay-start CTRL flit on out t+3, replays t+4.
 // Handshakes: valid/ready on in and out; in.ready may depend on in.valid and the flit kind: a
 //   full buffer holds a DATA flit, never a CTRL or IDLE flit. ack_sent/nak_sent pulse as a flit
 //   carrying the ack/nak enters stage 1; replay_o, escalate_o, flit_tx_o are registered pulses.
 // Reset: rst_ni and link_reset_i (level), synchronous.
 module dnb_retry_tx #(
-    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
+    parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
+    // Longest round trip of a flit and the partner's ack without coalescing (link cycles)
+    parameter int unsigned ACK_RTT_CYCLES = 256
 ) (
     // Clock and reset
     input logic clk_i,
@@ -32,10 +34,12 @@ module dnb_retry_tx #(
     dnb_ack_if.retry_tx ack,
     // Cumulative released slot counts per credit class, for the CTRL flits created here
     input logic [dnb_pkg::NUM_CLASSES-1:0][dnb_cfg_pkg::CRED_CNT_BITS-1:0] cred_i,
-    // Control: format in force, replay timeout (0: off), replays before escalation (0: off)
+    // Control: format in force, replay timeout (0: off), replays before escalation (0: off),
+    // the ack timeout of the receive side (the partner's acks are coalesced alike)
     input dnb_pkg::fmt_e fmt_i,
     input logic [15:0] replay_timeout_i,
     input logic [3:0] replay_max_i,
+    input logic [15:0] ack_timeout_i = '0,
     // Link reset (level); the link is ACTIVE (level: low freezes the retry state); replay of
     // every unacknowledged flit after a retrain (pulse)
     input logic link_reset_i,
@@ -112,10 +116,13 @@ module dnb_retry_tx #(
   logic hold_q;  // after a retrain: no flit from the partner yet, DATA flits wait
   logic hold_d;
   logic hold_release;  // the partner's first flit after a retrain, or the hold's limit
+  logic hold_expire;  // Raw: the hold reached its limit without the partner's flit
   logic [HoldBits-1:0] hold_tmr_q;  // cycles of the hold in ACTIVE
   logic rd_pending_d;
   logic [TimerBits-1:0] timer_q;
   logic [TimerBits-1:0] timer_d;
+  logic [TimerBits-1:0] rtt_floor_q;  // ACK_TIMEOUT + ACK_RTT_CYCLES, saturated
+  logic [TimerBits-1:0] period_q;  // replay timer period in force
   logic [RpCntBits-1:0] rp_cnt_q;  // replays since the last ack progress
   logic [RpCntBits-1:0] rp_cnt_d;
   logic escalate_d;
@@ -125,6 +132,7 @@ module dnb_retry_tx #(
 
   logic crc_fmt;
   logic fmt256;
+  logic lay256;  // the 256-byte layout: 256B, and Raw where 256-byte flits are supported
   logic [SeqBits-1:0] used;
   logic full_q;  // RETRY_DEPTH flits unacknowledged
   logic full_d;
@@ -177,6 +185,7 @@ module dnb_retry_tx #(
   // ---------------------------------------------------------------------------------------
   assign crc_fmt = (fmt_i != FMT_RAW);
   assign fmt256  = Has256 && (fmt_i == FMT_256);
+  assign lay256  = Has256 && (fmt_i != FMT_68);
   // Sequence numbers ack_ptr+1 .. next_seq-1 are unacknowledged (at most RETRY_DEPTH of them,
   // a quarter of the sequence space, so the modulo-256 differences below are unambiguous).
   assign used    = next_seq_q - ack_ptr_q - SeqBits'(1);
@@ -213,8 +222,10 @@ module dnb_retry_tx #(
   // Replay requests: a nak replays from its sequence number + 1; the replay timer and
   // replay_all_i from the oldest unacknowledged flit. A request during a replay restarts it.
   assign timer_fire   = crc_fmt && link_active_i && !hold_q && (replay_timeout_i != '0) &&
-                        (used != '0) && (timer_q >= replay_timeout_i);
-  assign rp_req = nak_ok || (crc_fmt && (replay_all_i || timer_fire || hold_release));
+                        (used != '0) && (timer_q >= period_q);
+  // Raw: replay_all_i (an L1 exit) and the hold's release send the replay-start CTRL flit alone
+  // (nothing is buffered), the marker of the hold below.
+  assign rp_req = nak_ok || replay_all_i || hold_release || (crc_fmt && timer_fire);
   assign rp_start_seq = nak_ok ? (ack.rx_nak_seq + SeqBits'(1)) : (ack_ptr_d + SeqBits'(1));
 
   // ---------------------------------------------------------------------------------------
@@ -231,7 +242,21 @@ module dnb_retry_tx #(
   // bounded: after 2^HoldBits - 1 cycles in ACTIVE it ends as if that flit had come (flits
   // then sent may be lost, as without the hold, and the partner's nak or the replay timer
   // recovers them).
-  assign hold_release = hold_q && link_active_i && (partner_flit_i || (hold_tmr_q == '1));
+  // Raw (an L1 exit keeps the link up): the same hold, but every flit of the packer waits,
+  // CTRL and IDLE flits too, because Raw has no CRC to drop what a partner's RX gearbox that
+  // starts inside a flit would frame wrongly. Before the partner's flit only the replay-start
+  // CTRL flit goes out: a lone flit after a PDS and an empty transfer slot, with nothing after
+  // it, so a gearbox that starts while it arrives sees less than a flit before the next
+  // missed transfer slot and drops it. Its repeat at the release also has the empty slot
+  // before it, so the flits that follow are framed from it. A Raw hold that reaches its limit
+  // releases nothing: it requests a retrain (escalate_o), which in Raw takes the link down,
+  // so no flit goes to a receive path not known to run.
+  localparam logic [HoldBits-1:0] HoldLast = {{(HoldBits - 1) {1'b1}}, 1'b0};
+
+  assign hold_release = hold_q && link_active_i &&
+                        (partner_flit_i || (crc_fmt && (hold_tmr_q == '1)));
+  assign hold_expire  = !crc_fmt && hold_q && link_active_i && !partner_flit_i &&
+                        (hold_tmr_q == HoldLast);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || link_reset_i || !hold_q) begin
@@ -243,7 +268,7 @@ module dnb_retry_tx #(
 
   always_comb begin
     hold_d = hold_q;
-    if (!crc_fmt || hold_release) begin
+    if (hold_release) begin
       hold_d = 1'b0;
     end else if (replay_all_i && !partner_flit_i) begin
       // Tied high (no receive path), partner_flit_i never lets the hold begin.
@@ -266,10 +291,10 @@ module dnb_retry_tx #(
   assign in_kind = flit_kind(in.flit[H68Bits-1:0]);
   assign in_data = (in_kind == FK_DATA);
   assign in_ctrl = (in_kind == FK_CTRL);
-  assign new_ok = link_active_i &&
-                  (!crc_fmt || ((state_q == TX_NORMAL) && !(in_data && (full_q || hold_q))));
+  assign new_ok = link_active_i && (state_q == TX_NORMAL) &&
+                  (crc_fmt ? !(in_data && (full_q || hold_q)) : !hold_q);
   assign new_carrier = in.valid && new_ok && (in_ctrl || (fmt256 && in_data));
-  assign ctrl_rp = crc_fmt && link_active_i && (state_q == TX_RP_START);
+  assign ctrl_rp = link_active_i && (state_q == TX_RP_START);
   assign ctrl_nak = crc_fmt && link_active_i && ack.nak_due;
   assign ctrl_ack = crc_fmt && link_active_i && ack.ack_due && !new_carrier;
   // A DATA flit held by a full buffer also holds the packer's credit CTRL flits behind it: the
@@ -359,7 +384,7 @@ module dnb_retry_tx #(
     h68             = '0;
     h68.kind        = FK_CTRL;
     ctrl_flit       = '0;
-    if (fmt256) begin
+    if (lay256) begin
       ctrl_flit[H256Bits-1:0]       = h;
       ctrl_flit[H256Bits+:SlotBits] = cs;
     end else begin
@@ -534,14 +559,42 @@ module dnb_retry_tx #(
     end
   end
 
+  // The timer's period is never below the ack round trip: ACK_TIMEOUT (the partner coalesces
+  // acks alike) plus ACK_RTT_CYCLES, so without a lost flit or ack no expiry comes before the
+  // ack could, and each expiry that counts towards REPLAY_MAX follows a whole round trip
+  // without ack progress. Two register stages (the add, then the compare with
+  // REPLAY_TIMEOUT) keep the 16-bit add off the timer's compare; a control change takes effect
+  // two cycles later.
+  localparam int unsigned RttBits = TimerBits + 1;
+  localparam logic [RttBits-1:0] RttCycles = RttBits'(ACK_RTT_CYCLES);
+
+  if (ACK_RTT_CYCLES == 0 || ACK_RTT_CYCLES >= (1 << TimerBits)) begin : g_chk_rtt
+    $error("dnb_retry_tx: ACK_RTT_CYCLES must be from 1 to 65535");
+  end
+
+  logic [RttBits-1:0] rtt_sum;
+
+  assign rtt_sum = RttBits'(ack_timeout_i) + RttCycles;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rtt_floor_q <= '1;
+      period_q    <= '1;
+    end else begin
+      rtt_floor_q <= rtt_sum[TimerBits] ? '1 : rtt_sum[TimerBits-1:0];
+      period_q    <= (replay_timeout_i > rtt_floor_q) ? replay_timeout_i : rtt_floor_q;
+    end
+  end
+
   // Replays in a row without ack progress; the REPLAY_MAX-th requests a retrain and starts a
   // new count (the buffer is kept and replayed after the retrain). replay_max_i = 0: never.
-  // A retrain's replay starts a new count from 0 and is not counted itself.
+  // A retrain's replay starts a new count from 0 and is not counted itself. A Raw hold that
+  // expires requests a retrain too (above).
   always_comb begin
     logic [RpCntBits-1:0] base;
     base       = (progress || replay_all_i) ? '0 : rp_cnt_q;
     rp_cnt_d   = base;
-    escalate_d = 1'b0;
+    escalate_d = hold_expire;
     if (rp_ctrl_load && !rp_retrain_q) begin
       rp_cnt_d = (base != '1) ? base + RpCntBits'(1) : base;
       if ((replay_max_i != '0) && (rp_cnt_d >= replay_max_i)) begin
@@ -612,8 +665,9 @@ module dnb_retry_tx #(
       escalate_q <= 1'b0;
       flit_tx_q  <= 1'b0;
     end else begin
-      // The repeat of a retrain's replay start is the same replay: counted once.
-      replay_q   <= rp_ctrl_load && !rp_repeat_q;
+      // The repeat of a retrain's replay start is the same replay: counted once. Raw replays
+      // nothing: the replay-start CTRL flit of its hold is not counted.
+      replay_q   <= rp_ctrl_load && !rp_repeat_q && crc_fmt;
       escalate_q <= escalate_d;
       flit_tx_q  <= out.valid && out.ready;
     end
