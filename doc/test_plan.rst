@@ -195,6 +195,30 @@ traffic: the partner's requests answered once,     until the design takes the li
 no response for a request from before the reset,   a one-domain reset)
 both links back, fresh traffic, credits and tags
 in step
+A reset of die A's AXI domain alone (``arst_ni``,  ``top_axi_rf/axi_reset_aw``,
+20 AXI cycles) with a port backed up and its       ``top_axi_rf/axi_reset_stream``,
+valid dropped in the cycle the reset asserts, as   ``top_axi_rf/axi_reset_r``
+AMBA AXI4 allows: AWVALID under a held AWREADY,
+TVALID under a held TREADY, the manager port's
+RVALID under a held RREADY. No assertion fires,
+both links return, die B's requests answered
+once, none of die A's old ones, fresh traffic
+checked, credits and tags in step
+``OUTSTANDING`` writes and ``OUTSTANDING`` reads,  ``top_axi_rf/outstanding``,
+every request with an ID of its own, the           ``top_axi_bb/outstanding``
+partner's SoC holding every response: all of
+them reach the partner's manager port (AW and AR
+handshakes counted there) and ``OUTSTANDING``
+shows them; then each answered once
+The driver's calls (``sw/dnb_drv.c`` through       ``sw_drv``
+DPI-C, against a register model scripting
+``STATUS`` read by read): ``dnb_pm_enter`` 0 for
+an L1 or L2 entry, -1 when refused;
+``dnb_pm_exit`` returns only after the exit, -1
+when it does not happen; ``dnb_wait_link_up``
+after ``dnb_retrain`` only after the retrain
+(``LINK_UP`` stays set in L1 and in a CRC-format
+retrain); ``dnb_bring_up``
 Remote register access while training and under    ``top_regs_rf/remote`` (reads against the
 traffic; refused writes; RR_CMD while busy;        description's reset values and the
 timeouts of send and wait                          partner's own reads), ``regs_map`` (send

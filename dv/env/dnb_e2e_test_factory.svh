@@ -167,6 +167,15 @@ class dnb_e2e_test_factory #(
         dnb_e2e_raw_retrain_str_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "axi_reset_aw", "axi_reset_stream", "axi_reset_r": begin
+        string mode = name.substr(10, name.len() - 1);  // after "axi_reset_"
+        dnb_e2e_axi_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new(mode);
+        return t;
+      end
+      "outstanding": begin
+        dnb_e2e_outstanding_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -112,6 +112,7 @@ module tb_top_e2e #(
   dnb_e2e_ctrl_if ctrl (.clk_i(lclk));
   // No AXI domain is reset alone unless a test asks for it.
   initial ctrl.axi_rst_n = 2'b11;
+  initial ctrl.chk_rst_n = 2'b11;
 
   // Front-end ports of both dies
   logic [1:0]             irq;
@@ -163,6 +164,10 @@ module tb_top_e2e #(
     end
     assign a_rst_n = u_dut.arst_n && (a_rst_cycles == 2'd3);
     assign p_rst_n = u_dut.prst_n && (p_rst_cycles == 2'd3);
+    // The AXI checkers' reset: the ports' reset, or from the reset request on when the test
+    // asks for it (ctrl.chk_rst_n).
+    logic chk_rst_n;
+    assign chk_rst_n = a_rst_n && ctrl.chk_rst_n[d];
 
     // Agent-side interfaces of the die, on the die's synchronized resets (the reset the
     // design's ports obey).
@@ -339,7 +344,7 @@ module tb_top_e2e #(
         .fe_sb_rx_valid_i  (fe_sb_rx_valid[d])
     );
 
-    // Protocol checkers on every AXI4 and AXI4-Stream port.
+    // Protocol checkers on every AXI4 and AXI4-Stream port, on chk_rst_n.
     dnb_axi_chk #(
         .ID_BITS  (IDW),
         .ADDR_BITS(AW),
@@ -348,7 +353,7 @@ module tb_top_e2e #(
         .NAME     (d == 0 ? "A.s_axi" : "B.s_axi")
     ) u_chk_s_axi (
         .clk_i    (aclk),
-        .rst_ni   (a_rst_n),
+        .rst_ni   (chk_rst_n),
         .aw_id    (s_axi.aw_id),
         .aw_addr  (s_axi.aw_addr),
         .aw_len   (s_axi.aw_len),
@@ -398,7 +403,7 @@ module tb_top_e2e #(
         .NAME     (d == 0 ? "A.m_axi" : "B.m_axi")
     ) u_chk_m_axi (
         .clk_i    (aclk),
-        .rst_ni   (a_rst_n),
+        .rst_ni   (chk_rst_n),
         .aw_id    (m_axi.aw_id),
         .aw_addr  (m_axi.aw_addr),
         .aw_len   (m_axi.aw_len),
@@ -448,7 +453,7 @@ module tb_top_e2e #(
         .NAME      (d == 0 ? "A.s_axis" : "B.s_axis")
     ) u_chk_s_axis (
         .clk_i  (aclk),
-        .rst_ni (a_rst_n),
+        .rst_ni (chk_rst_n),
         .t_data (s_axis.t_data),
         .t_keep (s_axis.t_keep),
         .t_last (s_axis.t_last),
@@ -467,7 +472,7 @@ module tb_top_e2e #(
         .NAME      (d == 0 ? "A.m_axis" : "B.m_axis")
     ) u_chk_m_axis (
         .clk_i  (aclk),
-        .rst_ni (a_rst_n),
+        .rst_ni (chk_rst_n),
         .t_data (m_axis.t_data),
         .t_keep (m_axis.t_keep),
         .t_last (m_axis.t_last),
