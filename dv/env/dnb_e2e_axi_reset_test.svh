@@ -14,7 +14,7 @@
 // The bench's AXI checkers of die A enter reset with the request (ctrl.chk_rst_n); the
 // design's bound checkers must accept the drop. Checked, from the integration section (AXI
 // domain alone): no assertion fires; both links go down and train again; every request of
-// die B gets exactly one response (SLVERR for those outstanding); no response reaches die A for
+// die B gets exactly one response (mode r: each of its reads SLVERR); no response reaches die A for
 // a request from before its reset (the reference model has forgotten them); then fresh random
 // traffic both ways, stream included, passes the scoreboard, and on a quiet link every credit
 // counter is back at its pool and OUTSTANDING reads zero on both dies. Stream beats in flight
@@ -209,8 +209,11 @@ class dnb_e2e_axi_reset_test #(
       rpt.check(b_out == outstanding, $sformatf(
                 "r: %0d reads of die B outstanding at the reset, expected %0d", b_out, outstanding
                 ));
-      rpt.check(env.sb[1].model.n_slverr > b_slverr0, $sformatf(
-                "r: no SLVERR for die B's %0d reads outstanding at die A's AXI reset", b_out));
+      rpt.check(env.sb[1].model.n_slverr - b_slverr0 == b_out, $sformatf(
+                "r: %0d SLVERR responses for die B's %0d reads outstanding at die A's AXI reset",
+                env.sb[1].model.n_slverr - b_slverr0,
+                b_out
+                ));
     end
     rpt.info($sformatf(
              "%s: %0d requests of die B outstanding at the reset, %0d SLVERR responses after it",
