@@ -91,6 +91,14 @@ acknowledged. In L1 ``STATUS.LINK_UP`` stays set and requests wait; ``CMD.PM_EXI
 die returns to ACTIVE. L2 takes the link down (outstanding requests get SLVERR).
 ``CTRL.PM_DENY`` makes a die refuse PM entry (its own requests and the partner's); a PM request
 in L1 for L2 is refused: leave L1 first.
+Because ``LINK_UP`` stays set in L1 and through a retrain in a CRC format, software follows PM
+and retrain by the state fields of ``STATUS`` (encodings ``dnb_pkg::lsm_state_e`` and
+``ltsm_state_e``), as the driver does: ``dnb_pm_enter()`` polls until the LSM state reads
+``LS_L1`` (3) or ``LS_L2`` (4); ``dnb_wait_link_up()``, and with it ``dnb_pm_exit()``, until
+``LINK_UP`` is set with the LSM in ``LS_ACTIVE`` (2) and the LTSM in ``ACTIVE`` (14);
+``dnb_retrain()`` polls until ``CNT_RETRAIN`` has moved on from its value before the command
+(the LTSM has entered RETRAIN), so that a ``dnb_wait_link_up()`` after it waits for the
+retrain's end. Each call gives up after its ``max_polls`` reads.
 
 Remote register access: as the registers section gives it (``dnb_remote_read()``,
 ``dnb_remote_write()``); one access at a time per die.

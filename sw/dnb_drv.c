@@ -25,18 +25,37 @@ int dnb_probe(const dnb_dev_t *dev) {
   return rd(dev, DNB_OFF(ID)) == DNB_REGS__ID__VALUE_reset ? 0 : -1;
 }
 
-static int dnb_wait_status(const dnb_dev_t *dev, uint32_t want_up, uint32_t max_polls) {
+/*
+ * STATUS state fields, in the encodings of dnb_pkg (lsm_state_e, ltsm_state_e). The register
+ * header gives the fields' positions only.
+ */
+#define DNB_LSM_ACTIVE 2u
+#define DNB_LSM_L1 3u
+#define DNB_LSM_L2 4u
+#define DNB_LTSM_ACTIVE 14u
+
+static uint32_t lsm_state(uint32_t status) {
+  return (status & DNB_REGS__STATUS__LSM_STATE_bm) >> DNB_REGS__STATUS__LSM_STATE_bp;
+}
+
+static uint32_t ltsm_state(uint32_t status) {
+  return (status & DNB_REGS__STATUS__LTSM_STATE_bm) >> DNB_REGS__STATUS__LTSM_STATE_bp;
+}
+
+/* Link up with both state machines in ACTIVE: STATUS.LINK_UP alone also reads set in L1 and
+ * through a retrain of a CRC format. */
+static int link_active(uint32_t status) {
+  return (status & DNB_LINK_UP) != 0 && lsm_state(status) == DNB_LSM_ACTIVE &&
+         ltsm_state(status) == DNB_LTSM_ACTIVE;
+}
+
+int dnb_wait_link_up(const dnb_dev_t *dev, uint32_t max_polls) {
   for (uint32_t i = 0; i < max_polls; i++) {
-    uint32_t up = rd(dev, DNB_OFF(STATUS)) & DNB_LINK_UP;
-    if ((up != 0) == (want_up != 0)) {
+    if (link_active(rd(dev, DNB_OFF(STATUS)))) {
       return 0;
     }
   }
   return -1;
-}
-
-int dnb_wait_link_up(const dnb_dev_t *dev, uint32_t max_polls) {
-  return dnb_wait_status(dev, 1, max_polls);
 }
 
 int dnb_bring_up(const dnb_dev_t *dev, uint32_t irq_mask, uint32_t max_polls) {
@@ -50,15 +69,36 @@ int dnb_bring_up(const dnb_dev_t *dev, uint32_t irq_mask, uint32_t max_polls) {
   return dnb_wait_link_up(dev, max_polls);
 }
 
-void dnb_retrain(const dnb_dev_t *dev) {
+/*
+ * The retrain has started once CNT_RETRAIN (LTSM entries to RETRAIN) has moved past the value
+ * read before the command; from then on the LTSM is out of ACTIVE until the retrain ends, so a
+ * dnb_wait_link_up() that follows waits for its end. Polling STATUS alone could read it before
+ * the LTSM has left ACTIVE. A CNT_CLR written meanwhile also moves the count.
+ */
+int dnb_retrain(const dnb_dev_t *dev, uint32_t max_polls) {
+  uint32_t before = rd(dev, DNB_OFF(CNT_RETRAIN));
   wr(dev, DNB_OFF(CMD), DNB_REGS__CMD__RETRAIN_bm);
+  for (uint32_t i = 0; i < max_polls; i++) {
+    if (rd(dev, DNB_OFF(CNT_RETRAIN)) != before) {
+      return 0;
+    }
+  }
+  return -1;
 }
 
 int dnb_pm_enter(const dnb_dev_t *dev, int l2, uint32_t max_polls) {
+  uint32_t want = l2 ? DNB_LSM_L2 : DNB_LSM_L1;
   wr(dev, DNB_OFF(CMD), l2 ? DNB_REGS__CMD__PM_L2_bm : DNB_REGS__CMD__PM_L1_bm);
-  return dnb_wait_status(dev, 0, max_polls);
+  for (uint32_t i = 0; i < max_polls; i++) {
+    if (lsm_state(rd(dev, DNB_OFF(STATUS))) == want) {
+      return 0;
+    }
+  }
+  return -1;
 }
 
+/* The LSM reads L1 or L2 until the exit has happened, so waiting for ACTIVE with the link up
+ * cannot end early; an L2 exit comes back through a full bring-up (CMD.PM_EXIT on both dies). */
 int dnb_pm_exit(const dnb_dev_t *dev, uint32_t max_polls) {
   wr(dev, DNB_OFF(CMD), DNB_REGS__CMD__PM_EXIT_bm);
   return dnb_wait_link_up(dev, max_polls);
