@@ -16,8 +16,9 @@
 //  - PM refused (partner's PM_DENY): the LSM stays ACTIVE, INT_STATUS.PM_NAK set;
 //  - an L1 exit that never completes: STATUS stays L1.
 // Checked against dnb_drv.h: dnb_pm_enter returns 0 for a successful L1 or L2 entry, -1 for a
-// refused one; dnb_pm_exit returns 0 once the exit is done, -1 when it is not; dnb_wait_link_up
-// after dnb_retrain returns 0 once the retrain is done; dnb_bring_up 0 once the link is up. A
+// refused one; dnb_pm_exit returns 0 once the exit is done, -1 when it is not; dnb_retrain
+// returns 0 once the LTSM has entered RETRAIN (CNT_RETRAIN moved), and dnb_wait_link_up after
+// it 0 once the retrain is done; dnb_bring_up 0 once the link is up. A
 // call returning 0 must have read the awaited state (it returns after the read that first
 // shows it) and return within SLACK reads of it. Watchdogs: a bound on the register reads of a
 // scenario (READ_MAX, the driver's polls are bounded) and a cycle watchdog.
@@ -62,7 +63,7 @@ module tb_sw_drv;
     input int max_polls
   );
   import "DPI-C" context function int dnb_tb_wait_link_up(input int max_polls);
-  import "DPI-C" context function void dnb_tb_retrain();
+  import "DPI-C" context function int dnb_tb_retrain(input int max_polls);
   import "DPI-C" context function int dnb_tb_pm_enter(
     input int l2,
     input int max_polls
@@ -251,7 +252,8 @@ module tb_sw_drv;
     add(st(SPEC_LT_ACTIVE, LS_ACTIVE, 1'b1), 1);
     retrain_at = 0;
     target = first(SPEC_LT_ACTIVE, LS_ACTIVE, 1'b1);
-    dnb_tb_retrain();
+    ret = dnb_tb_retrain(POLLS);
+    check_ret("dnb_retrain", ret, 0, retrain_at);
     rpt.check(cmd_seen == CMD_RETRAIN, $sformatf("%s: CMD written 0x%0h", scenario, cmd_seen));
     ret = dnb_tb_wait_link_up(POLLS);
     check_ret("dnb_wait_link_up after dnb_retrain", ret, 0, target);
@@ -266,7 +268,8 @@ module tb_sw_drv;
     add(st(SPEC_LT_ACTIVE, LS_ACTIVE, 1'b1), 1);
     retrain_at = 3;
     target = script.size() - 1;  // the one ACTIVE after the retrain
-    dnb_tb_retrain();
+    ret = dnb_tb_retrain(POLLS);
+    check_ret("dnb_retrain", ret, 0, retrain_at);
     rpt.check(cmd_seen == CMD_RETRAIN, $sformatf("%s: CMD written 0x%0h", scenario, cmd_seen));
     ret = dnb_tb_wait_link_up(POLLS);
     check_ret("dnb_wait_link_up after dnb_retrain", ret, 0, target);

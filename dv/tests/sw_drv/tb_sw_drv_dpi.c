@@ -18,7 +18,7 @@ extern void dnb_tb_write32(int offset, int value);
 int dnb_tb_probe(void);
 int dnb_tb_bring_up(int irq_mask, int max_polls);
 int dnb_tb_wait_link_up(int max_polls);
-void dnb_tb_retrain(void);
+int dnb_tb_retrain(int max_polls);
 int dnb_tb_pm_enter(int l2, int max_polls);
 int dnb_tb_pm_exit(int max_polls);
 
@@ -46,7 +46,7 @@ int dnb_tb_bring_up(int irq_mask, int max_polls) {
 
 int dnb_tb_wait_link_up(int max_polls) { return dnb_wait_link_up(&tb_dev, (uint32_t)max_polls); }
 
-void dnb_tb_retrain(void) { dnb_retrain(&tb_dev); }
+int dnb_tb_retrain(int max_polls) { return dnb_retrain(&tb_dev, (uint32_t)max_polls); }
 
 int dnb_tb_pm_enter(int l2, int max_polls) {
   return dnb_pm_enter(&tb_dev, l2, (uint32_t)max_polls);
