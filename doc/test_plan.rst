@@ -197,16 +197,16 @@ both links back, fresh traffic, credits and tags
 in step
 A reset of die A's AXI domain alone (``arst_ni``,  ``top_axi_rf/axi_reset_aw``,
 20 AXI cycles) with a port backed up and its       ``top_axi_rf/axi_reset_stream``,
-valid dropped in the cycle the reset asserts, as   ``top_axi_rf/axi_reset_r``
-AMBA AXI4 allows: AWVALID under a held AWREADY,
+valid dropped in the cycle the reset asserts, as   ``top_axi_rf/axi_reset_r`` (known issue
+AMBA AXI4 allows: AWVALID under a held AWREADY,    until the input checkers accept it)
 TVALID under a held TREADY, the manager port's
 RVALID under a held RREADY. No assertion fires,
 both links return, die B's requests answered
 once, none of die A's old ones, fresh traffic
 checked, credits and tags in step
 ``OUTSTANDING`` writes and ``OUTSTANDING`` reads,  ``top_axi_rf/outstanding``,
-every request with an ID of its own, the           ``top_axi_bb/outstanding``
-partner's SoC holding every response: all of
+every request with an ID of its own, the           ``top_axi_bb/outstanding`` (known issue
+partner's SoC holding every response: all of       until every tag serves ordinary IDs)
 them reach the partner's manager port (AW and AR
 handshakes counted there) and ``OUTSTANDING``
 shows them; then each answered once
