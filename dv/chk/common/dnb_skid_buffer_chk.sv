@@ -1,6 +1,8 @@
 // dnb_skid_buffer_chk: assertions for dnb_skid_buffer, bound from dnb_common_bind.
 //
-// Checks: input valid held with stable data until ready (connected unit); output valid held
+// Checks: input valid held with stable data until ready (connected unit; a drop is reported
+//   RST_LAG cycles late, and not when this cell's reset follows it within them, as after a
+//   source's own reset ahead of the synchronized one); output valid held
 //   with stable data until ready (the cell); the skid entry is used only behind a full output
 //   entry; in_ready_o is low exactly while the skid entry is full.
 //   Reference queue of 2 word(s) fed by the handshakes: no word delivered that was not
@@ -8,7 +10,9 @@
 //   (proved in dv/formal, dnb_skid_buffer_fv).
 // Latency and handshakes: none; input-only module.
 module dnb_skid_buffer_chk #(
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH   = 32,
+    // Cycles from a source's reset to this cell's: dnb_reset_sync's STAGES + 1 at two stages
+    parameter int unsigned RST_LAG = 3
 ) (
     // Ports of the checked buffer
     input logic             clk_i,
@@ -23,12 +27,37 @@ module dnb_skid_buffer_chk #(
     input logic             skid_valid_q
 );
 
+  // Input hold (the connected source). A source on a port is reset by the port's reset, which
+  // asserts asynchronously (AXI4: a manager drops AWVALID, ARVALID and WVALID in reset, a
+  // subordinate BVALID and RVALID, a stream source TVALID), while this cell's own reset comes
+  // through the reset synchronizer up to RST_LAG cycles later. So a drop is reported RST_LAG
+  // cycles after it, and only if the cell's reset stayed high through them: a drop that the
+  // cell's reset follows within RST_LAG cycles is the source's reset, not a protocol error.
+  logic               in_wait_q;  // in_valid_i && !in_ready_o in the previous cycle
+  logic [  WIDTH-1:0] in_data_q;  // in_data_i in the previous cycle
+  logic               in_drop;  // the word waiting in the previous cycle dropped or changed
+  logic [RST_LAG-1:0] in_drop_q;  // in_drop over the last RST_LAG cycles
+
+  assign in_drop = in_wait_q && !(in_valid_i && (in_data_i == in_data_q));
+
+  always @(posedge clk_i) begin
+    in_data_q <= in_data_i;
+    if (!rst_ni) begin
+      in_wait_q <= 1'b0;
+      in_drop_q <= '0;
+    end else begin
+      in_wait_q <= in_valid_i && !in_ready_o;
+      in_drop_q <= {in_drop_q[RST_LAG-2:0], in_drop};
+    end
+  end
+
   a_in_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
-      in_data_i
-  ))
-  else $error("dnb_skid_buffer: in_valid_i dropped or in_data_i changed before ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_drop_q[RST_LAG-1])
+  else
+    $error(
+        "dnb_skid_buffer: in_valid_i dropped or in_data_i changed before ready (%0d cycles ago)",
+        RST_LAG
+    );
 
   a_out_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
