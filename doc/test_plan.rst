@@ -197,8 +197,8 @@ both links back, fresh traffic, credits and tags
 in step
 A reset of die A's AXI domain alone (``arst_ni``,  ``top_axi_rf/axi_reset_aw``,
 20 AXI cycles) with a port backed up and its       ``top_axi_rf/axi_reset_stream``,
-valid dropped in the cycle the reset asserts, as   ``top_axi_rf/axi_reset_r`` (known issue
-AMBA AXI4 allows: AWVALID under a held AWREADY,    until the input checkers accept it)
+valid dropped in the cycle the reset asserts, as   ``top_axi_rf/axi_reset_r``
+AMBA AXI4 allows: AWVALID under a held AWREADY,
 TVALID under a held TREADY, the manager port's
 RVALID under a held RREADY. No assertion fires,
 both links return, die B's requests answered
