@@ -132,6 +132,11 @@ traffic, for at least 8 cycles of the slower of ``aclk`` and ``lclk``:
   asynchronous FIFO between the bridges' ``aclk`` and ``lclk`` parts are in reset together, and
   credits, pools, the write-data buffer and the tracker restart from their reset values on both
   clocks.
+* Port gate: the subordinate port's ``AWREADY``, ``WREADY`` and ``ARREADY`` and the stream
+  input's ``TREADY`` are low, and their valids are not taken, while the protocol layer's
+  ``aclk`` side is in reset and in the first cycle after it (the synchronized reset releases
+  two to three ``aclk`` cycles after ``arst_ni``, and AXI4 lets a manager raise a valid at
+  the first edge after its reset's release). A request offered then waits at the port.
 * AXI domain alone: ``arst_ni`` synchronized into ``lclk`` is the adapter's protocol reset
   (``prot_reset_i``, a level). The link state manager takes the link down at once (PARAM,
   ACTIVE, L1 or RETRAIN to LINKERROR: ``link_up`` falls, ``ERR_LINK_DOWN``) and sends

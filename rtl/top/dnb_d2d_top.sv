@@ -215,6 +215,23 @@ module dnb_d2d_top #(
   assign prot_lrst_n = lrst_n && arst_l_n;
   assign prot_arst_n = arst_n && lrst_a_n;
 
+  // Port gate. The cells behind the subordinate and stream input ports show ready while in
+  // reset, and the port's reset request (arst_ni) releases two to three aclk cycles before the
+  // synchronized reset of the bridges; AXI4 lets a manager raise AWVALID, WVALID or ARVALID (a
+  // stream source TVALID) at the first edge after the release, and a handshake taken by a cell
+  // in reset would be lost. So these ports show ready low, and their valids are masked, while
+  // the bridges' AXI side is in reset (also during a reset of the link domain alone) and in
+  // the first cycle after it.
+  logic port_live_q;
+
+  always_ff @(posedge aclk_i) begin
+    if (!prot_arst_n) begin
+      port_live_q <= 1'b0;
+    end else begin
+      port_live_q <= 1'b1;
+    end
+  end
+
   dnb_reset_sync #(
       .STAGES(2)
   ) u_prst (
@@ -277,13 +294,13 @@ module dnb_d2d_top #(
   assign s_axi.aw_prot = s_axi_awprot;
   assign s_axi.aw_qos = s_axi_awqos;
   assign s_axi.aw_region = s_axi_awregion;
-  assign s_axi.aw_valid = s_axi_awvalid;
-  assign s_axi_awready = s_axi.aw_ready;
+  assign s_axi.aw_valid = s_axi_awvalid && port_live_q;
+  assign s_axi_awready = s_axi.aw_ready && port_live_q;
   assign s_axi.w_data = s_axi_wdata;
   assign s_axi.w_strb = s_axi_wstrb;
   assign s_axi.w_last = s_axi_wlast;
-  assign s_axi.w_valid = s_axi_wvalid;
-  assign s_axi_wready = s_axi.w_ready;
+  assign s_axi.w_valid = s_axi_wvalid && port_live_q;
+  assign s_axi_wready = s_axi.w_ready && port_live_q;
   assign s_axi_bid = s_axi.b_id;
   assign s_axi_bresp = s_axi.b_resp;
   assign s_axi_bvalid = s_axi.b_valid;
@@ -298,8 +315,8 @@ module dnb_d2d_top #(
   assign s_axi.ar_prot = s_axi_arprot;
   assign s_axi.ar_qos = s_axi_arqos;
   assign s_axi.ar_region = s_axi_arregion;
-  assign s_axi.ar_valid = s_axi_arvalid;
-  assign s_axi_arready = s_axi.ar_ready;
+  assign s_axi.ar_valid = s_axi_arvalid && port_live_q;
+  assign s_axi_arready = s_axi.ar_ready && port_live_q;
   assign s_axi_rid = s_axi.r_id;
   assign s_axi_rdata = s_axi.r_data;
   assign s_axi_rresp = s_axi.r_resp;
@@ -352,8 +369,8 @@ module dnb_d2d_top #(
   assign s_axis.t_last = s_axis_tlast;
   assign s_axis.t_dest = s_axis_tdest;
   assign s_axis.t_user = s_axis_tuser;
-  assign s_axis.t_valid = s_axis_tvalid;
-  assign s_axis_tready = s_axis.t_ready;
+  assign s_axis.t_valid = s_axis_tvalid && port_live_q;
+  assign s_axis_tready = s_axis.t_ready && port_live_q;
   assign m_axis_tdata = m_axis.t_data;
   assign m_axis_tkeep = m_axis.t_keep;
   assign m_axis_tlast = m_axis.t_last;
