@@ -36,8 +36,9 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 ``top_faults_rf`` (faults of the device models), ``top_faults_bb`` (Baseband-DFE: skew, clock
 repair, the SEQ error, register settings of the packer, a Raw retrain with streams),
 ``top_axi_rf`` and ``top_axi_bb`` (SoC behaviours AXI4 permits, exclusive pairs, partial-flit
-starvation) and ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below); these
-share the builds of ``top_e2e_rf`` and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
+starvation), ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below) and
+``top_phy_rf`` and ``top_phy_bb`` (the logical PHY's spare lanes after a training from RESET,
+link health on PM entry); these share the builds of ``top_e2e_rf`` and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
 ``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
@@ -396,6 +397,23 @@ traffic of the same direction with                 ``top_axi_bb/starve``
 within the timeout, one flit and the AXI-to-AXI
 latency of the performance section, on an idle
 link and under the stream
+Spare lanes after a training from RESET that       ``top_phy_rf/spares_axi_reset``,
+follows an aligned link without a reset of the     ``top_phy_rf/spares_partner_reset``,
+die's own link domain (one die's AXI domain        ``top_phy_rf/spares_l2``,
+reset alone, the survivor of a partner reset, an   ``top_phy_bb/spares_axi_reset``
+L2 exit): no lane failed on the clean channel      (``dnb_e2e_spares_reset_test``)
+(LANE_FAIL of every module of both dies), full
+width; then one data lane per direction stuck at
+ones under traffic: repaired on a spare at full
+width, each LANE_FAIL showing its stuck lane
+alone, traffic intact
+An orderly L1 (L2) entry on an idle link, the      ``top_phy_rf/pm_l1``,
+channel models forwarding a module's clock only    ``top_phy_rf/pm_l2``,
+while its transmitter is on: no PHY_LINK on        ``top_phy_bb/pm_l1``
+either die, no error event and ERR_FIRST not       (``dnb_e2e_pm_phy_link_test``)
+valid after L1 entry and exit (L2: no
+ERR_PHY_LINK), STATUS in L1 (L2), exit by
+CMD.PM_EXIT, traffic after
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
 No hang under any single fault or any legal AXI    ``top_campaign_rf`` (seeds 1 to 4),

@@ -167,6 +167,14 @@ class dnb_e2e_test_factory #(
         dnb_e2e_raw_retrain_str_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "spares_reset": begin
+        dnb_e2e_spares_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "pm_phy_link": begin
+        dnb_e2e_pm_phy_link_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -52,5 +52,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_seq_test.svh"
   `include "dnb_e2e_knobs_test.svh"
   `include "dnb_e2e_raw_retrain_str_test.svh"
+  `include "dnb_e2e_spares_reset_test.svh"
+  `include "dnb_e2e_pm_phy_link_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage

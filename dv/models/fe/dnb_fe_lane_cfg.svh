@@ -20,7 +20,9 @@
 // clk_fail[m]; otherwise it locks clk_lock_delay cycles after both dies' PLLs are locked at the
 // same rate, and the receiver gets no words (rx_word_valid low) while it is not locked. When
 // the receiving die takes module m's clock from the track lane (clock repair, rx_clk_trk[m]),
-// trk_fail[m] is the fault of that clock instead.
+// trk_fail[m] is the fault of that clock instead. With clk_needs_tx_en the clock of module m
+// (forwarded or track) is also lost while the transmitter has that module off (tx_en low,
+// delayed like the lanes); without it (the default) only the lane words go to zero then.
 class dnb_fe_lane_cfg;
   localparam int unsigned MAX_M = dnb_cfg_pkg::MAX_MODULES;
   localparam int unsigned MAX_PL = 72;  // widest PHY_LANES of any configuration (64 + 8)
@@ -48,9 +50,11 @@ class dnb_fe_lane_cfg;
   bit                 clk_fail       [MAX_M];
   bit                 trk_fail       [MAX_M];
   int unsigned        clk_lock_delay;
+  bit                 clk_needs_tx_en;
 
   function new();
     base_delay = 6;
+    clk_needs_tx_en = 1'b0;
     ber = 0.0;
     clk_lock_delay = 16;
     clear_faults();

@@ -8,7 +8,9 @@
 // errors applied (dnb_fe_lane_cfg), together with rx_word_valid[m]. The track lane is delayed
 // only. rx_clk_lock[m] models the forwarded clock: high cfg.clk_lock_delay cycles after both
 // PLLs are locked at the same rate, low at once when either unlocks, the rates differ or
-// cfg.clk_fail[m]; no words are delivered to a module whose clock is not locked. Clock repair:
+// cfg.clk_fail[m], or, with cfg.clk_needs_tx_en, while the transmitting module is off (tx_en
+// low, delayed with the lanes: a transmitter that is off forwards no clock); no words are
+// delivered to a module whose clock is not locked. Clock repair:
 // with rx_clk_trk[m] (from the receiving die) the module's clock is taken from its track lane
 // instead, which fails only with cfg.trk_fail[m]; a change of rx_clk_trk[m] restarts the lock
 // (low, then high cfg.clk_lock_delay cycles later). Unconnected, rx_clk_trk is all zeros.
@@ -77,6 +79,7 @@ module dnb_fe_lane_channel #(
   logic                       [     M*W-1:0] dl_vld              [DMAX];
   logic                       [     M*W-1:0] dl_trk              [DMAX];
   logic                                      dl_valid            [DMAX];
+  logic                       [       M-1:0] dl_en               [DMAX];
   longint unsigned                           cyc;
   // Per-lane history of the words delivered after the base delay, for the skew.
   rword_t                                    hist                [  RM] [  PL] [SMAX];
@@ -191,7 +194,10 @@ module dnb_fe_lane_channel #(
       rx_vld_o <= '0;
       rx_trk_o <= '0;
       rx_clk_lock_o <= '0;
-      for (int i = 0; i < DMAX; i++) dl_valid[i] = 1'b0;
+      for (int i = 0; i < DMAX; i++) begin
+        dl_valid[i] = 1'b0;
+        dl_en[i] = '0;
+      end
       for (int m = 0; m < RM; m++) begin
         words_delivered[m] = 0;
         lock_cnt[m] = 0;
@@ -231,6 +237,7 @@ module dnb_fe_lane_channel #(
       dl_vld[wr] = in_vld;
       dl_trk[wr] = in_trk;
       dl_valid[wr] = tx_word_valid_i;
+      dl_en[wr] = tx_en_i;
       rd = (wr + DMAX - d + 1) % DMAX;
       if (cfg.ber != err_ber) begin
         err_ber = cfg.ber;
@@ -248,6 +255,8 @@ module dnb_fe_lane_channel #(
         automatic bit trk = (rx_clk_trk_i[m] === 1'b1);
         lock_cond = tx_pll_lock_i && rx_pll_lock_i && (tx_rate_i == rx_rate_i);
         lock_cond = lock_cond && (trk ? !cfg.trk_fail[m] : !cfg.clk_fail[m]) && (m < LM);
+        // The forwarded clock (and the track lane's) comes from the transmitting module.
+        if (cfg.clk_needs_tx_en) lock_cond = lock_cond && ((dl_en[rd] >> m) & 1'b1) != 0;
         if (trk != trk_q[m]) lock_cnt[m] = 0;
         trk_q[m] = trk;
         if (!lock_cond) lock_cnt[m] = 0;
