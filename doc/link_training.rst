@@ -140,8 +140,9 @@ count the same union and take the same half; the half is not exchanged.
 
 Non-exchange states:
 
-* ``RESET``: PHY off; stays until ``CTRL.LINK_EN``; entered from every state on reset and from
-  TRAINERROR after ``train_timeout`` cycles.
+* ``RESET``: PHY off (the receiver's deskew back in its unaligned pass-through, as in every
+  state with the mainband off: logical PHY section, receive); stays until ``CTRL.LINK_EN``;
+  entered from every state on reset and from TRAINERROR after ``train_timeout`` cycles.
 * ``ACTIVE``: PHY in data mode, ``state_sts`` = ``RDI_ACTIVE``. Leaves on the adapter's
   ``RDI_REQ_RETRAIN``, ``CTRL.RETRAIN_REQ``, a partner's RETRAIN request or the PHY's
   ``deskew_fail`` (link health: deskew, clock-lock or valid-framing loss, logical PHY section;

@@ -241,11 +241,18 @@ Receive
    tolerated skew is ``DESKEW_DEPTH - 3`` words. ``deskew_done`` rises once every lane still in
    use has seen its marker and every valid lane is among them; if a valid lane has not seen
    its marker at the deadline or overflows, ``deskew_fail`` (valid lanes are not repaired by
-   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``). A
-   search that is still running when the mainband goes off (``TXM_OFF``: the LTSM left
-   MT_DESKEW for RESET or TRAINERROR, e.g. on a partner restart) is abandoned: the FIFOs are
-   emptied and run unaligned, since a search whose markers never come would stop the reads
-   of the next training's unaligned compares.
+   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``).
+   Whenever the mainband is off (``TXM_OFF``: RESET, SBINIT, MB_PARAM, TRAINERROR, and L1 and
+   L2 after their exchange) the deskew returns to the unaligned pass-through, whatever its
+   state: a search still running, an alignment or a failed one. Every FIFO is emptied in that
+   cycle, and no ``deskew_fail`` is left from the old alignment. Every training from RESET
+   passes through these states, so its lane ID compares (MB_REVERSAL, MB_REPAIRMB) read every
+   lane unaligned, the spares included, whatever an earlier training left: an alignment kept
+   from an earlier link (a protocol reset of either die, a partner reset, an L2 exit) would
+   hold the FIFOs of the lanes its map did not use empty, and a search whose markers never
+   come (the partner restarted during MT_DESKEW) would stop every read. A retrain from
+   ACTIVE keeps the mainband on (RETRAIN, MT_SPEEDIDLE) and the alignment until MT_DESKEW
+   starts a new search; no lane ID compare lies on that path.
 
    The deskew lane error mask is kept until the next ``deskew_start`` and is reported through
    the next pattern compare: in ``PAT_LFSR`` (MT_DATATRAIN) every lane in the mask is set in
@@ -384,7 +391,8 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
   constant occupancy differences while aligned, FIFOs of lanes not in use empty, done and fail
   never together, lanes in use only among the lanes the map uses, a lane mapped out only when
   it missed the deadline or overflowed, the error mask only growing between two starts, no
-  ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment.
+  ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment, the
+  return to the unaligned pass-through in the cycle after the mainband is off.
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle and
   only in the chunk's last phase (at half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
   valid word, equal on every module), the sync valid word on every 16th data word,

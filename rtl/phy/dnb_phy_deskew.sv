@@ -12,7 +12,7 @@
 //   still in use saw its marker, every valid lane among them. FAIL (deskew_fail_o): a valid lane
 //   missed the deadline or overflowed, or in data mode the health monitor saw deskew, lock or
 //   valid framing loss (health_evt_o, one pulse); FIFOs are emptied and run as PASS. mb_off_i
-//   (mainband off) takes SEARCH back to PASS.
+//   (mainband off) takes every state back to PASS.
 // Lanes in use: the lanes the receive map uses (used_i) not mapped out, and every valid lane
 //   (from link lane PL-1 with vld_spare_i[m]). Narrow mode (narrow_i, log2 of this die's word
 //   width over the partner's): the marker is one partner word of all-ones bytes after a byte
@@ -47,7 +47,7 @@ module dnb_phy_deskew #(
     // Health monitor: receiver in data mode, every forwarded clock and the PLL locked
     input  logic                         data_mode_i,
     input  logic                         lock_ok_i,
-    // Mainband off (LTSM outside training and data): a SEARCH goes back to PASS
+    // Mainband off (LTSM outside training and data): back to PASS
     input  logic                         mb_off_i,
     // FIFO heads, read strobes and status
     output logic [M-1:0][ PL-1:0][W-1:0] head_lane_o,
@@ -131,10 +131,11 @@ module dnb_phy_deskew #(
   logic [NLanes-1:0][CountBits-1:0] lane_count;
 
   assign outside_pass = (state_q == DS_SEARCH) || (state_q == DS_ALIGNED);
-  // Back to PASS: every FIFO is emptied in the same cycle, so PASS starts with equal counts.
-  // Only a SEARCH is abandoned: ALIGNED keeps its lock-step reads while the mainband is off
-  // (a refused L1 does not turn it off: the LTSM keeps data mode then).
-  assign to_pass = mb_off_i && (state_q == DS_SEARCH) && !deskew_start_i;
+  // Back to PASS with the mainband off, from every state: every FIFO is emptied in the same
+  // cycle, so PASS starts with equal counts. Every training from RESET passes through states
+  // with the mainband off (RESET, SBINIT, MB_PARAM), so its lane ID compares read every lane
+  // unaligned, the spares an earlier lane map left unused included.
+  assign to_pass = mb_off_i && (state_q != DS_PASS) && !deskew_start_i;
 
   // Lock-step read: every FIFO in use holds a word. A lane that has not seen its marker is
   // empty, so no read happens before every lane is past its marker. The condition is computed
@@ -502,10 +503,11 @@ module dnb_phy_deskew #(
     end
   end
 
-  // Next state. A SEARCH abandoned with the mainband off (MT_DESKEW left for RESET or
-  // TRAINERROR) goes back to PASS: a SEARCH whose markers never come (the partner restarted
-  // during MT_DESKEW) would otherwise stop every read of the next training's unaligned
-  // compares until the next deskew_start, which that training never reaches.
+  // Next state. With the mainband off every state goes back to PASS. Otherwise, until the
+  // next deskew_start, which a training from RESET reaches only after its lane ID compares, a
+  // SEARCH whose markers never come (the partner restarted during MT_DESKEW) would stop every
+  // read of those compares, an ALIGNED deskew would keep the FIFOs of the lanes the old map
+  // did not use empty (their lanes would fail), and a FAIL would stay reported.
   always_comb begin
     state_next = state_q;
     if (deskew_start_i) begin

@@ -38,7 +38,7 @@ module dnb_phy_rx #(
     output logic              [RdiBits-1:0]                rx_data_o,
     // Control (LTSM and registers)
     input  logic                                           data_mode_i,
-    // Mainband off: an unfinished deskew search returns to the unaligned pass-through
+    // Mainband off: the deskew returns to the unaligned pass-through
     input  logic                                           mb_off_i,
     input  dnb_pkg::phy_pat_e                              rx_pat_i,
     input  logic                                           cmp_start_i,

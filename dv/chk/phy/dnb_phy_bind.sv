@@ -27,6 +27,7 @@ module dnb_phy_bind;
       .rst_ni        (rst_ni),
       .state_q       (state_q),
       .deskew_start_i(deskew_start_i),
+      .mb_off_i      (mb_off_i),
       .deskew_done_o (deskew_done_o),
       .deskew_fail_o (deskew_fail_o),
       .in_use        (in_use),

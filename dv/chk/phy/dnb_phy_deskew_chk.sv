@@ -11,7 +11,8 @@
 //   at a full FIFO; the mapped-out mask only grows between two deskew starts; ALIGNED holds
 //   only with every valid lane of a module the link uses in use and past its marker. Health:
 //   an event only on the step from ALIGNED to FAIL, so one per loss of alignment. The read strobe
-//   registered a cycle ahead equals the lock-step condition of the current cycle.
+//   registered a cycle ahead equals the lock-step condition of the current cycle. Mainband off
+//   without a deskew start: PASS in the next cycle, from every state.
 // Latency and handshakes: none; input-only module.
 module dnb_phy_deskew_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG       = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -27,6 +28,7 @@ module dnb_phy_deskew_chk #(
     // State (dnb_phy_deskew ds_state_e: 0 PASS, 1 SEARCH, 3 ALIGNED, 4 FAIL)
     input logic [          2:0]                state_q,
     input logic                                deskew_start_i,
+    input logic                                mb_off_i,
     input logic                                deskew_done_o,
     input logic                                deskew_fail_o,
     // Per lane (index m*(PL+1)+p, p = PL the valid lane)
@@ -175,6 +177,13 @@ module dnb_phy_deskew_chk #(
       state_q
   ) == StAligned))
   else $error("dnb_phy_deskew: health event without a step from ALIGNED to FAIL");
+
+  // Every training from RESET passes through the mainband-off states: its lane ID compares
+  // must find the deskew unaligned, every lane written and read.
+  a_off_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mb_off_i && !deskew_start_i |=> (state_q == StPass))
+  else $error("dnb_phy_deskew: mainband off without a return to PASS");
 
   a_aligned_read_together :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
