@@ -71,13 +71,10 @@ class dnb_e2e_pm_phy_link_test #(
       string die = (d == 0) ? "A" : "B";
       rd(d, "INT_STATUS", st);
       rd(d, "ERR_FIRST", first);
-      rpt.check(fget("INT_STATUS", "PHY_LINK", st) == 0, $sformatf(
-                "%s: die %s INT_STATUS 0x%08h with PHY_LINK set (ERR_FIRST 0x%08h)",
-                what,
-                die,
-                st,
-                first
-                ));
+      rpt.check(
+          fget("INT_STATUS", "PHY_LINK", st) == 0, $sformatf(
+          "%s: die %s INT_STATUS 0x%08h with PHY_LINK set (ERR_FIRST 0x%08h)", what, die, st, first
+          ));
       if (all_errors) begin
         rpt.check((st & err_bits()) == 0, $sformatf(
                   "%s: die %s INT_STATUS 0x%08h has error bits 0x%08h, expected none",
@@ -99,8 +96,7 @@ class dnb_e2e_pm_phy_link_test #(
         rpt.check(fget("ERR_FIRST", "VALID", first) == 0 || fget("ERR_FIRST", "CODE", first
                   ) != dnb_pkg::ERR_PHY_LINK, $sformatf(
                   "%s: die %s ERR_FIRST 0x%08h holds ERR_PHY_LINK", what, die, first));
-        rpt.info($sformatf("%s: die %s INT_STATUS 0x%08h ERR_FIRST 0x%08h", what, die, st, first
-                 ));
+        rpt.info($sformatf("%s: die %s INT_STATUS 0x%08h ERR_FIRST 0x%08h", what, die, st, first));
       end
     end
   endtask
