@@ -58,7 +58,9 @@ Error                   Source              Action
 ``ERR_AXI_LINKLOSS``    RX bridge           outstanding requests answered with SLVERR
 ``ERR_PHY_LINK``        logical PHY         in data mode, a deskew FIFO overflow, a loss of
                                             forwarded-clock or PLL lock, or a run of bad valid
-                                            words: retrain (logical PHY, errors and link health)
+                                            words: retrain (logical PHY, errors and link
+                                            health); not for the partner's forwarded clocks
+                                            stopping in an orderly L1 or L2 entry
 ======================  ==================  ==================================================
 
 Every code of bits 1 to 14 reaches ``INT_STATUS`` at the top: the register file ORs the

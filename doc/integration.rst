@@ -39,6 +39,20 @@ Front end, sideband      ``sbclk``  ``fe_sb_tx_word_o``, ``fe_sb_tx_valid_o``,
 Lane vectors are packed module-major: ``fe_tx_lane_o[((m*PHY_LANES + p)*W) +: W]`` is physical
 lane ``p`` of module ``m``.
 
+``fe_tx_en_o[m]`` is high while module ``m``'s mainband is on (training patterns or data:
+from MB_CAL to ACTIVE, in RETRAIN, and in L1 and L2 until their exchange is done; on the link
+modules only). While it is low the front end drives no lane of that module and forwards no
+clock on it: the partner's front end delivers no further word of that module once the words
+already on the line have arrived, and drops that module's ``fe_rx_clk_lock_i``. When it rises
+again the forwarded clock runs again and the partner's front end locks to it; the partner's
+LTSM waits for that lock in MB_REPAIRCLK and MT_SPEEDIDLE for ``relock_time`` before it
+repairs the clock (link training section), so the front end's lock time must fit in it. The
+partner's receiver thus sees this die turn its mainband off (RESET, TRAINERROR, L1 and L2
+after their exchanges) as a loss of the forwarded clock; the logical PHY does not report it as
+a link health error in an orderly L1 or L2 entry (logical PHY section, errors and link health).
+The front-end device model of the test benches (``dv/models/fe``) keeps the lock while the
+transmitter is off and delivers zero words: it does not model this.
+
 FuseSoC
 -------
 

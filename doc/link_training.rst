@@ -163,6 +163,13 @@ Non-exchange states:
 * ``L2``: exchange on entry (left for RETRAIN on ``RDI_REQ_RETRAIN`` before it is done, as
   in L1); mainband off; after the exchange leaves only to RESET (state lost), on
   ``RDI_REQ_RESET`` or a partner's SBINIT message.
+* L1 and L2 entry: each die turns its mainband off as soon as its own exchange is done, so the
+  die that finishes first stops its forwarded clocks while the partner may still wait for its
+  response, in data mode. From the partner's request until the exchange ends (the partner can
+  end its exchange only once it has this die's response) the LTSM raises
+  ``dnb_phy_ctrl_if.pm_entry``, with ``tx_mode``, and the logical PHY holds a forwarded-clock
+  loss instead of reporting it (logical PHY section, errors and link health). The window is
+  part of the exchange, so the substate timer bounds it.
 * ``TRAINERROR``: sends ``TRAINERROR`` (info = the failed state) once, ``state_sts`` =
   ``RDI_LINKERROR``, logs ``ERR_TRAIN_TIMEOUT``, ``ERR_PARAM_MISMATCH`` (a failed exit of
   SBINIT or MB_PARAM: another sideband version, lane count or spares) or
@@ -334,7 +341,9 @@ a time, transmit queue handshake, every receive head classified exactly once, a 
 only in ACTIVE and L2, in the cycle a remembered request is taken, or once the partner's
 request and response of the state are there, no message acted on in a state that does not
 accept it, the fixed exits of RESET and TRAINERROR and the
-entry of ACTIVE, one-cycle PHY pulses, and the invariant of the next paragraph;
+entry of ACTIVE, one-cycle PHY pulses, the PM entry window (open from the cycle after this
+die's L1/L2 response is loaded until its exchange is done, and only within a timed L1/L2
+exchange in data mode), and the invariant of the next paragraph;
 ``dnb_ltsm_lanes_chk``: the failed-lane masks change only on a clear, the MB_REPAIRMB
 application (to its findings, also applied at a rate step down) or the MT_REPAIR application
 (adding lanes only), so they only grow between two such points; ``dnb_ltsm_rate_chk``: the agreed rate never above ``MAX_RATE``, the

@@ -11,10 +11,10 @@ Ports and configuration
 interfaces, all in the link clock domain: ``dnb_rdi_if.phy_data`` (RDI chunks; the RDI state
 signals belong to the LTSM, which connects the same instance through ``modport ltsm``),
 ``dnb_fe_if.phy`` (front-end lane words; the rate and the lock status belong to the LTSM),
-``dnb_phy_ctrl_if.phy`` (LTSM control and training results, and the LTSM's synchronized
-``pll_lock`` and ``clk_lock`` for the link health monitor) and ``dnb_csr_if.phy``
-(``pattern_err_max`` and ``lane_sel`` in, the selected
-lane's error counter and the PHY's error events out).
+``dnb_phy_ctrl_if.phy`` (LTSM control and training results, and for the link health monitor
+the LTSM's synchronized ``pll_lock`` and ``clk_lock`` and its ``pm_entry`` window) and
+``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected lane's error counter
+and the PHY's error events out).
 
 ==========================  =========================================  ======  ======
 Value                       Meaning                                    BB-DFE  RF-ctl
@@ -362,8 +362,9 @@ link health monitor watches for a receiver that can no longer deliver correct da
 * *deskew loss*: a word arrives at a full deskew FIFO of a lane in use (for example one
   module's forwarded clock stopped, so the lock-step read stops and the other modules'
   FIFOs fill);
-* *clock lock loss*: ``rx_clk_lock`` of some module low, or ``pll_lock`` low (both brought into
-  the link clock through ``dnb_tech_sync``, two stages);
+* *clock lock loss*: ``rx_clk_lock`` of some link module low, or ``pll_lock`` low (both
+  brought into the link clock through ``dnb_tech_sync``, two stages), with the exception
+  below for the L1/L2 entry exchange;
 * *valid framing loss*: ``VLD_ERR_RUN`` (8) lock-step reads in a row in which some link
   module's valid word is neither all zeros, nor all ones, nor the scrambler's sync valid word
   (narrow mode: some byte of it neither all zeros, nor all ones, nor ``SCR_SYNC_BYTE``).
@@ -375,6 +376,23 @@ leaves ACTIVE for RETRAIN on ``deskew_fail`` (link training section), which coun
 or the training fails with its own error if nothing usable is left. A valid lane stuck at zero
 looks like an idle link and is not a health event. Training results (deskew, pattern compare)
 outside data mode raise no event: they go to the LTSM, which logs training failures.
+
+PM entry: each die turns its mainband off as soon as its own L1 or L2 exchange is done (link
+training section), and a transmitter that is off forwards no clock (integration section, top
+level). So the die that finishes first stops the forwarded clocks of a partner that may still
+wait for its response, in data mode. A die's partner can finish only once it has this die's
+response, which goes only after the partner's request; so from the partner's request until its
+own exchange ends (``dnb_phy_ctrl_if.pm_entry``, from the LTSM, in step with ``tx_mode``) a die
+holds a forwarded-clock loss instead of raising the event. In the cycle after that window the
+held loss is seen together with the mode that follows: mainband off (the entry was made: no
+event, and the deskew returns to its pass-through) or data mode (a refused entry, back in
+ACTIVE: the loss is real, ``ERR_PHY_LINK`` and a retrain as above). An exchange left for
+RETRAIN (the adapter gave up the entry), TRAINERROR or RESET raises no ``ERR_PHY_LINK`` for a
+held loss: the adapter logs ``ERR_PM_NAK`` or the LTSM its training error, and the way back to
+ACTIVE waits for every forwarded clock and repairs a lost one (MT_SPEEDIDLE). A loss of
+``pll_lock`` (this die's own PLL), deskew loss and valid framing loss are reported at once
+throughout the exchange; an orderly entry shows none of them, since the partner's modules stop
+together, each after the last words it sent.
 
 Verification
 ------------

@@ -22,6 +22,8 @@
 //    deskew marker per byte and packs data bytes into words (logical PHY section, mixed lane
 //    word widths). Held from the MB_PARAM exit until RESET.
 //  - pll_lock, clk_lock: the LTSM's synchronized fe.pll_lock and fe.rx_clk_lock (one copy).
+//  - pm_entry: L1/L2 entry exchange after the partner's request, not done (with tx_mode): the
+//    partner's forwarded clocks may stop at any time; the health monitor holds their loss.
 //  - link_modules: the modules the link uses, minus one: modules 0 .. link_modules, the ones
 //    both dies have (NUM_MODULES - 1 until the MB_PARAM exit and with a partner of as many or
 //    more modules); the others take no part, and chunks are sent on the link modules in turn.
@@ -50,6 +52,7 @@ interface dnb_phy_ctrl_if #(
   logic                  [  1:0]         link_modules;
   logic                                  pll_lock;  // synchronized fe.pll_lock
   logic                  [M-1:0]         clk_lock;  // synchronized fe.rx_clk_lock
+  logic                                  pm_entry;  // L1/L2 entry exchange, partner asked
   // PHY to LTSM.
   logic                  [ 15:0]         cmp_words;
   logic                  [M-1:0][PL-1:0] cmp_err_mask;
@@ -62,13 +65,13 @@ interface dnb_phy_ctrl_if #(
   modport ltsm(
       output tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
       output half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset, narrow,
-      output link_modules, pll_lock, clk_lock,
+      output link_modules, pll_lock, clk_lock, pm_entry,
       input cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
   modport phy(
       input tx_mode, tx_pat, rx_pat, cmp_start, deskew_start, reverse, fail_mask, tx_fail_mask,
       input half_width, half_upper, tx_vld_spare, rx_vld_spare, rate, lfsr_reset, narrow,
-      input link_modules, pll_lock, clk_lock,
+      input link_modules, pll_lock, clk_lock, pm_entry,
       output cmp_words, cmp_err_mask, vld_ok, rev_detect, rev_err_mask, deskew_done, deskew_fail
   );
 endinterface

@@ -635,6 +635,7 @@ module dnb_ltsm #(
       .lfsr_reset_o  (lfsr_reset),
       .reverse_o     (phy.reverse),
       .armed_o       (armed),
+      .pm_entry_o    (phy.pm_entry),
       .state_sts_o   (rdi.state_sts)
   );
 

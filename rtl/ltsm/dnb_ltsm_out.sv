@@ -8,7 +8,8 @@
 //   the LFSR compare of MT_DATATRAIN), the deskew start (entry to MT_DESKEW), the scrambler
 //   reset (entry to LINKINIT), the transmit reversal (off in MB_REVERSAL, which checks the
 //   partner's lane order) and the RDI state. armed_o tells that the PHY's compare or deskew
-//   results belong to the current state.
+//   results belong to the current state. pm_entry_o: an L1/L2 entry exchange past the
+//   partner's request, not yet done (the partner may turn its mainband off at any time).
 // Latency: every output is registered, one cycle after the state; armed_o rises ArmDelay
 //   cycles after a compare or deskew start reached the PHY, so a count or done flag left
 //   from the previous pattern is never taken.
@@ -43,6 +44,8 @@ module dnb_ltsm_out #(
     output logic                          lfsr_reset_o,
     output logic                  [M-1:0] reverse_o,
     output logic                          armed_o,
+    // L1/L2 entry exchange after the partner's request (link health monitor), with tx_mode_o
+    output logic                          pm_entry_o,
     // RDI state
     output dnb_pkg::rdi_state_e           state_sts_o
 );
@@ -65,6 +68,8 @@ module dnb_ltsm_out #(
   rdi_state_e                  state_sts_d;
   logic         [ArmDelay-1:0] arm_sr_q;
   logic                        armed_q;
+  logic                        pm_entry_q;
+  logic                        pm_entry_d;
 
   always_comb begin : p_out_phy
     tx_mode_d = TXM_OFF;
@@ -109,6 +114,11 @@ module dnb_ltsm_out #(
     endcase
   end
 
+  // The partner can end its entry exchange only once it has this die's response, which goes
+  // only after the partner's request; the window ends with this die's exchange, in the cycle
+  // the mode leaves data mode (entry) or stays in it (refused).
+  assign pm_entry_d = (state_i inside {LT_L1, LT_L2}) && part_req_i && !exit_ok_i;
+
   assign cmp_start_d = (entry_i && (state_i == LT_MT_DATATRAIN))
                        || (act_req_i
                            && (state_i inside {LT_MB_REPAIRVAL, LT_MB_REVERSAL, LT_MB_REPAIRMB}));
@@ -128,6 +138,7 @@ module dnb_ltsm_out #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tx_mode_q      <= TXM_OFF;
+      pm_entry_q     <= 1'b0;
       tx_pat_q       <= PAT_NONE;
       rx_pat_q       <= PAT_NONE;
       cmp_start_q    <= 1'b0;
@@ -137,6 +148,7 @@ module dnb_ltsm_out #(
       state_sts_q    <= RDI_RESET;
     end else begin
       tx_mode_q      <= tx_mode_d;
+      pm_entry_q     <= pm_entry_d;
       tx_pat_q       <= tx_pat_d;
       rx_pat_q       <= rx_pat_d;
       cmp_start_q    <= cmp_start_d;
@@ -170,6 +182,7 @@ module dnb_ltsm_out #(
   assign lfsr_reset_o   = lfsr_reset_q;
   assign reverse_o      = reverse_out_q;
   assign armed_o        = armed_q;
+  assign pm_entry_o     = pm_entry_q;
   assign state_sts_o    = state_sts_q;
 
 endmodule

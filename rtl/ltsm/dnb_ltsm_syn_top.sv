@@ -35,6 +35,7 @@ module dnb_ltsm_syn_top #(
     output logic [1:0] phy_link_modules,
     output logic phy_pll_lock,
     output logic [PHY_M-1:0] phy_clk_lock,
+    output logic phy_pm_entry,
     input logic [15:0] phy_cmp_words,
     input logic [PHY_M-1:0][PHY_PL-1:0] phy_cmp_err_mask,
     input logic [PHY_M-1:0] phy_vld_ok,
@@ -98,6 +99,7 @@ module dnb_ltsm_syn_top #(
   assign phy_link_modules = phy.link_modules;
   assign phy_pll_lock = phy.pll_lock;
   assign phy_clk_lock = phy.clk_lock;
+  assign phy_pm_entry = phy.pm_entry;
   assign phy.cmp_words = phy_cmp_words;
   assign phy.cmp_err_mask = phy_cmp_err_mask;
   assign phy.vld_ok = phy_vld_ok;

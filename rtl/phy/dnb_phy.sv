@@ -14,9 +14,9 @@
 //   mode together on entry to LINKINIT).
 // Latency: transmit one cycle (RDI chunk to front-end words), receive two cycles (front-end
 //   word to RDI chunk at zero skew), with and without lane repair.
-// Link health: in data mode a deskew overflow, a forwarded-clock or PLL lock loss (the LTSM's
-//   synchronized copies pc.clk_lock, pc.pll_lock) or a run of valid framing errors raises
-//   ERR_PHY_LINK on csr.phy_err and takes the deskew out of alignment (pc.deskew_fail).
+// Link health: in data mode a deskew overflow, a forwarded-clock or PLL lock loss (pc.clk_lock,
+//   pc.pll_lock; a clock lost while pc.pm_entry is seen when it falls) or a run of valid framing
+//   errors raises ERR_PHY_LINK on csr.phy_err and takes the deskew out of alignment.
 // Reset: synchronous, rst_ni sampled on clk_i.
 module dnb_phy #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE
@@ -67,6 +67,8 @@ module dnb_phy #(
 
   // Lock status: the LTSM's synchronized copies (one synchronizer per signal in the block).
   logic lock_ok;
+  logic clk_ok;
+  logic clk_lost_q;
   logic health_evt;
 
   // Only the modules the link uses have a partner, so only their forwarded clocks count.
@@ -74,7 +76,22 @@ module dnb_phy #(
   for (genvar m = 0; m < M; m++) begin : g_act
     assign mod_act[m] = (m <= int'(pc.link_modules));
   end
-  assign lock_ok = (&(pc.clk_lock | ~mod_act)) && pc.pll_lock;
+  assign clk_ok = &(pc.clk_lock | ~mod_act);
+
+  // PM entry: from the partner's L1 or L2 request until this die's exchange ends, the partner
+  // may end its own exchange and turn its transmitter off at any time, which stops its
+  // forwarded clocks. A clock loss there is held and shown to the monitor only in the cycle
+  // after pc.pm_entry falls, together with the mainband mode that follows: off after an entry
+  // (no event), data mode after a refused one (a real loss, reported).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      clk_lost_q <= 1'b0;
+    end else begin
+      clk_lost_q <= pc.pm_entry && (clk_lost_q || !clk_ok);
+    end
+  end
+
+  assign lock_ok = pc.pll_lock && (pc.pm_entry || (clk_ok && !clk_lost_q));
 
   dnb_phy_rx #(
       .CFG(CFG)

@@ -44,7 +44,8 @@ module dnb_phy_deskew #(
     input  logic                         deskew_start_i,
     input  logic [M-1:0][ PL-1:0]        used_i,
     input  logic [M-1:0][ PL-1:0]        used_next_i,
-    // Health monitor: receiver in data mode, every forwarded clock and the PLL locked
+    // Health monitor: receiver in data mode, every forwarded clock and the PLL locked (as the
+    // monitor is to see them: dnb_phy holds a loss during an L1/L2 entry exchange)
     input  logic                         data_mode_i,
     input  logic                         lock_ok_i,
     // Mainband off (LTSM outside training and data): back to PASS

@@ -56,7 +56,8 @@ module dnb_phy_rx #(
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
     input  logic              [       15:0]                pattern_words_i,
-    // Every forwarded clock and the PLL locked (synchronized), for the health monitor
+    // Every forwarded clock and the PLL locked (synchronized), for the health monitor; a clock
+    // lost during an L1/L2 entry exchange is shown only once the exchange has ended
     input  logic                                           lock_ok_i,
     // Results (LTSM and registers)
     output logic              [       15:0]                cmp_words_o,

@@ -53,6 +53,7 @@ module dnb_phy_syn_top #(
     input logic [1:0] pc_link_modules,
     input logic pc_pll_lock,
     input logic [PC_M-1:0] pc_clk_lock,
+    input logic pc_pm_entry,
     output logic [15:0] pc_cmp_words,
     output logic [PC_M-1:0][PC_PL-1:0] pc_cmp_err_mask,
     output logic [PC_M-1:0] pc_vld_ok,
@@ -105,6 +106,7 @@ module dnb_phy_syn_top #(
   assign pc.link_modules = pc_link_modules;
   assign pc.pll_lock = pc_pll_lock;
   assign pc.clk_lock = pc_clk_lock;
+  assign pc.pm_entry = pc_pm_entry;
   assign pc_cmp_words = pc.cmp_words;
   assign pc_cmp_err_mask = pc.cmp_err_mask;
   assign pc_vld_ok = pc.vld_ok;

@@ -10,7 +10,8 @@
 //   restart; held only in ACTIVE and L2, in the cycle a remembered request is taken, or with
 //   the partner's request and response there (no held head keeps a missing message away);
 //   a partner's TRAINERROR message leads to TRAINERROR; RESET is left only for SBINIT,
-//   TRAINERROR only for RESET, ACTIVE entered only from LINKINIT or L1; PHY pulses one cycle.
+//   TRAINERROR only for RESET, ACTIVE entered only from LINKINIT or L1; PHY pulses one cycle;
+//   the PM entry window open after this die's L1/L2 response, only in a timed L1/L2 exchange.
 // Early messages (link training section): a response is loaded only in the state its opcode
 //   names, after that state's first cycle, once the partner's request for it was popped in it
 //   or a request remembered as early was taken at its entry. Requests received and remembered
@@ -19,42 +20,47 @@
 // Latency and handshakes: none; input-only module.
 module dnb_ltsm_chk (
     // Link clock and reset
-    input logic                       clk_i,
-    input logic                       rst_ni,
+    input logic                        clk_i,
+    input logic                        rst_ni,
     // State
-    input dnb_pkg::ltsm_state_e       state_q,
-    input dnb_pkg::ltsm_state_e       state_d,
-    input logic                       state_chg,
-    input logic                       in_xchg,
+    input dnb_pkg::ltsm_state_e        state_q,
+    input dnb_pkg::ltsm_state_e        state_d,
+    input logic                        state_chg,
+    input logic                        in_xchg,
     // Training transmit queue
-    input logic                       tx_valid,
-    input logic                       tx_ready,
-    input dnb_pkg::sb_msg_t           tx_msg,
+    input logic                        tx_valid,
+    input logic                        tx_ready,
+    input dnb_pkg::sb_msg_t            tx_msg,
     // Training receive queue and the head classification
-    input logic                       rx_valid,
-    input logic                       rx_ready,
-    input logic                       rx_rsp,
-    input dnb_pkg::ltsm_state_e       head_state,
-    input logic                       act,
-    input logic                       stale,
-    input logic                       dup,
-    input dnb_pkg::ltsm_state_e       prev_state,
-    input logic                       prev_valid,
-    input logic                       te,
-    input logic                       early_req,
-    input logic                       te_idle,
-    input logic                       hold,
-    input logic                       repeat_req,
+    input logic                        rx_valid,
+    input logic                        rx_ready,
+    input logic                        rx_rsp,
+    input dnb_pkg::ltsm_state_e        head_state,
+    input logic                        act,
+    input logic                        stale,
+    input logic                        dup,
+    input dnb_pkg::ltsm_state_e        prev_state,
+    input logic                        prev_valid,
+    input logic                        te,
+    input logic                        early_req,
+    input logic                        te_idle,
+    input logic                        hold,
+    input logic                        repeat_req,
     // The partner's request or response of the current exchange state is still missing
-    input logic                       msg_wait,
+    input logic                        msg_wait,
     // PHY pulses
-    input logic                       deskew_start,
-    input logic                       lfsr_reset,
+    input logic                        deskew_start,
+    input logic                        lfsr_reset,
+    // PM entry window to the PHY, with the transmit mode; exchange done, substate timer running
+    input logic                        pm_entry,
+    input dnb_pkg::phy_tx_mode_e       tx_mode,
+    input logic                        exit_ok,
+    input logic                        timed,
     // Transmit register load: a response, and the message loaded
-    input logic                       entry_q,
-    input logic                       load_rsp,
-    input logic                       load_rep,
-    input logic                 [7:0] load_opcode
+    input logic                        entry_q,
+    input logic                        load_rsp,
+    input logic                        load_rep,
+    input logic                  [7:0] load_opcode
 );
   import dnb_pkg::*;
 
@@ -249,5 +255,39 @@ module dnb_ltsm_chk (
   cover property (@(posedge clk_i) disable iff (!rst_ni) early_req);
   c_remembered_taken :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mem_take);
+
+  // PM entry window: the partner can end its exchange (and turn its transmitter off) once it
+  // has this die's L1/L2 response, so the window must be open from then on until this die's
+  // exchange is done; it is a timed wait, in data mode only.
+  logic pm_rsp_q;  // this die's L1/L2 response loaded in the current state
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || state_chg) begin
+      pm_rsp_q <= 1'b0;
+    end else if (load_rsp && (state_q inside {LT_L1, LT_L2})) begin
+      pm_rsp_q <= 1'b1;
+    end
+  end
+
+  a_pm_entry_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pm_rsp_q && !exit_ok && !state_chg |=> pm_entry)
+  else $error("dnb_ltsm: L1/L2 response sent, exchange not done, but no PM entry window");
+
+  // The window is registered with the transmit mode: it follows the state of the cycle before.
+  logic pm_timed_q;  // a timed L1/L2 exchange in the previous cycle
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pm_timed_q <= 1'b0;
+    end else begin
+      pm_timed_q <= (state_q inside {LT_L1, LT_L2}) && timed;
+    end
+  end
+
+  a_pm_entry_where :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pm_entry |-> pm_timed_q && (tx_mode == TXM_DATA))
+  else $error("dnb_ltsm: PM entry window outside a timed L1/L2 exchange in data mode");
 
 endmodule
