@@ -410,9 +410,9 @@ alone, traffic intact
 An orderly L1 (L2) entry on an idle link, the      ``top_phy_rf/pm_l1``,
 channel models forwarding a module's clock only    ``top_phy_rf/pm_l2``,
 while its transmitter is on: after the L1 entry    ``top_phy_bb/pm_l1``
-no error bit in INT_STATUS and ERR_FIRST not       (``dnb_e2e_pm_phy_link_test``; known
-valid on either die (L2: no PHY_LINK, no           issue: the die still in its exchange
-ERR_PHY_LINK), STATUS in L1 (L2); exit by          sets PHY_LINK and ERR_PHY_LINK)
+no error bit in INT_STATUS and ERR_FIRST not       (``dnb_e2e_pm_phy_link_test``)
+valid on either die (L2: no PHY_LINK, no
+ERR_PHY_LINK), STATUS in L1 (L2); exit by
 CMD.PM_EXIT without PHY_LINK, traffic after
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
