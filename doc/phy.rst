@@ -11,10 +11,10 @@ Ports and configuration
 interfaces, all in the link clock domain: ``dnb_rdi_if.phy_data`` (RDI chunks; the RDI state
 signals belong to the LTSM, which connects the same instance through ``modport ltsm``),
 ``dnb_fe_if.phy`` (front-end lane words; the rate and the lock status belong to the LTSM),
-``dnb_phy_ctrl_if.phy`` (LTSM control and training results, and the LTSM's synchronized
-``pll_lock`` and ``clk_lock`` for the link health monitor) and ``dnb_csr_if.phy``
-(``pattern_err_max`` and ``lane_sel`` in, the selected
-lane's error counter and the PHY's error events out).
+``dnb_phy_ctrl_if.phy`` (LTSM control and training results, and for the link health monitor
+the LTSM's synchronized ``pll_lock`` and ``clk_lock`` and its ``pm_entry`` window) and
+``dnb_csr_if.phy`` (``pattern_err_max`` and ``lane_sel`` in, the selected lane's error counter
+and the PHY's error events out).
 
 ==========================  =========================================  ======  ======
 Value                       Meaning                                    BB-DFE  RF-ctl
@@ -248,11 +248,18 @@ Receive
    ``deskew_done`` rises once every lane still in
    use has seen its marker and every valid lane is among them; if a valid lane has not seen
    its marker at the deadline or overflows, ``deskew_fail`` (valid lanes are not repaired by
-   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``). A
-   search that is still running when the mainband goes off (``TXM_OFF``: the LTSM left
-   MT_DESKEW for RESET or TRAINERROR, e.g. on a partner restart) is abandoned: the FIFOs are
-   emptied and run unaligned, since a search whose markers never come would stop the reads
-   of the next training's unaligned compares.
+   the deskew; the FIFOs are emptied and run unaligned until the next ``deskew_start``).
+   Whenever the mainband is off (``TXM_OFF``: RESET, SBINIT, MB_PARAM, TRAINERROR, and L1 and
+   L2 after their exchange) the deskew returns to the unaligned pass-through, whatever its
+   state: a search still running, an alignment or a failed one. Every FIFO is emptied in that
+   cycle, and no ``deskew_fail`` is left from the old alignment. Every training from RESET
+   passes through these states, so its lane ID compares (MB_REVERSAL, MB_REPAIRMB) read every
+   lane unaligned, the spares included, whatever an earlier training left: an alignment kept
+   from an earlier link (a protocol reset of either die, a partner reset, an L2 exit) would
+   hold the FIFOs of the lanes its map did not use empty, and a search whose markers never
+   come (the partner restarted during MT_DESKEW) would stop every read. A retrain from
+   ACTIVE keeps the mainband on (RETRAIN, MT_SPEEDIDLE) and the alignment until MT_DESKEW
+   starts a new search; no lane ID compare lies on that path.
 
    The deskew lane error mask is kept until the next ``deskew_start`` and is reported through
    the next pattern compare: in ``PAT_LFSR`` (MT_DATATRAIN) every lane in the mask is set in
@@ -362,8 +369,9 @@ link health monitor watches for a receiver that can no longer deliver correct da
 * *deskew loss*: a word arrives at a full deskew FIFO of a lane in use (for example one
   module's forwarded clock stopped, so the lock-step read stops and the other modules'
   FIFOs fill);
-* *clock lock loss*: ``rx_clk_lock`` of some module low, or ``pll_lock`` low (both brought into
-  the link clock through ``dnb_tech_sync``, two stages);
+* *clock lock loss*: ``rx_clk_lock`` of some link module low, or ``pll_lock`` low (both
+  brought into the link clock through ``dnb_tech_sync``, two stages), with the exception
+  below for the L1/L2 entry exchange;
 * *valid framing loss*: ``VLD_ERR_RUN`` (8) lock-step reads in a row in which some link
   module's valid word is neither all zeros, nor all ones, nor the scrambler's sync valid word
   (narrow mode: some byte of it neither all zeros, nor all ones, nor ``SCR_SYNC_BYTE``).
@@ -375,6 +383,23 @@ leaves ACTIVE for RETRAIN on ``deskew_fail`` (link training section), which coun
 or the training fails with its own error if nothing usable is left. A valid lane stuck at zero
 looks like an idle link and is not a health event. Training results (deskew, pattern compare)
 outside data mode raise no event: they go to the LTSM, which logs training failures.
+
+PM entry: each die turns its mainband off as soon as its own L1 or L2 exchange is done (link
+training section), and a transmitter that is off forwards no clock (integration section, top
+level). So the die that finishes first stops the forwarded clocks of a partner that may still
+wait for its response, in data mode. A die's partner can finish only once it has this die's
+response, which goes only after the partner's request; so from the partner's request until its
+own exchange ends (``dnb_phy_ctrl_if.pm_entry``, from the LTSM, in step with ``tx_mode``) a die
+holds a forwarded-clock loss instead of raising the event. In the cycle after that window the
+held loss is seen together with the mode that follows: mainband off (the entry was made: no
+event, and the deskew returns to its pass-through) or data mode (a refused entry, back in
+ACTIVE: the loss is real, ``ERR_PHY_LINK`` and a retrain as above). An exchange left for
+RETRAIN (the adapter gave up the entry), TRAINERROR or RESET raises no ``ERR_PHY_LINK`` for a
+held loss: the adapter logs ``ERR_PM_NAK`` or the LTSM its training error, and the way back to
+ACTIVE waits for every forwarded clock and repairs a lost one (MT_SPEEDIDLE). A loss of
+``pll_lock`` (this die's own PLL), deskew loss and valid framing loss are reported at once
+throughout the exchange; an orderly entry shows none of them, since the partner's modules stop
+together, each after the last words it sent.
 
 Verification
 ------------
@@ -391,7 +416,8 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
   constant occupancy differences while aligned, FIFOs of lanes not in use empty, done and fail
   never together, lanes in use only among the lanes the map uses, a lane mapped out only when
   it missed the deadline or overflowed, the error mask only growing between two starts, no
-  ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment.
+  ``deskew_start`` while the map walks, one ``ERR_PHY_LINK`` event per loss of alignment, the
+  return to the unaligned pass-through in the cycle after the mainband is off.
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle and
   only in the chunk's last phase (at half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
   valid word, equal on every module), the sync valid word on every 16th data word,

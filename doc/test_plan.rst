@@ -38,9 +38,10 @@ repair, the SEQ error, register settings of the packer, a Raw retrain with strea
 ``top_axi_rf`` and ``top_axi_bb`` (SoC behaviours AXI4 permits, exclusive pairs, partial-flit
 starvation), ``top_retry_rf`` (RF-control: retry engine, Raw L1 exit and flit counter, with
 single flits corrupted on a die's RDI receive side by the bench's corrupter),
-``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below) and ``top_perf_rf``
-(target 10 at RF-control); these share the builds of ``top_e2e_rf`` and ``top_e2e_bb``.
-Unless a run says otherwise the AXI clock runs
+``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below), ``top_perf_rf``
+(target 10 at RF-control), and ``top_phy_rf`` and ``top_phy_bb`` (the logical PHY's spare
+lanes after a training from RESET, link health on PM entry); these share the builds of
+``top_e2e_rf`` and ``top_e2e_bb``. Unless a run says otherwise the AXI clock runs
 at 487 MHz in ``top_regs_rf`` and ``top_faults_rf``, with APB (97 MHz) and sideband (103 MHz)
 clocks unrelated to it and to the 500 MHz link clock. A run marked known issue in its
 ``test.cfg`` fails as listed there (``KNOWN_FAIL``) and is reported XFAIL; any other failure of
@@ -452,6 +453,23 @@ CNT_FLIT_RX counts good flits only: IDLE fill on   ``top_retry_rf/flit_rx_good``
 die A, three IDLE flits corrupted: die B's
 CNT_FLIT_RX equals the flits die A's RDI monitor
 counted sent less the three, CNT_CRC_ERR 3
+Spare lanes after a training from RESET that       ``top_phy_rf/spares_axi_reset``,
+follows an aligned link without a reset of the     ``top_phy_rf/spares_partner_reset``,
+die's own link domain (one die's AXI domain        ``top_phy_rf/spares_l2``,
+reset alone, the survivor of a partner reset, an   ``top_phy_bb/spares_axi_reset``
+L2 exit): no lane failed on the clean channel      (``dnb_e2e_spares_reset_test``)
+(LANE_FAIL of every module of both dies), full
+width; then one data lane per direction stuck at
+ones under traffic: repaired on a spare at full
+width, each LANE_FAIL showing its stuck lane
+alone, traffic intact
+An orderly L1 (L2) entry on an idle link, the      ``top_phy_rf/pm_l1``,
+channel models forwarding a module's clock only    ``top_phy_rf/pm_l2``,
+while its transmitter is on: after the L1 entry    ``top_phy_bb/pm_l1``
+no error bit in INT_STATUS and ERR_FIRST not       (``dnb_e2e_pm_phy_link_test``)
+valid on either die (L2: no PHY_LINK, no
+ERR_PHY_LINK), STATUS in L1 (L2); exit by
+CMD.PM_EXIT without PHY_LINK, traffic after
 Throughput, latency and corrupted-flit cost, in    ``top_e2e_bb/perf`` (``make perf``)
 steady-state windows
 RF-control throughput at the top (target 10): 4    ``top_perf_rf/perf`` (known issue:
