@@ -3,7 +3,7 @@
 // it). pick() draws the kind and its parameters with $urandom; str() names them for the log;
 // apply() sets the fault in the models' configuration objects, remove() takes a transient
 // fault away (a permanent fault, duration 0, stays). Channel c: 0 = A to B, 1 = B to A.
-// Catalog: SKEW (one lane, 1 .. DESKEW_DEPTH + 2 words: past the tolerated DESKEW_DEPTH - 3
+// Catalog: SKEW (one lane, 1 .. DESKEW_DEPTH + 2 words: past the tolerated DESKEW_DEPTH - 2
 // the lane fails the deskew and is repaired), BIT_ERRORS (one lane or a module, transient),
 // STUCK_LANE (ones), DEAD_LANE (zeros), STUCK_BIT, CROSSED (two data lanes; these permanent),
 // CLOCK_LOSS (a forwarded clock), VALID_LOSS (permanent or transient), PLL_UNLOCK,

@@ -1,6 +1,7 @@
 // dnb_e2e_skew_test: lane skew up to the deskew limit (part of dnb_env_pkg). Before training,
 // every data, spare and valid lane of both directions gets a random skew of 0 to the
-// specification's tolerated skew (DESKEW_DEPTH - 3 words), one data lane per module exactly
+// limit of DESKEW_DEPTH - 3 words (one below the specification's tolerated skew at the top rate,
+// DESKEW_DEPTH - 2, which dnb_e2e_skew_over_test reaches), one data lane per module exactly at
 // the limit and another zero; the links must train with no lane mapped out (LANE_FAIL zero
 // for every module of both dies: the skew is absorbed by the deskew, not repaired by a spare)
 // and random traffic with backpressure must be delivered intact. Reached: the largest skew in
@@ -23,7 +24,7 @@ class dnb_e2e_skew_test #(
   virtual task body();
     int unsigned limit = 0;
     bit [127:0] mask;
-    // The tolerated skew of the specification's table (logical PHY section): DESKEW_DEPTH - 3.
+    // DESKEW_DEPTH - 3: the tolerated skew below the top rate (logical PHY section).
     limit = (cfg_name == "BBDFE") ? 13 : 5;
     for (int c = 0; c < 2; c++) begin
       lane_cfg[c].random_skew(num_modules, phy_lanes, limit);
