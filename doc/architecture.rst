@@ -149,7 +149,7 @@ Derived value                   Formula                                     BB-D
 ``FLIT_MAX_BYTES``              256 if ``FDI_BYTES`` = 256, else 68         256      68
 ``FORMATS``                     Raw, 68B, and 256B if ``FDI_BYTES`` = 256   all      Raw,68B
 ``SEQ_BITS``                    8                                           8        8
-``TAG_BITS``                    ``$clog2(OUTSTANDING)``                     6        3
+``TAG_BITS``                    ``$clog2(OUTSTANDING + EXCL_TAGS)``         7        4
 Raw lane bandwidth / direction  ``NUM_MODULES*LANES*rate/8``                128GB/s  8 GB/s
 ==============================  ==========================================  =======  =======
 

@@ -392,6 +392,12 @@ Message      msg  Fields
                   0..7 (8 bits each)
 ===========  ===  ============================================================================
 
+Tags (``AW``, ``AR``, ``B``, ``R``): the requesting die's tracker tag (protocol section, ID
+remap and tracker), ``TAG_BITS`` = ``$clog2(OUTSTANDING + EXCL_TAGS)`` bits in the field's low
+bits (7 at Baseband-DFE, 4 at RF-control); the bits above are sent as zero and ignored on
+receipt. Tags 0 to ``OUTSTANDING - 1`` are ordinary; the ``EXCL_TAGS`` (2) tags above them
+carry exclusive pairs. A ``B`` or ``R`` header carries the tag of the request it answers.
+
 W strobes. Every W beat has an implied strobe: the byte lanes its burst's ``AWADDR``,
 ``AWSIZE``, ``AWBURST`` and ``AWLEN`` give beat ``n`` by the AXI4 rules for the address of each
 transfer and its byte lanes (AMBA AXI protocol specification, transfer address and byte lane

@@ -17,7 +17,8 @@ Clocks and resets        --         ``lclk_i``/``lrst_ni`` (link), ``aclk_i``/``
                                     ``sbrst_ni`` (sideband); resets active low
 AXI4 subordinate         ``aclk``   ``s_axi_aw*``, ``s_axi_w*``, ``s_axi_b*``, ``s_axi_ar*``,
                                     ``s_axi_r*``
-AXI4 manager             ``aclk``   ``m_axi_*``, the same channels
+AXI4 manager             ``aclk``   ``m_axi_*``, the same channels; IDs of ``TAG_BITS`` bits
+                                    (the tag, protocol section, ID remap and tracker)
 AXI4-Stream in / out     ``aclk``   ``s_axis_t*`` / ``m_axis_t*`` (data, keep, last, dest,
                                     user, valid, ready)
 APB4 completer           ``pclk``   ``paddr`` (12 bits), ``psel``, ``penable``, ``pwrite``,

@@ -27,19 +27,23 @@ the tag, the tracker gives an ID's exclusive read and exclusive write the same t
 ID remap and tracker
 --------------------
 
-``dnb_prot_tracker`` (``aclk``) remaps subordinate-port IDs to tags of ``TAG_BITS`` bits, writes
-and reads apart. Per direction it keeps per tag ``{original ID, outstanding count}`` and a free
-list of tags (a circular buffer that reset fills with every ordinary tag). A request whose ID
-holds a tag (a tag with requests outstanding whose original ID is the request's) takes that
-tag, so requests with the same original ID share one tag, and the tag is the AXI ID the
+``dnb_prot_tracker`` (``aclk``) remaps subordinate-port IDs to tags, writes and reads apart. Each
+direction has ``OUTSTANDING + EXCL_TAGS`` tags: ``OUTSTANDING`` ordinary tags (0 to ``OUTSTANDING -
+1``) and, above them, ``EXCL_TAGS`` tags for exclusive pairs (below), so ``TAG_BITS`` is
+``$clog2(OUTSTANDING + EXCL_TAGS)``: 7 at Baseband-DFE (66 tags), 4 at RF-control (10 tags). Per
+direction the tracker keeps per tag ``{original ID, outstanding count}`` and a free list of the
+ordinary tags (a circular buffer of ``OUTSTANDING`` entries that reset fills with every ordinary
+tag; its pointers have one bit more than its index, so that a full list and an empty one differ). A
+request whose ID holds a tag (a tag with requests outstanding whose original ID is the request's)
+takes that tag, so requests with the same original ID share one tag, and the tag is the AXI ID the
 partner's manager port uses; a request whose ID holds no tag takes the free list's head tag and
 writes its ID into the tag's entry. A tag whose count returns to zero is pushed back on the free
 list. Because the partner's SoC keeps same-ID order, responses for one tag come back in request
 order, so same-ID order holds on the subordinate port without a reorder buffer; responses of
 different IDs come back in whatever order the partner's SoC returns them (AXI4 allows it).
 
-ID lookup: the tag table is the only ID storage, sized by the configuration (``OUTSTANDING``
-entries of ``AXI_ID_BITS`` bits per direction; a map indexed by the ID would take
+ID lookup: the tag table is the only ID storage, sized by the configuration (``OUTSTANDING +
+EXCL_TAGS`` entries of ``AXI_ID_BITS`` bits per direction; a map indexed by the ID would take
 ``2^AXI_ID_BITS`` entries). The lookup compares the request's ID with the ID of every tag in use,
 in parallel, in the cycle the request is loaded into the tracker's request register, and the
 answer (hit and tag) is registered with the request. It excludes a tag released in that cycle,
@@ -49,9 +53,11 @@ request waits no other request of its direction is allocated, so only a release 
 changes the answer, and the release clears the hit. No two tags in use hold the same ID, so the
 lookup finds at most one (asserted in the tracker's checker, which also compares the registered
 answer with a search of the tag table in every cycle). Every other access is indexed by a tag,
-a record or a list head. A request waits (``AWREADY``/``ARREADY`` low) only when
-``OUTSTANDING`` requests of its direction are in flight or when its ID holds no tag and no
-ordinary tag is free (``OUTSTANDING - EXCL_TAGS`` tags serve ordinary IDs).
+a record or a list head. An ordinary request waits (``AWREADY``/``ARREADY`` low) only when
+``OUTSTANDING`` requests of its direction are in flight: every ordinary tag in use holds at
+least one request in flight, so with fewer in flight a request whose ID holds no tag finds a
+free ordinary tag, and ``OUTSTANDING`` requests of as many distinct IDs are in flight each way.
+An exclusive request may also wait for its pair (exclusive pairs, below).
 
 Read records: for reads the tracker also keeps one record per outstanding read, linked into a
 per-tag list in issue order, with one free list of records. Per tag, registers hold the oldest
@@ -66,8 +72,9 @@ read is taken from that lookup (a bypass), so a one-beat read retiring right aft
 An append to a tag left with one read writes the next-read registers directly and takes
 priority over that lookup.
 
-Exclusive pairs: the top ``EXCL_TAGS`` tags of each direction (``dnb_cfg_pkg``, 2) are kept off
-both free lists. An exclusive read (``ARLOCK`` set) pins one of them to its ID and takes it as
+Exclusive pairs: the ``EXCL_TAGS`` tags of each direction above the ordinary ones
+(``dnb_cfg_pkg``, 2: tags ``OUTSTANDING`` and ``OUTSTANDING + 1``), the pins, are never on the
+free lists. An exclusive read (``ARLOCK`` set) pins one of them to its ID and takes it as
 its read tag; the same ID's exclusive write (``AWLOCK`` set) takes the same value as its write
 tag, so the partner's monitor sees one AXI ID for the pair. An ID reuses its pin for its next
 exclusive read (the pin held by an ID is found by comparing its ID with the ``EXCL_TAGS`` pins'
@@ -101,22 +108,21 @@ write tag: the partner's monitors only ever record exclusive reads under the pin
 requests already sent, since no later request of the direction is allocated while one waits in
 the register: an exclusive read of an ID that holds a pin (it waits only while its ID has reads
 outstanding on another tag), an exclusive write, and a request waiting for ``OUTSTANDING`` in
-flight or for a free ordinary tag; each ends with the partner's responses, or with the drain
-after a link loss.
+flight; each ends with the partner's responses, or with the drain after a link loss.
 
 The tracker is instantiated beside the two bridges (``dnb_d2d_top`` holds ``dnb_prot_tracker``,
 ``dnb_prot_tx`` and ``dnb_prot_rx``, joined by one ``dnb_trk_if`` with its ``tracker``,
-``tx_bridge`` and ``rx_bridge`` modports). Drain order (link loss): reads and writes are
-drained apart, each direction on a drain port of its own (``rd_drain_*``, ``wr_drain_*``) with
-a scan index of its own. A scan steps over its direction's tags, one tag per cycle while the
-indexed tag has nothing outstanding, and stays on a tag while it has; its port offers that
-tag's oldest request (a read with its remaining beats, or one write). A scan wraps, so a
-request allocated behind it (a new request while the link is down) is offered on a later
-pass; a full pass takes at most ``OUTSTANDING`` cycles plus the requests drained. Because the
-two ports are independent, a drained read whose beats the SoC does not take (``RREADY`` low)
-never holds back the ``SLVERR`` of a write, and a write whose ``B`` waits never holds back a
-read: an SoC that makes ``RREADY`` wait for ``BVALID`` (or ``BREADY`` for ``RVALID``), which
-AXI4 allows a manager, gets every drain answer, as outside a drain (RX bridge, response class).
+``tx_bridge`` and ``rx_bridge`` modports). Drain order (link loss): reads and writes are drained
+apart, each direction on a drain port of its own (``rd_drain_*``, ``wr_drain_*``) with a scan index
+of its own. A scan steps over its direction's tags, one tag per cycle while the indexed tag has
+nothing outstanding, and stays on a tag while it has; its port offers that tag's oldest request (a
+read with its remaining beats, or one write). A scan wraps, so a request allocated behind it (a new
+request while the link is down) is offered on a later pass; a full pass takes at most ``OUTSTANDING
++ EXCL_TAGS`` cycles plus the requests drained. Because the two ports are independent, a drained
+read whose beats the SoC does not take (``RREADY`` low) never holds back the ``SLVERR`` of a write,
+and a write whose ``B`` waits never holds back a read: an SoC that makes ``RREADY`` wait for
+``BVALID`` (or ``BREADY`` for ``RVALID``), which AXI4 allows a manager, gets every drain answer, as
+outside a drain (RX bridge, response class).
 
 Interface ``dnb_trk_if`` (``rtl/if``): allocation from the TX bridge, completion from the RX
 bridge, and the link-loss drain. Allocation is registered: the TX bridge hands a request

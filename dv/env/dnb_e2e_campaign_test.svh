@@ -78,9 +78,10 @@ class dnb_e2e_campaign_test #(
     return 1;
   endfunction
 
-  // Random SoC behaviour that AXI permits, per die.
+  // Random SoC behaviour that AXI permits, per die; IDs 1 to min(OUTSTANDING - 2, 8), the range
+  // the campaign's seeds were drawn with.
   function void pick_soc();
-    int unsigned ids = outstanding - dnb_cfg_pkg::EXCL_TAGS;
+    int unsigned ids = outstanding - 2;
     if (ids > 8) ids = 8;
     for (int d = 0; d < 2; d++) begin
       env.mgr_knobs[d].id_count = $urandom_range(ids, 1);

@@ -46,17 +46,16 @@ class dnb_e2e_drop_test #(
   endfunction
 
   // Die A's SoC issues n writes and n reads of 4 beats each, and the test checks that all of
-  // them are outstanding at die A, unanswered. IDs 0 .. ids-1 in turn, with ids at most the
-  // tags that serve ordinary IDs (OUTSTANDING - EXCL_TAGS, protocol section: a request whose
-  // ID finds no tag waits in the port's input register, taken by the handshake but not
-  // tracked), so that every request is allocated.
+  // them are outstanding at die A, unanswered. IDs 0 .. ids-1 in turn, with ids at most
+  // OUTSTANDING (the tags that serve ordinary IDs, protocol section, ID remap), so that every
+  // request is allocated.
   task fill(int unsigned n, input int unsigned max_cycles = 50000);
     int unsigned waited = 0;
     int unsigned wr0 = env.sb[0].model.n_wr;
     int unsigned rd0 = env.sb[0].model.n_rd;
     int unsigned b0 = env.sb[0].model.n_b;
     int unsigned r0 = env.sb[0].model.n_r;
-    int unsigned ids = outstanding - dnb_cfg_pkg::EXCL_TAGS;
+    int unsigned ids = outstanding;
     int unsigned held_wr;
     int unsigned held_rd;
     string how;

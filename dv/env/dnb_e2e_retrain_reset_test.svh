@@ -38,7 +38,7 @@ class dnb_e2e_retrain_reset_test #(
   // in turn) and waits until die A's port has taken all of them and die B's SoC holds them.
   task fill_kind(bit write, int unsigned n, int unsigned max_cycles = 50000);
     int unsigned waited = 0;
-    int unsigned ids = outstanding - dnb_cfg_pkg::EXCL_TAGS;
+    int unsigned ids = outstanding;
     int unsigned held_wr;
     int unsigned held_rd;
     int unsigned held_wr0;

@@ -119,15 +119,23 @@ package dnb_cfg_pkg;
   endfunction
 
   // Tags of each direction kept for exclusive pairs (an exclusive read and its write take the
-  // same tag value); the other OUTSTANDING - EXCL_TAGS tags serve ordinary IDs.
+  // same tag value), besides the OUTSTANDING tags that serve ordinary IDs: tags 0 to
+  // OUTSTANDING-1 are ordinary, OUTSTANDING to OUTSTANDING+EXCL_TAGS-1 the pins.
   localparam int unsigned EXCL_TAGS = 2;
 
   // AXI clock cycles an exclusive read of an ID without a pin may wait for one in the tracker's
   // request register; after them it is sent as an ordinary read (ARLOCK 0, answered OKAY).
   localparam int unsigned EXCL_WAIT = 1024;
 
+  // Tags of each direction: OUTSTANDING ordinary ones and EXCL_TAGS pins, so that OUTSTANDING
+  // requests of distinct IDs are in flight each way.
+  function automatic int unsigned tag_count(dnb_cfg_t c);
+    return c.OUTSTANDING + EXCL_TAGS;
+  endfunction
+
+  // Width of a tag: the manager port's AXI ID and the low bits of a header's 8-bit tag field.
   function automatic int unsigned tag_bits(dnb_cfg_t c);
-    return $clog2(c.OUTSTANDING);
+    return $clog2(tag_count(c));
   endfunction
 
   function automatic int unsigned strb_slots(dnb_cfg_t c);

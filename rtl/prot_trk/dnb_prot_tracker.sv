@@ -1,15 +1,17 @@
 // dnb_prot_tracker: ID remap of the protocol layer (AXI clock domain), writes and reads apart.
 //
 // Function: per direction, per tag {original ID, outstanding count} and a free list of tags (a
-//   circular buffer reset to the ordinary tags). A request whose ID holds a tag takes it (same
-//   ID, same tag, so the partner keeps their order); otherwise it takes the free list's head.
-//   The ID lookup compares the loaded ID with the N tags' IDs when the request is loaded and
-//   keeps the answer current while it waits. Reads keep one record per outstanding read, linked
-//   per tag in issue order; per tag the oldest read's remaining beats and last flag and the
-//   next read's record and beats are registers, so rd_beat needs one lookup by tag. Exclusive
-//   pairs: the top EXCL_TAGS tags stay off the free lists; an exclusive read pins one to its ID
-//   and the ID's exclusive write takes the same value. An exclusive read of an ID without a pin
-//   not allocated within EXCL_WAIT cycles is allocated as an ordinary read (rd_alloc_excl low).
+//   circular buffer reset to the OUTSTANDING ordinary tags). A request whose ID holds a tag
+//   takes it (same ID, same tag, so the partner keeps their order); otherwise it takes the free
+//   list's head, so OUTSTANDING requests of distinct IDs are in flight each way. The ID lookup
+//   compares the loaded ID with the tags' IDs when the request is loaded and keeps the answer
+//   current while it waits. Reads keep one record per outstanding read, linked per tag in issue
+//   order; per tag the oldest read's remaining beats and last flag and the next read's record
+//   and beats are registers, so rd_beat needs one lookup by tag. Exclusive pairs: EXCL_TAGS
+//   more tags above the ordinary ones, never on the free lists; an exclusive read pins one to
+//   its ID and the ID's exclusive write takes the same value. An exclusive read of an ID
+//   without a pin not allocated within EXCL_WAIT cycles is allocated as an ordinary read
+//   (rd_alloc_excl low).
 // Drain: per direction a scan index steps over the tags and stays on a tag with requests
 //   outstanding; rd_drain_* offers the tag's oldest read with its remaining beats, wr_drain_*
 //   one write, and their ready retires it. The two scans are independent, so a read whose
@@ -32,15 +34,17 @@ module dnb_prot_tracker #(
 );
   import dnb_cfg_pkg::*;
 
-  localparam int unsigned N = CFG.OUTSTANDING;
+  localparam int unsigned N = CFG.OUTSTANDING;  // requests, records and ordinary tags
+  localparam int unsigned NTG = tag_count(CFG);  // ordinary tags and pins
   localparam int unsigned TW = tag_bits(CFG);
+  localparam int unsigned RW = $clog2(N);  // record index
+  localparam int unsigned FW = RW + 1;  // free list pointer: index and wrap bit
   localparam int unsigned IDW = CFG.AXI_ID_BITS;
   localparam int unsigned CW = $clog2(N + 1);
   localparam int unsigned BeatBits = 9;
   localparam int unsigned TotBits = 8;
   localparam int unsigned XT = EXCL_TAGS;  // tags reserved for exclusive pairs
   localparam int unsigned XB = (XT > 1) ? $clog2(XT) : 1;
-  localparam int unsigned NT = N - XT;  // tags on the free lists
   localparam int unsigned XWAIT = EXCL_WAIT;  // cycles an unpinned exclusive read waits
   localparam int unsigned XWB = $clog2(XWAIT + 1);
 
@@ -50,8 +54,11 @@ module dnb_prot_tracker #(
   if ((N < 2) || ((N & (N - 1)) != 0)) begin : g_chk_pow2
     $error("dnb_prot_tracker: OUTSTANDING must be a power of two, at least 2");
   end
-  if (N < 2 * XT) begin : g_chk_excl
-    $error("dnb_prot_tracker: OUTSTANDING below twice the exclusive tags");
+  if (XT < 1) begin : g_chk_excl
+    $error("dnb_prot_tracker: EXCL_TAGS must be at least 1");
+  end
+  if (NTG != N + XT) begin : g_chk_tags
+    $error("dnb_prot_tracker: tag_count must be OUTSTANDING + EXCL_TAGS");
   end
   if (XWAIT < 1) begin : g_chk_xwait
     $error("dnb_prot_tracker: EXCL_WAIT must be at least one cycle");
@@ -61,10 +68,10 @@ module dnb_prot_tracker #(
   end
 
   // Lowest set bit of a vector of at most one set bit, as an index (zero when none is set).
-  function automatic logic [TW-1:0] tag_of(logic [N-1:0] v);
+  function automatic logic [TW-1:0] tag_of(logic [NTG-1:0] v);
     logic [TW-1:0] t;
     t = '0;
-    for (int unsigned i = 0; i < N; i++) begin
+    for (int unsigned i = 0; i < NTG; i++) begin
       if (v[i]) begin
         t = t | TW'(i);
       end
@@ -73,11 +80,16 @@ module dnb_prot_tracker #(
   endfunction
 
   function automatic logic [TW-1:0] x_tag(logic [XB-1:0] x);
-    return TW'(NT) + TW'(x);
+    return TW'(N) + TW'(x);
   endfunction
 
   function automatic logic is_x_tag(logic [TW-1:0] t);
-    return t >= TW'(NT);
+    return t >= TW'(N);
+  endfunction
+
+  // Next tag of a drain scan, wrapping after the last pin.
+  function automatic logic [TW-1:0] scan_next(logic [TW-1:0] t);
+    return (t == TW'(NTG - 1)) ? '0 : t + TW'(1);
   endfunction
 
   // Drain scans: one tag index per direction ---------------------------------------------------
@@ -194,14 +206,15 @@ module dnb_prot_tracker #(
   // Exclusive pairs ---------------------------------------------------------------------------
   // The partner's exclusive monitor pairs an exclusive read and write by their AXI ID, which is
   // the tag, so an ID's exclusive read and exclusive write must carry the same tag value. The
-  // top XT tags (N-XT .. N-1) are kept off both free lists; an exclusive read pins one of them
-  // to its ID (x_v_q, x_owner_q; an ID owns at most one pin) and takes it as read tag, and the
-  // ID's exclusive write takes the same value as write tag. A pin is reused by its ID's next
-  // exclusive read; another ID's exclusive read takes a pin that is free, or whose pair is done
-  // (exclusive write allocated) and idle (nothing outstanding on the tag either way), else any
-  // idle pin (the earlier owner's exclusive write then takes an ordinary tag and fails at the
-  // monitor, which AXI allows). An exclusive request waits while its ID has requests of the
-  // same direction outstanding on another tag, so same-ID order holds at the partner.
+  // XT tags above the ordinary ones (N .. N+XT-1) are never on the free lists; an exclusive read
+  // pins one of them to its ID (x_v_q, x_owner_q; an ID owns at most one pin) and takes it as
+  // read tag, and the ID's exclusive write takes the same value as write tag. A pin is reused by
+  // its ID's next exclusive read; another ID's exclusive read takes a pin that is free, or whose
+  // pair is done (exclusive write allocated) and idle (nothing outstanding on the tag either
+  // way), else any idle pin (the earlier owner's exclusive write then takes an ordinary tag and
+  // fails at the monitor, which AXI allows). An exclusive request waits while its ID has
+  // requests of the same direction outstanding on another tag, so same-ID order holds at the
+  // partner.
   logic [XT-1:0]          x_v_q;
   logic [XT-1:0][IDW-1:0] x_owner_q;
   logic [XT-1:0]          x_wrote_q;  // the pin's exclusive write has been allocated
@@ -247,11 +260,12 @@ module dnb_prot_tracker #(
   assign wr_x_have = wq_lock_q && (|wr_x_own);
 
   // Write side -----------------------------------------------------------------------------
-  logic [      N-1:0][IDW-1:0] wr_id_q;  // per tag: original ID, valid while its count is not 0
-  logic [      N-1:0][ CW-1:0] wr_cnt_q;
-  logic [      N-1:0][ TW-1:0] wr_free_q;  // free list of tags
-  logic [     TW-1:0]          wr_free_rd_q;
-  logic [     TW-1:0]          wr_free_wr_q;
+  logic [    NTG-1:0][IDW-1:0] wr_id_q;  // per tag: original ID, valid while its count is not 0
+  logic [    NTG-1:0][ CW-1:0] wr_cnt_q;
+  logic [      N-1:0][ TW-1:0] wr_free_q;  // free list of the ordinary tags
+  logic [     FW-1:0]          wr_free_rd_q;
+  logic [     FW-1:0]          wr_free_wr_q;
+  logic [     TW-1:0]          wr_free_head;  // the tag a new ID takes
   logic [TotBits-1:0]          wr_total_q;
   logic                        wr_hit;
   logic [     TW-1:0]          wr_tag;
@@ -260,10 +274,11 @@ module dnb_prot_tracker #(
   logic [     TW-1:0]          wr_retire_tag;
   logic                        wr_release;  // the retiring tag becomes free
   logic                        wr_push;  // and goes back on the free list
-  logic [      N-1:0]          wr_ld_match;  // tags in use by the loaded ID, kept this cycle
+  logic [    NTG-1:0]          wr_ld_match;  // tags in use by the loaded ID, kept this cycle
 
   assign wr_hit = wq_hit_q;
-  assign wr_tag = wr_x_have ? x_tag(wr_x_idx) : wr_hit ? wq_hit_tag_q : wr_free_q[wr_free_rd_q];
+  assign wr_free_head = wr_free_q[wr_free_rd_q[RW-1:0]];
+  assign wr_tag = wr_x_have ? x_tag(wr_x_idx) : wr_hit ? wq_hit_tag_q : wr_free_head;
   // Fewer than N writes outstanding, and the ID holds a tag or a free tag exists; an exclusive
   // write with a pin waits until its ID has no write on another tag.
   always_comb begin
@@ -293,7 +308,7 @@ module dnb_prot_tracker #(
   // Lookup of the write being loaded: a tag in use holds its ID and is not released in this
   // cycle, or the write allocated in this cycle has the same ID (back to back: its tag, which
   // the tag table shows from the next cycle only).
-  for (genvar t = 0; t < N; t++) begin : g_wr_match
+  for (genvar t = 0; t < NTG; t++) begin : g_wr_match
     assign wr_ld_match[t] = (wr_cnt_q[t] != '0) && (wr_id_q[t] == trk.wr_alloc_id) &&
                             !(wr_release && (wr_retire_tag == TW'(t)));
   end
@@ -305,7 +320,7 @@ module dnb_prot_tracker #(
       wr_cnt_q   <= '0;
       wr_total_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned i = 0; i < NTG; i++) begin
         wr_cnt_q[i] <= wr_cnt_q[i] + CW'(wr_alloc && (wr_tag == TW'(i)))
                                    - CW'(wr_retire && (wr_retire_tag == TW'(i)));
       end
@@ -319,31 +334,33 @@ module dnb_prot_tracker #(
     end
   end
 
-  // Free list: pop on a new tag, push on a release (never more than N tags in it).
+  // Free list: pop on a new tag, push on a release. It holds the N ordinary tags at most, so
+  // the pointers carry a wrap bit: equal pointers are an empty list, a full one differs in it.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wr_free_rd_q <= '0;
-      wr_free_wr_q <= TW'(NT);
+      wr_free_wr_q <= FW'(N);
       for (int unsigned i = 0; i < N; i++) begin
         wr_free_q[i] <= TW'(i);
       end
     end else begin
       if (wr_alloc_new && !wr_x_have) begin
-        wr_free_rd_q <= wr_free_rd_q + TW'(1);
+        wr_free_rd_q <= wr_free_rd_q + FW'(1);
       end
       if (wr_push) begin
-        wr_free_q[wr_free_wr_q] <= wr_retire_tag;
-        wr_free_wr_q            <= wr_free_wr_q + TW'(1);
+        wr_free_q[wr_free_wr_q[RW-1:0]] <= wr_retire_tag;
+        wr_free_wr_q                    <= wr_free_wr_q + FW'(1);
       end
     end
   end
 
   // Read side: tags ------------------------------------------------------------------------
-  logic [      N-1:0][IDW-1:0] rd_id_q;  // per tag: original ID, valid while its count is not 0
-  logic [      N-1:0][ CW-1:0] rd_cnt_q;
-  logic [      N-1:0][ TW-1:0] rd_free_q;  // free list of tags
-  logic [     TW-1:0]          rd_free_rd_q;
-  logic [     TW-1:0]          rd_free_wr_q;
+  logic [    NTG-1:0][IDW-1:0] rd_id_q;  // per tag: original ID, valid while its count is not 0
+  logic [    NTG-1:0][ CW-1:0] rd_cnt_q;
+  logic [      N-1:0][ TW-1:0] rd_free_q;  // free list of the ordinary tags
+  logic [     FW-1:0]          rd_free_rd_q;
+  logic [     FW-1:0]          rd_free_wr_q;
+  logic [     TW-1:0]          rd_free_head;
   logic [TotBits-1:0]          rd_total_q;
   logic                        rd_hit;
   logic [     TW-1:0]          rd_tag;
@@ -354,8 +371,8 @@ module dnb_prot_tracker #(
   logic                        rd_release;  // and the tag becomes free
   logic                        rd_push;  // and goes back on the free list
   logic                        rd_list_empty;  // the tag's list empties in this cycle
-  logic [      N-1:0]          rd_ld_match;
-  logic [      N-1:0]          rd_cnt_one;  // per tag: one read outstanding
+  logic [    NTG-1:0]          rd_ld_match;
+  logic [    NTG-1:0]          rd_cnt_one;  // per tag: one read outstanding
 
   assign rd_hit = rq_hit_q;
   // A read whose ID holds a pin waits only for its ID's reads already sent, so only a read
@@ -366,7 +383,8 @@ module dnb_prot_tracker #(
   assign rd_x_idx = rd_x_have ? rd_x_held : x_pick;
   // An exclusive read uses its ID's pin or claims one, once its ID has no read on another tag.
   assign rd_x_ok = (rd_x_have || x_any) && (!rd_hit || (rq_hit_tag_q == x_tag(rd_x_idx)));
-  assign rd_tag = rd_excl ? x_tag(rd_x_idx) : rd_hit ? rq_hit_tag_q : rd_free_q[rd_free_rd_q];
+  assign rd_free_head = rd_free_q[rd_free_rd_q[RW-1:0]];
+  assign rd_tag = rd_excl ? x_tag(rd_x_idx) : rd_hit ? rq_hit_tag_q : rd_free_head;
   // Fewer than N reads outstanding (so a record is free), and the ID holds a tag or a tag is
   // free (for an exclusive read: a pin is usable).
   always_comb begin
@@ -385,7 +403,7 @@ module dnb_prot_tracker #(
   assign rd_alloc = rq_v_q && rd_ok;
   assign rd_alloc_new = rd_alloc && !rd_hit;
 
-  for (genvar t = 0; t < N; t++) begin : g_rd_cnt_one
+  for (genvar t = 0; t < NTG; t++) begin : g_rd_cnt_one
     assign rd_cnt_one[t] = (rd_cnt_q[t] == CW'(1));
   end
 
@@ -397,7 +415,7 @@ module dnb_prot_tracker #(
   assign rd_push = rd_release && !is_x_tag(rd_step_tag);
   assign rd_hit_lost = rd_release && (rd_step_tag == rq_hit_tag_q);
 
-  for (genvar t = 0; t < N; t++) begin : g_rd_match
+  for (genvar t = 0; t < NTG; t++) begin : g_rd_match
     assign rd_ld_match[t] = (rd_cnt_q[t] != '0) && (rd_id_q[t] == trk.rd_alloc_id) &&
                             !(rd_release && (rd_step_tag == TW'(t)));
   end
@@ -411,7 +429,7 @@ module dnb_prot_tracker #(
       rd_cnt_q   <= '0;
       rd_total_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned i = 0; i < NTG; i++) begin
         rd_cnt_q[i] <= rd_cnt_q[i] + CW'(rd_alloc && (rd_tag == TW'(i)))
                                    - CW'(rd_retire && (rd_step_tag == TW'(i)));
       end
@@ -428,17 +446,17 @@ module dnb_prot_tracker #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rd_free_rd_q <= '0;
-      rd_free_wr_q <= TW'(NT);
+      rd_free_wr_q <= FW'(N);
       for (int unsigned i = 0; i < N; i++) begin
         rd_free_q[i] <= TW'(i);
       end
     end else begin
       if (rd_alloc_new && !rd_excl) begin
-        rd_free_rd_q <= rd_free_rd_q + TW'(1);
+        rd_free_rd_q <= rd_free_rd_q + FW'(1);
       end
       if (rd_push) begin
-        rd_free_q[rd_free_wr_q] <= rd_step_tag;
-        rd_free_wr_q            <= rd_free_wr_q + TW'(1);
+        rd_free_q[rd_free_wr_q[RW-1:0]] <= rd_step_tag;
+        rd_free_wr_q                    <= rd_free_wr_q + FW'(1);
       end
     end
   end
@@ -453,26 +471,26 @@ module dnb_prot_tracker #(
   // retirements of one tag in consecutive cycles see the right next read. An append to a tag
   // left with one read writes sec directly and takes priority over that lookup, which then
   // reads a link that is not yet written.
-  logic [       N-1:0][      TW-1:0] rec_free_q;  // free list of records
-  logic [      TW-1:0]               rec_free_rd_q;
-  logic [      TW-1:0]               rec_free_wr_q;
-  logic [       N-1:0][      TW-1:0] rec_next_q;  // per record: the next read's record
+  logic [       N-1:0][      RW-1:0] rec_free_q;  // free list of records
+  logic [      RW-1:0]               rec_free_rd_q;
+  logic [      RW-1:0]               rec_free_wr_q;
+  logic [       N-1:0][      RW-1:0] rec_next_q;  // per record: the next read's record
   logic [       N-1:0][BeatBits-1:0] rec_next_beats_q;  // per record: the next read's beats
-  logic [       N-1:0][      TW-1:0] head_rec_q;
-  logic [       N-1:0][BeatBits-1:0] head_rem_q;
-  logic [       N-1:0]               head_last_q;
-  logic [       N-1:0][      TW-1:0] sec_rec_q;
-  logic [       N-1:0][BeatBits-1:0] sec_beats_q;
-  logic [       N-1:0][      TW-1:0] tail_q;  // per tag: newest read's record
+  logic [     NTG-1:0][      RW-1:0] head_rec_q;
+  logic [     NTG-1:0][BeatBits-1:0] head_rem_q;
+  logic [     NTG-1:0]               head_last_q;
+  logic [     NTG-1:0][      RW-1:0] sec_rec_q;
+  logic [     NTG-1:0][BeatBits-1:0] sec_beats_q;
+  logic [     NTG-1:0][      RW-1:0] tail_q;  // per tag: newest read's record
   logic                              ref_v_q;  // a head retired last cycle, its tag kept reads
   logic [      TW-1:0]               ref_tag_q;
-  logic [      TW-1:0]               ref_rec_q;  // the new head's record
-  logic [      TW-1:0]               ref_next_rec;  // the read after the new head
+  logic [      RW-1:0]               ref_rec_q;  // the new head's record
+  logic [      RW-1:0]               ref_next_rec;  // the read after the new head
   logic [BeatBits-1:0]               ref_next_beats;
-  logic [       N-1:0][      TW-1:0] sec_rec;  // per tag: next read, with the bypass
-  logic [       N-1:0][BeatBits-1:0] sec_beats;
-  logic [      TW-1:0]               rec_new;
-  logic [      TW-1:0]               ret_rec;  // record of the retiring read
+  logic [     NTG-1:0][      RW-1:0] sec_rec;  // per tag: next read, with the bypass
+  logic [     NTG-1:0][BeatBits-1:0] sec_beats;
+  logic [      RW-1:0]               rec_new;
+  logic [      RW-1:0]               ret_rec;  // record of the retiring read
   logic [BeatBits-1:0]               alloc_beats;
   logic                              alloc_last;
   logic                              alloc_head;  // the read allocated becomes its tag's head
@@ -495,7 +513,7 @@ module dnb_prot_tracker #(
 
   assign trk.rd_beat_last = head_last_q[trk.rd_beat_tag];
 
-  for (genvar t = 0; t < N; t++) begin : g_sec
+  for (genvar t = 0; t < NTG; t++) begin : g_sec
     assign sec_rec[t]   = (ref_v_q && (ref_tag_q == TW'(t))) ? ref_next_rec : sec_rec_q[t];
     assign sec_beats[t] = (ref_v_q && (ref_tag_q == TW'(t))) ? ref_next_beats : sec_beats_q[t];
   end
@@ -506,15 +524,15 @@ module dnb_prot_tracker #(
       rec_free_rd_q <= '0;
       rec_free_wr_q <= '0;
       for (int unsigned i = 0; i < N; i++) begin
-        rec_free_q[i] <= TW'(i);
+        rec_free_q[i] <= RW'(i);
       end
     end else begin
       if (rd_alloc) begin
-        rec_free_rd_q <= rec_free_rd_q + TW'(1);
+        rec_free_rd_q <= rec_free_rd_q + RW'(1);
       end
       if (rd_retire) begin
         rec_free_q[rec_free_wr_q] <= ret_rec;
-        rec_free_wr_q             <= rec_free_wr_q + TW'(1);
+        rec_free_wr_q             <= rec_free_wr_q + RW'(1);
       end
     end
   end
@@ -544,7 +562,7 @@ module dnb_prot_tracker #(
   end
 
   // Per-tag head, next read and tail.
-  for (genvar t = 0; t < N; t++) begin : g_tag
+  for (genvar t = 0; t < NTG; t++) begin : g_tag
     logic alloc_t;
     logic step_t;
     logic retire_t;
@@ -588,7 +606,7 @@ module dnb_prot_tracker #(
   // Pin choice ------------------------------------------------------------------------------
   for (genvar x = 0; x < XT; x++) begin : g_x
     // A pin whose owner's exclusive write is offered in this cycle is not idle either.
-    assign x_idle[x]  = (rd_cnt_q[NT+x] == '0) && (wr_cnt_q[NT+x] == '0) &&
+    assign x_idle[x]  = (rd_cnt_q[N+x] == '0) && (wr_cnt_q[N+x] == '0) &&
                         !(wq_v_q && wr_x_have && (wr_x_idx == XB'(x)));
     assign x_free[x] = !x_v_q[x] || (x_wrote_q[x] && x_idle[x]);
     assign x_spare[x] = x_idle[x];
@@ -652,8 +670,8 @@ module dnb_prot_tracker #(
       rd_scan_q <= '0;
       wr_scan_q <= '0;
     end else begin
-      if (!trk.rd_drain_valid) rd_scan_q <= rd_scan_q + TW'(1);
-      if (!trk.wr_drain_valid) wr_scan_q <= wr_scan_q + TW'(1);
+      if (!trk.rd_drain_valid) rd_scan_q <= scan_next(rd_scan_q);
+      if (!trk.wr_drain_valid) wr_scan_q <= scan_next(wr_scan_q);
     end
   end
 

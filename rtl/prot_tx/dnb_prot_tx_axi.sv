@@ -69,6 +69,9 @@ module dnb_prot_tx_axi #(
   if (ADW > 48) begin : g_chk_addr
     $error("dnb_prot_tx_axi: AXI_ADDR_BITS above the 48-bit AW field");
   end
+  if (TW > 8) begin : g_chk_tag
+    $error("dnb_prot_tx_axi: TAG_BITS above the 8-bit tag field of the AW and AR headers");
+  end
   if (AL > STRB_ADDR_BITS) begin : g_chk_strb_addr
     $error("dnb_prot_tx_axi: data width above the strobe information's address bits");
   end

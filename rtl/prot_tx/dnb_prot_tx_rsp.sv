@@ -181,28 +181,29 @@ module dnb_prot_tx_rsp #(
   // responses dropped because live was low, the partner's read would never get its beats and
   // the next response of the same tag would complete it with another read's data.
   localparam int unsigned N = CFG.OUTSTANDING;
+  localparam int unsigned NTG = tag_count(CFG);  // tags the partner's tracker uses
   // Up to OUTSTANDING stale requests of a tag and as many new ones after the link is back.
   localparam int unsigned OwBits = $clog2(2 * N + 1);
 
-  logic [N-1:0][OwBits-1:0] wr_owed_q;
-  logic [N-1:0][OwBits-1:0] wr_stale_q;
-  logic [N-1:0][OwBits-1:0] rd_owed_q;
-  logic [N-1:0][OwBits-1:0] rd_stale_q;
-  logic [N-1:0][OwBits-1:0] wr_owed_next;
-  logic [N-1:0][OwBits-1:0] rd_owed_next;
-  logic                     b_stale;  // the B offered answers a stale request
-  logic                     r_stale;  // the R message offered belongs to a stale read
-  logic                     b_done;  // a B leaves the sender
-  logic                     r_done;  // an R message with the read's last beat leaves
-  logic                     b_drop;
-  logic                     r_drop;
-  logic                     b_dead;  // the B leaving is dropped
-  logic                     msg_drop;  // the R message leaving the sender is dropped
+  logic [NTG-1:0][OwBits-1:0] wr_owed_q;
+  logic [NTG-1:0][OwBits-1:0] wr_stale_q;
+  logic [NTG-1:0][OwBits-1:0] rd_owed_q;
+  logic [NTG-1:0][OwBits-1:0] rd_stale_q;
+  logic [NTG-1:0][OwBits-1:0] wr_owed_next;
+  logic [NTG-1:0][OwBits-1:0] rd_owed_next;
+  logic                       b_stale;  // the B offered answers a stale request
+  logic                       r_stale;  // the R message offered belongs to a stale read
+  logic                       b_done;  // a B leaves the sender
+  logic                       r_done;  // an R message with the read's last beat leaves
+  logic                       b_drop;
+  logic                       r_drop;
+  logic                       b_dead;  // the B leaving is dropped
+  logic                       msg_drop;  // the R message leaving the sender is dropped
 
   assign b_stale = (wr_stale_q[b_q.tag] != '0);
   assign r_stale = (rd_stale_q[d_tag] != '0);
 
-  for (genvar t = 0; t < N; t++) begin : g_owed
+  for (genvar t = 0; t < NTG; t++) begin : g_owed
     assign wr_owed_next[t] = wr_owed_q[t] + OwBits'(mgr_aw_i && (mgr_aw_tag_i == TW'(t)))
                              - OwBits'(b_done && (b_q.tag == TW'(t)));
     assign rd_owed_next[t] = rd_owed_q[t] + OwBits'(mgr_ar_i && (mgr_ar_tag_i == TW'(t)))

@@ -11,6 +11,7 @@
 module dnb_prot_tracker_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned N = CFG.OUTSTANDING,
+    localparam int unsigned NTG = dnb_cfg_pkg::tag_count(CFG),
     localparam int unsigned TW = dnb_cfg_pkg::tag_bits(CFG),
     localparam int unsigned IDW = CFG.AXI_ID_BITS,
     localparam int unsigned CW = $clog2(N + 1)
@@ -28,8 +29,8 @@ module dnb_prot_tracker_chk #(
     input logic [ TW-1:0]          wr_retire_tag,
     input logic                    wr_done,
     input logic                    drain_wr_take,
-    input logic [  N-1:0][IDW-1:0] wr_id_q,
-    input logic [  N-1:0][ CW-1:0] wr_cnt_q,
+    input logic [NTG-1:0][IDW-1:0] wr_id_q,
+    input logic [NTG-1:0][ CW-1:0] wr_cnt_q,
     input logic [    7:0]          wr_total_q,
     // Read side
     input logic                    rq_v_q,
@@ -42,8 +43,8 @@ module dnb_prot_tracker_chk #(
     input logic [ TW-1:0]          rd_step_tag,
     input logic                    rd_beat,
     input logic                    drain_rd_take,
-    input logic [  N-1:0][IDW-1:0] rd_id_q,
-    input logic [  N-1:0][ CW-1:0] rd_cnt_q,
+    input logic [NTG-1:0][IDW-1:0] rd_id_q,
+    input logic [NTG-1:0][ CW-1:0] rd_cnt_q,
     input logic [    7:0]          rd_total_q
 );
 
@@ -57,7 +58,7 @@ module dnb_prot_tracker_chk #(
     rd_sum  = 0;
     wr_used = 0;
     rd_used = 0;
-    for (int unsigned i = 0; i < N; i++) begin
+    for (int unsigned i = 0; i < NTG; i++) begin
       wr_sum += int'(wr_cnt_q[i]);
       rd_sum += int'(rd_cnt_q[i]);
       wr_used += int'(wr_cnt_q[i] != '0);
@@ -102,8 +103,8 @@ module dnb_prot_tracker_chk #(
     rd_found = 0;
     wr_found_tag = 0;
     rd_found_tag = 0;
-    for (int unsigned t = 0; t < N; t++) begin
-      for (int unsigned u = t + 1; u < N; u++) begin
+    for (int unsigned t = 0; t < NTG; t++) begin
+      for (int unsigned u = t + 1; u < NTG; u++) begin
         wr_dup += int'((wr_cnt_q[t] != '0) && (wr_cnt_q[u] != '0) && (wr_id_q[t] == wr_id_q[u]));
         rd_dup += int'((rd_cnt_q[t] != '0) && (rd_cnt_q[u] != '0) && (rd_id_q[t] == rd_id_q[u]));
       end

@@ -14,7 +14,9 @@
 module dnb_prot_tracker_pin_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned N = CFG.OUTSTANDING,
+    localparam int unsigned NTG = dnb_cfg_pkg::tag_count(CFG),
     localparam int unsigned TW = dnb_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned FW = $clog2(N) + 1,
     localparam int unsigned IDW = CFG.AXI_ID_BITS,
     localparam int unsigned CW = $clog2(N + 1),
     localparam int unsigned XT = dnb_cfg_pkg::EXCL_TAGS,
@@ -27,16 +29,16 @@ module dnb_prot_tracker_pin_chk #(
     input logic [ TW-1:0]          wr_pop_tag,
     input logic                    wr_push,
     input logic [ TW-1:0]          wr_push_tag,
-    input logic [ TW-1:0]          wr_free_rd_q,
-    input logic [ TW-1:0]          wr_free_wr_q,
-    input logic [  N-1:0][ CW-1:0] wr_cnt_q,
+    input logic [ FW-1:0]          wr_free_rd_q,
+    input logic [ FW-1:0]          wr_free_wr_q,
+    input logic [NTG-1:0][ CW-1:0] wr_cnt_q,
     input logic                    rd_pop,
     input logic [ TW-1:0]          rd_pop_tag,
     input logic                    rd_push,
     input logic [ TW-1:0]          rd_push_tag,
-    input logic [ TW-1:0]          rd_free_rd_q,
-    input logic [ TW-1:0]          rd_free_wr_q,
-    input logic [  N-1:0][ CW-1:0] rd_cnt_q,
+    input logic [ FW-1:0]          rd_free_rd_q,
+    input logic [ FW-1:0]          rd_free_wr_q,
+    input logic [NTG-1:0][ CW-1:0] rd_cnt_q,
     // Pins
     input logic [ XT-1:0]          x_v_q,
     input logic [ XT-1:0][IDW-1:0] x_owner_q,
@@ -50,13 +52,12 @@ module dnb_prot_tracker_pin_chk #(
     input logic                    rd_alloc,
     input logic [ TW-1:0]          rd_tag
 );
-  localparam int unsigned NT = N - XT;
-
+  // Tags 0 to N-1 are ordinary (on the free lists when idle), N to N+XT-1 the pins.
   // Free-list sets ------------------------------------------------------------------------------
-  logic [N-1:0] wr_on_q;
-  logic [N-1:0] rd_on_q;
+  logic [NTG-1:0] wr_on_q;
+  logic [NTG-1:0] rd_on_q;
   // The model starts at the first reset: before it the free lists hold random power-up values.
-  logic         reset_seen;
+  logic           reset_seen;
 
   initial begin
     reset_seen = 1'b0;
@@ -68,9 +69,9 @@ module dnb_prot_tracker_pin_chk #(
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      for (int unsigned t = 0; t < N; t++) begin
-        wr_on_q[t] <= (t < NT);
-        rd_on_q[t] <= (t < NT);
+      for (int unsigned t = 0; t < NTG; t++) begin
+        wr_on_q[t] <= (t < N);
+        rd_on_q[t] <= (t < N);
       end
     end else if (reset_seen) begin
       if (wr_pop) begin
@@ -102,7 +103,7 @@ module dnb_prot_tracker_pin_chk #(
   always_comb begin
     wr_on_n = 0;
     rd_on_n = 0;
-    for (int unsigned t = 0; t < N; t++) begin
+    for (int unsigned t = 0; t < NTG; t++) begin
       wr_on_n += int'(wr_on_q[t]);
       rd_on_n += int'(rd_on_q[t]);
     end
@@ -110,28 +111,28 @@ module dnb_prot_tracker_pin_chk #(
 
   a_wr_list_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_on_n == int'(TW'(wr_free_wr_q - wr_free_rd_q)))
+    wr_on_n == int'(FW'(wr_free_wr_q - wr_free_rd_q)))
   else
     $error(
         "dnb_prot_tracker: write free list holds %0d entries, %0d distinct free tags",
-        TW'(wr_free_wr_q - wr_free_rd_q),
+        FW'(wr_free_wr_q - wr_free_rd_q),
         wr_on_n
     );
 
   a_rd_list_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_on_n == int'(TW'(rd_free_wr_q - rd_free_rd_q)))
+    rd_on_n == int'(FW'(rd_free_wr_q - rd_free_rd_q)))
   else
     $error(
         "dnb_prot_tracker: read free list holds %0d entries, %0d distinct free tags",
-        TW'(rd_free_wr_q - rd_free_rd_q),
+        FW'(rd_free_wr_q - rd_free_rd_q),
         rd_on_n
     );
 
-  for (genvar t = 0; t < N; t++) begin : g_tag
+  for (genvar t = 0; t < NTG; t++) begin : g_tag
     a_wr_free_iff_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_on_q[t] == ((t < NT) && (wr_cnt_q[t] == '0)))
+      wr_on_q[t] == ((t < N) && (wr_cnt_q[t] == '0)))
     else
       $error(
           "dnb_prot_tracker: write tag %0d on the free list %0b with %0d outstanding",
@@ -142,7 +143,7 @@ module dnb_prot_tracker_pin_chk #(
 
     a_rd_free_iff_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_on_q[t] == ((t < NT) && (rd_cnt_q[t] == '0)))
+      rd_on_q[t] == ((t < N) && (rd_cnt_q[t] == '0)))
     else
       $error(
           "dnb_prot_tracker: read tag %0d on the free list %0b with %0d outstanding",
@@ -182,12 +183,12 @@ module dnb_prot_tracker_pin_chk #(
 
   a_pin_reuse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_alloc && rd_excl && (own_n != 0) |-> (int'(rd_tag) == int'(NT + own_x)))
+    rd_alloc && rd_excl && (own_n != 0) |-> (int'(rd_tag) == int'(N + own_x)))
   else $error("dnb_prot_tracker: exclusive read on tag %0d, its ID's pin is %0d", rd_tag, own_x);
 
   a_excl_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_alloc && rd_excl |-> rq_lock_q && (int'(rd_tag) >= int'(NT)))
+    rd_alloc && rd_excl |-> rq_lock_q && (int'(rd_tag) >= int'(N)))
   else $error("dnb_prot_tracker: exclusive read on ordinary tag %0d", rd_tag);
 
   // Exclusive fallback --------------------------------------------------------------------------
@@ -221,7 +222,7 @@ module dnb_prot_tracker_pin_chk #(
 
   a_fallback_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_alloc && rq_lock_q && !rd_excl |-> (int'(rd_tag) < int'(NT)))
+    rd_alloc && rq_lock_q && !rd_excl |-> (int'(rd_tag) < int'(N)))
   else $error("dnb_prot_tracker: exclusive fallback read on exclusive tag %0d", rd_tag);
 
 endmodule

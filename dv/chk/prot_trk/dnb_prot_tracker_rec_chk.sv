@@ -12,35 +12,37 @@
 module dnb_prot_tracker_rec_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned N = CFG.OUTSTANDING,
+    localparam int unsigned NTG = dnb_cfg_pkg::tag_count(CFG),
     localparam int unsigned TW = dnb_cfg_pkg::tag_bits(CFG),
+    localparam int unsigned RW = $clog2(N),
     localparam int unsigned CW = $clog2(N + 1)
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
+    input logic                   clk_i,
+    input logic                   rst_ni,
     // Allocation: tag, the record it takes, the read's beats
-    input logic                  rd_alloc,
-    input logic [TW-1:0]         rd_tag,
-    input logic [TW-1:0]         rec_new,
-    input logic [   8:0]         alloc_beats,
+    input logic                   rd_alloc,
+    input logic [ TW-1:0]         rd_tag,
+    input logic [ RW-1:0]         rec_new,
+    input logic [    8:0]         alloc_beats,
     // Completion: a beat or a drained read of rd_step_tag, retirement and its record
-    input logic                  rd_beat,
-    input logic                  rd_beat_last,
-    input logic                  drain_rd_take,
-    input logic [   8:0]         drain_beats,
-    input logic [TW-1:0]         rd_step_tag,
-    input logic                  rd_retire,
-    input logic [TW-1:0]         ret_rec,
+    input logic                   rd_beat,
+    input logic                   rd_beat_last,
+    input logic                   drain_rd_take,
+    input logic [    8:0]         drain_beats,
+    input logic [ TW-1:0]         rd_step_tag,
+    input logic                   rd_retire,
+    input logic [ RW-1:0]         ret_rec,
     // Per tag: the oldest read's beats still owed and last-beat flag
-    input logic [ N-1:0][   8:0] head_rem_q,
-    input logic [ N-1:0]         head_last_q,
+    input logic [NTG-1:0][   8:0] head_rem_q,
+    input logic [NTG-1:0]         head_last_q,
     // Counts
-    input logic [ N-1:0][CW-1:0] rd_cnt_q,
-    input logic [   7:0]         rd_total_q
+    input logic [NTG-1:0][CW-1:0] rd_cnt_q,
+    input logic [    7:0]         rd_total_q
 );
 
-  int unsigned ref_rec[N][$];  // per tag: records of its reads, oldest first
-  int unsigned ref_rem[N];  // per tag: beats the oldest read still owes
-  int unsigned ref_beats[N][$];  // per tag: beats of each read, oldest first
+  int unsigned ref_rec[NTG][$];  // per tag: records of its reads, oldest first
+  int unsigned ref_rem[NTG];  // per tag: beats the oldest read still owes
+  int unsigned ref_beats[NTG][$];  // per tag: beats of each read, oldest first
   logic [N-1:0] used_q;  // records in use
   // The model starts at the first reset: before it the tracker's registers hold their random
   // power-up values, which no list describes.
@@ -56,17 +58,17 @@ module dnb_prot_tracker_rec_chk #(
 
   always_ff @(posedge clk_i) begin
     int unsigned t;
-    int unsigned rem[N];  // ref_rem after this cycle
+    int unsigned rem[NTG];  // ref_rem after this cycle
     rem = ref_rem;
     if (!rst_ni) begin
       used_q <= '0;
-      for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned i = 0; i < NTG; i++) begin
         ref_rec[i].delete();
         ref_beats[i].delete();
         rem[i] = 0;
       end
     end else if (reset_seen) begin
-      for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned i = 0; i < NTG; i++) begin
         if ((ref_rec[i].size() != 0) &&
             ((int'(head_rem_q[i]) != int'(ref_rem[i])) || (head_last_q[i] != (ref_rem[i] == 1))))
           $error(

@@ -12,6 +12,7 @@ module dnb_prot_tx_rsp_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
     localparam int unsigned           DW      = CFG.AXI_DATA_BITS,
     localparam int unsigned           N       = CFG.OUTSTANDING,
+    localparam int unsigned           NTG     = dnb_cfg_pkg::tag_count(CFG),
     localparam int unsigned           TW      = dnb_cfg_pkg::tag_bits(CFG),
     localparam int unsigned           OwBits  = $clog2(2 * N + 1),
     localparam int unsigned           CntBits = $clog2(dnb_pkg::MAX_GROUP_BEATS + 1)
@@ -30,10 +31,10 @@ module dnb_prot_tx_rsp_chk #(
     input logic [                      TW+1:0]             b_item,
     input logic                                            b_dead,
     input logic                                            b_hold_q,
-    input logic [                       N-1:0][OwBits-1:0] wr_owed_q,
-    input logic [                       N-1:0][OwBits-1:0] wr_stale_q,
-    input logic [                       N-1:0][OwBits-1:0] rd_owed_q,
-    input logic [                       N-1:0][OwBits-1:0] rd_stale_q,
+    input logic [                     NTG-1:0][OwBits-1:0] wr_owed_q,
+    input logic [                     NTG-1:0][OwBits-1:0] wr_stale_q,
+    input logic [                     NTG-1:0][OwBits-1:0] rd_owed_q,
+    input logic [                     NTG-1:0][OwBits-1:0] rd_stale_q,
     input logic                                            b_done,
     input logic                                            r_done,
     input logic [                      TW-1:0]             b_tag,
@@ -81,7 +82,7 @@ module dnb_prot_tx_rsp_chk #(
     item_valid_o && !item_hdr_o && (item_lead_count_o == '0) |-> busy_q)
   else $error("dnb_prot_tx_rsp: R beat item outside a message");
 
-  for (genvar t = 0; t < N; t++) begin : g_tag
+  for (genvar t = 0; t < NTG; t++) begin : g_tag
     a_counts_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (wr_stale_q[t] <= wr_owed_q[t]) && (rd_stale_q[t] <= rd_owed_q[t]) &&

@@ -4,8 +4,9 @@
 //  - the partner's manager port replays every write and read of the subordinate port, per
 //    channel in the same order, with the same ADDR, LEN, SIZE, BURST, LOCK, CACHE, PROT, QOS,
 //    REGION, the same WSTRB and the same data on every strobed byte (an exclusive read may be
-//    replayed with LOCK 0 on an ordinary tag: exclusive fallback); its ID is a tag below
-//    OUTSTANDING; requests of one ID in flight at the partner share one tag, and a tag in flight
+//    replayed with LOCK 0 on an ordinary tag, below OUTSTANDING: exclusive fallback); its ID is
+//    a tag below OUTSTANDING + EXCL_TAGS (the ordinary tags, then the exclusive pins); requests
+//    of one ID in flight at the partner share one tag, and a tag in flight
 //    belongs to one ID;
 //  - each request gets exactly one response on the subordinate port, with its original ID, in
 //    request order per ID: the B's BRESP is the partner's BRESP for that request; R beats carry
@@ -23,6 +24,7 @@ class tb_prot_axi_sb;
   dnb_dv_report rpt;
   int unsigned bus_bytes;
   int unsigned outstanding;
+  int unsigned tags;  // tags per direction: OUTSTANDING ordinary ones and the exclusive pins
   bit link_lost;
   // Requesting side, in subordinate-port order
   dnb_axi_txn a_wr[$];
@@ -53,6 +55,7 @@ class tb_prot_axi_sb;
     rpt = new(name);
     bus_bytes = bus_bytes_i;
     outstanding = outstanding_i;
+    tags = outstanding_i + dnb_cfg_pkg::EXCL_TAGS;
     link_lost = 0;
     n_b_wr = 0;
     n_b_rd = 0;
@@ -96,8 +99,7 @@ class tb_prot_axi_sb;
                           bit done[int unsigned], int unsigned tag, int unsigned n, string what);
     int unsigned id;
     int h;
-    rpt.check(tag < outstanding, $sformatf(
-              "%s #%0d: tag %0d not below %0d", what, n, tag, outstanding));
+    rpt.check(tag < tags, $sformatf("%s #%0d: tag %0d not below %0d", what, n, tag, tags));
     if (n >= req.size()) return;
     id = int'(req[n].id);
     if (tag_q.exists(tag)) begin
@@ -189,7 +191,7 @@ class tb_prot_axi_sb;
     // Exclusive fallback: an exclusive read replayed without LOCK, on an ordinary tag.
     if (a.lock && !t.lock) begin
       n_excl_fallback++;
-      rpt.check(int'(t.id) < int'(outstanding - dnb_cfg_pkg::EXCL_TAGS), $sformatf(
+      rpt.check(int'(t.id) < int'(outstanding), $sformatf(
                 "read #%0d: exclusive read replayed as ordinary on exclusive tag %0d", n, t.id));
     end
     check_tag(rd_tag_q, a_rd, a_rd_done, int'(t.id), n, "read");
