@@ -208,6 +208,13 @@ RVALID under a held RREADY. No assertion fires,
 both links return, die B's requests answered
 once, none of die A's old ones, fresh traffic
 checked, credits and tags in step
+Die A's SoC offers a write (AW and its W beat),    ``top_axi_rf/axi_reset_early``
+a read and a stream beat from the first AXI edge
+after its ``arst_ni`` rises, as AMBA AXI4
+allows: each taken, the write and the read each
+answered exactly once, SLVERR while the link is
+down; both links return, fresh traffic checked,
+credits and tags in step
 ``OUTSTANDING`` writes and ``OUTSTANDING`` reads,  ``top_axi_rf/outstanding``,
 every request with an ID of its own, the           ``top_axi_bb/outstanding`` (known issue
 partner's SoC holding every response: all of       until every tag serves ordinary IDs)

@@ -13,5 +13,9 @@ interface dnb_e2e_ctrl_if (
   // reset request asserts (AMBA AXI4 allows ARESETn to assert asynchronously) lowers it with
   // the request, so that the checkers' hold rules stop there.
   logic [1:0] chk_rst_n;
+  // Set for die A (bit 0) or B: that die's AXI and AXI4-Stream checkers take the AXI reset
+  // request (arst_ni) itself instead of the die's synchronized AXI reset, so that they check
+  // a port driven from the first edge after the request's release, as AMBA AXI4 allows.
+  logic [1:0] chk_on_request;
   logic done;  // the test has finished
 endinterface

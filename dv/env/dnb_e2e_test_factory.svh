@@ -192,6 +192,10 @@ class dnb_e2e_test_factory #(
         dnb_e2e_axi_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new(mode);
         return t;
       end
+      "axi_reset_early": begin
+        dnb_e2e_axi_reset_early_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       "outstanding": begin
         dnb_e2e_outstanding_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;

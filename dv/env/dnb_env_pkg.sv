@@ -59,6 +59,7 @@ package dnb_env_pkg;
   `include "dnb_e2e_raw_l1_test.svh"
   `include "dnb_e2e_flit_rx_good_test.svh"
   `include "dnb_e2e_axi_reset_test.svh"
+  `include "dnb_e2e_axi_reset_early_test.svh"
   `include "dnb_e2e_outstanding_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage

@@ -114,6 +114,7 @@ module tb_top_e2e #(
   // No AXI domain is reset alone unless a test asks for it.
   initial ctrl.axi_rst_n = 2'b11;
   initial ctrl.chk_rst_n = 2'b11;
+  initial ctrl.chk_on_request = 2'b00;
 
   // Front-end ports of both dies
   logic [1:0]             irq;
@@ -166,9 +167,13 @@ module tb_top_e2e #(
     assign a_rst_n = u_dut.arst_n && (a_rst_cycles == 2'd3);
     assign p_rst_n = u_dut.prst_n && (p_rst_cycles == 2'd3);
     // The AXI checkers' reset: the ports' reset, or from the reset request on when the test
-    // asks for it (ctrl.chk_rst_n).
+    // asks for it (ctrl.chk_rst_n), or the request itself (ctrl.chk_on_request: the checkers
+    // then leave reset with the request's release, not the synchronizer's).
     logic chk_rst_n;
-    assign chk_rst_n = a_rst_n && ctrl.chk_rst_n[d];
+    logic chk_port_rst_n;  // the ports' reset, or the request itself
+    assign chk_port_rst_n = ctrl.chk_on_request[d] ? (axi_dom_rst_n && (a_rst_cycles == 2'd3)) :
+        a_rst_n;
+    assign chk_rst_n = chk_port_rst_n && ctrl.chk_rst_n[d];
 
     // Agent-side interfaces of the die, on the die's synchronized resets (the reset the
     // design's ports obey).
