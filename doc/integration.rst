@@ -40,6 +40,20 @@ Front end, sideband      ``sbclk``  ``fe_sb_tx_word_o``, ``fe_sb_tx_valid_o``,
 Lane vectors are packed module-major: ``fe_tx_lane_o[((m*PHY_LANES + p)*W) +: W]`` is physical
 lane ``p`` of module ``m``.
 
+``fe_tx_en_o[m]`` is high while module ``m``'s mainband is on (training patterns or data:
+from MB_CAL to ACTIVE, in RETRAIN, and in L1 and L2 until their exchange is done; on the link
+modules only). While it is low the front end drives no lane of that module and forwards no
+clock on it: the partner's front end delivers no further word of that module once the words
+already on the line have arrived, and drops that module's ``fe_rx_clk_lock_i``. When it rises
+again the forwarded clock runs again and the partner's front end locks to it; the partner's
+LTSM waits for that lock in MB_REPAIRCLK and MT_SPEEDIDLE for ``relock_time`` before it
+repairs the clock (link training section), so the front end's lock time must fit in it. The
+partner's receiver thus sees this die turn its mainband off (RESET, TRAINERROR, L1 and L2
+after their exchanges) as a loss of the forwarded clock; the logical PHY does not report it as
+a link health error in an orderly L1 or L2 entry (logical PHY section, errors and link health).
+The front-end device model of the test benches (``dv/models/fe``) keeps the lock while the
+transmitter is off and delivers zero words: it does not model this.
+
 FuseSoC
 -------
 
@@ -132,6 +146,11 @@ traffic, for at least 8 cycles of the slower of ``aclk`` and ``lclk``:
   asynchronous FIFO between the bridges' ``aclk`` and ``lclk`` parts are in reset together, and
   credits, pools, the write-data buffer and the tracker restart from their reset values on both
   clocks.
+* Port gate: the subordinate port's ``AWREADY``, ``WREADY`` and ``ARREADY`` and the stream
+  input's ``TREADY`` are low, and their valids are not taken, while the protocol layer's
+  ``aclk`` side is in reset and in the first cycle after it (the synchronized reset releases
+  two to three ``aclk`` cycles after ``arst_ni``, and AXI4 lets a manager raise a valid at
+  the first edge after its reset's release). A request offered then waits at the port.
 * AXI domain alone: ``arst_ni`` synchronized into ``lclk`` is the adapter's protocol reset
   (``prot_reset_i``, a level). The link state manager takes the link down at once (PARAM,
   ACTIVE, L1 or RETRAIN to LINKERROR: ``link_up`` falls, ``ERR_LINK_DOWN``) and sends

@@ -38,7 +38,7 @@ module dnb_phy_rx #(
     output logic              [RdiBits-1:0]                rx_data_o,
     // Control (LTSM and registers)
     input  logic                                           data_mode_i,
-    // Mainband off: an unfinished deskew search returns to the unaligned pass-through
+    // Mainband off: the deskew returns to the unaligned pass-through
     input  logic                                           mb_off_i,
     input  dnb_pkg::phy_pat_e                              rx_pat_i,
     input  logic                                           cmp_start_i,
@@ -56,7 +56,8 @@ module dnb_phy_rx #(
     input  logic              [        7:0]                err_max_i,
     input  logic              [        7:0]                lane_sel_i,
     input  logic              [       15:0]                pattern_words_i,
-    // Every forwarded clock and the PLL locked (synchronized), for the health monitor
+    // Every forwarded clock and the PLL locked (synchronized), for the health monitor; a clock
+    // lost during an L1/L2 entry exchange is shown only once the exchange has ended
     input  logic                                           lock_ok_i,
     // Results (LTSM and registers)
     output logic              [       15:0]                cmp_words_o,
