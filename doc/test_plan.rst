@@ -209,8 +209,8 @@ RVALID under a held RREADY. No assertion fires,
 both links return, die B's requests answered
 once, none of die A's old ones, fresh traffic
 checked, credits and tags in step
-Die A's SoC offers a write (AW and its W beat),    ``top_axi_rf/axi_reset_early``
-a read and a stream beat from the first AXI edge
+Die A's SoC offers a write (AW and its W beat),    ``top_axi_rf/axi_reset_early``,
+a read and a stream beat from the first AXI edge   ``top_axi_rf/axi_reset_early_487``
 after its ``arst_ni`` rises, as AMBA AXI4
 allows: each taken, the write and the read each
 answered exactly once, SLVERR while the link is

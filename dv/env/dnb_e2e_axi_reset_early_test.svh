@@ -132,6 +132,11 @@ class dnb_e2e_axi_reset_early_test #(
     n_b = 0;
     n_r = 0;
     n_rlast = 0;
+    // The disabled manager driver still samples the port once its reset has ended: it is given
+    // the write, so that it counts the W beat against it.
+    env.mgr_drv[0].w_q.push_back(
+        env.seq[0].make(1, MAX_ID_BITS'(WR_ID), MAX_ADDR_BITS'(WR_ADDR), 8'd0, FULL_SIZE, BURST_INCR
+        ));
     while (cyc < RSP_MAX && (done_cyc == 0 || cyc < done_cyc + DUP_WAIT)) begin
       drive(aw_pend, w_pend, ar_pend, t_pend);
       @(posedge env.s_vif[0].clk_i);
@@ -298,6 +303,7 @@ class dnb_e2e_axi_reset_early_test #(
     early_requests();
     check_early();
     env.sb[0].model.s_q.delete();  // the stream beat, taken while the link is down
+    env.mgr_drv[0].flush();  // also the write, if its W beat was taken in the reset
     env.mgr_drv[0].enabled = 1;
     env.src_drv[0].enabled = 1;
     // Both links down (seen at any point since the reset request) and up again.
