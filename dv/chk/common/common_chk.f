@@ -6,6 +6,7 @@ dv/chk/common/dnb_handshake_sync_chk.sv
 dv/chk/common/dnb_req_rsp_sync_chk.sv
 dv/chk/common/dnb_async_fifo_chk.sv
 dv/chk/common/dnb_sync_fifo_chk.sv
+dv/chk/common/dnb_in_hold_chk.sv
 dv/chk/common/dnb_skid_buffer_chk.sv
 dv/chk/common/dnb_reg_slice_chk.sv
 dv/chk/common/dnb_wrr_arbiter_chk.sv

@@ -27,37 +27,18 @@ module dnb_skid_buffer_chk #(
     input logic             skid_valid_q
 );
 
-  // Input hold (the connected source). A source on a port is reset by the port's reset, which
-  // asserts asynchronously (AXI4: a manager drops AWVALID, ARVALID and WVALID in reset, a
-  // subordinate BVALID and RVALID, a stream source TVALID), while this cell's own reset comes
-  // through the reset synchronizer up to RST_LAG cycles later. So a drop is reported RST_LAG
-  // cycles after it, and only if the cell's reset stayed high through them: a drop that the
-  // cell's reset follows within RST_LAG cycles is the source's reset, not a protocol error.
-  logic               in_wait_q;  // in_valid_i && !in_ready_o in the previous cycle
-  logic [  WIDTH-1:0] in_data_q;  // in_data_i in the previous cycle
-  logic               in_drop;  // the word waiting in the previous cycle dropped or changed
-  logic [RST_LAG-1:0] in_drop_q;  // in_drop over the last RST_LAG cycles
-
-  assign in_drop = in_wait_q && !(in_valid_i && (in_data_i == in_data_q));
-
-  always @(posedge clk_i) begin
-    in_data_q <= in_data_i;
-    if (!rst_ni) begin
-      in_wait_q <= 1'b0;
-      in_drop_q <= '0;
-    end else begin
-      in_wait_q <= in_valid_i && !in_ready_o;
-      in_drop_q <= {in_drop_q[RST_LAG-2:0], in_drop};
-    end
-  end
-
-  a_in_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !in_drop_q[RST_LAG-1])
-  else
-    $error(
-        "dnb_skid_buffer: in_valid_i dropped or in_data_i changed before ready (%0d cycles ago)",
-        RST_LAG
-    );
+  // Input hold (the connected source), a drop reported RST_LAG cycles late (dnb_in_hold_chk).
+  dnb_in_hold_chk #(
+      .WIDTH  (WIDTH),
+      .RST_LAG(RST_LAG),
+      .CELL   ("dnb_skid_buffer")
+  ) u_in_hold (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(in_valid_i),
+      .ready_i(in_ready_o),
+      .data_i (in_data_i)
+  );
 
   a_out_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

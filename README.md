@@ -240,6 +240,22 @@ feature to its tests):
   register fields by name from a package PeakRDL generates from the SystemRDL source; RAM
   wrappers with a read-hold register (`READ_HOLD`) for macros that do not hold their read
   data, run at the top with RAM models that drive X when not read.
+- Retry and link-state recovery at the top (`top_retry_rf`, single flits corrupted on a die's
+  RDI receive side): a corrupted DATA flit and its corrupted replay start, then a retrain with
+  the dies leaving it apart (both retry buffers empty within the adapter section's bound; with
+  `REPLAY_MAX` 1 one retrain per corrupted flit); `REPLAY_TIMEOUT` 0 with a lost replay start;
+  replay timers of 20 to 40 cycles with escalation on; a Raw-format link through four L1
+  entries and exits with requests queued in L1, checked by the reference model;
+  `CNT_FLIT_RX` counting good flits only.
+- Spare lanes after a training from RESET that follows an aligned link (a protocol reset of
+  one die, a partner reset, an L2 exit) and a later stuck lane repaired at full width; no
+  `ERR_PHY_LINK` on an orderly L1 or L2 entry, with the channel model dropping the forwarded
+  clock while a transmitter is off (`top_phy_rf`; `top_phy_bb` at Baseband-DFE).
+- AXI resets (`top_axi_rf`): a reset of die A's AXI domain alone with its AW input, stream input
+  or manager-port R channel backed up and the valid dropped with the reset, and requests
+  offered at the first edge after the release (each answered once); `OUTSTANDING` writes and
+  `OUTSTANDING` reads of distinct IDs in flight at once (`top_axi_rf`, `top_axi_bb`). The C
+  driver's PM and retrain calls against a register model of `STATUS` (`sw_drv`).
 - `make formal`: SymbiYosys proofs of the weighted round-robin arbiter, `dnb_sync_fifo`,
   `dnb_async_fifo` (both clocks), `dnb_credit_counter`, `dnb_skid_buffer`, `dnb_reg_slice`
   and the retry buffer's no-overwrite rule, each property also as concurrent SVA (in
