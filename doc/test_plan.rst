@@ -463,6 +463,17 @@ width; then one data lane per direction stuck at
 ones under traffic: repaired on a spare at full
 width, each LANE_FAIL showing its stuck lane
 alone, traffic intact
+Retrain to half width under traffic with no spare  ``top_faults_rf/half_retrain``,
+left (every spare stuck at zeros, or ones, in      ``top_faults_rf/half_retrain_ones``
+both channels before training; trained at full     (``dnb_e2e_half_retrain_test``; known
+width, LANE_FAIL the spares on both dies; then     issue: no flit leaves either die after
+one data lane per direction stuck at ones): both   the retrain)
+dies back in ACTIVE within 200,000 cycles,
+STATUS.HALF_WIDTH 1, each LANE_FAIL the spares
+and its stuck lane, the traffic queued before the
+fault and fresh traffic each drained within
+100,000 cycles, nothing lost, duplicated or
+reordered
 An orderly L1 (L2) entry on an idle link, the      ``top_phy_rf/pm_l1``,
 channel models forwarding a module's clock only    ``top_phy_rf/pm_l2``,
 while its transmitter is on: after the L1 entry    ``top_phy_bb/pm_l1``

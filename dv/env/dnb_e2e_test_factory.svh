@@ -200,6 +200,10 @@ class dnb_e2e_test_factory #(
         dnb_e2e_spares_reset_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "half_retrain": begin
+        dnb_e2e_half_retrain_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       "pm_phy_link": begin
         dnb_e2e_pm_phy_link_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;

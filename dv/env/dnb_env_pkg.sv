@@ -62,5 +62,6 @@ package dnb_env_pkg;
   `include "dnb_e2e_outstanding_test.svh"
   `include "dnb_e2e_spares_reset_test.svh"
   `include "dnb_e2e_pm_phy_link_test.svh"
+  `include "dnb_e2e_half_retrain_test.svh"
   `include "dnb_e2e_test_factory.svh"
 endpackage

@@ -653,3 +653,17 @@ and do not fail `make test`.
     k = 7 with that wait at most 44 cycles, or a retry buffer of about 20 flits at k = 8 (the
     requirements set 16). Open: the remedy (a change of the requirement, the format or the
     ack path) is not decided; the RTL is unchanged.
+27. `top_faults_rf/half_retrain` and `half_retrain_ones` (known issues): a retrain to half
+    width in a CRC format hangs the link. With every spare failed, one stuck data lane per
+    direction under traffic retrains the link to half width; both dies return to ACTIVE, but
+    no flit leaves either die afterwards and the traffic never drains. The retrain's
+    replay-start CTRL flit waits in the TX gearbox for an empty transfer slot (`rdi.tx_ready`
+    high, `rdi.tx_valid` low, accumulator empty: adapter section, TX and RX gearboxes), and at
+    half width the logical PHY's transmitter raises `tx_ready` only in the second phase of a
+    chunk whose first half it has sent (`dnb_phy_tx`: the phase advances only on a sent word),
+    so with nothing offered `tx_ready` stays low and the slot never comes. The same wait
+    follows every replay start at half width (a nak or a replay timer expiry) and, by the
+    same reasoning (not run), on a die whose link has fewer modules than itself (chunk phases
+    there too). `top_faults_rf/degrade` passes because it trains to half width from reset in
+    Raw format, where no replay start is sent. Open: the mend (in the PHY's ready at half
+    width, or in the gearbox's empty-slot test) is not decided; the RTL is unchanged.
