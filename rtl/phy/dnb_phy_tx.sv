@@ -139,9 +139,15 @@ module dnb_phy_tx #(
     end
   end
 
+  // A chunk is taken (tx_ready_o) in the cadence cycle of its last phase. A cadence cycle of a
+  // first phase with no chunk offered is also an empty transfer slot (tx_ready_o high with
+  // tx_valid_i low, nothing taken): at half width or with folded modules a chunk spans several
+  // phases, and the TX gearbox waits for such a slot before a replay-start flit, which without
+  // it would wait for ever on an idle link.
   assign half_pend_q = (ph_q != 3'd0);
-  assign tx_ready_o  = slot && data_mode && !map_busy && (ph_q == ph_last);
-  assign send_word   = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
+  assign tx_ready_o  = slot && data_mode && !map_busy &&
+                       ((ph_q == ph_last) || (!half_pend_q && !tx_valid_i));
+  assign send_word = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
 
   // Scrambler resynchronization: the SCR_SYNC_WORDS-th data word since the last reseed carries
   // the sync valid word, and every LFSR reloads its seed after it (the receiver does the same

@@ -86,11 +86,11 @@ module dnb_phy_tx_chk #(
 
   a_ready_half :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tx_ready_o && half_width_i |-> half_pend_q)
+    tx_ready_o && tx_valid_i && half_width_i |-> half_pend_q)
   else $error("dnb_phy_tx: half-width chunk taken before its low half was sent");
 
   a_ready_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ready_o |-> last_phase)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ready_o && tx_valid_i |-> last_phase)
   else $error("dnb_phy_tx: chunk taken before its last phase");
 
   a_half_pending_offered :
