@@ -290,7 +290,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make regress` (`adapter_loopback_bbdfe`) |
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make regress` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
-| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values) | 0.362 (4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 26) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
+| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values) | 0.362 (4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
 | RF-control cells per unit, commit 545510f (the retry, PHY, tracker and port-gate mends of this revision came after it): adapter; receive bridge; the other six | 42,540; 42,843; 2,766 to 27,379 (PHY 27,379, transmit bridge 23,386, sideband controller 13,415, tracker 5,312, registers 5,288, LTSM 2,766) | under 40,000 per unit | `make synth` |
 | RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 162,959 (117), 285, 0.8 GB | under 40,000 plus macros (aim) | `make synth` |
@@ -340,7 +340,15 @@ and do not fail `make test`.
    a whole. On commit 545510f, whose SDC gives every port a minimum delay of 0 ps beside the
    30% maximum and bounds crossings only on paths from another clock (integration section,
    timing constraints), the register block passes (measured-results table: routed, no DRC
-   violation, setup and hold positive at both corners); LTSM_PNR_RESULT the tracker, transmit
+   violation, setup and hold positive at both corners); the LTSM fails at clock tree synthesis: with
+   inputs that may change at the clock edge against a clock tree of about 115 ps insertion
+   delay, 289 endpoints fed from its input ports miss hold by up to 131 ps, and the flow's
+   hold repair stops at its buffer limit (642 buffers, worst -71 ps left, `RSZ-0060`); a 0 ps
+   minimum input delay does not credit the neighbouring unit, whose flops sit on the same
+   clock tree (proposal: state the neighbour's insertion delay and clock-to-output as the
+   minimum). The sideband controller met hold after clock tree synthesis with 2,779 hold
+   buffers (521 endpoints) and had not finished routing when this text was written. The
+   tracker, transmit
    bridge and PHY were not run on it; the adapter and receive bridge are past 40,000 cells
    and are not laid out (implementation section, "Layout"). The register block's earlier
    -1,060 ps was the crossing bound on same-clock paths (the reset ports' 3,000 ps input delay
@@ -654,7 +662,7 @@ and do not fail `make test`.
     compares) has not been synthesized or timed: no configuration with `MAX_RATE` 3 was run
     through `make synth`. The two shipped configurations' register reset values are unchanged;
     `CAP0.LANE_WORD_BITS` grew from five to six bits (bits [24:19]) to hold 32.
-26. The performance section's target 10 (RF-control, 4 KB writes both ways, 0.40 W beats per
+25. The performance section's target 10 (RF-control, 4 KB writes both ways, 0.40 W beats per
     cycle per direction) is missed at the top level: 0.362 at the register reset values
     (`make test`, `top_perf_rf/perf`, known issue), 0.386 and 0.391 at the best CTRL timers
     tried (`perf_ack5`, `perf_ack_tmo24`, known issues). The link is busy in every cycle of
@@ -668,17 +676,38 @@ and do not fail `make test`.
     k = 7 with that wait at most 44 cycles, or a retry buffer of about 20 flits at k = 8 (the
     requirements set 16). Open: the remedy (a change of the requirement, the format or the
     ack path) is not decided; the RTL is unchanged.
-27. `top_faults_rf/half_retrain` and `half_retrain_ones` (known issues): a retrain to half
-    width in a CRC format hangs the link. With every spare failed, one stuck data lane per
-    direction under traffic retrains the link to half width; both dies return to ACTIVE, but
-    no flit leaves either die afterwards and the traffic never drains. The retrain's
-    replay-start CTRL flit waits in the TX gearbox for an empty transfer slot (`rdi.tx_ready`
-    high, `rdi.tx_valid` low, accumulator empty: adapter section, TX and RX gearboxes), and at
-    half width the logical PHY's transmitter raises `tx_ready` only in the second phase of a
-    chunk whose first half it has sent (`dnb_phy_tx`: the phase advances only on a sent word),
-    so with nothing offered `tx_ready` stays low and the slot never comes. The same wait
-    follows every replay start at half width (a nak or a replay timer expiry) and, by the
-    same reasoning (not run), on a die whose link has fewer modules than itself (chunk phases
-    there too). `top_faults_rf/degrade` passes because it trains to half width from reset in
-    Raw format, where no replay start is sent. Open: the mend (in the PHY's ready at half
-    width, or in the gearbox's empty-slot test) is not decided; the RTL is unchanged.
+26. Retry timers (adapter section, retry engine): both have a floor of 256 link cycles
+    (`AckRttCycles` in `dnb_adapter`, the replay timer `ACK_TIMEOUT` + 256): a design constant
+    from the estimated ack round trip at the lowest rate and half width of either
+    configuration, not measured there; the replay timer's floor takes the local die's
+    `ACK_TIMEOUT` for the partner's. `REPLAY_TIMEOUT` 0 still turns the replay timer off; the
+    error state's nak repeat then runs at the floor, which is its recovery (`top_retry_rf/
+    lost_start`). A Raw hold after an L1 exit that meets no partner flit within 4,095 cycles
+    requests a retrain that takes the Raw link down; it is logged as `ERR_REPLAY_ESC`, a name
+    that fits it badly. The Raw L1 exit mend is shown at the top (`top_retry_rf/raw_l1`,
+    seeds 1, 5, 6), not by an adapter bench.
+27. Port checkers and resets: the input-hold rule of the skid buffer and register slice
+    checkers (`dnb_in_hold_chk`) reports a dropped valid 3 cycles late and misses a real drop
+    within 3 cycles before an unrelated reset of the cell (no unit below the top sees the port's
+    own reset). The port gate of the top (integration section, resets) is shown by
+    `top_axi_rf/axi_reset_early` (one write, one read and one stream beat at the first edge
+    after the release, seed 1) only; requests offered during a reset of the link domain alone
+    are gated by the same flop and not tested; a stream beat taken at that edge is checked
+    for being taken, not delivered (the link is down then). `sw_drv` checks the driver
+    against a register model of `STATUS` and `CNT_RETRAIN` written from the registers section,
+    not against the register block.
+28. Bench changes for these tests beyond their own files: the lane channel model can drop the
+    forwarded clock while a transmitter is off (`clk_needs_tx_en`, on only in `top_phy_*/pm_*`:
+    the integration section says a front end does so, and the default model keeps it); the
+    AXI and stream checkers of a die can take the port's reset request as their reset
+    (`ctrl.chk_rst_n`, `ctrl.chk_on_request`); a corrupter on each die's RDI receive side
+    (`dnb_e2e_rdi_corrupt`) flips one bit of a chosen flit, and repeats the RDI rewrite's
+    chunk framing (not folded).
+29. `top_phy_bb/spares_axi_reset` (known issue): at Baseband-DFE, after die B's AXI domain
+    reset alone, the new training fails no lane (the spares 64 to 67 of both modules
+    included: the deskew mend holds there), but the run's later step, data lane 3 A to B and
+    lane 12 B to A of module 0 stuck at ones under traffic, causes no retrain within the
+    test's 100,000 cycles; every request of the run is delivered and answered with no SLVERR,
+    and a retrain follows only after the test's wait, ending with no lane failed. Not
+    traced (whether the run's 16 bursts had drained before the lanes stuck, leaving no flit
+    to corrupt, or the faults missed the lanes in use); the RF-control runs of the test pass.
