@@ -332,41 +332,29 @@ it out unit by unit (``PNR_UNITS``, default the six units under 40,000 cells: ``
 * ``syn/pnr/report.py``: the table below. It fails on a missing report or field, a corner
   line it cannot read, a negative slack, a DRC violation or an unrouted net.
 
-Results of ``make pnr`` on commit ababef1 (the flow files as described above), run on a
-shared machine under a load average of 30 to 50 on its 8 cores, so the run times are not
-those of an idle machine:
+Results of ``make pnr`` on commit 545510f, whose SDC gives every port a minimum delay of 0 ps
+beside the 30% maximum and bounds crossings only on paths from another clock (integration
+section, timing constraints), on a shared machine:
 
-* ``ltsm`` (2,654 cells from synthesis, no macros; 3,072 instances after floorplan with tie
-  and tap cells, 42% utilization after placement): placed, no setup or hold violation at the
-  slow corner after clock tree synthesis (the flow's repair found none), routed with no
-  router DRC violation (523 after the first detailed-routing iteration, 0 after the sixth) and
-  no antenna violation; detailed routing took 55 minutes and 4.3 GB at its peak.
-  ``syn/pnr/report.py`` on it (the flow run with ``DNB_UNIT=ltsm`` to ``finish``, then ``syn/pnr/corners.tcl``, the two
-  steps of ``make pnr``, started by hand):
-
-  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  =====  ======
-  Unit  Cells  Macros  um2   Util    WNS WC  TNS WC   Hold    WNS BC  TNS BC   Hold  DRC  Unrouted  Time   Memory
+  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  ======
+  Unit  Cells  Macros  um2   Util    WNS WC  TNS WC   Hold    WNS BC  TNS BC   Hold  DRC  Unrouted  Memory
                                                       WC                       BC
-  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  =====  ======
-  ltsm  3,115  0       383   43%     +244    0        +91     +526    0        +45   0    0         1:52   4.4 GB
-  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  =====  ======
+  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  ======
+  regs  6,823  0       910   46%     +509    0        +26     +666    0        +4    0    0         4.7 GB
+  ====  =====  ======  ====  ======  ======  =======  ======  ======  =======  ====  ===  ========  ======
 
-  Slacks in ps; no endpoint violates setup or hold; 2,979 signal nets, all routed. Run time
-  (h:mm) and peak memory of the flow run (``/usr/bin/time -v``).
-* ``regs``: placed and through clock tree synthesis; at the slow corner the flow's repair
-  left setup violations on 4 endpoints, worst -1,060 ps, TNS -4,239 ps. The worst is a
-  crossing path from a port of the other clock's domain into the first flop of a
-  synchronizer (the other three were not traced; the TNS suggests the same kind): from
-  ``prst_ni`` (APB domain, input delay 3,000 ps: 30% of the 10,000 ps period) into
-  ``u_regs.u_apb.u_sync.u_sync_abort.sync_q[0]``, bounded by the crossing bound of 2,000 ps:
-  an input delay above the bound cannot be met by any logic. Inside the design that port is
-  driven by a reset synchronizer's flop (``u_prst``), so the path is the flop's
-  clock-to-output and one gate. Every other path meets timing (the worst lclk path inside the
-  unit +533 ps from ``sb_rx_msg`` to ``sb_rx_ready``). Not fixed: the constraint would have to
-  change (a reset port's input delay as its source flop's, or the crossing bound taken from
-  the port), which is not done here. Its detailed routing was stopped unfinished.
-* ``sb_ctrl``, ``prot_tracker``, ``prot_tx``, ``phy``: not run yet (the machine's load left no
-  time for them after the two above).
+  Slacks in ps; no endpoint violates setup or hold; 6,586 signal nets, all routed; 787 hold
+  buffers at the ports' 0 ps minimum input delays. The run's first detailed routing was ended
+  by the kernel's out-of-memory killer under the machine's other load and resumed.
+* ``ltsm``: stops at clock tree synthesis. With inputs that may change at the clock edge and a
+  clock tree of about 115 ps insertion delay, 289 endpoints fed from input ports miss hold by
+  up to 131 ps; the flow's hold repair inserted 642 buffers and stopped at its buffer limit
+  (``RSZ-0060``) with -71 ps left. On the earlier SDC (one delay per port, 30%, so no hold
+  check at the ports) it passed: setup +244 / +526 ps and hold +91 / +45 ps (WC / BC). The 0 ps
+  minimum does not credit the neighbouring unit, whose flops sit on the same clock tree.
+* ``sb_ctrl``: through clock tree synthesis with 2,779 hold buffers (521 endpoints), no setup
+  violation; its detailed routing was stopped unfinished (182 violations left at 30%).
+* ``prot_tracker``, ``prot_tx``, ``phy``: not run on this SDC.
 * ``adapter`` (65,554 cells) and ``prot_rx`` (43,437 cells at the last ``make synth``): not laid
   out. Both are past 40,000 cells, so the requirements' unit-by-unit layout does not apply to
   them (implementation target 1, below); the adapter would also take about 18 GB at the tool

@@ -280,7 +280,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Payload share of raw lane bandwidth, stream saturated too | 91.9% | 85% | `make perf` |
 | Stream beat FDI to FDI | 14 | 14 | `make perf` |
 | Stream beat AXI to AXI | 27 | 32 | `make perf` |
-| Throughput cost of one corrupted flit in 10,000 (19 CRC errors in 60,765 cycles) | 0.47% (0.995 against 1.000 beats per cycle; W beats in flight 61 to 101 and 30 to 101 over the window) | at most 3% | `make perf` |
+| Throughput cost of one corrupted flit in 10,000 (17 CRC errors in 60,762 cycles; run on commit 84821de, before the tracker's tags and the half-width ready) | 0.46% (0.995 against 1.000 beats per cycle; W beats in flight 30 to 101 and 61 to 101 over the window) | at most 3% | `make perf` |
 | Stream beat FDI to FDI at the top, before / after a retrain that repairs a stuck lane with a spare | Baseband-DFE 14 / 14; RF-control 22 / 22 (every beat, seed 1; 21 / 21 with the slot-buffer packer and its registered-ready stage) | 14 (Baseband-DFE), unchanged by the repair | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | That repairing retrain at the top, back to ACTIVE | 1,921 (Baseband-DFE), 1,861 (RF-control) | 4,000 | `make regress` (`top_e2e_bb/repair_latency`, `top_e2e_rf/repair_latency`) |
 | Retrain that repairs one lane (one stuck bit, or a whole lane stuck at 0 or 1), back to ACTIVE | 1,897 to 1,900 (RF-control), 1,946 to 1,956 (Baseband-DFE) | 4,000 | `make regress` (`phy_pair_*/retrain`, `phy_pair_*_hard/stuck*`) |
@@ -347,7 +347,8 @@ and do not fail `make test`.
    minimum input delay does not credit the neighbouring unit, whose flops sit on the same
    clock tree (proposal: state the neighbour's insertion delay and clock-to-output as the
    minimum). The sideband controller met hold after clock tree synthesis with 2,779 hold
-   buffers (521 endpoints) and had not finished routing when this text was written. The
+   buffers (521 endpoints); its detailed routing (182 violations left at 30%) was stopped
+   unfinished to give CI the machine. The
    tracker, transmit
    bridge and PHY were not run on it; the adapter and receive bridge are past 40,000 cells
    and are not laid out (implementation section, "Layout"). The register block's earlier
@@ -566,22 +567,21 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. CI time. `make test` runs 229 of the suite's runs (every folder, every known-issue run,
+20. CI time. `make test` runs 252 of the suite's runs (every folder, every known-issue run,
     mostly seed 1); `make regress` all of them with more seeds (most new seeds not yet run).
-    `bash .ci/run` on a clean clone of this revision's tests with an empty HOME, 8 cores: 31
-    minutes (1,886 s: lint 177 s, core 11 s, elab 99 s, test 1,595 s, formal 5 s; 9,877
-    CPU-seconds), passing (222 passed, 7 known-issue runs, 8 proofs). `taskset -c 0,1
-    bash .ci/run` took 84 minutes on an earlier revision (the runner's split only; 5,029 s:
-    lint 110 s, core 14 s, elab 140 s, test 4,758 s, formal 6 s; 8,342 CPU-seconds); this
-    revision's two-core time was not measured (a two-core run of the previous revision was
-    stopped after 95 minutes with 25 of 70 folders done, on a machine whose memory other work
-    had filled, so it measured no two-core figure): its 9,877 CPU-seconds put it near or
-    above the requirements' 100 minutes. `make test`'s CPU is 87% builds (8,331 of 9,546
-    CPU-seconds over 77 folders; the Baseband-DFE top bench about 1,550 at `-O1`, each
-    RF-control top bench about 470, each bridge bench about 250), so fewer runs would not
-    help; fewer or cheaper bench builds would. `make coverage` and `make mutants` (25 minutes
-    with 4 jobs on 8 cores) run in `make regress`, not in `.ci/run`: with them CI would not
-    fit a two-core machine (the instrumented builds' cost: item 5).
+    `bash .ci/run` on a clean clone of commit 249a8b2 (this revision but for these README
+    and implementation-section texts) with an empty HOME, 8 cores shared with a Baseband-DFE
+    bench build and a layout run for part of it: 47 minutes (2,847 s: lint 264 s, core 18 s,
+    elab 145 s, test 2,413 s, formal 6 s; 11,454 CPU-seconds), passing (243 passed, 9
+    known-issue runs, 8 proofs). `taskset -c 0,1 bash .ci/run` took 84 minutes on an earlier
+    revision of 8,342 CPU-seconds; this revision's two-core time was not measured: its
+    11,454 CPU-seconds put it near or above the requirements' 100 minutes on two cores.
+    `make test`'s CPU is 82% builds (9,134 of 11,086 CPU-seconds over 82 folders; the
+    Baseband-DFE top bench about 1,590 at `-O1`, each RF-control top bench about 480, each
+    bridge bench about 300), so fewer runs would not help; fewer or cheaper bench builds
+    would. `make coverage` and `make mutants` (25 minutes with 4 jobs on 8 cores) run in
+    `make regress`, not in `.ci/run`: with them CI would not fit a two-core machine (the
+    instrumented builds' cost: item 5).
 21. The random single-fault campaign (`top_campaign_rf`, `top_campaign_bb`; test plan, fault
     campaign). Seed 3 at RF-control found a hang, now traced and fixed: die A, reset alone for
     1,550 cycles in its retrain (MT_SPEEDIDLE), took die B's link down 1,669 cycles later
