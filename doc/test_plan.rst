@@ -472,9 +472,9 @@ width, each LANE_FAIL showing its stuck lane
 alone, traffic intact
 Retrain to half width under traffic with no spare  ``top_faults_rf/half_retrain``,
 left (every spare stuck at zeros, or ones, in      ``top_faults_rf/half_retrain_ones``
-both channels before training; trained at full     (``dnb_e2e_half_retrain_test``; known
-width, LANE_FAIL the spares on both dies; then     issue: no flit leaves either die after
-one data lane per direction stuck at ones): both   the retrain)
+both channels before training; trained at full     (``dnb_e2e_half_retrain_test``)
+width, LANE_FAIL the spares on both dies; then
+one data lane per direction stuck at ones): both
 dies back in ACTIVE within 200,000 cycles,
 STATUS.HALF_WIDTH 1, each LANE_FAIL the spares
 and its stuck lane, the traffic queued before the
