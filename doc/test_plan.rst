@@ -217,8 +217,8 @@ answered exactly once, SLVERR while the link is
 down; both links return, fresh traffic checked,
 credits and tags in step
 ``OUTSTANDING`` writes and ``OUTSTANDING`` reads,  ``top_axi_rf/outstanding``,
-every request with an ID of its own, the           ``top_axi_bb/outstanding`` (known issue
-partner's SoC holding every response: all of       until every tag serves ordinary IDs)
+every request with an ID of its own, the           ``top_axi_bb/outstanding``
+partner's SoC holding every response: all of
 them reach the partner's manager port (AW and AR
 handshakes counted there) and ``OUTSTANDING``
 shows them; then each answered once
@@ -464,9 +464,9 @@ Spare lanes after a training from RESET that       ``top_phy_rf/spares_axi_reset
 follows an aligned link without a reset of the     ``top_phy_rf/spares_partner_reset``,
 die's own link domain (one die's AXI domain        ``top_phy_rf/spares_l2``,
 reset alone, the survivor of a partner reset, an   ``top_phy_bb/spares_axi_reset``
-L2 exit): no lane failed on the clean channel      (``dnb_e2e_spares_reset_test``)
-(LANE_FAIL of every module of both dies), full
-width; then one data lane per direction stuck at
+L2 exit): no lane failed on the clean channel      (``dnb_e2e_spares_reset_test``;
+(LANE_FAIL of every module of both dies), full     ``top_phy_bb``'s stuck-lane step: known
+width; then one data lane per direction stuck at   issue)
 ones under traffic: repaired on a spare at full
 width, each LANE_FAIL showing its stuck lane
 alone, traffic intact
