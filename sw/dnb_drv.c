@@ -98,7 +98,7 @@ int dnb_pm_enter(const dnb_dev_t *dev, int l2, uint32_t max_polls) {
 }
 
 /* The LSM reads L1 or L2 until the exit has happened, so waiting for ACTIVE with the link up
- * cannot end early; an L2 exit comes back through a full bring-up (CMD.PM_EXIT on both dies). */
+ * cannot end early; an L2 exit comes back through a full bring-up (CMD.PM_EXIT on either die). */
 int dnb_pm_exit(const dnb_dev_t *dev, uint32_t max_polls) {
   wr(dev, DNB_OFF(CMD), DNB_REGS__CMD__PM_EXIT_bm);
   return dnb_wait_link_up(dev, max_polls);
