@@ -199,6 +199,17 @@ module tb_sw_drv;
     end
   endfunction
 
+  // dnb_retrain, then dnb_wait_link_up: the first returns once CNT_RETRAIN has moved (step
+  // retrain_at), the second once the ACTIVE after the retrain (step target) has been read.
+  function automatic void check_retrain(int unsigned target);
+    int ret;
+    ret = dnb_tb_retrain(POLLS);
+    check_ret("dnb_retrain", ret, 0, retrain_at);
+    rpt.check(cmd_seen == CMD_RETRAIN, $sformatf("%s: CMD written 0x%0h", scenario, cmd_seen));
+    ret = dnb_tb_wait_link_up(POLLS);
+    check_ret("dnb_wait_link_up after dnb_retrain", ret, 0, target);
+  endfunction
+
   // Training from SBINIT to LINKINIT, n reads per substate, with the LSM in ls.
   function automatic void add_training(logic [4:0] from, logic [2:0] ls, logic up, int unsigned n);
     for (int unsigned t = 32'(from); t <= 32'(SPEC_LT_LINKINIT); t++) begin
@@ -252,11 +263,7 @@ module tb_sw_drv;
     add(st(SPEC_LT_ACTIVE, LS_ACTIVE, 1'b1), 1);
     retrain_at = 0;
     target = first(SPEC_LT_ACTIVE, LS_ACTIVE, 1'b1);
-    ret = dnb_tb_retrain(POLLS);
-    check_ret("dnb_retrain", ret, 0, retrain_at);
-    rpt.check(cmd_seen == CMD_RETRAIN, $sformatf("%s: CMD written 0x%0h", scenario, cmd_seen));
-    ret = dnb_tb_wait_link_up(POLLS);
-    check_ret("dnb_wait_link_up after dnb_retrain", ret, 0, target);
+    check_retrain(target);
     @(posedge clk);
     // The same retrain, with the LTSM still in ACTIVE for the first 3 reads after the command
     // (the command's crossing and the LTSM's reaction take time): CNT_RETRAIN moves with the
@@ -268,11 +275,7 @@ module tb_sw_drv;
     add(st(SPEC_LT_ACTIVE, LS_ACTIVE, 1'b1), 1);
     retrain_at = 3;
     target = script.size() - 1;  // the one ACTIVE after the retrain
-    ret = dnb_tb_retrain(POLLS);
-    check_ret("dnb_retrain", ret, 0, retrain_at);
-    rpt.check(cmd_seen == CMD_RETRAIN, $sformatf("%s: CMD written 0x%0h", scenario, cmd_seen));
-    ret = dnb_tb_wait_link_up(POLLS);
-    check_ret("dnb_wait_link_up after dnb_retrain", ret, 0, target);
+    check_retrain(target);
     @(posedge clk);
     // L2 entry: link up falls with the LSM's entry to L2.
     start("L2 entry", st(SPEC_LT_ACTIVE, LS_ACTIVE, 1'b1), CMD_PM_L2);
