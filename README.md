@@ -290,7 +290,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make regress` (`adapter_loopback_bbdfe`) |
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make regress` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
-| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values) | 0.362 (4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
+| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values; 60 writes per die, AWIDs 0 to 7 in turn, the sixteen 4 KB pages from address 0 in turn, full strobes, both dies' AXI clocks at 500 MHz with their edges 0.6 ns after the link clock's, every ready high, the partner SoC answering after 0 to 2 cycles, the window from the partner's 15th write) | 0.362 under exactly these conditions, which fix it; other AXI clock phases to the link clock and other addresses were not measured by a make target, so it is not a bound for every such traffic (4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
 | RF-control cells per unit, commit 545510f (the retry, PHY, tracker and port-gate mends of this revision came after it): adapter; receive bridge; the other six | 42,540; 42,843; 2,766 to 27,379 (PHY 27,379, transmit bridge 23,386, sideband controller 13,415, tracker 5,312, registers 5,288, LTSM 2,766) | under 40,000 per unit | `make synth` |
 | RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 162,959 (117), 285, 0.8 GB | under 40,000 plus macros (aim) | `make synth` |
@@ -665,11 +665,17 @@ and do not fail `make test`.
 25. The performance section's target 10 (RF-control, 4 KB writes both ways, 0.40 W beats per
     cycle per direction) is missed at the top level: 0.362 at the register reset values
     (`make test`, `top_perf_rf/perf`, known issue), 0.386 and 0.391 at the best CTRL timers
-    tried (`perf_ack5`, `perf_ack_tmo24`, known issues). The link is busy in every cycle of
-    the window, and a fifth of its flits are CTRL flits: the 68-byte header has no room for
-    acks or credits (formats section), so each ack costs a CTRL flit, and a flit waits about
-    54 cycles from its retry-buffer write to the release by the ack that closes its group
-    (measured). With `ACK_THRESHOLD` k the buffer must hold k + 54 / (4.25 (k + 1) / k)
+    tried (`perf_ack5`, `perf_ack_tmo24`, known issues). These figures hold for that bench's
+    traffic and clocks only: 60 writes of 4 KB per die with AWIDs 0 to 7 in turn on the
+    sixteen 4 KB pages from address 0 in turn, full strobes, one 500 MHz AXI clock for both
+    dies with its edges 0.6 ns after the link clock's, every ready high, the partner SoC
+    answering after 0 to 2 cycles, the window opened at the partner's 15th write. Other AXI
+    clock phases to the link clock and other addresses were not measured by a make target:
+    0.362 is that setting's figure, not a bound for every such traffic. The link is busy in
+    every cycle of the window, and a fifth of its flits are CTRL flits: the 68-byte header
+    has no room for acks or credits (formats section), so each ack costs a CTRL flit, and a
+    flit waits about 54 cycles from its retry-buffer write to the release by the ack that
+    closes its group (measured). With `ACK_THRESHOLD` k the buffer must hold k + 54 / (4.25 (k + 1) / k)
     flits, which the 16-flit buffer does for k of at most 5, where the CTRL flits leave
     k / (k + 1) of the link to data: at most about 0.39 beats per cycle. At the reset value 8
     the buffer fills (2,002 cycles of 12,376) and the transmitter waits for acks. 0.40 needs
