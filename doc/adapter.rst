@@ -304,30 +304,42 @@ full buffer), a flit read back from the retry buffer, then the packer's flit.
   ack progress counts 1. Flits still in the generator's two stages when the link leaves
   ``LS_ACTIVE`` are thrown away by the TX gearbox (CRC formats; they are in the buffer and
   replayed).
-* Hold after a retrain (CRC formats): the two dies leave a retrain at different times, and a
-  flit sent before the partner's receive path runs is lost there. After the retrain's replay
-  request the replay-start CTRL flit goes out at once, but no DATA flit, replayed or new,
-  until a flit from the partner has arrived (``partner_flit_i``: the CRC checker's output
-  valid): the partner sends its own replay start as it enters ``LS_ACTIVE``, the moment its
-  receive path starts. That arrival repeats the retrain's replay start (a second
-  replay-start CTRL flit, from the oldest unacknowledged flit; no DATA flit has gone since
-  the first, so the buffered flits are still sent once, after it), which the partner
-  receives whichever die left the retrain first. The repeat belongs to the retrain's replay:
-  it is not counted again in ``CNT_REPLAY`` nor towards ``REPLAY_MAX``. During the hold ack
-  and credit CTRL flits still go out, and the replay timer neither counts nor expires. The
-  hold ends with the partner's first flit or with the link reset, and at the latest after
-  4,095 cycles in ``LS_ACTIVE`` (far above the hundreds of cycles by which the two exits
-  differ), as if that flit had come: DATA flits then sent may be lost, as without the hold,
-  and the partner's nak or the replay timer recovers them.
+* Hold after a retrain (CRC formats; an L1 exit passes through ``LS_RETRAIN`` and holds
+  alike): the two dies leave a retrain at different times, and a flit sent before the
+  partner's receive path runs is lost there. After the retrain's replay request the
+  replay-start CTRL flit goes out at once, and then no flit at all until a flit from the
+  partner has arrived (``partner_flit_i``: the CRC checker's output valid): no DATA flit,
+  replayed or new, no CTRL or IDLE flit of the packer (``CTRL.IDLE_FILL`` included), and no
+  ack, nak or credit CTRL flit of the transmitter's own; what falls due meanwhile goes out
+  after the hold. The partner sends its own replay start as it enters ``LS_ACTIVE``, the
+  moment its receive path starts. The partner's RX gearbox takes its first chunk as the
+  start of a flit; in a chunk stream without a gap a gearbox that started inside a flit would
+  stay out of the flit alignment until the next missed transfer slot, every flit it took
+  would fail the CRC check, and each of its naks would restart a replay and count towards
+  ``REPLAY_MAX``. The lone replay start has a PDS and an empty transfer slot before it and
+  nothing after it: the partner receives it whole, or its gearbox, starting while it
+  arrives, holds less than a flit at the next missed transfer slot and drops it without a
+  mark (TX and RX gearboxes, below). The partner's arrival repeats the retrain's replay
+  start (a second replay-start CTRL flit, from the oldest unacknowledged flit, again after a
+  PDS and an empty transfer slot; no DATA flit has gone since the first, so the buffered
+  flits are still sent once, after it), which the partner receives whichever die left the
+  retrain first, and everything after the repeat is framed from that empty slot. The repeat
+  belongs to the retrain's replay: it is not counted again in ``CNT_REPLAY`` nor towards
+  ``REPLAY_MAX``. During the hold the replay timer neither counts nor expires. The hold ends
+  with the partner's first flit or with the link reset, and at the latest after 4,095 cycles
+  in ``LS_ACTIVE`` (far above the hundreds of cycles by which the two exits differ), as if
+  that flit had come: flits then sent may be lost, as without the hold, and the partner's
+  nak or the replay timer recovers them.
 * Hold after an L1 exit in Raw: the exit from ``LS_L1`` keeps ``link_up`` in Raw too (link
   state manager), and the two dies restart their flit streams at different times as after a
   retrain. Raw has no CRC that would drop a flit that a partner's RX gearbox, starting inside
-  it, frames wrongly, so the hold is stricter: ``replay_all_i`` (the LSM raises it on every
-  return from ``LS_RETRAIN`` to ``LS_ACTIVE``, in Raw only at an L1 exit) sends the
-  replay-start CTRL flit alone (nothing is buffered in Raw; it carries the three credit counts
-  of ``cred_i``, which the partner takes like any CTRL flit's), and then no flit of the
-  packer, DATA, CTRL or IDLE, enters until a flit from the partner has arrived. That arrival
-  repeats the replay-start CTRL flit and ends the hold. Each replay-start CTRL flit follows a
+  it, frames wrongly, so the end of the hold differs (below); otherwise it is the same hold:
+  ``replay_all_i`` (the LSM raises it on every return from ``LS_RETRAIN`` to ``LS_ACTIVE``,
+  in Raw only at an L1 exit) sends the replay-start CTRL flit alone (nothing is buffered in
+  Raw; it carries the three credit counts of ``cred_i``, which the partner takes like any
+  CTRL flit's), and then no flit of the packer, DATA, CTRL or IDLE, enters until a flit from
+  the partner has arrived. That arrival repeats the replay-start CTRL flit and ends the
+  hold. Each replay-start CTRL flit follows a
   PDS and an empty transfer slot (TX and RX gearboxes, below), and before the partner's flit
   nothing follows the first one, so it is a lone flit with missed transfer slots before and
   after it: a partner whose RX gearbox starts while it arrives holds less than a flit at the
@@ -386,10 +398,13 @@ Receive (``dnb_retry_rx``), after the CRC check:
   ``max(CTRL.REPLAY_TIMEOUT/2, 256)`` cycles in ``LS_ACTIVE`` (256: ``ACK_RTT_CYCLES``, the
   round trip of the nak and the partner's replay start, transmit above), and at once for a bad
   CTRL or IDLE flit or a flit the RX gearbox marked bad received there (each may have been the
-  replay start it waits for; the repeat period restarts then), once 16 cycles in
-  ``LS_ACTIVE`` have passed since the last nak was raised (a flit arriving sooner was sent
-  before the partner could answer that nak, and on a link that corrupts many flits one nak
-  per bad flit would restart the partner's replay again and again). A bad flit whose kind reads
+  replay start it waits for, or followed it; the repeat period restarts then), once 256
+  cycles (``ACK_RTT_CYCLES``) in ``LS_ACTIVE`` have passed since the last nak was raised: a
+  flit arriving sooner was sent before the partner could answer that nak. A receiver out of
+  the partner's flit alignment (words lost on the wire) takes a bad flit in every flit time
+  until the partner's replay start realigns it, and a nak for each would restart the
+  partner's replay, and count towards ``REPLAY_MAX``, before its start could arrive (the
+  round trip is some tens of cycles at RF-control's top rate). A bad flit whose kind reads
   DATA is dropped unchecked and raises nothing itself. At ``CTRL.REPLAY_TIMEOUT`` 0 the
   partner's replay timer is off and the repeat runs every 256 cycles, so a lost nak or replay
   start is repaired at every setting: the error state always ends (asserted: no more than the
@@ -397,6 +412,18 @@ Receive (``dnb_retry_rx``), after the CRC check:
   repeat from restarting a replay whose start is still on its way. A replay start clears
   ``nak_due``. A good CTRL flit with
   ``replay_start`` also sets ``r`` outside the error state (a replay after a timer expiry).
+* The RX gearbox's mark (``frame_bad``: a flit before this one was cut short or misframed and
+  dropped) makes any flit bad but a replay-start CTRL flit that passes its CRC check, which
+  is taken as good, marked or not, in either state. The replay resends every DATA flit from
+  ``replay_seq``, which is never after the first DATA flit this receiver has not delivered
+  (its acks and naks name delivered flits only, and a replay starts after one of them), and
+  the acks and credit counts that a lost CTRL flit carried are cumulative, so what was lost
+  before a replay start is sent again or superseded. This matters for a receiver that lost
+  the partner's flit alignment: its gearbox finds the alignment again at the empty transfer
+  slot before the partner's replay start, where it drops the misframed partial flit and
+  marks the next flit, which is that replay start; taken as good, it ends the error state
+  with one replay. Words lost on the wire in ``LS_ACTIVE`` are so repaired by one nak and one
+  replay, without a retrain at any ``REPLAY_MAX`` (the reset value 4 included).
 * Outside ``LS_ACTIVE`` (``link_active_i`` low) no flit arrives (the RX gearbox is empty),
   the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
   every unacknowledged flit after the retrain anyway, so a nak sent then would only start a
@@ -405,13 +432,18 @@ Receive (``dnb_retry_rx``), after the CRC check:
 * Asymmetric exit from a retrain: the two LTSMs leave LINKINIT on their own sideband
   messages, so one die can be in ``LS_ACTIVE`` hundreds of cycles before the other. The
   early die's first replay-start CTRL flit reaches a partner whose RX gearbox is still
-  flushed and is lost there (its RDI receive side has no backpressure); its DATA flits wait
-  for the late die's first flit (hold after a retrain, above), and the repeated replay start
-  that this arrival causes reaches the late die. The late die's RX gearbox may start while one
-  of the early die's flits (its replay start, an ack or credit CTRL flit) is arriving; it drops
-  that flit's tail at the PDS and the empty transfer slot before the repeated replay start
-  without marking the next flit bad (TX and RX gearboxes, below), so the repeated replay start
-  is taken as good and also releases a late die that waits in its error state. Nothing else
+  flushed and is lost there (its RDI receive side has no backpressure); every later flit
+  waits for the late die's first flit (hold after a retrain, above), and the repeated replay
+  start that this arrival causes reaches the late die. The late die's RX gearbox may start
+  while the early die's lone replay start is arriving, the only flit the early die sends
+  before the repeat; it drops that flit's tail at the missed transfer slot after it without
+  marking the next flit bad (TX and RX gearboxes, below), and the repeated replay start, after
+  a PDS and an empty transfer slot, is taken as good (it would be taken if marked, above)
+  and also releases a late die that waits in its error state. The late die's gearbox so
+  never starts inside a stream of flits without a gap (``CTRL.IDLE_FILL`` sends IDLE flits
+  back to back only after the hold), takes no misframed flit and sends no nak, and the
+  retrain returns to ``LS_ACTIVE`` once, without a replay counted towards ``REPLAY_MAX`` at
+  any setting from 1. Nothing else
   depends on the early die's flits: the late die keeps its ``e`` and ``r`` across the
   retrain, its RX gearbox takes its first chunk as the start of a flit, and its first DATA
   flit is either the one it counts on (number ``r``: delivered, or dropped as a duplicate
@@ -442,7 +474,8 @@ checker), no bad or rejected flit delivered, no DATA flit delivered in the error
 last good sequence number (the ack) advancing by one only with a delivered flit, a rejected
 flit entering the error state, ``nak_due`` only in the error state and never outside
 ``LS_ACTIVE``, ``nak_due`` raised by a bad CTRL or IDLE flit or a marked flit in the error
-state 16 cycles or more after the last nak, no more than the nak repeat period (recomputed in
+state 256 cycles or more after the last nak, no marked flit delivered but a replay-start CTRL
+flit, no flit but the replay-start CTRL flit entering stage 1 during a hold, no more than the nak repeat period (recomputed in
 the checker) and 2 cycles in ``LS_ACTIVE`` in the error state without ``nak_due``, and
 ``flit_rx_o`` (``CNT_FLIT_RX``) for every flit received good and for no bad one.
 

@@ -73,10 +73,13 @@ Offset      Register            Access  Fields (reset value)
                                         turns it off. A receiver in its error state repeats
                                         its nak every max(REPLAY_TIMEOUT/2, 256) cycles, at
                                         0 every 256, and at once for a bad CTRL or IDLE flit
-                                        received there 16 or more cycles after its last nak
-                                        (adapter section, retry engine).
-                                        REPLAY_MAX replays in a row without ack progress
-                                        request a retrain; 0: never
+                                        or a flit the RX gearbox marked received there 256 or
+                                        more cycles after its last nak (adapter section, retry
+                                        engine). REPLAY_MAX replays in a row without ack
+                                        progress request a retrain; 0: never. Every setting
+                                        from 1 to 15 is legal: a retrain's or an L1 exit's own
+                                        replay is not counted, and words lost on the wire cost
+                                        one replay
 ``0x028``   ``TRAIN_TMO``       RW      [23:0] TRAIN_TIMEOUT (200000)
 ``0x02C``   ``RELOCK``          RW      [23:0] RELOCK_TIME (1000)
 ``0x030``   ``PATTERN``         RW      [15:0] PATTERN_WORDS (256), [23:16] PATTERN_ERR_MAX (0)

@@ -2,14 +2,16 @@
 // rejected and duplicate flits, ack and nak generation, wait for the replay start.
 //
 // Function: decides for each flit from the CRC checker whether the unpacker delivers it. A
-//   flit is good without framing mark and with its syndrome equal to SEQ_TERM(r) for a DATA
-//   flit (r: arrival number of the next DATA flit), zero otherwise. A good DATA flit for a
+//   flit is good with its syndrome equal to SEQ_TERM(r) for a DATA flit (r: arrival number of
+//   the next DATA flit), zero otherwise, and without the RX gearbox's mark (a flit lost
+//   before it), which a replay-start CTRL flit ignores. A good DATA flit for a
 //   destination not enabled or with a reserved slot type is rejected (dec.reject): bad in the
 //   CRC formats, dropped in Raw, never acknowledged. A good DATA flit with r equal to the
 //   expected number e (256B: seq field too) is delivered, e and r advance; r before e is a
 //   duplicate: dropped, r advances, an ack is due. A bad flit enters the error state: nak_due,
 //   DATA flits dropped unchecked until a good replay-start CTRL flit sets r; nak_due again
-//   for a bad or marked flit there and every max(REPLAY_TIMEOUT/2, ACK_RTT_CYCLES) cycles.
+//   every max(REPLAY_TIMEOUT/2, ACK_RTT_CYCLES) cycles there, and for a bad or marked flit
+//   ACK_RTT_CYCLES or more after the last nak.
 //   Good CTRL and IDLE flits are always delivered. ack_due after ACK_THRESHOLD flits or
 //   ACK_TIMEOUT cycles. link_active_i low: timers hold, nak_due clear.
 // Latency: dec in the cycle of chk.valid (combinational); ack state registered (ack_due one
@@ -121,6 +123,9 @@ module dnb_retry_rx #(
   logic rsvd_type;
   logic [CRC_MAX_BITS-1:0] seq_term;
   logic [CRC_MAX_BITS-1:0] exp_syn;
+  logic syn_bad;
+  logic rs_flit;
+  logic marked;
   logic bad;
 
   // No backpressure. The flit's format is the configured one while the link is up, so fmt_i
@@ -205,7 +210,18 @@ module dnb_retry_rx #(
   // The received kind selects the expected syndrome; a kind bit error is part of the error
   // pattern the CRC detects (formats section).
   assign exp_syn = (crc_fmt && is_data) ? seq_term : '0;
-  assign bad = crc_fmt && (chk.frame_bad || (chk.syndrome != exp_syn));
+  assign syn_bad = crc_fmt && (chk.syndrome != exp_syn);
+  // The RX gearbox marks the flit after one it lost (cut short by missed words, misframed).
+  // A replay-start CTRL flit that passes its CRC check is taken despite the mark: the replay
+  // resends every DATA flit from replay_seq, which is never after the first DATA flit this
+  // receiver has not delivered (its acks and naks name delivered flits only, and a replay
+  // starts after one of them), and the acks and credit counts of a lost CTRL flit are
+  // cumulative, so what was lost before it is sent again or superseded. The flit that a realigning gearbox presents after the empty
+  // transfer slot before a replay start is that replay start, so the mark never rejects the
+  // flit that ends the error state.
+  assign rs_flit = is_ctrl && rp_start_bit;
+  assign marked = crc_fmt && chk.frame_bad && !rs_flit;
+  assign bad = syn_bad || marked;
 
   // Sequence position of the arriving DATA flit relative to e: 0 in order, 1..127 before e
   // (a duplicate from a replay), 128..255 after e (flits were lost). The retry buffer holds
@@ -231,15 +247,16 @@ module dnb_retry_rx #(
                         seq_field_ok && duplicate;
   assign err_entry = (state_q == RX_NORMAL) && (crc_err || seq_err || (crc_fmt && rejected));
   // In the error state a bad CTRL or IDLE flit, or any flit marked by the RX gearbox for a flit
-  // lost before it, may have been the replay start this receiver waits for: it naks again at
-  // once instead of waiting for the repeat period, unless its last nak was raised fewer than
-  // NakGap cycles before: a flit arriving that soon was sent before the partner could answer
-  // that nak, and a nak for it would only restart the partner's replay again (on a link that
-  // corrupts many flits, one nak per bad flit).
-  localparam logic [TimerBits-1:0] NakGap = TimerBits'(16);
+  // lost before it, may have been the replay start this receiver waits for (or followed it):
+  // it naks again at once instead of waiting for the repeat period, but only ACK_RTT_CYCLES
+  // or more after its last nak was raised, the round trip of a nak and the partner's replay
+  // start: a flit arriving sooner was sent before the partner could answer that nak, and a
+  // nak for it would only restart the partner's replay, counting towards REPLAY_MAX, before
+  // its start could arrive (a receiver out of the partner's flit alignment takes a bad flit
+  // every flit time until that replay start realigns it).
+  localparam logic [TimerBits-1:0] NakGap = TimerBits'(ACK_RTT_CYCLES);
 
-  assign err_again = in_error && (nak_timer_q >= NakGap) &&
-                     (crc_err || (crc_fmt && chk.valid && chk.frame_bad));
+  assign err_again = in_error && (nak_timer_q >= NakGap) && (crc_err || (chk.valid && marked));
   assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
 
   // CNT_FLIT_RX counts every flit received good, of every kind (DATA new and duplicate, CTRL,

@@ -10,9 +10,9 @@
 //   256B DATA and all CTRL flits carry the current ack state and credits; IDLE flits none. A
 //   nak, the replay timer (period max(REPLAY_TIMEOUT, ACK_TIMEOUT + ACK_RTT_CYCLES), off at
 //   REPLAY_TIMEOUT 0) or replay_all_i starts a replay: the replay-start CTRL flit, then
-//   every buffered flit from its start to the newest; after replay_all_i DATA flits wait for
-//   partner_flit_i (bounded), which repeats the replay start; in Raw (an L1 exit) every flit
-//   waits then but the lone replay start. link_active_i low: nothing enters, timers hold.
+//   every buffered flit from its start to the newest; after replay_all_i every flit but that
+//   lone replay start waits for partner_flit_i (bounded), which repeats the replay start.
+//   link_active_i low: nothing enters, timers hold.
 // Latency: in to out 2 cycles; a nak in cycle t: replay-start CTRL flit on out t+3, replays t+4.
 // Handshakes: valid/ready on in and out; in.ready may depend on in.valid and the flit kind: a
 //   full buffer holds a DATA flit, never a CTRL or IDLE flit. ack_sent/nak_sent pulse as a flit
@@ -231,26 +231,27 @@ module dnb_retry_tx #(
   // ---------------------------------------------------------------------------------------
   // Hold after a retrain
   // ---------------------------------------------------------------------------------------
-  // The two dies leave a retrain at different times, and a flit sent before the partner's
-  // receive path runs is lost there. After a retrain's replay request the replay-start CTRL
-  // flit goes out at once (the partner learns from it that this die is up), but no DATA flit,
-  // replayed or new, until a flit from the partner has arrived: its receive path runs then.
-  // That arrival repeats the retrain's replay start (no DATA flit has gone since the first,
-  // so the replayed flits still go once), so the partner receives a replay start after it
-  // came up whichever die left the retrain first. The wait ends with the partner's first
-  // flit after its own retrain exit (its replay start) or with the link reset, and is
-  // bounded: after 2^HoldBits - 1 cycles in ACTIVE it ends as if that flit had come (flits
-  // then sent may be lost, as without the hold, and the partner's nak or the replay timer
-  // recovers them).
-  // Raw (an L1 exit keeps the link up): the same hold, but every flit of the packer waits,
-  // CTRL and IDLE flits too, because Raw has no CRC to drop what a partner's RX gearbox that
-  // starts inside a flit would frame wrongly. Before the partner's flit only the replay-start
-  // CTRL flit goes out: a lone flit after a PDS and an empty transfer slot, with nothing after
-  // it, so a gearbox that starts while it arrives sees less than a flit before the next
-  // missed transfer slot and drops it. Its repeat at the release also has the empty slot
-  // before it, so the flits that follow are framed from it. A Raw hold that reaches its limit
-  // releases nothing: it requests a retrain (escalate_o), which in Raw takes the link down,
-  // so no flit goes to a receive path not known to run.
+  // The two dies leave a retrain (or an L1 exit, which passes through it) at different times,
+  // and a flit sent before the partner's receive path runs is lost there. After a retrain's
+  // replay request the replay-start CTRL flit goes out at once (the partner learns from it
+  // that this die is up), and then no flit at all until a flit from the partner has arrived:
+  // neither DATA, replayed or new, nor the packer's CTRL and IDLE flits, nor an ack, nak or
+  // credit CTRL flit of this transmitter. The partner's RX gearbox takes its first chunk as
+  // the start of a flit, and a stream without gaps would keep a gearbox that started inside a
+  // flit misframed until the next gap (every flit then fails the CRC, and each nak restarts a
+  // replay and counts towards REPLAY_MAX). Alone, with a PDS and an empty transfer slot before
+  // it and nothing after it, the replay start is either received whole or, by a gearbox that
+  // starts while it arrives, dropped at the next missed transfer slot without a mark. The
+  // partner's flit proves its receive path runs; its arrival repeats the retrain's replay
+  // start (no DATA flit has gone since the first, so the replayed flits still go once), with
+  // the empty transfer slot before it, and everything after the repeat is framed from there.
+  // The wait ends with the partner's first flit after its own exit (its replay start) or with
+  // the link reset, and is bounded: in the CRC formats after 2^HoldBits - 1 cycles in ACTIVE
+  // it ends as if that flit had come (flits then sent may be lost, as without the hold, and
+  // the partner's nak or the replay timer recovers them). Raw (an L1 exit keeps the link up)
+  // has no CRC to drop what a gearbox frames wrongly: a Raw hold that reaches its limit
+  // releases nothing and requests a retrain (escalate_o), which in Raw takes the link down, so
+  // no flit goes to a receive path not known to run.
   localparam logic [HoldBits-1:0] HoldLast = {{(HoldBits - 1) {1'b1}}, 1'b0};
 
   assign hold_release = hold_q && link_active_i &&
@@ -291,16 +292,18 @@ module dnb_retry_tx #(
   assign in_kind = flit_kind(in.flit[H68Bits-1:0]);
   assign in_data = (in_kind == FK_DATA);
   assign in_ctrl = (in_kind == FK_CTRL);
-  assign new_ok = link_active_i && (state_q == TX_NORMAL) &&
-                  (crc_fmt ? !(in_data && (full_q || hold_q)) : !hold_q);
+  // During the hold after a retrain only the replay-start CTRL flit enters (above); a nak, ack
+  // or credit count that falls due then goes out after it ends.
+  assign new_ok = link_active_i && (state_q == TX_NORMAL) && !hold_q &&
+                  !(crc_fmt && in_data && full_q);
   assign new_carrier = in.valid && new_ok && (in_ctrl || (fmt256 && in_data));
   assign ctrl_rp = link_active_i && (state_q == TX_RP_START);
-  assign ctrl_nak = crc_fmt && link_active_i && ack.nak_due;
-  assign ctrl_ack = crc_fmt && link_active_i && ack.ack_due && !new_carrier;
+  assign ctrl_nak = crc_fmt && link_active_i && !hold_q && ack.nak_due;
+  assign ctrl_ack = crc_fmt && link_active_i && !hold_q && ack.ack_due && !new_carrier;
   // A DATA flit held by a full buffer also holds the packer's credit CTRL flits behind it: the
   // transmitter then sends its own CTRL flit whenever the counts differ from those of the last
   // CTRL flit sent, so credit return never waits for acks (no DATA flit can go anyway).
-  assign ctrl_cred  = crc_fmt && link_active_i && (state_q == TX_NORMAL) && (full_q || hold_q) &&
+  assign ctrl_cred  = crc_fmt && link_active_i && (state_q == TX_NORMAL) && full_q && !hold_q &&
                       in.valid && in_data && (cred_i != cred_sent_q);
   assign rp_data = link_active_i && (state_q == TX_REPLAY) && rd_pending_q && !hold_q;
 

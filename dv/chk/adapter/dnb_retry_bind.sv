@@ -46,7 +46,7 @@ module dnb_retry_bind;
       .ack_timeout_i(ack_timeout_i),
       .rp_cnt_q(rp_cnt_q),
       .hold_q(hold_q),
-      .new_load(new_load),
+      .rp_ctrl_load(rp_ctrl_load),
       .escalate_o(escalate_o),
       .rp_load(rd_consume)
   );
@@ -60,8 +60,9 @@ module dnb_retry_bind;
       .link_reset_i    (link_reset_i),
       .crc_fmt         (crc_fmt),
       .chk_valid       (chk.valid),
-      .bad             (bad),
+      .bad             (syn_bad),
       .frame_bad       (chk.frame_bad),
+      .rs_flit         (rs_flit),
       .rejected        (rejected),
       .is_data         (is_data),
       .dec_valid       (dec.valid),

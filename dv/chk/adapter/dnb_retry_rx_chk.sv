@@ -1,13 +1,14 @@
 // dnb_retry_rx_chk: assertions for dnb_retry_rx, bound from dnb_retry_bind.
 //
 // Checks: a decision in exactly the cycle of each checked flit; a flit that failed its CRC
-//   (with the sequence term of the expected number) is never delivered; a rejected flit is
+//   (with the sequence term of the expected number) is never delivered, nor one the RX
+//   gearbox marked unless it is a replay-start CTRL flit; a rejected flit is
 //   never delivered and, in a CRC format, leaves the receiver in the error state (so it is
 //   never acknowledged); no DATA flit is delivered in the error state; the last good sequence
 //   number (the ack sent) moves forward by at most one per cycle and only with a delivered
 //   DATA flit; nak_due only in the error state and never while the link is not ACTIVE, and
-//   raised by a bad CTRL or IDLE flit or a marked flit received in the error state 16 or more
-//   cycles after the last nak was raised, and
+//   raised by a bad CTRL or IDLE flit or a marked flit received in the error state ACK_RTT or
+//   more cycles after the last nak was raised, and
 //   again within max(REPLAY_TIMEOUT/2, ACK_RTT) + 2 cycles in ACTIVE without one at every
 //   REPLAY_TIMEOUT (0 included), so the error state always has a way out; the
 //   ack and nak timers hold outside ACTIVE; a duplicate is never more than RETRY_DEPTH before
@@ -26,8 +27,9 @@ module dnb_retry_rx_chk #(
     input logic               crc_fmt,
     // Checked flit and the decision
     input logic               chk_valid,
-    input logic               bad,
+    input logic               bad,               // failed the CRC check (syndrome)
     input logic               frame_bad,
+    input logic               rs_flit,           // decodes as a replay-start CTRL flit
     input logic               rejected,
     input logic               is_data,
     input logic               dec_valid,
@@ -60,6 +62,10 @@ module dnb_retry_rx_chk #(
   assert property (@(posedge clk_i) disable iff (!active)
     crc_fmt && chk_valid && bad |-> !dec_deliver)
   else $error("dnb_retry_rx: a flit that failed its CRC was delivered");
+  a_marked_not_delivered :
+  assert property (@(posedge clk_i) disable iff (!active)
+    crc_fmt && chk_valid && frame_bad && !rs_flit |-> !dec_deliver)
+  else $error("dnb_retry_rx: a flit marked by the RX gearbox was delivered");
   a_reject_not_delivered :
   assert property (@(posedge clk_i) disable iff (!active) chk_valid && rejected |-> !dec_deliver)
   else $error("dnb_retry_rx: a rejected flit was delivered");
@@ -104,8 +110,8 @@ module dnb_retry_rx_chk #(
 
   a_error_bad_naks :
   assert property (@(posedge clk_i) disable iff (!active)
-    crc_fmt && link_active_i && in_error && (nak_timer_q >= 16'd16) && chk_valid && bad &&
-        (!is_data || frame_bad) |=> nak_due)
+    crc_fmt && link_active_i && in_error && (nak_timer_q >= 16'(ACK_RTT)) && chk_valid &&
+        ((bad && !is_data) || (frame_bad && !rs_flit)) |=> nak_due)
   else $error("dnb_retry_rx: a bad flit in the error state raised no nak");
 
   // Nak repeat bound: cycles in ACTIVE in the error state without nak_due, against the repeat
@@ -137,12 +143,17 @@ module dnb_retry_rx_chk #(
         nak_bound
     );
 
+  // Received good: the CRC check passed, and no mark of the RX gearbox unless a replay start.
+  logic judged_bad;
+
+  assign judged_bad = bad || (crc_fmt && frame_bad && !rs_flit);
+
   a_flit_rx_good :
   assert property (@(posedge clk_i) disable iff (!active)
-    chk_valid && !bad && !(crc_fmt && in_error && is_data) |=> flit_rx_o)
+    chk_valid && !judged_bad && !(crc_fmt && in_error && is_data) |=> flit_rx_o)
   else $error("dnb_retry_rx: a flit received good was not counted");
   a_flit_rx_not_bad :
-  assert property (@(posedge clk_i) disable iff (!active) !chk_valid || bad |=> !flit_rx_o)
+  assert property (@(posedge clk_i) disable iff (!active) !chk_valid || judged_bad |=> !flit_rx_o)
   else $error("dnb_retry_rx: a bad flit or no flit was counted as received");
 
   a_nak_only_in_error :

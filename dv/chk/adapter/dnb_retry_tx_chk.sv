@@ -11,7 +11,7 @@
 //   name a flit not yet sent; the replay start and read pointer stay inside the buffered
 //   flits; Raw format keeps the retry state idle; ack and nak never sent by the same flit; a
 //   replayed flit never counts as carrying the ack; the hold after a retrain or an L1 exit
-//   lets no DATA flit in (Raw: no flit of the packer) and lasts at most 4,095 cycles in
+//   lets no flit but the replay-start CTRL flit in and lasts at most 4,095 cycles in
 //   ACTIVE (Raw: ended by a retrain request); the replay timer fires only at a nonzero
 //   REPLAY_TIMEOUT and after at least max(REPLAY_TIMEOUT, ACK_TIMEOUT + ACK_RTT) cycles
 //   without ack progress (with the controls steady). No-overwrite rule against a shadow of the
@@ -67,7 +67,7 @@ module dnb_retry_tx_chk #(
     input logic [        15:0] ack_timeout_i,
     input logic [         3:0] rp_cnt_q,
     input logic                hold_q,
-    input logic                new_load,
+    input logic                rp_ctrl_load,      // the replay-start CTRL flit enters stage 1
     input logic                escalate_o,
     input logic                rp_load            // a replayed flit enters stage 1
 );
@@ -134,7 +134,7 @@ module dnb_retry_tx_chk #(
   else $error("dnb_retry_tx: in.ready high for a DATA flit with the retry buffer full");
   a_ctrl_not_held_by_full :
   assert property (@(posedge clk_i) disable iff (!active)
-    crc_fmt && link_active_i && in_valid && in_ctrl_idle && src_new_ok |-> in_ready)
+    crc_fmt && link_active_i && !hold_q && in_valid && in_ctrl_idle && src_new_ok |-> in_ready)
   else $error("dnb_retry_tx: a CTRL or IDLE flit was held although stage 1 was free for it");
   // Frozen outside ACTIVE ----------------------------------------------------------------------
   a_no_flit_inactive :
@@ -196,8 +196,8 @@ module dnb_retry_tx_chk #(
   else $error("dnb_retry_tx: retry state active in Raw format");
 
   // Hold after a retrain or an L1 exit --------------------------------------------------------
-  // No DATA flit (in Raw no flit of the packer at all) enters stage 1 while the hold lasts; the
-  // hold lasts at most 4,095 cycles in ACTIVE (Raw: then a retrain request within a cycle, and
+  // No flit but the replay-start CTRL flit enters stage 1 while the hold lasts (no flit of the
+  // packer, no ack, nak or credit CTRL flit, no replayed flit); the hold lasts at most 4,095 cycles in ACTIVE (Raw: then a retrain request within a cycle, and
   // the link leaves ACTIVE within a few more).
   logic [12:0] hold_cnt;
 
@@ -210,9 +210,8 @@ module dnb_retry_tx_chk #(
   end
 
   a_hold_no_data :
-  assert property (@(posedge clk_i) disable iff (!active)
-    hold_q && new_load |-> crc_fmt && in_ctrl_idle)
-  else $error("dnb_retry_tx: a flit of the packer entered stage 1 during the hold");
+  assert property (@(posedge clk_i) disable iff (!active) hold_q && gen_load |-> rp_ctrl_load)
+  else $error("dnb_retry_tx: a flit other than the replay start entered stage 1 during the hold");
   a_hold_bound :
   assert property (@(posedge clk_i) disable iff (!active) hold_cnt <= 13'd4103)
   else $error("dnb_retry_tx: the hold after a retrain lasted %0d cycles in ACTIVE", hold_cnt);
