@@ -37,7 +37,8 @@ top-level tests are classes of ``dv/env``, one per file (``dnb_e2e_<name>_test``
 repair, the SEQ error, register settings of the packer, a Raw retrain with streams),
 ``top_axi_rf`` and ``top_axi_bb`` (SoC behaviours AXI4 permits, exclusive pairs, partial-flit
 starvation), ``top_retry_rf`` (RF-control: retry engine, Raw L1 exit and flit counter, with
-single flits corrupted on a die's RDI receive side by the bench's corrupter),
+single flits corrupted on a die's RDI receive side by the bench's corrupter, exits from a
+retrain or L1 into an IDLE-filled stream, receive words lost in ACTIVE),
 ``top_campaign_rf`` and ``top_campaign_bb`` (the fault campaign below), ``top_perf_rf``
 (target 10 at RF-control), and ``top_phy_rf`` and ``top_phy_bb`` (the logical PHY's spare
 lanes after a training from RESET, link health on PM entry); these share the builds of
@@ -460,6 +461,24 @@ CNT_FLIT_RX counts good flits only: IDLE fill on   ``top_retry_rf/flit_rx_good``
 die A, three IDLE flits corrupted: die B's
 CNT_FLIT_RX equals the flits die A's RDI monitor
 counted sent less the three, CNT_CRC_ERR 3
+Asymmetric exit into a gapless stream: IDLE_FILL   ``top_retry_rf/idle_retrain1``,
+and REPLAY_MAX 1 or 3 on both dies, an idle link   ``idle_retrain3`` (CMD.RETRAIN on die
+after a few requests each way; CMD.RETRAIN, or     A), ``idle_l1_1``, ``idle_l1_3``
+CMD.PM_L1 then CMD.PM_EXIT, the dies leaving       (CMD.PM_L1 on die A, CMD.PM_EXIT on die
+LINKINIT apart: one LSM entry to LS_ACTIVE per     B; ``dnb_e2e_idle_exit_test``; known
+die, no LTSM entry to RETRAIN and CNT_RETRAIN      issue)
+unchanged for 8,000 cycles after the return
+(CNT_RETRAIN +1 for the retrain, +0 for the L1
+exit), no ERR_REPLAY_ESC on either die, random
+traffic after it answered once as the reference
+model predicts
+Receive words lost in ACTIVE: register reset       ``top_retry_rf/word_gap``
+values, requests in flight both ways, no word of   (``dnb_e2e_word_gap_test``; the lane
+the only module towards die A for 9 cycles: the    channel model's ``drop_cycles``; known
+channel lost 9 words, die B replays, no            issue)
+ERR_REPLAY_ESC, no retrain for 8,000 cycles after
+the traffic drained, every request answered once
+as the reference model predicts
 Spare lanes after a training from RESET that       ``top_phy_rf/spares_axi_reset``,
 follows an aligned link without a reset of the     ``top_phy_rf/spares_partner_reset``,
 die's own link domain (one die's AXI domain        ``top_phy_rf/spares_l2``,

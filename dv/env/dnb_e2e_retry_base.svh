@@ -2,8 +2,10 @@
 // flits corrupted on a die's RDI receive side by the bench's corrupters (dnb_e2e_rdi_corrupt,
 // requested through dnb_e2e_corrupt_pkg), short writes from die A whose responses die B's SoC
 // holds, the REPLAY register of either die, the count of LTSM entries to RETRAIN per die
-// (from the probes), and the wait until both dies' LSMs have left LS_ACTIVE and returned to
-// it. Every wait is bounded and a bound that runs out is a failed check.
+// (from the probes), the count of LSM entries to LS_ACTIVE per die, the wait until both dies'
+// LSMs have left LS_ACTIVE and returned to it, and the check that no die logged
+// ERR_REPLAY_ESC since its error log was cleared. Every wait is bounded and a bound that runs
+// out is a failed check.
 class dnb_e2e_retry_base #(
     parameter int unsigned IDW = 8,
     parameter int unsigned AW = 48,
@@ -20,6 +22,7 @@ class dnb_e2e_retry_base #(
     .USERW(USERW)
 );
   int unsigned retrains[2];  // LTSM entries to RETRAIN per die since watch_retrains() began
+  int unsigned active_entries[2];  // LSM entries to LS_ACTIVE per die since watch_active()
 
   // Counts each die's LTSM entries to RETRAIN (link training section, state RETRAIN).
   task watch_retrains();
@@ -34,6 +37,51 @@ class dnb_e2e_retry_base #(
         end
         q[d] = env.probe[d].ltsm_state;
       end
+    end
+  endtask
+
+  // Counts each die's LSM entries to LS_ACTIVE (a test may set active_entries to zero).
+  task watch_active();
+    dnb_pkg::lsm_state_e q[2];
+    active_entries = '{0, 0};
+    for (int d = 0; d < 2; d++) q[d] = env.probe[d].lsm_state;
+    forever begin
+      @(posedge ctrl.clk_i);
+      for (int d = 0; d < 2; d++) begin
+        if (env.probe[d].lsm_state == dnb_pkg::LS_ACTIVE && q[d] != dnb_pkg::LS_ACTIVE) begin
+          active_entries[d]++;
+        end
+        q[d] = env.probe[d].lsm_state;
+      end
+    end
+  endtask
+
+  // Clears INT_STATUS and ERR_FIRST on both dies.
+  task clear_errors();
+    for (int d = 0; d < 2; d++) begin
+      wr(d, "INT_STATUS", 32'hFFFF_FFFF);
+      wr(d, "ERR_CLR", fval("ERR_CLR", "CLEAR", 1));
+    end
+  endtask
+
+  // No die logged ERR_REPLAY_ESC since clear_errors(): INT_STATUS.REPLAY_ESC clear and
+  // ERR_FIRST not holding it (ERR_FIRST may hold another error, such as a CRC error).
+  task check_no_escalation(string what);
+    bit [31:0] st;
+    bit [31:0] ef;
+    for (int d = 0; d < 2; d++) begin
+      rd(d, "INT_STATUS", st);
+      rd(d, "ERR_FIRST", ef);
+      rpt.info($sformatf(
+               "%s: die %s INT_STATUS 0x%08h, ERR_FIRST 0x%08h", what, (d == 0) ? "A" : "B", st, ef
+               ));
+      rpt.check(
+          fget("INT_STATUS", "REPLAY_ESC", st) == 0, $sformatf(
+          "%s: die %s logged ERR_REPLAY_ESC (INT_STATUS 0x%08h)", what, (d == 0) ? "A" : "B", st));
+      rpt.check(!(fget("ERR_FIRST", "VALID", ef) != 0 && fget("ERR_FIRST", "CODE", ef
+                ) == 32'(dnb_pkg::ERR_REPLAY_ESC)), $sformatf(
+                "%s: die %s ERR_FIRST holds ERR_REPLAY_ESC (0x%08h)", what, (d == 0) ? "A" : "B", ef
+                ));
     end
   endtask
 

@@ -208,6 +208,14 @@ class dnb_e2e_test_factory #(
         dnb_e2e_half_retrain_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;
       end
+      "idle_exit": begin
+        dnb_e2e_idle_exit_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
+      "word_gap": begin
+        dnb_e2e_word_gap_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
+        return t;
+      end
       "pm_phy_link": begin
         dnb_e2e_pm_phy_link_test #(IDW, AW, DW, MIDW, DESTW, USERW) t = new();
         return t;

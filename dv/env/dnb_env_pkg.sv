@@ -58,6 +58,8 @@ package dnb_env_pkg;
   `include "dnb_e2e_replay_timer_test.svh"
   `include "dnb_e2e_raw_l1_test.svh"
   `include "dnb_e2e_flit_rx_good_test.svh"
+  `include "dnb_e2e_idle_exit_test.svh"
+  `include "dnb_e2e_word_gap_test.svh"
   `include "dnb_e2e_axi_reset_test.svh"
   `include "dnb_e2e_axi_reset_early_test.svh"
   `include "dnb_e2e_outstanding_test.svh"

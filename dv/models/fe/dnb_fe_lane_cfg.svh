@@ -23,6 +23,9 @@
 // trk_fail[m] is the fault of that clock instead. With clk_needs_tx_en the clock of module m
 // (forwarded or track) is also lost while the transmitter has that module off (tx_en low,
 // delayed like the lanes); without it (the default) only the lane words go to zero then.
+// Lost words: while drop_cycles[m] is above zero the receiver of module m gets no word
+// (rx_word_valid low, the clock stays locked); the words of those cycles are lost, not delayed.
+// The channel counts drop_cycles[m] down by one per cycle and words_dropped[m] up per word lost.
 class dnb_fe_lane_cfg;
   localparam int unsigned MAX_M = dnb_cfg_pkg::MAX_MODULES;
   localparam int unsigned MAX_PL = 72;  // widest PHY_LANES of any configuration (64 + 8)
@@ -51,6 +54,8 @@ class dnb_fe_lane_cfg;
   bit                 trk_fail        [MAX_M];
   int unsigned        clk_lock_delay;
   bit                 clk_needs_tx_en;
+  int unsigned        drop_cycles     [MAX_M];
+  int unsigned        words_dropped   [MAX_M];
 
   function new();
     base_delay = 6;
@@ -61,16 +66,19 @@ class dnb_fe_lane_cfg;
     for (int m = 0; m < MAX_M; m++) begin
       reversed[m] = 1'b0;
       vld_skew[m] = 0;
+      words_dropped[m] = 0;
       for (int p = 0; p < MAX_PL; p++) skew[m][p] = 0;
     end
   endfunction
 
-  // Remove stuck lanes, bit errors, crossings and clock failures (keeps delay, skew, reversal).
+  // Remove stuck lanes, bit errors, crossings, clock failures and lost words (keeps delay,
+  // skew, reversal).
   function void clear_faults();
     crossed.delete();
     ber = 0.0;
     for (int m = 0; m < MAX_M; m++) begin
       err_vld[m] = 1'b0;
+      drop_cycles[m] = 0;
       clk_fail[m] = 1'b0;
       trk_fail[m] = 1'b0;
       vld_stuck_mask[m] = '0;

@@ -26,7 +26,11 @@
 // No handshake; the receiver takes each word with rx_word_valid.
 // Configuration: set_cfg(c) before or during the run (else a default object: 6 cycles, no
 // skew, no faults); change base_delay only while the transmitter sends no words.
-// Counters readable by the test: words_delivered[m], bit_errors_injected.
+// Lost words: while cfg.drop_cycles[m] is above zero (counted down here, one per cycle) module m
+// delivers no word (rx_word_valid low, its outputs held, its clock still locked); each word cut
+// in such a cycle is lost and counted in cfg.words_dropped[m].
+// Counters readable by the test: words_delivered[m] (lost words included),
+// bit_errors_injected.
 module dnb_fe_lane_channel #(
     parameter int unsigned NUM_MODULES  = 1,
     parameter int unsigned PHY_LANES    = 18,
@@ -305,9 +309,19 @@ module dnb_fe_lane_channel #(
           n_trk[m*RW+:RW] = rt;
           n_wv[m] = 1'b1;
           words_delivered[m] = n + 1;
+          // Lost words (cfg.drop_cycles): the word was cut and is in the skew history, but the
+          // receiver gets none; its outputs hold.
+          if (cfg.drop_cycles[m] != 0) begin
+            n_lane[m*PL*RW+:PL*RW] = rx_lane_o[m*PL*RW+:PL*RW];
+            n_vld[m*RW+:RW] = rx_vld_o[m*RW+:RW];
+            n_trk[m*RW+:RW] = rx_trk_o[m*RW+:RW];
+            n_wv[m] = 1'b0;
+            cfg.words_dropped[m]++;
+          end
         end else begin
           n_wv[m] = 1'b0;
         end
+        if (cfg.drop_cycles[m] != 0) cfg.drop_cycles[m]--;
       end
       rx_lane_o <= n_lane;
       rx_vld_o <= n_vld;

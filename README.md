@@ -702,7 +702,8 @@ and do not fail `make test`.
     AXI and stream checkers of a die can take the port's reset request as their reset
     (`ctrl.chk_rst_n`, `ctrl.chk_on_request`); a corrupter on each die's RDI receive side
     (`dnb_e2e_rdi_corrupt`) flips one bit of a chosen flit, and repeats the RDI rewrite's
-    chunk framing (not folded).
+    chunk framing (not folded); the lane channel model can withhold a module's receive words
+    for a number of cycles, the words lost (`drop_cycles`, used by `top_retry_rf/word_gap`).
 29. `top_phy_bb/spares_axi_reset` (known issue): at Baseband-DFE, after die B's AXI domain
     reset alone, the new training fails no lane (the spares 64 to 67 of both modules
     included: the deskew mend holds there), but the run's later step, data lane 3 A to B and
@@ -711,3 +712,14 @@ and do not fail `make test`.
     and a retrain follows only after the test's wait, ending with no lane failed. Not
     traced (whether the run's 16 bursts had drained before the lanes stuck, leaving no flit
     to corrupt, or the faults missed the lanes in use); the RF-control runs of the test pass.
+30. `top_retry_rf/idle_retrain1`, `idle_retrain3`, `idle_l1_1`, `idle_l1_3` and `word_gap`
+    (known issues, RF-control): with `CTRL.IDLE_FILL` and `REPLAY_MAX` 1 or 3 on both dies, the
+    return to ACTIVE after `CMD.RETRAIN` or an L1 exit on an idle link (the dies leave
+    LINKINIT 15 cycles apart) is followed 54 cycles later by an escalation
+    (`ERR_REPLAY_ESC`) on the die that left first, and the link retrains 7 more times in the
+    8,000 cycles after the return (`CNT_RETRAIN`), with 10 CRC errors on the other die per
+    retrain, for as long as the link runs. With 9 cycles of receive words lost towards die A
+    in ACTIVE at the register reset values, die B replays 4 times and its fourth replay
+    escalates to a retrain. Every request is still answered once in all five runs. The
+    adapter section's asymmetric exit and RX gearbox rules expect the repeated replay start
+    to be taken and the lost flits to be replayed without a retrain; the RTL is not yet so.

@@ -7,7 +7,7 @@ work on flat module-major lane vectors (lane `p` of module `m` at `[(m*PHY_LANES
 | File | What it is |
 | --- | --- |
 | `dnb_fe_pkg.sv` | package of the configuration classes below |
-| `dnb_fe_lane_cfg.svh` | class: one mainband direction (base delay, per-lane skew in words, reversed wiring, crossed lanes, stuck lanes and stuck bits, a stuck valid lane, bit error rate, forwarded-clock failure and lock delay) |
+| `dnb_fe_lane_cfg.svh` | class: one mainband direction (base delay, per-lane skew in words, reversed wiring, crossed lanes, stuck lanes and stuck bits, a stuck valid lane, bit error rate, forwarded-clock failure and lock delay, words lost for a number of cycles) |
 | `dnb_fe_pll_cfg.svh` | class: one die's PLL (relock delay after a rate change, initial lock, forced unlock) |
 | `dnb_fe_sb_cfg.svh` | class: one sideband direction (delay, stall, drop, corrupt, repeat and hold packets, optionally only those of one class and opcode, a log of the packets sent, packets injected by the test) |
 | `dnb_fe_lane_channel.sv` | module: one mainband direction with its forwarded-clock lock; the receiving side may have another lane word width (`RX_WORD_BITS`: dies of different `MAX_RATE`) or module count (`RX_MODULES`) |
