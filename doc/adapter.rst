@@ -475,9 +475,11 @@ last good sequence number (the ack) advancing by one only with a delivered flit,
 flit entering the error state, ``nak_due`` only in the error state and never outside
 ``LS_ACTIVE``, ``nak_due`` raised by a bad CTRL or IDLE flit or a marked flit in the error
 state 256 cycles or more after the last nak, no marked flit delivered but a replay-start CTRL
-flit, no flit but the replay-start CTRL flit entering stage 1 during a hold, no more than the nak repeat period (recomputed in
-the checker) and 2 cycles in ``LS_ACTIVE`` in the error state without ``nak_due``, and
-``flit_rx_o`` (``CNT_FLIT_RX``) for every flit received good and for no bad one.
+flit, no more than the nak repeat period (recomputed in the checker) and 2 cycles in
+``LS_ACTIVE`` in the error state without ``nak_due``, ``flit_rx_o`` (``CNT_FLIT_RX``) for
+every flit received good and for no bad one, and no flit but the replay-start CTRL flit
+entering the transmitter's stage 1 during a hold, which lasts at most 4,095 cycles in
+``LS_ACTIVE``.
 
 CRC unit
 --------

@@ -465,8 +465,8 @@ Asymmetric exit into a gapless stream: IDLE_FILL   ``top_retry_rf/idle_retrain1`
 and REPLAY_MAX 1 or 3 on both dies, an idle link   ``idle_retrain3`` (CMD.RETRAIN on die
 after a few requests each way; CMD.RETRAIN, or     A), ``idle_l1_1``, ``idle_l1_3``
 CMD.PM_L1 then CMD.PM_EXIT, the dies leaving       (CMD.PM_L1 on die A, CMD.PM_EXIT on die
-LINKINIT apart: one LSM entry to LS_ACTIVE per     B; ``dnb_e2e_idle_exit_test``; known
-die, no LTSM entry to RETRAIN and CNT_RETRAIN      issue)
+LINKINIT apart: one LSM entry to LS_ACTIVE per     B; ``dnb_e2e_idle_exit_test``)
+die, no LTSM entry to RETRAIN and CNT_RETRAIN
 unchanged for 8,000 cycles after the return
 (CNT_RETRAIN +1 for the retrain, +0 for the L1
 exit), no ERR_REPLAY_ESC on either die, random
@@ -474,8 +474,8 @@ traffic after it answered once as the reference
 model predicts
 Receive words lost in ACTIVE: register reset       ``top_retry_rf/word_gap``
 values, requests in flight both ways, no word of   (``dnb_e2e_word_gap_test``; the lane
-the only module towards die A for 9 cycles: the    channel model's ``drop_cycles``; known
-channel lost 9 words, die B replays, no            issue)
+the only module towards die A for 9 cycles: the    channel model's ``drop_cycles``)
+channel lost 9 words, die B replays, no
 ERR_REPLAY_ESC, no retrain for 8,000 cycles after
 the traffic drained, every request answered once
 as the reference model predicts

@@ -7,10 +7,13 @@
 // times the bench's sideband gives them (adapter section, asymmetric exit from a retrain).
 // Checked, from the event up to OBSERVE_CYCLES after the later die's return to LS_ACTIVE:
 //  - each die's LSM enters LS_ACTIVE exactly once, and no LTSM enters RETRAIN after it;
-//  - CNT_RETRAIN of each die one above its value before the event for the retrain (the
-//    same for the L1 exit, which does not pass RETRAIN) at the return, and unchanged
+//  - CNT_RETRAIN of each die one above its value before the event for the retrain (equal to
+//    it for the L1 exit, whose LTSM does not pass RETRAIN) at the return, and unchanged
 //    OBSERVE_CYCLES later;
 //  - no ERR_REPLAY_ESC on either die (INT_STATUS.REPLAY_ESC, ERR_FIRST; cleared before);
+//  - CNT_REPLAY of each die one above its value before the event OBSERVE_CYCLES after the
+//    return: the retrain's own replay, counted once (its repeat at the partner's first flit
+//    is not counted; adapter section, hold after a retrain), and no other replay;
 // then random traffic both ways, delivered and answered once as the reference model
 // predicts (scoreboard) within its bound. Every wait is bounded; a time-out fails.
 class dnb_e2e_idle_exit_test #(
@@ -186,6 +189,13 @@ class dnb_e2e_idle_exit_test #(
                 die,
                 cnt_at[d] - cnt0[d],
                 exp_retrain
+                ));
+      rpt.check(rep_end[d] - rep0[d] == 1, $sformatf(
+                "%s: die %s CNT_REPLAY +%0d in the %0d cycles after the event, +1 expected",
+                ev,
+                die,
+                rep_end[d] - rep0[d],
+                OBSERVE_CYCLES
                 ));
       rpt.check(cnt_end[d] == cnt_at[d], $sformatf(
                 "%s: die %s CNT_RETRAIN moved by %0d in the %0d cycles after the return",

@@ -6,7 +6,9 @@
 // section (RX gearbox, retry engine) die A drops the flit cut short, marks the next one bad
 // and naks, and die B's replay realigns it. Checked:
 //  - the channel lost one word per cycle of the gap (the link sends a word every cycle);
-//  - die B replayed (CNT_REPLAY moved);
+//  - die B replayed once and die A not at all (CNT_REPLAY +1 / +0): die A's one nak, raised
+//    by the marked flit, and no nak again before the round trip; the replay start, marked
+//    by die A's realigning gearbox, is taken (adapter section, retry receive);
 //  - no ERR_REPLAY_ESC on either die (INT_STATUS.REPLAY_ESC, ERR_FIRST; cleared before);
 //  - no retrain: no LTSM entry to RETRAIN, CNT_RETRAIN unchanged and no LSM entry to
 //    LS_ACTIVE on either die, up to OBSERVE_CYCLES after the traffic drained;
@@ -120,7 +122,11 @@ class dnb_e2e_word_gap_test #(
              active_entries[0],
              active_entries[1]
              ));
-    rpt.check(rep_end[1] != rep0[1], "lost words towards die A: die B did not replay");
+    rpt.check(rep_end[1] - rep0[1] == 1 && rep_end[0] == rep0[0], $sformatf(
+              "lost words towards die A: CNT_REPLAY +%0d / +%0d (die A / die B), +0 / +1 expected",
+              rep_end[0] - rep0[0],
+              rep_end[1] - rep0[1]
+              ));
     for (int d = 0; d < 2; d++) begin
       string die = (d == 0) ? "A" : "B";
       rpt.check(retrains[d] == 0 && cnt_end[d] == cnt0[d] && active_entries[d] == 0, $sformatf(

@@ -246,7 +246,15 @@ feature to its tests):
   `REPLAY_MAX` 1 one retrain per corrupted flit); `REPLAY_TIMEOUT` 0 with a lost replay start;
   replay timers of 20 to 40 cycles with escalation on; a Raw-format link through four L1
   entries and exits with requests queued in L1, checked by the reference model;
-  `CNT_FLIT_RX` counting good flits only.
+  `CNT_FLIT_RX` counting good flits only. With `CTRL.IDLE_FILL` and `REPLAY_MAX` 1 or 3 on
+  both dies, a retrain and an L1 exit on an idle link return to ACTIVE once, with one
+  replay per die and no retrain in the 8,000 cycles after (`idle_retrain1`, `idle_retrain3`,
+  `idle_l1_1`, `idle_l1_3`): after a retrain each die sends its replay start alone and
+  nothing else until the partner's first flit, so a receiver that starts late never starts
+  inside a stream without gaps. Nine cycles of receive words lost in ACTIVE are repaired by
+  one nak and one replay, without a retrain at the reset `REPLAY_MAX` (`word_gap`): the
+  realigning replay start is taken although the RX gearbox marks it, and the error state's
+  repeated nak waits for the round trip.
 - Spare lanes after a training from RESET that follows an aligned link (a protocol reset of
   one die, a partner reset, an L2 exit) and a later stuck lane repaired at full width; no
   `ERR_PHY_LINK` on an orderly L1 or L2 entry, with the channel model dropping the forwarded
@@ -712,14 +720,3 @@ and do not fail `make test`.
     and a retrain follows only after the test's wait, ending with no lane failed. Not
     traced (whether the run's 16 bursts had drained before the lanes stuck, leaving no flit
     to corrupt, or the faults missed the lanes in use); the RF-control runs of the test pass.
-30. `top_retry_rf/idle_retrain1`, `idle_retrain3`, `idle_l1_1`, `idle_l1_3` and `word_gap`
-    (known issues, RF-control): with `CTRL.IDLE_FILL` and `REPLAY_MAX` 1 or 3 on both dies, the
-    return to ACTIVE after `CMD.RETRAIN` or an L1 exit on an idle link (the dies leave
-    LINKINIT 15 cycles apart) is followed 54 cycles later by an escalation
-    (`ERR_REPLAY_ESC`) on the die that left first, and the link retrains 7 more times in the
-    8,000 cycles after the return (`CNT_RETRAIN`), with 10 CRC errors on the other die per
-    retrain, for as long as the link runs. With 9 cycles of receive words lost towards die A
-    in ACTIVE at the register reset values, die B replays 4 times and its fourth replay
-    escalates to a retrain. Every request is still answered once in all five runs. The
-    adapter section's asymmetric exit and RX gearbox rules expect the repeated replay start
-    to be taken and the lost flits to be replayed without a retrain; the RTL is not yet so.
