@@ -246,7 +246,15 @@ feature to its tests):
   `REPLAY_MAX` 1 one retrain per corrupted flit); `REPLAY_TIMEOUT` 0 with a lost replay start;
   replay timers of 20 to 40 cycles with escalation on; a Raw-format link through four L1
   entries and exits with requests queued in L1, checked by the reference model;
-  `CNT_FLIT_RX` counting good flits only.
+  `CNT_FLIT_RX` counting good flits only. With `CTRL.IDLE_FILL` and `REPLAY_MAX` 1 or 3 on
+  both dies, a retrain and an L1 exit on an idle link return to ACTIVE once, with one
+  replay per die and no retrain in the 8,000 cycles after (`idle_retrain1`, `idle_retrain3`,
+  `idle_l1_1`, `idle_l1_3`): after a retrain each die sends its replay start alone and
+  nothing else until the partner's first flit, so a receiver that starts late never starts
+  inside a stream without gaps. Nine cycles of receive words lost in ACTIVE are repaired by
+  one nak and one replay, without a retrain at the reset `REPLAY_MAX` (`word_gap`): the
+  realigning replay start is taken although the RX gearbox marks it, and the error state's
+  repeated nak waits for the round trip.
 - Spare lanes after a training from RESET that follows an aligned link (a protocol reset of
   one die, a partner reset, an L2 exit) and a later stuck lane repaired at full width; no
   `ERR_PHY_LINK` on an orderly L1 or L2 entry, with the channel model dropping the forwarded
@@ -708,7 +716,8 @@ and do not fail `make test`.
     AXI and stream checkers of a die can take the port's reset request as their reset
     (`ctrl.chk_rst_n`, `ctrl.chk_on_request`); a corrupter on each die's RDI receive side
     (`dnb_e2e_rdi_corrupt`) flips one bit of a chosen flit, and repeats the RDI rewrite's
-    chunk framing (not folded).
+    chunk framing (not folded); the lane channel model can withhold a module's receive words
+    for a number of cycles, the words lost (`drop_cycles`, used by `top_retry_rf/word_gap`).
 29. `top_phy_bb/spares_axi_reset` (known issue): at Baseband-DFE, after die B's AXI domain
     reset alone, the new training fails no lane (the spares 64 to 67 of both modules
     included: the deskew mend holds there), but the run's later step, data lane 3 A to B and
