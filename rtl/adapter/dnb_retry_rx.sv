@@ -216,9 +216,9 @@ module dnb_retry_rx #(
   // resends every DATA flit from replay_seq, which is never after the first DATA flit this
   // receiver has not delivered (its acks and naks name delivered flits only, and a replay
   // starts after one of them), and the acks and credit counts of a lost CTRL flit are
-  // cumulative, so what was lost before it is sent again or superseded. The flit that a realigning gearbox presents after the empty
-  // transfer slot before a replay start is that replay start, so the mark never rejects the
-  // flit that ends the error state.
+  // cumulative, so what was lost before it is sent again or superseded. The flit that a
+  // realigning gearbox presents after the empty transfer slot before a replay start is that
+  // replay start, so the mark never rejects the flit that ends the error state.
   assign rs_flit = is_ctrl && rp_start_bit;
   assign marked = crc_fmt && chk.frame_bad && !rs_flit;
   assign bad = syn_bad || marked;
