@@ -197,8 +197,9 @@ module dnb_retry_tx_chk #(
 
   // Hold after a retrain or an L1 exit --------------------------------------------------------
   // No flit but the replay-start CTRL flit enters stage 1 while the hold lasts (no flit of the
-  // packer, no ack, nak or credit CTRL flit, no replayed flit); the hold lasts at most 4,095 cycles in ACTIVE (Raw: then a retrain request within a cycle, and
-  // the link leaves ACTIVE within a few more).
+  // packer, no ack, nak or credit CTRL flit, no replayed flit); the hold lasts at most 4,095
+  // cycles in ACTIVE (Raw: then a retrain request within a cycle, and the link leaves ACTIVE
+  // within a few more).
   logic [12:0] hold_cnt;
 
   always_ff @(posedge clk_i) begin
