@@ -423,7 +423,8 @@ Receive (``dnb_retry_rx``), after the CRC check:
   slot before the partner's replay start, where it drops the misframed partial flit and
   marks the next flit, which is that replay start; taken as good, it ends the error state
   with one replay. Words lost on the wire in ``LS_ACTIVE`` are so repaired by one nak and one
-  replay, without a retrain at any ``REPLAY_MAX`` (the reset value 4 included).
+  replay, without a retrain at every ``REPLAY_MAX`` from 2 (the reset value 4 included; at 1
+  every replay requests a retrain).
 * Outside ``LS_ACTIVE`` (``link_active_i`` low) no flit arrives (the RX gearbox is empty),
   the ack and nak timers hold, and ``nak_due`` is cleared and not raised: the partner replays
   every unacknowledged flit after the retrain anyway, so a nak sent then would only start a

@@ -77,9 +77,10 @@ Offset      Register            Access  Fields (reset value)
                                         more cycles after its last nak (adapter section, retry
                                         engine). REPLAY_MAX replays in a row without ack
                                         progress request a retrain; 0: never. Every setting
-                                        from 1 to 15 is legal: a retrain's or an L1 exit's own
-                                        replay is not counted, and words lost on the wire cost
-                                        one replay
+                                        from 1 to 15 is legal. A retrain's or an L1 exit's own
+                                        replay is not counted, so no retrain follows one at
+                                        any setting; words lost on the wire cost one replay,
+                                        which at 1 requests a retrain
 ``0x028``   ``TRAIN_TMO``       RW      [23:0] TRAIN_TIMEOUT (200000)
 ``0x02C``   ``RELOCK``          RW      [23:0] RELOCK_TIME (1000)
 ``0x030``   ``PATTERN``         RW      [15:0] PATTERN_WORDS (256), [23:16] PATTERN_ERR_MAX (0)
