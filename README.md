@@ -300,9 +300,9 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
 | RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values; 60 writes per die, AWIDs 0 to 7 in turn, the sixteen 4 KB pages from address 0 in turn, full strobes, both dies' AXI clocks at 500 MHz with their edges 0.6 ns after the link clock's, every ready high, the partner SoC answering after 0 to 2 cycles, the window from the partner's 15th write) | 0.362 under exactly these conditions, which fix it; other AXI clock phases to the link clock and other addresses were not measured by a make target, so it is not a bound for every such traffic (4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
-| RF-control cells per unit, commit 545510f (the retry, PHY, tracker and port-gate mends of this revision came after it): adapter; receive bridge; the other six | 42,540; 42,843; 2,766 to 27,379 (PHY 27,379, transmit bridge 23,386, sideband controller 13,415, tracker 5,312, registers 5,288, LTSM 2,766) | under 40,000 per unit | `make synth` |
-| RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 162,959 (117), 285, 0.8 GB | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control, same commit, with the SDC's minimum port delays and per-clock crossing bounds | +566 ps (link clock, in the registers; adapter +788 ps); AXI clock +627 ps (tracker); crossing paths +1,657 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
+| RF-control cells per unit, commit a728205 (this revision's RTL): adapter; receive bridge; the other six | 43,486; 43,583; 2,801 to 27,375 (PHY 27,375, transmit bridge 24,164, sideband controller 13,598, tracker 6,389, registers 5,382, LTSM 2,801) | under 40,000 per unit | `make synth` |
+| RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 166,817 (117), 285, 0.9 GB | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control, same commit, with the SDC's minimum port delays and per-clock crossing bounds | +498 ps (link clock, in the registers; adapter +704 ps); AXI clock +588 ps (tracker); crossing paths +1,657 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Register block laid out alone, RF-control, commit 545510f: cells, utilization; worst setup / hold slack WC and BC; DRC, unrouted nets | 6,823 (787 hold buffers for the 0 ps minimum input delays), 46%; +509 / +26 ps WC, +666 / +4 ps BC; 0, 0 (peak 4.7 GB; the run's first routing was ended by the kernel's out-of-memory killer under the machine's other load, and `make pnr` resumed it) | no negative slack, no DRC violation, every net routed | `make pnr PNR_UNITS=regs` |
 | Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
 | A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make regress` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
@@ -362,20 +362,22 @@ and do not fail `make test`.
    and are not laid out (implementation section, "Layout"). The register block's earlier
    -1,060 ps was the crossing bound on same-clock paths (the reset ports' 3,000 ps input delay
    into the reset synchronizers, the synchronous reset into synchronizer chains), not logic.
-   The RTL of this revision after 545510f (retry timers and gearbox, deskew and PHY health,
-   the tracker's OUTSTANDING + 2 tags, the port gate) was not synthesized or laid out.
+   The RTL of this revision after 545510f (retry engine and gearbox, deskew and PHY health,
+   the tracker's OUTSTANDING + 2 tags, the port gate) was synthesized (below) but not laid
+   out.
    `make netlist-test` has not passed as a whole: on the RF-control netlist of commit 91d8c1b
    (`make synth`, 1 h 54 min here) its Icarus step passes: from X, every control output of
    the integration section's list known for 2,000 link cycles after reset, and the LAST
    flags known whenever their valid is 1 (they are payload: data registers without reset;
    the first run, which counted them as control outputs, failed on them); the Verilator
    end-to-end step was not run, and no netlist of this revision's RTL was simulated. `make synth` at RF-control
-   on commit 545510f: positive setup slack on every clock before placement (worst +566 ps,
-   link clock, in the registers), but two units are over the specification's 40,000 standard
-   cells per unit: the adapter (42,540; the flit-wide pipeline of the retry transmitter, CRC
-   units, gearboxes and unpacker not being matched to the 16-byte RDI) and the receive bridge
-   (42,843: the B split stage, B queue and crossing FIFO and the AR queue); the whole design is
-   162,959 cells, 117 of them macros, against the 40,000 aim (implementation section; its
+   on commit a728205 (this revision's RTL; 7 minutes, 0.9 GB): positive setup slack on every
+   clock before placement (worst +498 ps, link clock, in the registers), but two units are
+   over the specification's 40,000 standard cells per unit: the adapter (43,486; the
+   flit-wide pipeline of the retry transmitter, CRC units, gearboxes and unpacker not being
+   matched to the 16-byte RDI) and the receive bridge (43,583: the B split stage, B queue and
+   crossing FIFO and the AR queue); the whole design is 166,817 cells, 117 of them macros,
+   against the 40,000 aim (implementation section; its
    tables are of an earlier revision). At Baseband-DFE the flow accepts
    the design under its memory limit; its one whole run here is of the revision before the
    area changes (1,552,550 cells, 387 macros, 4.3 GB peak, 3 hours 43 minutes of synthesis):
