@@ -577,21 +577,18 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. CI time. `make test` runs 252 of the suite's runs (every folder, every known-issue run,
+20. CI time. `make test` runs 257 of the suite's runs (every folder, every known-issue run,
     mostly seed 1); `make regress` all of them with more seeds (most new seeds not yet run).
-    `bash .ci/run` on a clean clone of commit 249a8b2 (this revision but for these README
-    and implementation-section texts) with an empty HOME, 8 cores shared with a Baseband-DFE
-    bench build and a layout run for part of it: 47 minutes (2,847 s: lint 264 s, core 18 s,
-    elab 145 s, test 2,413 s, formal 6 s; 11,454 CPU-seconds), passing (243 passed, 9
-    known-issue runs, 8 proofs). `taskset -c 0,1 bash .ci/run` took 84 minutes on an earlier
-    revision of 8,342 CPU-seconds; this revision's two-core time was not measured: its
-    11,454 CPU-seconds put it near or above the requirements' 100 minutes on two cores.
-    `make test`'s CPU is 82% builds (9,134 of 11,086 CPU-seconds over 82 folders; the
-    Baseband-DFE top bench about 1,590 at `-O1`, each RF-control top bench about 480, each
-    bridge bench about 300), so fewer runs would not help; fewer or cheaper bench builds
-    would. `make coverage` and `make mutants` (25 minutes with 4 jobs on 8 cores) run in
-    `make regress`, not in `.ci/run`: with them CI would not fit a two-core machine (the
-    instrumented builds' cost: item 5).
+    `taskset -c 0,1 bash .ci/run` (two cores) on a clean clone of commit 1a1af7d (this
+    revision but for README and specification text) with an empty HOME, the machine's other
+    six cores busy with a Baseband-DFE `make synth` and short bench runs: 56 minutes (3,388 s:
+    lint 120 s, core 8 s, elab 63 s, test 3,193 s, formal 4 s; 6,573 CPU-seconds), passing
+    (248 passed, 9 known-issue runs, 8 proofs), inside the requirements' 100 minutes on two
+    cores. `make test`'s CPU is 82% builds (5,211 of 6,358 CPU-seconds over 82 folders), so
+    fewer runs would not help; fewer or cheaper bench builds would. `make coverage` and
+    `make mutants` (25 minutes with 4 jobs on 8 cores) run in `make regress`, not in
+    `.ci/run`: with them CI would not fit a two-core machine (the instrumented builds' cost:
+    item 5).
 21. The random single-fault campaign (`top_campaign_rf`, `top_campaign_bb`; test plan, fault
     campaign). Seed 3 at RF-control found a hang, now traced and fixed: die A, reset alone for
     1,550 cycles in its retrain (MT_SPEEDIDLE), took die B's link down 1,669 cycles later
