@@ -549,8 +549,8 @@ PDS, and takes the first chunk after a missed transfer slot (no ``rx_valid`` for
 than the chunk period of the trained rate and width) as the start of a flit. A flit cut short
 that way is dropped, and the next flit it presents is marked ``bad``, so the retry receiver
 enters its error state and naks (unless that flit is a replay-start CTRL flit that passes its
-CRC check, which the retry receiver takes despite the mark: retry engine, above). This mark needs the gearbox's flit alignment, which it has
-from the first flit it takes after a flush: before that (after a retrain or an L1 exit the
+CRC check, which the retry receiver takes despite the mark: retry engine, above). This mark
+needs the gearbox's flit alignment, which it has from the first flit it takes after a flush: before that (after a retrain or an L1 exit the
 gearbox may start while one of the partner's flits is arriving, a flit sent before this
 receive path ran) a flit cut short and a framing error are dropped without a mark, so the next
 flit, the partner's replay start aligned by the PDS and the empty transfer slot before it, is
