@@ -88,9 +88,9 @@ fill a quiet link to 90% of the lanes, below half
 without it), arbiter weights, non-zero
 ``PARTIAL_FLIT_TIMEOUT``, read back, traffic
 intact
-Bit errors both ways: nak during replay,           ``top_faults_rf/biterr`` (counted by the
-corrupted flit that carried an ack, nothing lost   retry monitor ``dnb_e2e_retry_mon`` from
-                                                   the RDI flit logs; each count must be
+Bit errors both ways (one per 150 cycles per      ``top_faults_rf/biterr`` (counted by the
+direction): nak during replay, corrupted flit      retry monitor ``dnb_e2e_retry_mon`` from
+that carried an ack, nothing lost                  the RDI flit logs; each count must be
                                                    above zero)
 Stuck and crossed lanes repaired by spares; a      ``top_faults_rf/lanes``,
 lane dying in ACTIVE repaired by a retrain;        ``top_faults_rf/dead_lane``,

@@ -126,7 +126,7 @@ feature to its tests):
   (also with every request taken by the partner's SoC and its responses held: `cut_held`,
   `partner_reset_held`), width and rate degrade, the link degraded to the Raw format
   (`degrade`); a nak accepted during a replay and a corrupted ack-carrying flit, counted by
-  a retry monitor from the flits each die sent and received (`biterr`: 1 and 11 on seed 1);
+  a retry monitor from the flits each die sent and received (`biterr`, a bit error per 150 cycles per direction: 2 and 47 on seed 1, `make regress`);
   each die's training wait for its own PLL lock after reset and after a forced rate step-down
   (`relock`); clock repair at the top: one module's forwarded clock lost for good on the
   active link or before training, taken from the track lane through each die's
@@ -640,8 +640,10 @@ and do not fail `make test`.
     expected values from `dnb_pkg` (the retyped `dnb_spec_consts_pkg` serves the CRC model,
     the LTSM partner, the flit monitor and the interrupt test; the format codes, format-mask
     bits and LTSM state codes it has were added to the specification from `dnb_pkg`, so they
-    are not independent). `top_faults_rf/biterr` meets its nak-during-replay count with 1 on
-    seed 1 (a thin margin). The RDI rewrite of `top_faults_bb/seq` picks its flit by the
+    are not independent). `top_faults_rf/biterr` reaches a nak during a replay only by
+    chance (2 on seed 1, 4 on seed 2 at one bit error per 150 cycles per direction; 2 to 6
+    on seeds 1 to 8 in a probe run outside the make targets; at 300 cycles, the class's default, 0 on seeds 1, 3, 4 and
+    7), so a change of the retry timing can move it to 0 on a seed. The RDI rewrite of `top_faults_bb/seq` picks its flit by the
     design's link state and trained format. Planted bench faults (test plan): b1 to b9 and
     b12 caught (b6 now plants its error before the known failure); b10, b11 and b13 need the
     Baseband-DFE build of the copy and have not run.
