@@ -88,7 +88,7 @@ fill a quiet link to 90% of the lanes, below half
 without it), arbiter weights, non-zero
 ``PARTIAL_FLIT_TIMEOUT``, read back, traffic
 intact
-Bit errors both ways (one per 150 cycles per      ``top_faults_rf/biterr`` (counted by the
+Bit errors both ways (one per 150 cycles per       ``top_faults_rf/biterr`` (counted by the
 direction): nak during replay, corrupted flit      retry monitor ``dnb_e2e_retry_mon`` from
 that carried an ack, nothing lost                  the RDI flit logs; each count must be
                                                    above zero)
@@ -319,8 +319,8 @@ MT_REPAIR; ACTIVE with no TRAINERROR within the    ``phy_pair_rfctl_sbsweep/shor
 resend period plus one exchange of the             (resend period 256)
 fault-free training, at the resend period's reset
 value and at 256; each die's ERR_SB_PACKET events
-and CNT_SB_ERR increments equal to the packets the
-bench corrupted towards it
+and CNT_SB_ERR increments equal to the packets
+the bench corrupted towards it
 Training request repeat at the TRAIN_RESEND        ``ltsm_rfctl/resend``, ``resend_short``,
 period: every repeat of a request the partner      ``resend_off``,
 does not answer exactly RESEND_PERIOD + 2 cycles   ``ltsm_bbdfe/resend_short``
@@ -350,8 +350,8 @@ Dies of different MAX_RATE or module count train   ``phy_mixed_rate``, ``phy_mix
 to the lower rate on the modules both have, with
 byte-stream data checks and every lane's LANE_ERR
 0 after the traffic (narrow mode's per-byte valid
-framing: legal byte pairs are not counted); such a
-pair that cannot
+framing: legal byte pairs are not counted); such
+a pair that cannot
 link (no usable width, no locked clock on the
 link modules) fails with ``ERR_TRAIN_FAIL`` first
 Device model of different word widths              ``phy_fe_convert``, ``phy_fe_convert32``
@@ -383,8 +383,8 @@ Exclusive fallback: with both pins held by         ``prot_exclusive`` (``fallbac
 exclusive reads whose responses the partner's
 subordinate holds, a third ID's exclusive read
 reaches the partner as an ordinary read (ARLOCK
-0) more than ``EXCL_WAIT`` cycles after its AR and
-within ``EXCL_WAIT`` plus twice the measured
+0) more than ``EXCL_WAIT`` cycles after its AR
+and within ``EXCL_WAIT`` plus twice the measured
 forward latency, answered OKAY while the pins
 stay busy; the pinned pairs then EXOKAY, the read
 behind it answered
@@ -405,9 +405,9 @@ per item (``BEAT_SLOTS`` + lead count) within the
 pools and all returned
 SoC ready dependencies AXI4 allows: RREADY         ``top_axi_rf``, ``top_axi_bb``
 waiting for a BVALID, BREADY for an RVALID (die    (``r_after_b``, ``b_after_r``,
-A's manager), ARREADY for the last W beat of a     ``ar_after_w``)
-write whose AW was taken (die B's subordinate),
-under mixed reads and writes: every request
+A's manager), ARREADY for the last W beat of a     ``ar_after_w``; known issue:
+write whose AW was taken (die B's subordinate),    ``top_axi_bb/b_after_r`` does not reach
+under mixed reads and writes: every request        its dependency on seed 1)
 answered once with its data, within a cycle bound
 Exclusive pairs of three IDs over the two pinned   ``top_axi_rf/excl``, ``top_axi_bb/excl``
 tags beside a fourth ID's ordinary reads: EXOKAY

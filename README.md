@@ -727,3 +727,11 @@ and do not fail `make test`.
     and a retrain follows only after the test's wait, ending with no lane failed. Not
     traced (whether the run's 16 bursts had drained before the lanes stuck, leaving no flit
     to corrupt, or the faults missed the lanes in use); the RF-control runs of the test pass.
+30. `top_axi_bb/b_after_r` (known issue, a `make regress` run): at Baseband-DFE, on seed 1,
+    no B response reaches die A while its manager holds BREADY for an outstanding read (the
+    mode's dependency), so the run's reach check fails; the traffic drains and every
+    response is checked. It failed so on feb0473 too (not caused by this revision's retry
+    changes). A probe run outside the make targets reached the dependency on seeds 3 and 4
+    (81 and 87 cycles) and not on seeds 1 and 2, also not on seed 2 with 80 bursts: the
+    run's stimulus reaches the dependency by chance at this configuration. Not traced
+    further; the RF-control runs (`top_axi_rf/b_after_r`, seeds 1 and 2) reach it.
