@@ -304,7 +304,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 166,817 (117), 285, 0.9 GB | under 40,000 plus macros (aim) | `make synth` |
 | Worst setup slack before placement, slow corner, RF-control, same commit, with the SDC's minimum port delays and per-clock crossing bounds | +498 ps (link clock, in the registers; adapter +704 ps); AXI clock +588 ps (tracker); crossing paths +1,657 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Register block laid out alone, RF-control, commit 545510f: cells, utilization; worst setup / hold slack WC and BC; DRC, unrouted nets | 6,823 (787 hold buffers for the 0 ps minimum input delays), 46%; +509 / +26 ps WC, +666 / +4 ps BC; 0, 0 (peak 4.7 GB; the run's first routing was ended by the kernel's out-of-memory killer under the machine's other load, and `make pnr` resumed it) | no negative slack, no DRC violation, every net routed | `make pnr PNR_UNITS=regs` |
-| Baseband-DFE whole, on the revision before the area changes: cells (macros), peak memory, worst slack | 1,552,550 (387), 4.3 GB, +171 ps (link clock, adapter) | within 16 GB; positive | `make synth` |
+| Baseband-DFE whole, commit a728205 (this revision's RTL): cells (macros), peak memory, worst setup slack before placement at the slow corner | 1,156,203 (389), 4.1 GB (1 h 23 min); link clock -480 ps in the adapter (2,266 endpoints negative, all from the link state manager's format register; known issue 31), PHY +245 ps, receive bridge +436 ps, the other units above +500 ps; AXI clock +98 ps (transmit bridge); crossings +1,631 ps, none outside the SDC's bounds | within 16 GB; positive | `make synth` |
 | A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make regress` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
 | Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 38 (RF-control, seed 1) | 40, 112 (adapter section's bound) | `make regress` (`adapter_hang_*/starve_req`) |
 | Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make regress` (`adapter_hang_*/retrain_acks`) |
@@ -378,14 +378,10 @@ and do not fail `make test`.
    matched to the 16-byte RDI) and the receive bridge (43,583: the B split stage, B queue and
    crossing FIFO and the AR queue); the whole design is 166,817 cells, 117 of them macros,
    against the 40,000 aim (implementation section; its
-   tables are of an earlier revision). At Baseband-DFE the flow accepts
-   the design under its memory limit; its one whole run here is of the revision before the
-   area changes (1,552,550 cells, 387 macros, 4.3 GB peak, 3 hours 43 minutes of synthesis):
-   every clock positive but three units below +300 ps before placement (adapter +171 ps,
-   tracker +195 ps, PHY transmit half +258 ps; the adapter's and PHY's not traced or fixed;
-   the tracker synthesized alone on this revision: +351 ps, implementation section), and the design as it is
-   now has not been synthesized at Baseband-DFE (a run on 91d8c1b, started in the background
-   here, was still in synthesis after 3 hours on the loaded machine and gave no figures); the mixed-pair
+   tables are of an earlier revision). At Baseband-DFE `make synth` on commit a728205 (this
+   revision's RTL; 1,156,203 cells, 389 macros, 4.1 GB peak, 1 hour 23 minutes) misses the
+   link clock in the adapter by 480 ps before placement (known issue 31); every other unit
+   and clock is positive (AXI clock +98 ps in the transmit bridge, PHY +245 ps); the mixed-pair
    muxes of the logical PHY (only built at 16-bit lane words) are untimed. OpenSTA does not
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
@@ -735,3 +731,20 @@ and do not fail `make test`.
     (81 and 87 cycles) and not on seeds 1 and 2, also not on seed 2 with 80 bursts: the
     run's stimulus reaches the dependency by chance at this configuration. Not traced
     further; the RF-control runs (`top_axi_rf/b_after_r`, seeds 1 and 2) reach it.
+31. Baseband-DFE timing (`make synth` on a728205, slow corner, before placement): the link
+    clock misses by 480 ps in the adapter; 2,266 endpoints are negative (total -275 ns), and
+    every one of those paths starts at the link state manager's format register
+    (`u_lsm.fmt_o[0]`, `fmt_o[1]`), whose fanout to the 2,048-bit layout selects the flow's
+    synthesis buffers as chains of up to 16 two-input buffers (about 1 ns) before the first
+    gate. The worst continues through the TX gearbox's bypass select onto `rdi.tx_valid`,
+    the PHY transmitter's `tx_ready` (it depends on `tx_valid` in a first-phase slot, so
+    that an idle first phase is an empty transfer slot), the retry transmitter's stage-1
+    ready and its replay read issue to the retry buffer macro's address pins (two unsized
+    gates of fanout 15 and 8: 650 ps); the next are the packer's slot-buffer and credit
+    registers (-300 ps) and the retry counters (-408 ps). The format changes only while the
+    link is outside ACTIVE, so registered copies of its decodes per unit (or a registered
+    RDI at the adapter-PHY boundary for the worst path) would take the chains off these
+    paths; neither was made or timed here (one run of 83 minutes per attempt). Why the
+    earlier whole run, on the revision before the area changes, met the clock (+171 ps in
+    the adapter) was not traced. A multicycle exception from the format register would have a reason
+    (a quasi-static control) but is a constraint change to be decided, not made here.
