@@ -298,7 +298,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make regress` (`adapter_loopback_bbdfe`) |
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make regress` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
-| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values; 60 writes per die, AWIDs 0 to 7 in turn, the sixteen 4 KB pages from address 0 in turn, full strobes, both dies' AXI clocks at 500 MHz with their edges 0.6 ns after the link clock's, every ready high, the partner SoC answering after 0 to 2 cycles, the window from the partner's 15th write) | 0.362 under exactly these conditions, which fix it; other AXI clock phases to the link clock and other addresses were not measured by a make target, so it is not a bound for every such traffic (4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
+| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values; 60 writes per die, AWIDs 0 to 7 in turn, the sixteen 4 KB pages from address 0 in turn, full strobes, both dies' AXI clocks at 500 MHz with their edges 0.6 ns after the link clock's, every ready high, the partner SoC answering after 0 to 2 cycles, the window from the partner's 15th write) | 0.362 at these conditions only (other AXI clock phases and addresses were not measured by a make target; 4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
 | RF-control cells per unit, commit a728205 (this revision's RTL): adapter; receive bridge; the other six | 43,486; 43,583; 2,801 to 27,375 (PHY 27,375, transmit bridge 24,164, sideband controller 13,598, tracker 6,389, registers 5,382, LTSM 2,801) | under 40,000 per unit | `make synth` |
 | RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 166,817 (117), 285, 0.9 GB | under 40,000 plus macros (aim) | `make synth` |
