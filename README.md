@@ -386,60 +386,32 @@ and do not fail `make test`.
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
    adapter-PHY boundary.
-5. Coverage is not signed off: no whole instrumented `make test` has run. On this revision `make
-   coverage COV_TESTS=build/cov_tests` reports the 9 runs with data of 8 folders only (their
-   `make test` runs with `COVERAGE=1`, `dv/bin/run_tests.sh` as the coverage target calls it):
-   `prot_loopback`, `prot_link_loss` (with its `dead_return` run), `prot_stream_loss`,
-   `prot_loopback_rfctl`, `prot_stale_rsp`, `prot_exclusive` (its known-issue run `fallback`
-   ends on `$stop` and writes none), `regs_map`, `regs_edges`. `prot_link_loss_mixed` (the
-   `prot_stream_loss` bench, `+axi_at_loss=1`) fails instrumented at seed 1 (stream 1 to 0: one
-   packet open at the loss, no abort beat; seeds 2, 5 and 11 of the same binary pass), so it has
-   no data; its uninstrumented build (`dv/bin/run_tests.sh prot_link_loss_mixed
-   prot_stream_loss`, `NO_CCACHE=1`) passes at seed 1. The two builds do not run the same
-   stimulus, probably because expression coverage also evaluates the agents' random draws
-   (`pct()`, `$urandom`) inside conditions a second time (not traced); the instrumented seed 1
-   is then a stimulus that `make test` does not run, and its failure (a possible missing abort
-   beat, or a bench count) is not triaged. Per unit, lines / branches / expressions, on those
-   runs only: prot_tx 100.0 / 97.6 / 82.3%; prot_rx 100.0 / 98.4 / 91.9%; prot_trk 100.0 / 100.0
-   / 99.1%; regs 100.0 / 93.3 / 87.1%; common 98.5 / 97.8 / 95.4% (`rtl/common` only as far as
-   these benches use it). It fails, as it must on a partial suite: the other folders have no
-   results, `rtl/top` and the adapter, PHY, LTSM and sideband units have no data, and no
-   covergroup bin is in the data (they are sampled in the top-level benches only). The
-   instrumented `top_e2e_rf` build did not finish in 42 minutes (8 cores shared, load average 20
-   to 45) and was stopped. The earlier partial suite's figures (adapter 99.3 / 96.7 / 94.1%, phy
-   95.9 / 95.1 / 85.0%, ltsm 98.9 / 95.9 / 92.6%, sideband 95.2 / 93.8 / 91.4%, common 100 / 100
-   / 97.7%, 32 folders of an earlier revision, the same report) were not measured again.
-   `prot_link_loss/dead_return` reaches the receive bridge's dead-burst countdown with the link
-   up (106 times; the other run of that folder does not). Not reached on these runs: the TX
-   bridge taking dead AW and AR headers (`dnb_prot_tx_axi`: headers waiting at a loss), the
-   credit gate's deficit for a smaller partner pool (`dnb_prot_tx_gate`), the two early returns
-   of the RX pool's item-size function (`dnb_prot_rx_pool`, not traced: beats and headers do
-   reach it), the remote register access's time-out, abort and write-completion branches
-   (`dnb_regs_remote`) and `CMD.PM_L1` (`dnb_regs_file`; `top_regs_rf` did not run), and 3
-   branches of `rtl/common` (other benches drive them); the list is `build/coverage/missed.txt`.
-   Not checked here (their benches did not run instrumented): staggered PM requests at the
-   adapter (the `adapter_hang_*` benches' PM runs), stream credits empty or low at Baseband-DFE
-   (a top-level covergroup bin). Two default arms of the remote-access state machines (every
-   value of their 2-bit states has an arm) are excluded. Expression coverage evaluates a
-   condition's terms again: the AXI checker's queue pops inside conditions then ran twice, and
-   every `prot_loopback` run stopped on a false EXOKAY error in the instrumented build (all
-   three seeds); the pops now stand apart from the conditions, and the run passes. The
-   instrumentation's cost: `ltsm_rfctl`, same sources built one after the other: build 54.8
-   CPU-s plain, 76.4 with line and covergroup coverage (x1.39), 86.9 with expressions as well
-   (x1.59); one run (`timeout`) 0.26 against 0.55 CPU-s (x2.1). `prot_loopback` instrumented:
-   build 521 and 609 CPU-s (two builds), against 311.4 plain (`NO_CCACHE=1`, so with the
-   run-time library; built at load average 4, the instrumented ones at 20 to 45): x1.67 to
-   x1.96; its run 7.8 CPU-s plain, 15.7 instrumented (x2.0); `regs_map` 53, `regs_edges` 44
-   CPU-s instrumented (plain not measured). The `prot_stream_loss` bench, both builds measured
-   here: 327.8 CPU-s plain (no compiler cache, so with the run-time library) against 468.2
-   instrumented (x1.43 or more); its runs 0.6 CPU-s plain against 2.5 and 1.9 instrumented (x3
-   to x4). Running `make test` itself instrumented (one build per bench for the verdicts and the
-   coverage) does not fit CI on two cores: its 7,908 build CPU-seconds at the measured x1.43 to
-   x1.96 give 11,300 to 15,500 CPU-seconds, its 970 run CPU-seconds at x2 to x4 another 1,900 to
-   3,900, together more than two cores give in 100 minutes (12,000) before lint, elab and
-   formal; the requirements aim CI with coverage at half an hour. So `make coverage` stays in
-   `make regress`, not in `.ci/run`.
-   `ltsm_rfctl/pm_refuse` (the L1 refusal branch) has not been measured in a coverage run.
+5. Coverage is not signed off. `make regress` on commit 1a1af7d (this revision but for
+   README, specification and two `test.cfg` texts) ran `make coverage` over the whole
+   `make test` instrumented (257 runs, 248 with data; 2,638 s on 8 cores, 13,319 CPU-seconds
+   against 6,358 uninstrumented, x2.1): all RTL 98.9% of lines (1,098 of 1,110), 98.0% of
+   branches (1,587 of 1,620), 87.6% of expressions; per unit lines / branches / expressions:
+   adapter 99.3 / 97.6 / 96.8% (20 points excluded with a reason), phy 96.0 / 97.6 / 82.5%,
+   ltsm 99.4 / 98.0 / 94.1%, sideband 100 / 100 / 98.1%, prot_tx 100 / 98.4 / 90.4%, prot_rx
+   100 / 98.4 / 92.1%, prot_trk 100 / 100 / 89.8%, regs 100 / 95.9 / 94.6% (2 excluded: the
+   remote-access state machines' default arms), common 100 / 99.1 / 98.2%, top 100 / 100 /
+   100%, tech 100 / 95.5 / 88.2%: every unit above the requirements' 90% of lines and
+   branches. The target fails on three counts. Eight of the test plan's cover points are not
+   reached by `make test`'s runs: the LTSM arcs L1 to RETRAIN, L1 to RESET, LINKSPEED down
+   and LINKSPEED fail, a reversed link, and rates above 2 GT/s in the `MAX_RATE` 2 and 3
+   rate covergroups. `prot_link_loss_mixed` (the `prot_stream_loss` bench, `+axi_at_loss=1`)
+   fails instrumented at seed 1 (stream 1 to 0: one packet open at the loss, no abort beat)
+   while its uninstrumented build passes; and `top_campaign_rf_seed20/campaign`, a known
+   issue, passes instrumented (XPASS). The two builds do not run the same stimulus, probably
+   because expression coverage also evaluates the agents' random draws (`pct()`,
+   `$urandom`) inside conditions a second time (not traced), so an instrumented run is a
+   stimulus that `make test` does not run; the two results are not triaged. Lines and
+   branches not reached are in `build/coverage/missed.txt`; among them the hold after a
+   retrain never reaches its 4,095-cycle limit (`dnb_retry_tx`), the scrambler's
+   constant functions (seeds and step matrices, evaluated at elaboration), the remote register access's
+   time-out and abort branches (`dnb_regs_remote`) and the TX bridge taking dead AW and AR
+   headers (`dnb_prot_tx_axi`). `make coverage` stays in `make regress`, not in `.ci/run`:
+   at x2.1 of `make test`'s CPU it would not fit two cores in 100 minutes beside the rest.
    `make formal` does not prove the RAM-backed
    `dnb_sync_fifo`, an asynchronous FIFO reset under traffic, or the retry buffer in the
    256-byte format; the retry buffer's property is not run in Verilator.
