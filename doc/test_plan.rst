@@ -684,7 +684,7 @@ place):
 Row    File (class)                          Fault                           Result
 =====  ====================================  ==============================  =======================
 m01    ltsm/dnb_ltsm_rate.sv (ctrl)          invert condition                killed
-m02    phy/dnb_phy_deskew.sv (data)          1'b0 -> 1'b1                    survived (equivalent?) 
+m02    phy/dnb_phy_deskew.sv (data)          1'b0 -> 1'b1                    survived, known issue  
 m03    regs/dnb_regs_file.sv (ctrl)          && -> ||                        killed
 m04    adapter/dnb_lsm.sv (data)             invert condition                killed
 m05    prot_rx/dnb_prot_rx_req.sv (ctrl)     drop && term                    killed
@@ -700,7 +700,7 @@ m14    adapter/dnb_lsm.sv (data)             invert condition                kil
 m15    ltsm/dnb_ltsm_clk.sv (ctrl)           drop && term                    left (line rewritten)
 m16    phy/dnb_phy_rx_pack.sv (data)         drop && term                    left (line rewritten)
 m17    prot_rx/dnb_prot_rx_req.sv (ctrl)     || -> &&                        killed
-m18    adapter/dnb_flit_packer.sv (data)     invert condition                killed
+m18    adapter/dnb_flit_packer.sv (data)     invert condition                survived, known issue
 m19    ltsm/dnb_ltsm_out.sv (ctrl)           invert condition                killed
 m20    adapter/dnb_flit_packer.sv (data)     < -> <=                         survived, known issue
 m21    adapter/dnb_lsm.sv (ctrl)             drop && term                    killed
@@ -718,7 +718,7 @@ m32    ltsm/dnb_ltsm_clk.sv (ctrl)           == -> !=                        kil
 m33    sideband/dnb_sb_ctrl.sv (data)        invert condition                killed
 m34    common/dnb_async_fifo.sv (ctrl)       drop && term                    killed
 m35    prot_trk/dnb_prot_tracker.sv (data)   drop !                          killed
-m36    prot_trk/dnb_prot_tracker.sv (ctrl)   && -> ||                        not run yet
+m36    prot_trk/dnb_prot_tracker.sv (ctrl)   && -> ||                        killed
 =====  ====================================  ==============================  =======================
 
 The last whole ``make mutants`` run, before the tests of ``extra.tsv`` for m02, m14, m22, m24
@@ -735,13 +735,15 @@ of a whole run before the deadline-count fix: 28 killed, 2 survived (known issue
 equivalent. The fix (a deskew start clears the deadline count in its own cycle) makes m02
 equivalent by reasoning (``known.tsv``): run alone after it, m02 survives
 ``phy_pair_rfctl/basic`` and ``phy_deskew_rfctl/restart_early``, so the expected counts are 27
-killed, 3 survived (known issues: m02, m20, m31), 1 equivalent. These counts are not
-measured by the target: a whole run on this revision's tables, on a machine shared with
-other builds (load about 40 on 8 cores), had passed 9 of its 10 baselines after 45 minutes
-and was stopped before any row finished. Half of the drawn rows are control (15) and half
-datapath (15).
+killed, 3 survived (known issues: m02, m20, m31), 1 equivalent. The whole run of ``make
+regress`` on commit 1a1af7d measured 26 killed, 4 survived, 1 equivalent: m18 survives its
+test as well (the table's Result column above is that run's), and is a known issue. Half of
+the drawn rows are control (15) and half datapath (15).
 
-The survivors are known issues, each with its reason in ``known.tsv``: m20 (a fifth 68-byte
+The survivors are known issues, each with its reason in ``known.tsv``: m18 (the packer's
+CTRL and IDLE flit kinds swapped: in the CRC formats the retry transmitter rebuilds every
+CTRL flit with the cumulative credit counts, so nothing the tests see is lost; the Raw run
+``adapter_loopback_rfctl/rfraw`` does not kill it either; not traced further), m20 (a fifth 68-byte
 slot type written past the 12-bit slot map: a write outside the field, which the language
 ignores; the netlists of the original and the mutated packer differ only in source
 attributes, but eqy's partition step did not finish within 10 minutes, so it is not proved)

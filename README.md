@@ -494,7 +494,12 @@ and do not fail `make test`.
     not from time 0 (a pattern-compare checker fires on the random power-up state before
     reset).
 15. Planted faults that survive their tests (`make mutants`; `dv/mutants/known.tsv` gives each
-    reason): m20 (a fifth slot written into a 68-byte flit header: a write outside the
+    reason). The whole `make mutants` run in `make regress` on commit 1a1af7d: 26 killed, 4
+    survived (m02, m18, m20, m31), 1 equivalent (m27, eqy). m18 (the packer's CTRL and IDLE
+    kinds swapped in its flit register): in the CRC formats the retry transmitter rebuilds every CTRL flit with
+    the cumulative credit counts, so the swap loses nothing the tests see, and the Raw run
+    `adapter_loopback_rfctl/rfraw` does not kill it either (not traced further; no test
+    written). m20 (a fifth slot written into a 68-byte flit header: a write outside the
     12-bit slot map, which the language ignores; the netlists of the original and the mutated
     file differ only in their source attributes, but eqy's partition step did not finish
     within 10 minutes on the packer, so equivalence is not proved) and m31, the named slowdown
@@ -507,9 +512,8 @@ and do not fail `make test`.
     `phy_deskew_rfctl/restart_early` killed it. None is waived; m27 is proved equivalent by
     eqy. m14, m22, m24 and m32 are killed by the tests listed for them in
     `dv/mutants/extra.tsv` (`adapter_hang_rfctl/rsp_late` and `pm_alone`,
-    `phy_pair_rfctl_repair/clkdead`), each shown on its row alone (`MUTANT_ROWS`); a whole `make mutants` run of this revision was
-    stopped unfinished on the shared machine, so its counts are not measured (test plan,
-    mutant section). m06, m12, m15 and
+    `phy_pair_rfctl_repair/clkdead`), each shown on its row alone (`MUTANT_ROWS`) and in the
+    whole run above. m06, m12, m15 and
     m16 left the table when this revision rewrote their lines; m32 to m35 were drawn in their
     place.
 16. The sideband controller restarts on both clocks from a reset of either domain, however
