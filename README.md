@@ -550,7 +550,11 @@ and do not fail `make test`.
     (the bench has its environment and test types built in; a type parameter would fold
     them).
 20. CI time. `make test` runs 257 of the suite's runs (every folder, every known-issue run,
-    mostly seed 1); `make regress` all of them with more seeds (most new seeds not yet run).
+    mostly seed 1); `make regress` all of them with more seeds: on commit 1a1af7d its runs
+    gave 1,140 passed, 15 known-issue runs and 2 failed (`top_faults_rf/biterr` seed 1, since
+    run at a higher error rate and passing on both seeds; `top_axi_bb/b_after_r`, known issue
+    30), in 1,368 s on 8 cores (8,447 CPU-seconds), then coverage (item 5) and mutants (item
+    15).
     `taskset -c 0,1 bash .ci/run` (two cores) on a clean clone of commit 1a1af7d (this
     revision but for README and specification text) with an empty HOME, the machine's other
     six cores busy with a Baseband-DFE `make synth` and short bench runs: 56 minutes (3,388 s:
