@@ -549,7 +549,7 @@ and do not fail `make test`.
 19. `dv/tests/adapter_common/tb_lb_hang_bench.sv` repeats about 200 lines of `tb_lb_bench.sv`
     (the bench has its environment and test types built in; a type parameter would fold
     them).
-20. CI time. `make test` runs 257 of the suite's runs (every folder, every known-issue run,
+20. CI time. `make test` runs 258 of the suite's runs (every folder, every known-issue run,
     mostly seed 1); `make regress` all of them with more seeds: on commit 1a1af7d its runs
     gave 1,140 passed, 15 known-issue runs and 2 failed (`top_faults_rf/biterr` seed 1, since
     run at a higher error rate and passing on both seeds; `top_axi_bb/b_after_r`, known issue
@@ -668,7 +668,8 @@ and do not fail `make test`.
     requirements set 16). Open: the remedy (a change of the requirement, the format or the
     ack path) is not decided; the RTL is unchanged.
 26. Retry timers (adapter section, retry engine): both have a floor of 256 link cycles
-    (`AckRttCycles` in `dnb_adapter`, the replay timer `ACK_TIMEOUT` + 256): a design constant
+    (`AckRttCycles` in `dnb_adapter`, the replay timer `ACK_TIMEOUT` + 256), and the error
+    state's nak for a bad or marked flit waits as long after the last nak: a design constant
     from the estimated ack round trip at the lowest rate and half width of either
     configuration, not measured there; the replay timer's floor takes the local die's
     `ACK_TIMEOUT` for the partner's. `REPLAY_TIMEOUT` 0 still turns the replay timer off; the
@@ -676,7 +677,11 @@ and do not fail `make test`.
     lost_start`). A Raw hold after an L1 exit that meets no partner flit within 4,095 cycles
     requests a retrain that takes the Raw link down; it is logged as `ERR_REPLAY_ESC`, a name
     that fits it badly. The Raw L1 exit mend is shown at the top (`top_retry_rf/raw_l1`,
-    seeds 1, 5, 6), not by an adapter bench.
+    seeds 1, 5, 6), not by an adapter bench. The hold after a retrain also delays the ack,
+    nak and credit CTRL flits until the partner's first flit: bounded by the hold's limit,
+    which no test reaches (coverage, item 5), and the retry unit bench and the formal
+    harness tie `partner_flit_i` high, so the hold is exercised at the top and in the adapter
+    pair benches only.
 27. Port checkers and resets: the input-hold rule of the skid buffer and register slice
     checkers (`dnb_in_hold_chk`) reports a dropped valid 3 cycles late and misses a real drop
     within 3 cycles before an unrelated reset of the cell (no unit below the top sees the port's
