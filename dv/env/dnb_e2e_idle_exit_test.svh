@@ -35,25 +35,6 @@ class dnb_e2e_idle_exit_test #(
   localparam int unsigned N_REQ = 4;  // requests of each kind per die before the event
   localparam int unsigned EVENT_CYCLES = 100000;  // bound of each wait of the event
 
-  // Waits up to max_cycles until the LSMs of both dies are in state s; returns 1 if they are.
-  task wait_both(dnb_pkg::lsm_state_e s, int unsigned max_cycles, string what, output bit ok);
-    int unsigned waited = 0;
-    while (!(env.probe[0].lsm_state == s && env.probe[1].lsm_state == s) &&
-           waited < max_cycles) begin
-      wait_lclk(1);
-      waited++;
-    end
-    ok = env.probe[0].lsm_state == s && env.probe[1].lsm_state == s;
-    rpt.check(ok, $sformatf(
-              "%s: LSMs not both in %s within %0d cycles (%s / %s)",
-              what,
-              s.name(),
-              max_cycles,
-              env.probe[0].lsm_state.name(),
-              env.probe[1].lsm_state.name()
-              ));
-  endtask
-
   // Reads register r of both dies.
   task rd_both(string r, output bit [31:0] v[2]);
     for (int d = 0; d < 2; d++) rd(d, r, v[d]);

@@ -44,26 +44,9 @@ class dnb_e2e_raw_l1_test #(
     end
   endtask
 
-  // Waits up to max_cycles until both LSMs are in state s.
-  task wait_both(dnb_pkg::lsm_state_e s, int unsigned max_cycles, string what);
-    int unsigned waited = 0;
-    while (!(env.probe[0].lsm_state == s && env.probe[1].lsm_state == s) &&
-           waited < max_cycles) begin
-      wait_lclk(1);
-      waited++;
-    end
-    rpt.check(env.probe[0].lsm_state == s && env.probe[1].lsm_state == s, $sformatf(
-              "%s: LSMs %s / %s after %0d cycles, expected %s",
-              what,
-              env.probe[0].lsm_state.name(),
-              env.probe[1].lsm_state.name(),
-              max_cycles,
-              s.name()
-              ));
-  endtask
-
   virtual task body();
     bit [31:0] v;
+    bit ok;  // the check inside wait_both reports a miss; the rounds go on regardless
     int unsigned waited;
     int unsigned rounds;
     int unsigned slverr0[2];
@@ -97,11 +80,11 @@ class dnb_e2e_raw_l1_test #(
       );
       traffic(n_bursts / 4, {what, ": before L1"});
       wr(req_die, "CMD", fval("CMD", "PM_L1", 1));
-      wait_both(dnb_pkg::LS_L1, 100000, {what, ": L1 entry"});
+      wait_both(dnb_pkg::LS_L1, 100000, {what, ": L1 entry"}, ok);
       for (int d = 0; d < 2; d++) queue_random(d, IN_L1, IN_L1, 0);
       wait_lclk(500);
       wr(exit_die, "CMD", fval("CMD", "PM_EXIT", 1));
-      wait_both(dnb_pkg::LS_ACTIVE, 100000, {what, ": L1 exit"});
+      wait_both(dnb_pkg::LS_ACTIVE, 100000, {what, ": L1 exit"}, ok);
       wait_quiet(200000, {what, ": requests queued in L1"});
       if (rpt.errors != 0) break;  // the rounds after a failed one would only wait
     end

@@ -257,6 +257,25 @@ class dnb_e2e_test #(
               ));
   endtask
 
+  // Wait up to max_cycles until the LSMs of both dies are in state s; ok says whether they are.
+  task wait_both(dnb_pkg::lsm_state_e s, int unsigned max_cycles, string what, output bit ok);
+    int unsigned waited = 0;
+    while (!(env.probe[0].lsm_state == s && env.probe[1].lsm_state == s) &&
+           waited < max_cycles) begin
+      wait_lclk(1);
+      waited++;
+    end
+    ok = env.probe[0].lsm_state == s && env.probe[1].lsm_state == s;
+    rpt.check(ok, $sformatf(
+              "%s: LSMs %s / %s after %0d cycles, expected %s",
+              what,
+              env.probe[0].lsm_state.name(),
+              env.probe[1].lsm_state.name(),
+              max_cycles,
+              s.name()
+              ));
+  endtask
+
   // Reset both dies and wait until both links are up.
   task reset_and_train(int unsigned max_cycles = 400000);
     int unsigned waited;
