@@ -254,9 +254,10 @@ module dnb_retry_rx #(
   // nak for it would only restart the partner's replay, counting towards REPLAY_MAX, before
   // its start could arrive (a receiver out of the partner's flit alignment takes a bad flit
   // every flit time until that replay start realigns it).
-  localparam logic [TimerBits-1:0] NakGap = TimerBits'(ACK_RTT_CYCLES);
+  // The round trip of a nak and the partner's replay start; also the nak repeat's floor below.
+  localparam logic [TimerBits-1:0] NakRtt = TimerBits'(ACK_RTT_CYCLES);
 
-  assign err_again = in_error && (nak_timer_q >= NakGap) && (crc_err || (chk.valid && marked));
+  assign err_again = in_error && (nak_timer_q >= NakRtt) && (crc_err || (chk.valid && marked));
   assign rp_accept = crc_fmt && good && is_ctrl && rp_start_bit;
 
   // CNT_FLIT_RX counts every flit received good, of every kind (DATA new and duplicate, CTRL,
@@ -306,7 +307,6 @@ module dnb_retry_rx #(
   // repeat never restarts a replay whose start is still on its way; REPLAY_TIMEOUT 0 (the
   // partner's replay timer off) gives that floor, so the error state ends at every setting.
   // The period is a register (a compare with a 16-bit control), taking effect a cycle later.
-  localparam logic [TimerBits-1:0] NakFloor = TimerBits'(ACK_RTT_CYCLES);
 
   if (ACK_RTT_CYCLES == 0 || ACK_RTT_CYCLES >= (1 << TimerBits)) begin : g_chk_rtt
     $error("dnb_retry_rx: ACK_RTT_CYCLES must be from 1 to 65535");
@@ -318,7 +318,7 @@ module dnb_retry_rx #(
     if (!rst_ni) begin
       nak_period_q <= '1;
     end else begin
-      nak_period_q <= (nak_half > NakFloor) ? nak_half : NakFloor;
+      nak_period_q <= (nak_half > NakRtt) ? nak_half : NakRtt;
     end
   end
 
