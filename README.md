@@ -298,7 +298,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Adapter alone: FDI to FDI over a 9-cycle RDI delay line | 14 | 14 | `make regress` (`adapter_loopback_bbdfe`) |
 | Bridges alone, Baseband-DFE, steady state: 4 KB writes full strobes / 20% partial strobes / reads / stream with a new TDEST every beat | 1.000 / 1.000 / 1.000 / 1.000 | 0.97 / 0.97 / 0.95 / 0.95 | `make regress` (`prot_loopback`) |
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
-| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction (register reset values; 60 writes per die, AWIDs 0 to 7 in turn, the sixteen 4 KB pages from address 0 in turn, full strobes, both dies' AXI clocks at 500 MHz with their edges 0.6 ns after the link clock's, every ready high, the partner SoC answering after 0 to 2 cycles, the window from the partner's 15th write) | 0.362 at these conditions only (other AXI clock phases and addresses were not measured by a make target; 4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
+| RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction at the register reset values | about 0.35 to 0.36, depending on the SoCs' cycle timing; the upper end is the bench's: 0.362 (60 writes of 4 KB per die, 4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); the bench gives 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
 | RF-control cells per unit, commit a728205 (this revision's RTL): adapter; receive bridge; the other six | 43,486; 43,583; 2,801 to 27,375 (PHY 27,375, transmit bridge 24,164, sideband controller 13,598, tracker 6,389, registers 5,382, LTSM 2,801) | under 40,000 per unit | `make synth` |
 | RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 166,817 (117), 285, 0.9 GB | under 40,000 plus macros (aim) | `make synth` |
@@ -648,25 +648,22 @@ and do not fail `make test`.
     through `make synth`. The two shipped configurations' register reset values are unchanged;
     `CAP0.LANE_WORD_BITS` grew from five to six bits (bits [24:19]) to hold 32.
 25. The performance section's target 10 (RF-control, 4 KB writes both ways, 0.40 W beats per
-    cycle per direction) is missed at the top level: 0.362 at the register reset values
-    (`make test`, `top_perf_rf/perf`, known issue), 0.386 and 0.391 at the best CTRL timers
-    tried (`perf_ack5`, `perf_ack_tmo24`, known issues). These figures hold for that bench's
-    traffic and clocks only: 60 writes of 4 KB per die with AWIDs 0 to 7 in turn on the
-    sixteen 4 KB pages from address 0 in turn, full strobes, one 500 MHz AXI clock for both
-    dies with its edges 0.6 ns after the link clock's, every ready high, the partner SoC
-    answering after 0 to 2 cycles, the window opened at the partner's 15th write. Other AXI
-    clock phases to the link clock and other addresses were not measured by a make target:
-    0.362 is that setting's figure, not a bound for every such traffic. The link is busy in
-    every cycle of the window, and a fifth of its flits are CTRL flits: the 68-byte header
-    has no room for acks or credits (formats section), so each ack costs a CTRL flit, and a
-    flit waits about 54 cycles from its retry-buffer write to the release by the ack that
-    closes its group (measured). With `ACK_THRESHOLD` k the buffer must hold k + 54 / (4.25 (k + 1) / k)
-    flits, which the 16-flit buffer does for k of at most 5, where the CTRL flits leave
-    k / (k + 1) of the link to data: at most about 0.39 beats per cycle. At the reset value 8
-    the buffer fills (2,002 cycles of 12,376) and the transmitter waits for acks. 0.40 needs
-    k = 7 with that wait at most 44 cycles, or a retry buffer of about 20 flits at k = 8 (the
-    requirements set 16). Open: the remedy (a change of the requirement, the format or the
-    ack path) is not decided; the RTL is unchanged.
+    cycle per direction) is missed at the top level: about 0.35 to 0.36 at the register reset
+    values, depending on the SoCs' cycle timing (when each SoC presents its requests and
+    answers them, which sets how many CTRL flits the link carries). The upper end is the
+    project's bench (`make test`, `top_perf_rf/perf`, known issue: 0.362); the lower end comes
+    from SoC models outside the project, not from a make target. The bench gives 0.386 and
+    0.391 at the best CTRL timers tried (`perf_ack5`, `perf_ack_tmo24`, known issues). In the
+    bench's window the link is busy in every cycle, and a fifth of its flits are CTRL flits:
+    the 68-byte header has no room for acks or credits (formats section), so each ack costs a
+    CTRL flit, and a flit waits about 54 cycles from its retry-buffer write to the release by
+    the ack that closes its group (measured). With `ACK_THRESHOLD` k the buffer must hold
+    k + 54 / (4.25 (k + 1) / k) flits, which the 16-flit buffer does for k of at most 5, where
+    the CTRL flits leave k / (k + 1) of the link to data: at most about 0.39 beats per cycle.
+    At the reset value 8 the buffer fills (2,002 cycles of 12,376) and the transmitter waits
+    for acks. 0.40 needs k = 7 with that wait at most 44 cycles, or a retry buffer of about 20
+    flits at k = 8 (the requirements set 16). Open: the remedy (a change of the requirement,
+    the format or the ack path) is not decided; the RTL is unchanged.
 26. Retry timers (adapter section, retry engine): both have a floor of 256 link cycles
     (`AckRttCycles` in `dnb_adapter`, the replay timer `ACK_TIMEOUT` + 256), and the error
     state's nak for a bad or marked flit waits as long after the last nak: a design constant
