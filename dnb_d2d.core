@@ -52,6 +52,7 @@ filesets:
       - rtl/common/dnb_reg_slice.sv
       - rtl/common/dnb_wrr_arbiter.sv
       - rtl/common/dnb_credit_counter.sv
+      - rtl/common/dnb_replica_reg.sv
       - rtl/adapter/dnb_crc_core.sv
       - rtl/adapter/dnb_slot_buffer.sv
       - rtl/adapter/dnb_retry_buf.sv

@@ -309,6 +309,19 @@ Generic cells (``rtl/common``)
   Invariants (asserted): ``take_i`` never exceeds ``avail_o``; the count never exceeds ``POOL``
   (a return above the pool is a protocol error); the count never goes below zero.
 
+``dnb_replica_reg`` -- registered copies of a quasi-static control
+  Parameters: ``WIDTH`` (>= 1), ``COPIES`` (>= 1), ``RESET_VAL``.
+  Ports: ``clk_i``, ``rst_ni``; ``d_i`` [WIDTH]; ``q_o`` [COPIES][WIDTH].
+  Behaviour: every copy takes ``d_i`` at each rising edge (reset: ``RESET_VAL``), so each is
+  ``d_i`` one cycle late. For a control that changes only while its loads are idle (the
+  trained flit format, width, upper halves and module fold): a unit takes such a control
+  through this cell and gives each group of loads its own copy (its control logic, its
+  flit-wide selects), so that no one net fans out to a whole flit and to control paths at
+  once. Each copy is a process of its own with the ``keep`` attribute: synthesis would
+  otherwise merge the equal flops back into one. The users state why the cycle of lag is
+  never seen, and their checkers assert it (adapter and logical PHY sections).
+  Invariants (asserted): every copy equals ``d_i`` of the cycle before, out of reset.
+
 Verification
 ------------
 
@@ -320,3 +333,5 @@ random valid and ready; the credit counter against a model with random take and 
 below zero or above its pool; the weighted round-robin arbiter's share measured over many grants
 against (w+1)/sum(w+1) and its worst-case wait; the RAM wrappers against an array model with
 random reads and writes; the pulse and handshake synchronizers between unrelated clocks.
+``dnb_replica_reg`` has no test of its own: its checker runs in every test of the adapter, the
+logical PHY and the top level, where its users instantiate it.

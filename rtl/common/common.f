@@ -12,3 +12,4 @@ rtl/common/dnb_skid_buffer.sv
 rtl/common/dnb_reg_slice.sv
 rtl/common/dnb_wrr_arbiter.sv
 rtl/common/dnb_credit_counter.sv
+rtl/common/dnb_replica_reg.sv

@@ -11,5 +11,6 @@ dv/chk/common/dnb_skid_buffer_chk.sv
 dv/chk/common/dnb_reg_slice_chk.sv
 dv/chk/common/dnb_wrr_arbiter_chk.sv
 dv/chk/common/dnb_credit_counter_chk.sv
+dv/chk/common/dnb_replica_reg_chk.sv
 // Binds last: they name the checkers above.
 dv/chk/common/dnb_common_bind.sv

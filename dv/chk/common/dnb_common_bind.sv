@@ -167,4 +167,15 @@ module dnb_common_bind;
       .full_o (full_o)
   );
 
+  bind dnb_replica_reg dnb_replica_reg_chk #(
+      .WIDTH    (WIDTH),
+      .COPIES   (COPIES),
+      .RESET_VAL(RESET_VAL)
+  ) u_dnb_replica_reg_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (d_i),
+      .q_o   (q_o)
+  );
+
 endmodule
