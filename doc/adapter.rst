@@ -805,6 +805,18 @@ Unit ports and pipeline alignment
 
 All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), parameter ``CFG``.
 
+``fmt_i`` (packer, retry transmitter and receiver, both gearboxes) is the LSM's format
+register. Each of these units takes it through ``dnb_replica_reg`` (common cells section): one
+copy for its control logic and one for its flit-wide selects (the flit register's layout, the
+CTRL flit layout and header rewrite, the gearbox bypass multiplexers); one copy only where the
+unit has no flit-wide select (the retry receiver, the gearboxes without a bypass, the packer
+with ``dnb_flit_fill``). So no net of the format fans out to a whole flit and to control paths
+at once, and every use starts at a flop of its unit. The format is in force in these units one
+cycle after the LSM's register; the register changes only in ``LS_PARAM`` on the partner's
+parameter request, while both paths are in reset and the gearboxes flushed (asserted by
+``dnb_adapter_chk``), so no flit sees that cycle. The RX gearbox's flits carry its copy as
+their format, which the CRC checker and the unpacker take with the flit.
+
 ``dnb_retry_tx``
   ``in`` (``dnb_flit_if.dst``, from the packer: DATA, CTRL or IDLE flits without sequence
   number, ack fields or CRC; a CTRL flit from the packer carries credits only);
@@ -917,7 +929,8 @@ All units: ``clk_i`` (link clock), ``rst_ni`` (synchronous, active low), paramet
   the cycle after it fell with a flit still in the unpacker's pipeline.
   The assertions of ``dnb_adapter_chk`` watch the FDI credit counts: each ``cred_partner``
   count moves forward only, by at most the partner's pool of its class per change, while
-  ``link_up`` is high. Latency at
+  ``link_up`` is high; and the format: it changes only in a cycle in which both paths are in
+  reset and the gearboxes flushed. Latency at
   256-byte flits on 256-byte chunks: FDI item to RDI chunk 3
   cycles (packer 1, retry
   transmitter 2, TX gearbox 0), RDI chunk to ``rx_slot`` 2 cycles (RX gearbox 0, unpacker 2),

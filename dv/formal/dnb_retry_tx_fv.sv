@@ -9,7 +9,7 @@
 //   hierarchically): an entry is never written while it holds an unacknowledged flit; the
 //   entry written is the next sequence number modulo the depth; a write happens exactly when
 //   a new DATA flit is taken in a CRC format. Assumed: reset in the first cycle; the format
-//   is Raw or 68B and changes only during a link reset.
+//   is Raw in reset, Raw or 68B after it, and changes only during a link reset.
 // The same rule is written below as concurrent SVA for simulation (a_no_overwrite); it lives
 //   in this harness only, not in the adapter's bound checkers.
 module dnb_retry_tx_fv (
@@ -123,6 +123,11 @@ module dnb_retry_tx_fv (
   always_comb begin
     if (init_q) begin
       assume (!rst_ni);
+    end
+    // The format (the link state manager's register): Raw in reset, changed only while the
+    // link is in reset (the unit takes it through a register of its own).
+    if (!rst_ni) begin
+      assume (!fmt_68_i);
     end
     if (!init_q && !link_reset_i) begin
       assume (fmt_68_i == fmt_q);

@@ -97,7 +97,29 @@ module dnb_flit_packer #(
   logic [  CW-1:0]         fs_eff;
   logic                    lay256;  // 256-byte layout (256B or Raw at 256-byte datapath)
 
-  assign lay256 = HAS256 && (fmt_i != FMT_68);
+  // The format, registered twice (dnb_replica_reg): one copy for the control logic (slot
+  // counts, emission, arbitration, header credit rotation), one for the flit-wide layout
+  // select, so that no single net fans out to both. The format changes only while the link
+  // is outside ACTIVE, where link_reset_i holds the packer empty, so the copies' cycle of lag
+  // is never seen by a flit.
+  // (dnb_flit_fill, for flits that span several RDI chunks, has a single layout: one copy.)
+  localparam int unsigned CpCtl = 0;
+  localparam int unsigned CpDp = 1;
+  localparam int unsigned Copies = Narrow ? 1 : 2;
+  logic [Copies-1:0][$bits(fmt_e)-1:0] fmt_q;  // per copy
+
+  dnb_replica_reg #(
+      .WIDTH    ($bits(fmt_e)),
+      .COPIES   (Copies),
+      .RESET_VAL(FMT_RAW)
+  ) u_fmt_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fmt_i),
+      .q_o   (fmt_q)
+  );
+
+  assign lay256 = HAS256 && (fmt_q[CpCtl] != FMT_68);
   assign fs_eff = lay256 ? CW'(FS) : CW'(SLOTS68);
 
   for (genvar c = 0; c < NCL; c++) begin : g_ready
@@ -209,7 +231,7 @@ module dnb_flit_packer #(
   assign refresh_after = {credit_timeout_i, 4'hF};
 
   assign cred_due = |(cred_late | cred_refresh);
-  assign hdr_cred = (fmt_i == FMT_256);
+  assign hdr_cred = (fmt_q[CpCtl] == FMT_256);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || link_reset_i) begin
@@ -458,9 +480,13 @@ module dnb_flit_packer #(
       end
     end
 
+    // The layout select of the whole flit, from the format's own copy.
+    logic lay256_dp;
+    assign lay256_dp = HAS256 && (fmt_q[CpDp] != FMT_68);
+
     always_comb begin
       flit_d = '0;
-      if (lay256) begin
+      if (lay256_dp) begin
         flit_d[H256_BITS-1:0] = h256;
         for (int unsigned k = 0; k < FS; k++) begin
           flit_d[H256_BITS+SB*k+:SB] = body[k];

@@ -128,15 +128,33 @@ module dnb_retry_rx #(
   logic marked;
   logic bad;
 
-  // No backpressure. The flit's format is the configured one while the link is up, so fmt_i
-  // is used throughout; chk.fmt, chk.replay and chk.bad are not read (lint waivers).
-  assign chk.ready  = 1'b1;
+  // No backpressure. The flit's format is the configured one while the link is up, so the
+  // registered copy of fmt_i is used throughout; chk.fmt, chk.replay and chk.bad are not read
+  // (lint waivers).
+  assign chk.ready = 1'b1;
+
+  // The format, registered here (dnb_replica_reg), so that this unit's decodes start at a flop
+  // of their own instead of the far end of the format register's fanout to the transmit
+  // datapath. The format changes only while the link is outside ACTIVE, where link_reset_i
+  // holds this unit, so the cycle of lag is never seen by a flit.
+  logic [0:0][$bits(fmt_e)-1:0] fmt_q;
+
+  dnb_replica_reg #(
+      .WIDTH    ($bits(fmt_e)),
+      .COPIES   (1),
+      .RESET_VAL(FMT_RAW)
+  ) u_fmt_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fmt_i),
+      .q_o   (fmt_q)
+  );
 
   assign in_error = (state_q == RX_ERROR);
 
   // Decode --------------------------------------------------------------------------------------
-  assign crc_fmt = (fmt_i != FMT_RAW);
-  assign fmt256  = Has256 && (fmt_i == FMT_256);
+  assign crc_fmt = (fmt_q[0] != FMT_RAW);
+  assign fmt256  = Has256 && (fmt_q[0] == FMT_256);
   assign flit    = chk.flit;  // only the decoded fields below are read
   assign kind    = flit_kind(flit[H68Bits-1:0]);
   assign is_data = (kind == FK_DATA);
@@ -176,7 +194,7 @@ module dnb_retry_rx #(
     assign hdr_seq      = h256.seq;
     assign rp_start_bit = fmt256 ? cslot256.replay_start : cslot68.replay_start;
     assign rp_seq_field = fmt256 ? cslot256.replay_seq : cslot68.replay_seq;
-    assign rsvd_type    = (fmt_i == FMT_68) ? (rsvd68 != '0) : (rsvd256 != '0);
+    assign rsvd_type    = (fmt_q[0] == FMT_68) ? (rsvd68 != '0) : (rsvd256 != '0);
   end else begin : g_dec68
     assign hdr_seq      = '0;
     assign rp_start_bit = cslot68.replay_start;

@@ -130,9 +130,12 @@ module dnb_retry_tx #(
   logic escalate_q;
   logic flit_tx_q;
 
+  logic [1:0][$bits(fmt_e)-1:0] fmt_q;  // per copy (dnb_replica_reg)
   logic crc_fmt;
   logic fmt256;
-  logic lay256;  // the 256-byte layout: 256B, and Raw where 256-byte flits are supported
+  logic crc_fmt_dp;
+  logic fmt256_dp;
+  logic lay256_dp;  // the 256-byte layout: 256B, and Raw where 256-byte flits are supported
   logic [SeqBits-1:0] used;
   logic full_q;  // RETRY_DEPTH flits unacknowledged
   logic full_d;
@@ -183,12 +186,33 @@ module dnb_retry_tx #(
   // ---------------------------------------------------------------------------------------
   // Format, buffer occupancy and the partner's acks
   // ---------------------------------------------------------------------------------------
-  assign crc_fmt = (fmt_i != FMT_RAW);
-  assign fmt256  = Has256 && (fmt_i == FMT_256);
-  assign lay256  = Has256 && (fmt_i != FMT_68);
+  // The format, registered twice (dnb_replica_reg): one copy for the control logic (acks,
+  // timers, hold, source select, write enable), one for the flit-wide selects of the flit
+  // contents (CTRL flit layout, header rewrite), so that no single net fans out to both. The
+  // format changes only while the link is outside ACTIVE, where link_reset_i holds this unit
+  // empty, so the copies' cycle of lag is never seen by a flit.
+  localparam int unsigned CpCtl = 0;
+  localparam int unsigned CpDp = 1;
+
+  dnb_replica_reg #(
+      .WIDTH    ($bits(fmt_e)),
+      .COPIES   (2),
+      .RESET_VAL(FMT_RAW)
+  ) u_fmt_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fmt_i),
+      .q_o   (fmt_q)
+  );
+
+  assign crc_fmt    = (fmt_q[CpCtl] != FMT_RAW);
+  assign fmt256     = Has256 && (fmt_q[CpCtl] == FMT_256);
+  assign crc_fmt_dp = (fmt_q[CpDp] != FMT_RAW);
+  assign fmt256_dp  = Has256 && (fmt_q[CpDp] == FMT_256);
+  assign lay256_dp  = Has256 && (fmt_q[CpDp] != FMT_68);
   // Sequence numbers ack_ptr+1 .. next_seq-1 are unacknowledged (at most RETRY_DEPTH of them,
   // a quarter of the sequence space, so the modulo-256 differences below are unambiguous).
-  assign used    = next_seq_q - ack_ptr_q - SeqBits'(1);
+  assign used       = next_seq_q - ack_ptr_q - SeqBits'(1);
 
   // Full is registered, so the source select of the 2,048-bit stage-1 multiplexer does not
   // wait for a subtraction. Both outcomes of this cycle's write are computed from registers
@@ -387,7 +411,7 @@ module dnb_retry_tx #(
     h68             = '0;
     h68.kind        = FK_CTRL;
     ctrl_flit       = '0;
-    if (lay256) begin
+    if (lay256_dp) begin
       ctrl_flit[H256Bits-1:0]       = h;
       ctrl_flit[H256Bits+:SlotBits] = cs;
     end else begin
@@ -400,9 +424,9 @@ module dnb_retry_tx #(
   // CTRL flit is rebuilt (above); IDLE and Raw flits pass unchanged.
   always_comb begin
     new_flit = in.flit;
-    if (crc_fmt && in_ctrl) begin
+    if (crc_fmt_dp && in_ctrl) begin
       new_flit = ctrl_flit;
-    end else if (fmt256 && in_data) begin
+    end else if (fmt256_dp && in_data) begin
       new_flit = set_h256(in.flit, 1'b1, next_seq_q, cur_ack_kind, ack.ack_seq, cred_i);
     end
   end
@@ -411,7 +435,7 @@ module dnb_retry_tx #(
   // replay at the partner); its CRC is computed again in the same pipeline.
   always_comb begin
     replay_flit = rd_flit;
-    if (fmt256) begin
+    if (fmt256_dp) begin
       replay_flit = set_h256(rd_flit, 1'b0, next_seq_q, cur_ack_kind, ack.ack_seq, cred_i);
     end
   end
@@ -435,7 +459,7 @@ module dnb_retry_tx #(
   assign gen_rst_n     = rst_ni && !link_reset_i;
   assign gen_in.valid  = (src != SRC_NONE) && !link_reset_i;
   assign gen_in.flit   = gen_flit;
-  assign gen_in.fmt    = fmt_i;
+  assign gen_in.fmt    = fmt_e'(fmt_q[CpDp]);
   assign gen_in.bad    = 1'b0;
   assign gen_in.replay = (src == SRC_REPLAY);
   assign gen_ready     = gen_in.ready;

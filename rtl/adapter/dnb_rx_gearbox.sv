@@ -65,13 +65,35 @@ module dnb_rx_gearbox #(
     $error("dnb_rx_gearbox: CHUNKS must be at least 3");
   end
 
-  logic lay256;
-  logic bypass;
-  logic crc_fmt;
+  // The format, registered twice (dnb_replica_reg): one copy for the control logic (framing,
+  // flit size, valid, the flit's format field to the CRC check and the unpacker), one for the
+  // flit-wide bypass select onto out.flit, so that no single net fans out to both. The format
+  // changes only while the link is outside ACTIVE, where flush_i holds the gearbox empty, so
+  // the copies' cycle of lag is never seen by a flit.
+  // (Without the bypass: one copy.)
+  localparam int unsigned CpCtl = 0;
+  localparam int unsigned CpDp = 1;
+  localparam int unsigned Copies = BYPASS_OK ? 2 : 1;
 
-  assign lay256  = fmt256_supported(CFG) && (fmt_i != FMT_68);
+  logic [Copies-1:0][$bits(fmt_e)-1:0] fmt_q;  // per copy
+  logic                                lay256;
+  logic                                bypass;
+  logic                                crc_fmt;
+
+  dnb_replica_reg #(
+      .WIDTH    ($bits(fmt_e)),
+      .COPIES   (Copies),
+      .RESET_VAL(FMT_RAW)
+  ) u_fmt_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fmt_i),
+      .q_o   (fmt_q)
+  );
+
+  assign lay256  = fmt256_supported(CFG) && (fmt_q[CpCtl] != FMT_68);
   assign bypass  = BYPASS_OK && lay256;
-  assign crc_fmt = (fmt_i != FMT_RAW);
+  assign crc_fmt = (fmt_q[CpCtl] != FMT_RAW);
 
   // Framing decision for the first granule of a flit position, from its classification
   // (kind PDS, exactly PDS_GRANULE, a PDS with one kind bit cleared) and whether every later
@@ -489,8 +511,11 @@ module dnb_rx_gearbox #(
   // Outputs
   // ---------------------------------------------------------------------------------------
   if (BYPASS_OK) begin : g_bypass
+    logic bypass_dp;
+
+    assign bypass_dp = fmt256_supported(CFG) && (fmt_q[CpDp] != FMT_68);
     assign out.valid = bypass ? rdi.rx_valid : ring_valid;
-    assign out.flit  = bypass ? FLIT_BITS'(rdi.rx_data) : ring_flit;
+    assign out.flit  = bypass_dp ? FLIT_BITS'(rdi.rx_data) : ring_flit;
   end else begin : g_ring
     assign out.valid = ring_valid;
     assign out.flit  = ring_flit;
@@ -526,7 +551,7 @@ module dnb_rx_gearbox #(
     end
   end
 
-  assign out.fmt    = fmt_i;
+  assign out.fmt    = fmt_e'(fmt_q[CpCtl]);
   assign out.bad    = lost_q && !bypass;
   assign out.replay = 1'b0;
 

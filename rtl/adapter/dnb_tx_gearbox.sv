@@ -68,16 +68,41 @@ module dnb_tx_gearbox #(
   // ---------------------------------------------------------------------------------------
   // Flit decode: size, replay-start CTRL flit
   // ---------------------------------------------------------------------------------------
-  logic          lay256;
-  logic          bypass;
-  logic [FW-1:0] fg;
-  logic          is_rs;
-  logic          hold_rs;
-  logic          gap_q;
+  // The format, registered twice (dnb_replica_reg): one copy for the control logic (chunk
+  // valid and ready, fill, replay-start hold), one for the flit-wide selects (the bypass
+  // multiplexer onto rdi.tx_data and the flit's granule mask), so that rdi.tx_valid and
+  // in.ready never wait for the buffering of a select of the whole chunk. The format changes
+  // only while the link is outside ACTIVE, where flush_i holds the gearbox, so the copies'
+  // cycle of lag is never seen by a flit.
+  localparam int unsigned CpCtl = 0;
+  localparam int unsigned CpDp = 1;
 
-  assign lay256 = fmt256_supported(CFG) && (fmt_i != FMT_68);
-  assign bypass = BYPASS_OK && lay256;
-  assign fg     = lay256 ? FW'(FG_MAX) : FW'(FG68);
+  logic [   1:0][$bits(fmt_e)-1:0] fmt_q;  // per copy
+  logic                            lay256;
+  logic                            lay256_dp;
+  logic                            bypass;
+  logic [FW-1:0]                   fg;
+  logic [FW-1:0]                   fg_dp;
+  logic                            is_rs;
+  logic                            hold_rs;
+  logic                            gap_q;
+
+  dnb_replica_reg #(
+      .WIDTH    ($bits(fmt_e)),
+      .COPIES   (2),
+      .RESET_VAL(FMT_RAW)
+  ) u_fmt_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (fmt_i),
+      .q_o   (fmt_q)
+  );
+
+  assign lay256    = fmt256_supported(CFG) && (fmt_q[CpCtl] != FMT_68);
+  assign lay256_dp = fmt256_supported(CFG) && (fmt_q[CpDp] != FMT_68);
+  assign bypass    = BYPASS_OK && lay256;
+  assign fg        = lay256 ? FW'(FG_MAX) : FW'(FG68);
+  assign fg_dp     = lay256_dp ? FW'(FG_MAX) : FW'(FG68);
 
   // Replay start of a CTRL flit's slot 0, at the slot base of the layout in force.
   ctrl_slot_t cslot68;
@@ -153,7 +178,7 @@ module dnb_tx_gearbox #(
   always_comb begin
     flit_pad = '0;
     for (int unsigned g = 0; g < FG_MAX; g++) begin
-      if (FW'(g) < fg) begin
+      if (FW'(g) < fg_dp) begin
         flit_pad[g] = in.flit[GB*g+:GB];
       end
     end
@@ -246,7 +271,7 @@ module dnb_tx_gearbox #(
 
   if (BYPASS_OK) begin : g_bypass
     assign rdi.tx_valid = bypass ? (in.valid && !hold_rs && !flush_i && !discard) : ring_valid;
-    assign rdi.tx_data  = bypass ? RDI_BITS'(in.flit) : ring_chunk;
+    assign rdi.tx_data  = lay256_dp ? RDI_BITS'(in.flit) : ring_chunk;
     assign in.ready     = discard || (bypass ? (rdi.tx_ready && !hold_rs && !flush_i) : ring_ready);
   end else begin : g_ring
     assign rdi.tx_valid = ring_valid;

@@ -191,7 +191,9 @@ module dnb_adapter_bind;
       .link_up     (link_up),
       .cred_partner(fdi_int.cred_partner),
       .partner_pool(partner_pool_o),
-      .rx_any      ({fdi.rx_count[2] != '0, fdi.rx_count[1] != '0, fdi.rx_count[0] != '0})
+      .rx_any      ({fdi.rx_count[2] != '0, fdi.rx_count[1] != '0, fdi.rx_count[0] != '0}),
+      .fmt         (fmt),
+      .fmt_quiet   (link_reset && tx_reset && gb_flush)
   );
 
   bind dnb_crc_gen dnb_crc_gen_chk #(
