@@ -322,7 +322,13 @@ Timing structure
 Every stage holds at most one of: the 16:1 deskew FIFO read with the ``SPARES+1`` lane map
 level and the descrambler XOR, the stripe mux with the scrambler XOR, the map level and the
 mode and reversal muxes, a lane word compare (up to 32 bits) or a 16-bit saturating increment; every wide select
-(map, reversal, width, half, mode) comes from a register. The deskew's lock-step read strobe is computed a
+(map, reversal, width, half, mode) comes from a register. The width's select of the transmit
+stripe, and the width, upper halves and module fold of the receive destripe's selects and
+load enables, come from registers of the unit itself (``dnb_replica_reg``, common cells
+section) rather than from the LTSM's registers through the unit's ports: the LTSM changes
+them only on a training state change, outside data mode (asserted by ``dnb_phy_tx_chk`` and
+``dnb_phy_rx_chk``), so the cycle of lag is never seen by a chunk; the phase counts take the
+LTSM's signals directly. The deskew's lock-step read strobe is computed a
 cycle ahead (from each FIFO's next occupancy and the next lanes in use) and registered per
 module, so the strobe that reaches every lane's FIFO and the receive datapath comes from a
 flop. The lane error readout (``csr.phy_lane_err``) is an indexed read in two registered
@@ -423,9 +429,10 @@ Bound checkers (``dv/chk/phy/phy_chk.f``, bound from ``dnb_phy_bind``):
 * ``dnb_phy_tx_chk``: the RDI transmit contract, ready only in a data-mode cadence cycle and
   only in the chunk's last phase (at half width only for the high half), valid framing (valid lane all ones, all zeros or the sync
   valid word, equal on every module), the sync valid word on every 16th data word,
-  ``tx_word_valid`` timing.
+  ``tx_word_valid`` timing, the width changed only outside data mode.
 * ``dnb_phy_rx_chk``: data words only from aligned lock-step reads in data mode, ``rx_valid``
-  only after the data word of a chunk's last phase, error counters saturating, no ``deskew_start`` while the map walks.
+  only after the data word of a chunk's last phase, error counters saturating, no ``deskew_start`` while the map walks,
+  the width, upper halves and module fold changed only outside data mode.
 * ``dnb_phy_scrambler_chk``: the LFSR never zero, at its seed (recomputed from the seed rule)
   after a load, ``W`` serial steps of the polynomial (computed bit by bit) after an advance,
   held otherwise, every keystream bit the serial output of its step (the state's top bits,

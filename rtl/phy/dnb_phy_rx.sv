@@ -331,6 +331,30 @@ module dnb_phy_rx #(
     end
   end
 
+  // The trained width, upper halves and module fold, registered for the destripe's byte
+  // selects and enables of the whole chunk (dnb_replica_reg), so that those start at a flop of
+  // this unit; the phase count takes the inputs themselves. The LTSM changes them only on a
+  // training state change, never while data words arrive, so the cycle of lag is never seen
+  // by a chunk. Reset: the LTSM's reset values (full width, every module: fold 0).
+  localparam int unsigned DstrBits = 1 + M + 2;
+  logic [  0:0][DstrBits-1:0] dstr_q;
+  logic                       dstr_half;
+  logic [M-1:0]               dstr_upper;
+  logic [  1:0]               dstr_fold;
+
+  dnb_replica_reg #(
+      .WIDTH    (DstrBits),
+      .COPIES   (1),
+      .RESET_VAL('0)
+  ) u_dstr_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({half_width_i, half_upper_i, fold_log}),
+      .q_o   (dstr_q)
+  );
+
+  assign {dstr_half, dstr_upper, dstr_fold} = dstr_q[0];
+
   // Byte b of share j = b div S at offset o = b mod S (S = LANES * word bytes), with ML = M >>
   // fold_log link modules: from module j mod ML; full width lane o mod LANES, word byte
   // o div LANES, phase j div ML; half width (o' = o mod S/2) lane o' mod LANES/2 (plus
@@ -353,11 +377,11 @@ module dnb_phy_rx #(
       localparam int unsigned SM = J % ML;
       localparam logic [2:0] FullPh = 3'(J / ML);
       localparam logic [2:0] HalfPh = 3'(2 * (J / ML) + HQ);
-      assign load_f[f] = (32'(fold_log) == f) && (ph_q == (half_width_i ? HalfPh : FullPh));
+      assign load_f[f] = (32'(dstr_fold) == f) && (ph_q == (dstr_half ? HalfPh : FullPh));
       always_comb begin
-        if (!half_width_i) begin
+        if (!dstr_half) begin
           src_f[f] = plain_word[SM][FL][8*FK+:8];
-        end else if (half_upper_i[SM]) begin
+        end else if (dstr_upper[SM]) begin
           src_f[f] = plain_word[SM][HLu][8*HK+:8];
         end else begin
           src_f[f] = plain_word[SM][HLn][8*HK+:8];

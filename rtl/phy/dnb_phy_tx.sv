@@ -167,7 +167,27 @@ module dnb_phy_tx #(
   end
 
   assign sync_word = send_word && (sync_cnt_q == '1);
-  assign high_half = half_width_i && ph_q[0];
+
+  // The trained width, registered for the striping's byte selects (dnb_replica_reg), so that
+  // the selects of the whole chunk start at a flop of this unit; the phase count and share
+  // select (a few loads) take half_width_i itself. The LTSM changes the width only on a
+  // training state change, never in data mode, so the cycle of lag is never seen by a chunk.
+  logic [0:0][0:0] str_half_q;
+  logic            str_half;
+
+  dnb_replica_reg #(
+      .WIDTH    (1),
+      .COPIES   (1),
+      .RESET_VAL(1'b0)
+  ) u_str_half_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (half_width_i),
+      .q_o   (str_half_q)
+  );
+
+  assign str_half  = str_half_q[0];
+  assign high_half = str_half && ph_q[0];
 
   // Share select per module, registered with the phase it belongs to: module m sends share
   // m + ML * (phase div H), H = 2 at half width, else 1.
@@ -213,7 +233,7 @@ module dnb_phy_tx #(
         localparam int unsigned FullByte = m * ShareBytes + k * L + l;
         localparam int unsigned HalfByte = m * ShareBytes + k * HL + (l % HL);
         always_comb begin
-          if (!half_width_i) begin
+          if (!str_half) begin
             share_word[m][l][8*k+:8] = tx_data_i[8*FullByte+:8];
           end else if (high_half) begin
             share_word[m][l][8*k+:8] = tx_data_i[8*(HalfByte+ShareBytes/2)+:8];

@@ -83,6 +83,7 @@ module dnb_phy_bind;
       .data_word     (data_word),
       .last_phase    (last_phase),
       .rx_valid_o    (rx_valid_o),
+      .dstr_ctl      ({half_width_i, half_upper_i, fold_log}),
       .cnt_own_q     (u_pattern_cmp.cnt_own_q),
       .cnt_rev_q     (u_pattern_cmp.cnt_rev_q)
   );

@@ -5,7 +5,9 @@
 //   last phase: the only one at full width on all modules, the second of a pair at half width,
 //   the last share on a link of fewer modules); per-lane pattern error counters saturate at
 //   16'hFFFF and never wrap; deskew_start_i never while the lane map walks (the deskew's lanes in
-//   use come from the finished walk).
+//   use come from the finished walk); the width, upper halves and module fold change only
+//   outside data mode (the destripe takes them through a register of its own, one cycle
+//   late).
 // Latency and handshakes: none; input-only module.
 module dnb_phy_rx_chk #(
     parameter dnb_cfg_pkg::dnb_cfg_t CFG = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -26,6 +28,7 @@ module dnb_phy_rx_chk #(
     input logic                       data_word,
     input logic                       last_phase,
     input logic                       rx_valid_o,
+    input logic [M+2:0]               dstr_ctl,
     // Pattern compare counters
     input logic [M-1:0][PL-1:0][15:0] cnt_own_q,
     input logic [M-1:0][PL-1:0][15:0] cnt_rev_q
@@ -62,4 +65,11 @@ module dnb_phy_rx_chk #(
     end
   end
 
+  a_dstr_quasi_static :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && $changed(
+      dstr_ctl
+  ) |-> !data_mode_i)
+  else $error("dnb_phy_rx: width, upper half or module fold changed in data mode");
 endmodule

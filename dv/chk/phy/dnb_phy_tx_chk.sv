@@ -8,7 +8,9 @@
 //   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones,
 //   all zeros or the sync valid word, the same on every module; the sync valid word exactly on
 //   every SCR_SYNC_WORDS-th data word since the scrambler reset; the share select of every
-//   module is one-hot or zero, and one-hot in data mode on the modules the link uses.
+//   module is one-hot or zero, and one-hot in data mode on the modules the link uses; the
+//   width changes only outside data mode (the striping takes it through a register of its
+//   own, one cycle late).
 // Latency and handshakes: none; input-only module.
 module dnb_phy_tx_chk #(
     parameter  dnb_cfg_pkg::dnb_cfg_t CFG     = dnb_cfg_pkg::DNB_CFG_BBDFE,
@@ -122,4 +124,11 @@ module dnb_phy_tx_chk #(
     else $error("dnb_phy_tx: share select of link module %0d not one-hot in data mode", m);
   end
 
+  a_width_quasi_static :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && $changed(
+      half_width_i
+  ) |-> !data_mode)
+  else $error("dnb_phy_tx: the width changed in data mode");
 endmodule
