@@ -540,7 +540,8 @@ transfer slot: the chunk stream never has a gap inside a flit, given the PHY's r
 cadence. When ``RDI_BYTES`` equals the flit size (256-byte flits at Baseband-DFE) the flit
 register of the retry transmitter is the chunk (bypass, 0 cycles). Before the replay-start CTRL
 flit of every replay the TX gearbox closes the current chunk with a PDS and leaves one transfer
-slot without a chunk, so a receiver that lost its flit alignment finds it again at the replay.
+slot (a cycle with the PHY's ``tx_slot``, interfaces section, RDI) without a chunk, so a
+receiver that lost its flit alignment finds it again at the replay.
 
 The RX gearbox is the inverse: it cuts flits from consecutive chunks (a two-chunk window of a
 queue of 4 chunks for flits smaller than a chunk, an accumulator of one flit plus one chunk for

@@ -98,6 +98,12 @@ following the front end's lane cadence and the link width: an offered chunk stay
 unchanged, until it is taken while the PHY is in ``RDI_ACTIVE`` (the adapter holds a flush for
 a retrain or PM entry until then); out of ``RDI_ACTIVE`` the PHY takes no chunk and the
 adapter withdraws it, and the retry engine's replay after the retrain resends its flits.
+``tx_slot`` (PHY to adapter) marks a transfer slot: the cycle in which an offered chunk starts
+(its first lane word goes out); a slot with ``tx_valid`` low passes empty. With one lane word
+per chunk every ``tx_ready`` cycle is a slot; at half width or on a link of fewer modules a
+chunk spans several lane words, ``tx_slot`` comes in the first and ``tx_ready`` in the last.
+The PHY makes both from its own registers and the LTSM's, never from ``tx_valid``, so no
+combinational path runs from the adapter's transmit side through the PHY and back.
 Receive has no backpressure. The
 adapter requests link states through ``state_req`` and the PHY reports ``state_sts``; the
 request-to-status rules are in the link training section.

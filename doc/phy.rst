@@ -169,9 +169,11 @@ with a 3-bit counter and a registered cadence flag (it enables every lane regist
 accepts an RDI chunk
 (``tx_ready``) in the cadence cycle of a chunk's last phase (striping: every cadence cycle at
 full width on all modules, every second at half width), so the RDI bandwidth follows the rate,
-width and link modules. A cadence cycle of a chunk's first phase with no chunk offered also
-shows ``tx_ready`` (nothing is taken): the empty transfer slot the TX gearbox waits for before
-a replay-start flit (adapter section, TX and RX gearboxes) thus comes at every width. The front end delivers
+width and link modules. The cadence cycle of a chunk's first phase is the transfer slot
+(``tx_slot``): an offered chunk starts there, and with none offered the slot passes empty,
+the empty transfer slot the TX gearbox waits for before a replay-start flit (adapter section,
+TX and RX gearboxes), at every width. Neither signal depends on ``tx_valid`` (interfaces
+section, RDI). The front end delivers
 received words with ``rx_word_valid[m]`` at the same cadence.
 
 Transmit

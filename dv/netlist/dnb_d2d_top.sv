@@ -205,6 +205,7 @@ module dnb_d2d_top #(
 
   assign rdi.tx_valid = u_nl.u_adapter.\rdi.tx_valid ;
   assign rdi.tx_ready = u_nl.u_adapter.\rdi.tx_ready ;
+  assign rdi.tx_slot = u_nl.u_adapter.\rdi.tx_slot ;
   assign rdi.tx_data = u_nl.u_adapter.\rdi.tx_data ;
   assign rdi.rx_valid = u_nl.u_adapter.\rdi.rx_valid ;
   assign rdi.rx_data = u_nl.u_adapter.\rdi.rx_data ;

@@ -265,6 +265,7 @@ module dnb_adapter #(
   assign rdi.tx_data           = rdi_int.tx_data;
   assign rdi.state_req         = rdi_int.state_req;
   assign rdi_int.tx_ready      = rdi.tx_ready;
+  assign rdi_int.tx_slot       = rdi.tx_slot;
   assign rdi_int.rx_valid      = rdi.rx_valid;
   assign rdi_int.rx_data       = rdi.rx_data;
   assign rdi_int.state_sts     = rdi.state_sts;

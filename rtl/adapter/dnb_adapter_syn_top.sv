@@ -39,6 +39,7 @@ module dnb_adapter_syn_top #(
     output logic [RDI_RDI_BITS-1:0] rdi_tx_data,
     output dnb_pkg::rdi_req_e rdi_state_req,
     input logic rdi_tx_ready,
+    input logic rdi_tx_slot,
     input logic rdi_rx_valid,
     input logic [RDI_RDI_BITS-1:0] rdi_rx_data,
     input dnb_pkg::rdi_state_e rdi_state_sts,
@@ -84,6 +85,7 @@ module dnb_adapter_syn_top #(
   assign rdi_tx_data = rdi.tx_data;
   assign rdi_state_req = rdi.state_req;
   assign rdi.tx_ready = rdi_tx_ready;
+  assign rdi.tx_slot = rdi_tx_slot;
   assign rdi.rx_valid = rdi_rx_valid;
   assign rdi.rx_data = rdi_rx_data;
   assign rdi.state_sts = rdi_state_sts;

@@ -7,7 +7,7 @@
 //   granule and zeros when no flit follows, and also at once when the chunk stream is inside
 //   a flit (the previous chunk ended in the middle of a flit), so that the chunk stream never
 //   has a gap inside a flit. Before a replay-start CTRL flit the current chunk is closed and
-//   one RDI transfer slot (a cycle with rdi.tx_ready high) passes without a chunk, so the
+//   one RDI transfer slot (a cycle with rdi.tx_slot high) passes without a chunk, so the
 //   receiver finds the flit alignment again.
 // Latency: bypass, combinational; otherwise a flit accepted in cycle t is in a chunk offered
 //   from cycle t+1.
@@ -246,7 +246,7 @@ module dnb_tx_gearbox #(
 
   // One transfer slot without a chunk before a replay-start flit.
   logic slot_empty;
-  assign slot_empty = rdi.tx_ready && !rdi.tx_valid;
+  assign slot_empty = rdi.tx_slot && !rdi.tx_valid;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin

@@ -47,6 +47,7 @@ module dnb_phy #(
       .rst_ni            (rst_ni),
       .tx_valid_i        (rdi.tx_valid),
       .tx_ready_o        (rdi.tx_ready),
+      .tx_slot_o         (rdi.tx_slot),
       .tx_data_i         (rdi.tx_data),
       .tx_mode_i         (pc.tx_mode),
       .tx_pat_i          (pc.tx_pat),

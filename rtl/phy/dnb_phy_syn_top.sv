@@ -20,6 +20,7 @@ module dnb_phy_syn_top #(
     input logic rdi_tx_valid,
     input logic [RDI_RDI_BITS-1:0] rdi_tx_data,
     output logic rdi_tx_ready,
+    output logic rdi_tx_slot,
     output logic rdi_rx_valid,
     output logic [RDI_RDI_BITS-1:0] rdi_rx_data,
     // fe: dnb_fe_if.phy
@@ -75,6 +76,7 @@ module dnb_phy_syn_top #(
   assign rdi.tx_valid = rdi_tx_valid;
   assign rdi.tx_data = rdi_tx_data;
   assign rdi_tx_ready = rdi.tx_ready;
+  assign rdi_tx_slot = rdi.tx_slot;
   assign rdi_rx_valid = rdi.rx_valid;
   assign rdi_rx_data = rdi.rx_data;
   assign fe_tx_word_valid = fe.tx_word_valid;

@@ -7,6 +7,8 @@
 // Handshake: tx_ready_o in a slot of TXM_DATA once the lane map is settled; at half width every
 //   second word (the low half goes out in the first slot while tx_valid_i is held, the high half
 //   in the next, which is the handshake). tx_valid_i and tx_data_i hold until tx_ready_o.
+//   tx_slot_o in such a slot of a chunk's first word: a chunk offered starts, and with none
+//   offered the transfer slot passes empty. Both come from registers only, not from tx_valid_i.
 // Datapath: stripe (constant byte maps, 3:1 byte mux for the width and chunk half), XOR with
 //   the lane's keystream (a register), the lane map's shift level (one AND-OR of SPARES+1,
 //   registered selects), then the output stage picks data, pattern or zero, applies reversal
@@ -29,6 +31,7 @@ module dnb_phy_tx #(
     // RDI transmit (adapter)
     input  logic                                               tx_valid_i,
     output logic                                               tx_ready_o,
+    output logic                                               tx_slot_o,
     input  logic                  [RdiBits-1:0]                tx_data_i,
     // Control (LTSM, levels except lfsr_reset_i)
     input  dnb_pkg::phy_tx_mode_e                              tx_mode_i,
@@ -139,15 +142,19 @@ module dnb_phy_tx #(
     end
   end
 
-  // A chunk is taken (tx_ready_o) in the cadence cycle of its last phase. A cadence cycle of a
-  // first phase with no chunk offered is also an empty transfer slot (tx_ready_o high with
-  // tx_valid_i low, nothing taken): at half width or with folded modules a chunk spans several
-  // phases, and the TX gearbox waits for such a slot before a replay-start flit, which without
-  // it would wait for ever on an idle link.
+  // A chunk is taken (tx_ready_o) in the cadence cycle of its last phase; the cadence cycle of
+  // its first phase is the transfer slot (tx_slot_o), in which a chunk offered starts and
+  // which, with none offered, passes empty: at half width or with folded modules a chunk spans
+  // several phases, and the TX gearbox waits for an empty slot before a replay-start flit.
+  // Neither depends on tx_valid_i, so no path runs from the adapter's transmit logic through
+  // this handshake back into the adapter.
+  logic word_slot;
+
   assign half_pend_q = (ph_q != 3'd0);
-  assign tx_ready_o  = slot && data_mode && !map_busy &&
-                       ((ph_q == ph_last) || (!half_pend_q && !tx_valid_i));
-  assign send_word = slot && data_mode && !map_busy && (tx_valid_i || half_pend_q);
+  assign word_slot   = slot && data_mode && !map_busy;
+  assign tx_ready_o  = word_slot && (ph_q == ph_last);
+  assign tx_slot_o   = word_slot && !half_pend_q;
+  assign send_word   = word_slot && (tx_valid_i || half_pend_q);
 
   // Scrambler resynchronization: the SCR_SYNC_WORDS-th data word since the last reseed carries
   // the sync valid word, and every LFSR reloads its seed after it (the receiver does the same

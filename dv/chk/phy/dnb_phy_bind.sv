@@ -54,6 +54,7 @@ module dnb_phy_bind;
       .rst_ni            (rst_ni),
       .tx_valid_i        (tx_valid_i),
       .tx_ready_o        (tx_ready_o),
+      .tx_slot_o         (tx_slot_o),
       .tx_data_i         (tx_data_i),
       .half_width_i      (half_width_i),
       .data_mode         (data_mode),

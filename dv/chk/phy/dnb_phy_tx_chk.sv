@@ -3,7 +3,8 @@
 // Checks: the RDI transmit contract of the connected adapter (tx_valid_i held with stable
 //   tx_data_i until tx_ready_o, in data mode); tx_ready_o only in a word slot of TXM_DATA with
 //   the lane map settled, and only in the chunk's last phase (every earlier part already sent:
-//   the high half at half width, the last share on a link of fewer modules); a part-sent chunk
+//   the high half at half width, the last share on a link of fewer modules); tx_slot_o exactly
+//   in such a word slot of a chunk's first phase (nothing part-sent); a part-sent chunk
 //   is still offered at the next slot; fe_tx_word_valid_o is the slot of the previous
 //   cycle; valid framing: a word loaded in data mode has every module's valid lane all ones,
 //   all zeros or the sync valid word, the same on every module; the sync valid word exactly on
@@ -24,6 +25,7 @@ module dnb_phy_tx_chk #(
     // RDI transmit
     input logic                      tx_valid_i,
     input logic                      tx_ready_o,
+    input logic                      tx_slot_o,
     input logic [RdiBits-1:0]        tx_data_i,
     // Control and internal state
     input logic                      half_width_i,
@@ -92,8 +94,13 @@ module dnb_phy_tx_chk #(
   else $error("dnb_phy_tx: half-width chunk taken before its low half was sent");
 
   a_ready_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ready_o && tx_valid_i |-> last_phase)
-  else $error("dnb_phy_tx: chunk taken before its last phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tx_ready_o |-> last_phase)
+  else $error("dnb_phy_tx: tx_ready_o before a chunk's last phase");
+
+  a_slot_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_slot_o == (slot && data_mode && !map_busy && !half_pend_q))
+  else $error("dnb_phy_tx: tx_slot_o is not the data-mode word slot of a chunk's first phase");
 
   a_half_pending_offered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

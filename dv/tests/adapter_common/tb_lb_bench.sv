@@ -83,6 +83,9 @@ module tb_lb_bench #(
     assign side[d].rdi_tx_valid   = rdi.tx_valid;
     assign side[d].rdi_tx_data    = 2048'(rdi.tx_data);
     assign rdi.tx_ready           = side[d].rdi_tx_ready;
+    // The channel model takes a chunk in every ready cycle, one lane word per chunk: every
+    // ready cycle is a transfer slot.
+    assign rdi.tx_slot            = side[d].rdi_tx_ready;
     assign rdi.rx_valid           = side[d].rdi_rx_valid;
     assign rdi.rx_data            = side[d].rdi_rx_data[RDI_BITS-1:0];
     assign side[d].rdi_state_req  = rdi.state_req;
