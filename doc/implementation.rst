@@ -235,35 +235,37 @@ the banks' words into the item's lead and data positions). The adapter's breakdo
 design in the first table was not measured (no ``DNB_KEEP_ADAPTER=1`` run on it); by its
 structure the three slot buffers and the packer's allocation are still about half of it.
 
-Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE`` on commit 4021fa9, the revision before the
-area changes above (no clock gates; the run was started before them and took 3 hours 43
-minutes of synthesis, then the timing): the flow accepts the design under its default memory
-limit (its memory check after coarse synthesis reports 164 inferred memories, the largest
-2,306 bits, against the 4,096-bit limit).
+Baseband-DFE, ``make synth SYNTH_CONFIGS=BBDFE`` on commit 62b762e (2 hours 4 minutes with
+other work on the machine, 4.1 GB at its peak): the flow's memory check after coarse
+synthesis reports 5 inferred memories, the largest 448 bits, against the 4,096-bit limit.
 
 =========  =========  ============  =========  =======  ======  =====  =====  =====  =====  ========
 Unit       Cells      Std cell um2  Macro um2  Flops    Macros  lclk   aclk   pclk   sbclk  crossing
 =========  =========  ============  =========  =======  ======  =====  =====  =====  =====  ========
-Whole      1,552,550  200,157       46,723     182,633  387     171    195    3,856  6,875  1,358
-u_adapter  540,482    65,771        12,100     37,440   8       171    -      -      -      -
-u_ltsm     8,478      1,168         0          1,366    0       754    -      -      -      1,358
-u_phy      475,002    66,458        0          71,302   0       258    -      -      -      1,358
-u_prot_rx  272,163    31,217        19,188     26,305   228     788    644    -      -      1,545
-u_tracker  67,080     8,641         0          9,579    0       -      195    -      -      -
-u_prot_tx  164,694    23,433        15,435     32,164   151     813    355    -      -      1,754
-u_regs     5,440      802           0          1,033    0       530    -      6,736  -      1,500
-u_sb_ctrl  19,181     2,659         0          3,432    0       1,012  -      -      6,877  1,743
+Whole      1,153,921  156,592       47,182     152,061  389     253    8      3,854  6,875  1,610
+u_adapter  412,106    51,841        12,100     33,756   8       253    -      -      -      -
+u_ltsm     8,659      1,202         0          1,393    0       806    -      -      -      -
+u_phy      397,638    60,024        0          70,749   0       702    -      -      -      -
+u_prot_rx  204,520    23,158        19,647     16,136   230     414    650    -      -      1,610
+u_tracker  52,409     6,760         0          6,821    0       -      437    -      -      -
+u_prot_tx  59,658     10,683        15,435     18,938   151     819    8      -      -      1,657
+u_regs     5,420      813           0          1,027    0       484    -      6,734  -      1,831
+u_sb_ctrl  13,472     2,106         0          3,228    0       989    -      -      6,877  1,743
 =========  =========  ============  =========  =======  ======  =====  =====  =====  =====  ========
 
-The run took 4.3 GB at its peak; paths between clocks outside the SDC's crossing bounds: none.
-Every clock is positive, but three units have paths below +300 ps before placement: the
-adapter +171 ps (link clock), the tracker +195 ps (AXI clock) and the PHY's transmit half
-+258 ps (link clock); the adapter's and the PHY's are not traced or fixed (the tracker's:
-below). The PHY's row includes its receive half
-(397,644 cells, 62,223 flops: deskew storage of 138 lanes, logical PHY section) and transmit
-half (77,325). This design is not the one of the RF-control table: the area changes above
-(clock gates, storage held once, adapter structure) are not in it, and no Baseband-DFE run
-of them has been made.
+Paths between clocks outside the SDC's crossing bounds: none. Every clock is positive before
+placement. The link clock's worst path (+253 ps) runs from the LSM's link-up flag through the
+transmit bridge's valid gate into the packer's allocation and flit register. The AXI clock's
+(+8 ps) is in the transmit bridge, at a crossing FIFO's write pointer; two earlier runs of the
+same bridge RTL (before the RDI's ``tx_slot``) gave +98 ps with the unit mapped to 60,081
+cells, so the figure moves with the flow's mapping of the unchanged unit. The PHY's row
+includes its receive half (318,426 cells, 61,674 flops: deskew storage of 138 lanes, logical
+PHY section) and transmit half (79,186). Two structures keep the wide selects off the link
+clock's critical paths here: the units take the trained format, width and fold through
+registered copies of their own (``dnb_replica_reg``: adapter and logical PHY sections), and
+the PHY's ``tx_ready`` and ``tx_slot`` come from registers only (interfaces section, RDI), so
+no link-clock path runs from the adapter through the PHY and back: the flow maps each kept
+unit alone and times a unit's inputs from the clock edge, which such a path would defeat.
 
 The tracker alone, on the revision before and on the revision after the ID lookup and read
 records of the protocol section ("ID remap and tracker": the tag table compared at load in
@@ -392,11 +394,12 @@ on the RTL, integration section, "RAM macros").
 Against the targets
 -------------------
 
-1. Missed for the adapter; met for every other unit. RF-control units under 40,000 standard
-   cells: LTSM 2,582, register block 5,247, sideband controller 14,197, tracker 21,160,
-   transmit bridge 22,595, PHY 27,476, receive bridge 37,747 (63 of them macros); the adapter
-   is 66,027 (3 macros). RF-control whole is 197,061 cells, 117 of them macros, against the
-   40,000 aim, so it cannot be laid out whole; the adapter cannot be laid out as a unit either
+1. Missed for the adapter and the receive bridge; met for every other unit. ``make synth`` at
+   RF-control on 62b762e: LTSM 2,801, register block 5,284, tracker 6,389, sideband
+   controller 13,539, transmit bridge 23,897 and PHY 27,541 standard cells are under 40,000;
+   the receive bridge (43,583, 63 of them macros) and the adapter (43,922, 3 macros) are over.
+   RF-control whole is 166,995 cells, 117 of them macros, against the 40,000 aim, so it cannot
+   be laid out whole; the adapter and the receive bridge cannot be laid out as units either
    under the requirements' condition. Attempts on the adapter: its slot buffers rebuilt with
    banks and a log-depth rotator, the unpacker's compaction as a log-depth network and the
    gearbox shifter narrowed (118,657 to 95,121 cells); then the enables on gated clocks and
@@ -408,9 +411,8 @@ Against the targets
    registers with the CRC generator, the CRC check's register, both gearboxes' accumulators and
    shifters, the unpacker's two stages), each built for one 68-byte flit per cycle while the
    RDI carries 16 bytes; working those at chunk granularity is not done.
-2. Met on the revision before the area changes (4.3 GB peak, 3 hours 43 minutes of
-   synthesis); not measured on this design.
-3. Met at RF-control (worst +402 ps, link clock, at 500 MHz). At Baseband-DFE positive on
-   the revision before the area changes (worst +171 ps, link clock, in the adapter), with
-   three units below +300 ps (listed above, not fixed); not measured on this design.
+2. Met: ``make synth`` at Baseband-DFE on 62b762e peaked at 4.1 GB.
+3. Met at RF-control (``make synth`` on 62b762e: worst +498 ps, AXI clock, at 500 MHz) and at
+   Baseband-DFE on the same commit (worst +8 ps, AXI clock, in the transmit bridge; link
+   clock +253 ps), before placement; Baseband-DFE is not placed or routed.
 4. Met for both configurations.

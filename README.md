@@ -300,11 +300,11 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | Bridges alone, RF-control: 4 KB writes both ways over a model of the 16-lane link (68-byte flits) | 0.438 (bound 0.438) | 0.40 | `make regress` (`prot_loopback_rfctl`) |
 | RF-control at the top, two dies through the adapters and logical PHYs: 4 KB writes both ways, W beats per cycle per direction at the register reset values | about 0.35 to 0.36, depending on the SoCs' cycle timing; the upper end is the bench's: 0.362 (60 writes of 4 KB per die, 4,480 beats in 12,376 cycles each way; per transmitter 2,275 DATA and 637 CTRL flits, no idle slot, retry buffer full 2,002 cycles); the bench gives 0.386 and 0.391 with `ACK_THRESHOLD` 5 or `ACK_TIMEOUT` 24 and `CREDIT_TIMEOUT` 1,000 (known issue 25) | 0.40 | `make test` (`top_perf_rf/perf`, `perf_ack5`, `perf_ack_tmo24`) |
 | Mixed pairs (RF-control against `MAX_RATE` 2; two modules against one): training to ACTIVE / retrain / failing pair to TRAINERROR | 2,506 / 2,013 to 2,015 / 1,595; 2,251 to 2,266 / 1,896 / 785 | 4,000 (retrain) | `make regress` (`phy_mixed_rate`, `phy_mixed_modules`) |
-| RF-control cells per unit, commit a728205 (this revision's RTL): adapter; receive bridge; the other six | 43,486; 43,583; 2,801 to 27,375 (PHY 27,375, transmit bridge 24,164, sideband controller 13,598, tracker 6,389, registers 5,382, LTSM 2,801) | under 40,000 per unit | `make synth` |
-| RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 166,817 (117), 285, 0.9 GB | under 40,000 plus macros (aim) | `make synth` |
-| Worst setup slack before placement, slow corner, RF-control, same commit, with the SDC's minimum port delays and per-clock crossing bounds | +498 ps (link clock, in the registers; adapter +704 ps); AXI clock +588 ps (tracker); crossing paths +1,657 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
+| RF-control cells per unit, commit 62b762e (this revision's RTL): adapter; receive bridge; the other six | 43,922; 43,583; 2,801 to 27,541 (PHY 27,541, transmit bridge 23,897, sideband controller 13,539, tracker 6,389, registers 5,284, LTSM 2,801) | under 40,000 per unit | `make synth` |
+| RF-control whole, same commit: cells (macros among them), clock gates, peak memory | 166,995 (117), 285, 0.9 GB | under 40,000 plus macros (aim) | `make synth` |
+| Worst setup slack before placement, slow corner, RF-control, same commit, with the SDC's minimum port delays and per-clock crossing bounds | +498 ps (AXI clock, transmit bridge; tracker +588 ps); link clock +554 ps (registers; adapter +756 ps, PHY +898 ps); crossing paths +1,657 ps, none outside the SDC's bounds; every clock positive | positive | `make synth` |
 | Register block laid out alone, RF-control, commit 545510f: cells, utilization; worst setup / hold slack WC and BC; DRC, unrouted nets | 6,823 (787 hold buffers for the 0 ps minimum input delays), 46%; +509 / +26 ps WC, +666 / +4 ps BC; 0, 0 (peak 4.7 GB; the run's first routing was ended by the kernel's out-of-memory killer under the machine's other load, and `make pnr` resumed it) | no negative slack, no DRC violation, every net routed | `make pnr PNR_UNITS=regs` |
-| Baseband-DFE whole, commit a728205 (this revision's RTL): cells (macros), peak memory, worst setup slack before placement at the slow corner | 1,156,203 (389), 4.1 GB (1 h 23 min); link clock -480 ps in the adapter (2,266 endpoints negative, all from the link state manager's format register; known issue 31), PHY +245 ps, receive bridge +436 ps, the other units above +500 ps; AXI clock +98 ps (transmit bridge); crossings +1,631 ps, none outside the SDC's bounds | within 16 GB; positive | `make synth` |
+| Baseband-DFE whole, commit 62b762e (this revision's RTL): cells (macros), peak memory, worst setup slack before placement at the slow corner | 1,153,921 (389), 4.1 GB (2 h 4 min with other work on the machine); AXI clock +8 ps (transmit bridge, a crossing FIFO's write pointer; +98 ps in two runs of the same bridge RTL before the RDI change, with 60,081 cells there against 59,658 here: the flow maps the unchanged unit differently); link clock +253 ps (adapter: the link-up flag through the transmit bridge's valid gate into the packer's allocation and flit register), PHY +702 ps, receive bridge +414 ps, the other units above +480 ps; crossings +1,610 ps, none outside the SDC's bounds; every clock positive | within 16 GB; positive | `make synth` |
 | A lone AR and a lone B behind a saturated stream, AXI handshake to the partner's AXI valid, `PARTIAL_FLIT_TIMEOUT` 8 / 32 | Baseband-DFE AR 36, B 34 / AR 60, B 58; RF-control AR 55, B 57 / AR 80, B 78 | the adapter section's partial-flit bound plus the AXI-to-AXI latency: 53 / 77 (Baseband-DFE), 115 / 139 (RF-control) | `make regress` (`top_axi_bb/starve*`, `top_axi_rf/starve*`) |
 | Adapter alone: a lone REQ item behind a stream item every cycle, FDI to partner FDI (timeout 8) | 22 (Baseband-DFE), 38 (RF-control, seed 1) | 40, 112 (adapter section's bound) | `make regress` (`adapter_hang_*/starve_req`) |
 | Both retry buffers empty after a retrain in which one die's last flits are all duplicates, `REPLAY_TIMEOUT` 0 | 53 (Baseband-DFE), 100 to 104 (RF-control) | 118, 150 (adapter section's bound) | `make regress` (`adapter_hang_*/retrain_acks`) |
@@ -317,7 +317,7 @@ perf` (which runs `top_e2e_bb/perf`) or by `make synth`; targets are the specifi
 | PM refused by `CTRL.PM_DENY`: request to the requester's FDI ready again; a lost LM_PM_ACK: request to the retrain (`TRAIN_TIMEOUT` 2,000) | 110 to 120; 1,001 | -; `TRAIN_TIMEOUT/2` + 2 (adapter section) | `make regress` (`adapter_hang_rfctl/pm_deny`, `pm_ack_lost`) |
 | RF-control netlist (commit 91d8c1b) from X in Icarus: control outputs known after reset | 29 of 29 bits for 2,000 link cycles; LAST flags known whenever their valid is 1 | all | `make netlist-test` (its Icarus step's commands, run by hand) |
 | Tracker synthesized alone, this revision (earlier revision): cells; worst setup slack before placement, slow corner | RF-control 5,388 (20,822), +464 ps (+472 ps); Baseband-DFE 49,964 (67,087), +351 ps (+191 ps) | under 40,000 per RF-control unit; positive | stock flow `synth` with `syn/pnr/config.mk` and `DNB_UNIT=prot_tracker`, then OpenSTA as `make synth` |
-| Largest plain memory left to the flow | 2,306 bits (Baseband-DFE) | 4,096 (flow's limit) | `make synth` |
+| Largest plain memory left to the flow | 448 bits (Baseband-DFE, commit 62b762e; 5 inferred memories) | 4,096 (flow's limit) | `make synth` |
 
 ## Known issues
 
@@ -371,18 +371,20 @@ and do not fail `make test`.
    flags known whenever their valid is 1 (they are payload: data registers without reset;
    the first run, which counted them as control outputs, failed on them); the Verilator
    end-to-end step was not run, and no netlist of this revision's RTL was simulated. `make synth` at RF-control
-   on commit a728205 (this revision's RTL; 7 minutes, 0.9 GB): positive setup slack on every
-   clock before placement (worst +498 ps, link clock, in the registers), but two units are
-   over the specification's 40,000 standard cells per unit: the adapter (43,486; the
+   on commit 62b762e (this revision's RTL; 7 minutes, 0.9 GB): positive setup slack on every
+   clock before placement (worst +498 ps, AXI clock, in the transmit bridge), but two units are
+   over the specification's 40,000 standard cells per unit: the adapter (43,922; the
    flit-wide pipeline of the retry transmitter, CRC units, gearboxes and unpacker not being
    matched to the 16-byte RDI) and the receive bridge (43,583: the B split stage, B queue and
-   crossing FIFO and the AR queue); the whole design is 166,817 cells, 117 of them macros,
+   crossing FIFO and the AR queue); the whole design is 166,995 cells, 117 of them macros,
    against the 40,000 aim (implementation section; its
-   tables are of an earlier revision). At Baseband-DFE `make synth` on commit a728205 (this
-   revision's RTL; 1,156,203 cells, 389 macros, 4.1 GB peak, 1 hour 23 minutes) misses the
-   link clock in the adapter by 480 ps before placement (known issue 31); every other unit
-   and clock is positive (AXI clock +98 ps in the transmit bridge, PHY +245 ps); the mixed-pair
-   muxes of the logical PHY (only built at 16-bit lane words) are untimed. OpenSTA does not
+   tables are of an earlier revision). At Baseband-DFE `make synth` on commit 62b762e (this
+   revision's RTL; 1,153,921 cells, 389 macros, 4.1 GB peak) gives positive setup slack on
+   every clock before placement, but thin on the AXI clock: +8 ps in the transmit bridge
+   (+98 ps in two runs of the same bridge RTL before the last adapter and PHY change, which
+   mapped the unit to 423 cells more), link clock +253 ps (adapter); placement and wires are not
+   timed at Baseband-DFE; the mixed-pair muxes of the logical PHY (only built at 16-bit lane
+   words) are untimed. OpenSTA does not
    take `set_max_delay -datapath_only`; the SDC bounds the crossings with
    `-ignore_clock_latency` instead (integration section). The RDI is not registered at the
    adapter-PHY boundary.
@@ -713,20 +715,3 @@ and do not fail `make test`.
     (81 and 87 cycles) and not on seeds 1 and 2, also not on seed 2 with 80 bursts: the
     run's stimulus reaches the dependency by chance at this configuration. Not traced
     further; the RF-control runs (`top_axi_rf/b_after_r`, seeds 1 and 2) reach it.
-31. Baseband-DFE timing (`make synth` on a728205, slow corner, before placement): the link
-    clock misses by 480 ps in the adapter; 2,266 endpoints are negative (total -275 ns), and
-    every one of those paths starts at the link state manager's format register
-    (`u_lsm.fmt_o[0]`, `fmt_o[1]`), whose fanout to the 2,048-bit layout selects the flow's
-    synthesis buffers as chains of up to 16 two-input buffers (about 1 ns) before the first
-    gate. The worst continues through the TX gearbox's bypass select onto `rdi.tx_valid`,
-    the PHY transmitter's `tx_ready` (it depends on `tx_valid` in a first-phase slot, so
-    that an idle first phase is an empty transfer slot), the retry transmitter's stage-1
-    ready and its replay read issue to the retry buffer macro's address pins (two unsized
-    gates of fanout 15 and 8: 650 ps); the next are the packer's slot-buffer and credit
-    registers (-300 ps) and the retry counters (-408 ps). The format changes only while the
-    link is outside ACTIVE, so registered copies of its decodes per unit (or a registered
-    RDI at the adapter-PHY boundary for the worst path) would take the chains off these
-    paths; neither was made or timed here (one run of 83 minutes per attempt). Why the
-    earlier whole run, on the revision before the area changes, met the clock (+171 ps in
-    the adapter) was not traced. A multicycle exception from the format register would have a reason
-    (a quasi-static control) but is a constraint change to be decided, not made here.
